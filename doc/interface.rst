@@ -1,0 +1,632 @@
+Interface specification
+=======================
+
+Cotinga-RSP sits between the 16 receive lanes of the MMICs and the SoC. It times every chirp of a TDM-MIMO frame on the ADC clock, drives the MMIC control lines, takes 16 lanes of 14-bit I/Q samples, and turns them into a compressed range cube. The head build streams the cube as Ethernet packets over AXI4-Stream. The full build writes it to memory through an AXI4 master. Software sees the block through an AXI4-Lite register port and one interrupt line.
+
+This document states what is seen at the ports and registers. Unit internals and the datapath arithmetic are in :doc:`datapath` and :doc:`fft`. A rule that verification needs is given here once.
+
+Conventions
+-----------
+
+* ADC cycle *n* is the interval that starts at rising edge *n* of ``adc_clk``. An output is "high in cycle *n*" when the value launched by edge *n* is high. An input is "high in cycle *n*" when it is high at edge *n* + 1, where it is sampled.
+* Multi-byte fields in memory are little-endian. Multi-byte fields in packet headers are big-endian (network order).
+* Rounding "half up" means floor(x + 1/2), done in hardware by adding half an LSB and shifting right arithmetically.
+* Reserved register bits read as zero and ignore writes.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Reset
+     - Ports in the domain
+   * - ``adc_clk``
+     - 50 MHz
+     - ``adc_rst_n``
+     - ``adc_lane_i``, ``adc_lane_q``, ``time_ns``, ``sync_in``, ``sync_out``, ``mmic_*``
+   * - ``core_clk``
+     - 384 MHz
+     - ``core_rst_n``
+     - ``s_axil_*``, ``irq``, ``m_axi_*`` (full), ``m_axis_*`` (head)
+
+Both resets are active low, asserted asynchronously and released through a two-flop reset synchronizer in their own domain. Both clocks must keep running while either reset is asserted, for at least four cycles of ``adc_clk``, because each domain clears its side of every crossing synchronously once it has seen the other side's reset.
+
+A reset of the ADC domain alone (``adc_rst_n`` low, ``core_rst_n`` high):
+
+* Every MMIC output goes inactive (``mmic_ramp_start``, ``mmic_tx_enable``, ``mmic_tx_phase`` and ``mmic_adc_window`` low, ``sync_out`` low) asynchronously at the assertion.
+* The timing engine loses its configuration and its frame counter. After release it stays idle until software writes APPLY, which is always accepted.
+* The core sees the reset within three ``core_clk`` cycles. It discards the partial chirp, cancels a pending commit (the queued APPLY too), and, if a frame was in progress, reports FRAME_ABORTED and records the frame in FRAME_STATUS with ABORTED set. Chirps already complete in the core are still delivered. In the full build the frame's cube buffer is released.
+* The register port keeps working. STATUS.CONFIGURED and STATUS.RUNNING read 0 during and after the reset until the next APPLY is adopted and the engine runs. CTRL.RUN keeps its value, so an engine that adopts a configuration while RUN is 1 starts at once.
+
+A reset of the core domain alone (``core_rst_n`` low, ``adc_rst_n`` high):
+
+* The register file returns to its reset values, every core unit is cleared and the AXI and stream ports drop what is in flight, following the AXI reset rules (every VALID low while the reset is asserted and for the cycle after release).
+* The ADC domain sees the reset within three ``adc_clk`` cycles. The timing engine then stops with every MMIC output inactive, drops its configuration and any pending configuration, and waits for APPLY. A configuration that crossed within three ADC cycles before the reset is never adopted.
+* The frame counter and the dither are not reset by a core reset.
+
+No port accepts a transfer while the logic behind it is in reset: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low while ``core_rst_n`` is low and in the first cycle after its synchronized release. The register port accepts an access in the second ``core_clk`` cycle after ``core_rst_n`` rises at the latest.
+
+Top-level ports
+---------------
+
+Both tops, ``ctg_rsp_head`` and ``ctg_rsp_full``, carry the common ports. Lane *r* of a packed lane bus occupies bits [14 *r* + 13 : 14 *r*].
+
+.. list-table:: Common ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``adc_clk``, ``adc_rst_n``
+     - in
+     - 1
+     - ADC clock and reset
+   * - ``core_clk``, ``core_rst_n``
+     - in
+     - 1
+     - core clock and reset
+   * - ``test_mode``
+     - in
+     - 1
+     - forces every clock gate open, 0 in operation
+   * - ``adc_lane_i``, ``adc_lane_q``
+     - in
+     - 16 x 14
+     - signed samples, one per ``adc_clk`` cycle
+   * - ``time_ns``
+     - in
+     - 64
+     - gPTP time in nanoseconds, synchronous to ``adc_clk``
+   * - ``sync_in``
+     - in
+     - 1
+     - cascade frame sync from a master, synchronous to ``adc_clk``
+   * - ``sync_out``
+     - out
+     - 1
+     - high in each frame start cycle when TIMING_CTRL.SYNC_OUT_EN is set
+   * - ``mmic_ramp_start``
+     - out
+     - 1
+     - high in the ramp start cycle of every chirp
+   * - ``mmic_tx_enable``
+     - out
+     - 12
+     - transmitter enables of the current slot
+   * - ``mmic_tx_phase``
+     - out
+     - 12 x 6
+     - phase codes of the current slot, transmitter *x* at bits [6 *x* + 5 : 6 *x*]
+   * - ``mmic_adc_window``
+     - out
+     - 1
+     - high while samples of the chirp are taken
+   * - ``s_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data, ``awprot`` and ``arprot`` ignored
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of IRQ_STATUS and IRQ_ENABLE, registered
+
+.. list-table:: Head build ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - AXI4-Stream handshake toward the Ethernet MAC
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - packet bytes, byte *b* of the beat at bits [8 *b* + 7 : 8 *b*], byte 0 first on the wire
+   * - ``m_axis_tkeep``
+     - out
+     - 16
+     - all ones, since every packet is a whole number of beats
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a packet
+
+.. list-table:: Full build ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_axi_awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``, ``awvalid``, ``awready``
+     - 
+     - 4, 40, 8, 3, 2, 1, 4, 3, 4
+     - write address channel
+   * - ``m_axi_wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``
+     - 
+     - 256, 32
+     - write data channel
+   * - ``m_axi_bid``, ``bresp``, ``bvalid``, ``bready``
+     - 
+     - 4, 2
+     - write response channel
+   * - ``m_axi_arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``, ``arvalid``, ``arready``
+     - 
+     - 4, 40, 8, 3, 2, 1, 4, 3, 4
+     - read address channel, idle in this release
+   * - ``m_axi_rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
+     - 
+     - 4, 256, 2
+     - read data channel, ``rready`` held high
+
+The AXI4 master uses INCR bursts, ``awcache`` = 0011, ``awprot`` = 000, ``awlock`` = 0 and ``awqos`` = 0. The write ID is the client number (front end 0). No burst crosses a 4 KB boundary.
+
+MMIC event schedule
+-------------------
+
+The timing engine counts ADC cycles. A frame holds S slots and Nc loops, and its chirps are sent loop-major: chirp *c* = *k* S + *t* uses slot *t* = *c* mod S and loop *k*. Slot *t* names a profile *p* and the transmitter enables and phase codes. Every chirp of a frame uses the frame's FFT size N and decimation D.
+
+The frame starts in cycle F. Every chirp of the frame uses the same dither d (see below). For chirp *c* with profile *p*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+   * - chirp start T\ :sub:`c`
+     - T\ :sub:`0` = F, T\ :sub:`c+1` = E\ :sub:`c`
+   * - ramp start R\ :sub:`c`
+     - T\ :sub:`c` + IDLE\ :sub:`p` + d
+   * - chirp end E\ :sub:`c`
+     - R\ :sub:`c` + RAMP_LEN\ :sub:`p`
+   * - ``mmic_ramp_start``
+     - high in cycle R\ :sub:`c` only
+   * - ``mmic_tx_enable``, ``mmic_tx_phase``
+     - the slot's enables and codes in cycles R\ :sub:`c` - TX_LEAD\ :sub:`p` to E\ :sub:`c` - 1, zero otherwise
+   * - ``mmic_adc_window``
+     - high in cycles R\ :sub:`c` + ADC_START\ :sub:`p` to R\ :sub:`c` + ADC_START\ :sub:`p` + N D - 1
+   * - chirp timestamp
+     - ``time_ns`` in cycle R\ :sub:`c`
+   * - frame timestamp
+     - the timestamp of chirp 0
+   * - ``sync_out``
+     - high in cycle F when SYNC_OUT_EN is set
+
+The sample present on ``adc_lane_i`` and ``adc_lane_q`` in cycle *n* belongs to the chirp when ``mmic_adc_window`` is high in cycle *n*. Exactly N D input samples and N decimated samples per lane therefore belong to each chirp.
+
+Dither
+~~~~~~
+
+One dither value is drawn per frame and used in the idle time of every chirp of that frame, so chirps are evenly spaced within a frame and the Doppler phase of a moving target is not disturbed. The value comes from a 16-bit Galois LFSR with feedback mask 0xB400, stepped as ``lsb = s & 1; s = s >> 1; if (lsb) s ^= 0xB400``. For frame number *f* the state is loaded with DITHER_SEED XOR *f*\ [15:0] (0xACE1 when that is zero), stepped 16 times, and d = *s*\ [7:0]. With DITHER_EN clear, d = 0. Two engines with the same seed and frame number therefore dither identically.
+
+Frame starts and overrun
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A master (TIMING_CTRL.SLAVE clear) starts its first frame within four ADC cycles of seeing RUN set while it holds a configuration, and each next frame at F + FRAME_PERIOD. The engine never truncates a chirp. When the last chirp of a frame ends after the next programmed start (E\ :sub:`last` > F + FRAME_PERIOD), the next frame starts in cycle E\ :sub:`last` instead, the frame grid restarts from there, and a FRAME_OVERRUN event is reported. The delayed frame carries the FRAME_OVERRUN flag in its descriptors, packets and FRAME_STATUS. E\ :sub:`last` equal to F + FRAME_PERIOD is no overrun.
+
+When FRAME_LIMIT is non-zero the engine stops after that many frames of the run. When RUN is cleared the engine completes the frame in progress and starts no new one. CTRL.ABORT stops it at once (see Abort).
+
+Frame numbers count every frame started since the ADC domain left reset, from 0, and are 32 bits wide.
+
+Cascade
+~~~~~~~
+
+A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. While it waits with RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2. Edges that arrive while a frame is in progress are ignored. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
+
+While waiting, the slave counts ADC cycles from the cycle it began to wait (the run start or the end of its previous frame's last chirp). When the count reaches a non-zero SYNC_TIMEOUT, a SYNC_TIMEOUT event is reported and the count restarts. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once.
+
+Configuration generations
+-------------------------
+
+Every run-time setting is a shadow register. Software writes the shadow set and then sets CTRL.APPLY. Each set that APPLY takes is a configuration generation with an 8-bit number that increments by one (wrapping) on every APPLY taken. Generation *g* is held in core bank *g* mod 2. The first APPLY after a core reset gives generation 1.
+
+Taking an APPLY:
+
+#. The shadow set is checked (see Valid settings). An invalid set is refused: no generation is made, the CONFIG_REFUSED error is raised and APPLY clears.
+#. A valid set is copied into the bank not in use, in the cycle the APPLY is taken, and a commit begins. Shadow writes accepted before that cycle are part of the generation. Later ones are not.
+#. The ADC domain copies its part as soon as the request arrives. An idle engine (stopped, never started, after ABORT, or a slave waiting for sync) adopts it at once. A running engine adopts it at its next frame boundary. The generation then travels with every chirp of the frames that use it, so a frame is processed with exactly one generation.
+#. The commit completes when the engine has adopted the new generation and every chirp the engine issued under an older generation has left the front end. A chirp has left the front end when its last packet has been accepted at the stream port (head) or its last write has been accepted into ctg_cube's write buffer (full). GENERATION.COMMITTED then takes the new number, the CONFIG_APPLIED interrupt is raised and the other bank is free.
+
+CTRL.APPLY reads 1 from the write until the commit completes or the APPLY is refused. An APPLY written while a commit is pending is queued and taken when the commit completes, with the shadow values of that moment. Further APPLY writes while one is queued merge into it. STATUS.COMMIT_PENDING and STATUS.APPLY_QUEUED show the two states.
+
+A commit that meets a frame boundary within the synchronizer delay (a few ADC cycles) is adopted at that boundary or at the next one. Either is correct, and START_GEN and FRAME_STATUS say which generation each frame used.
+
+An ADC-domain reset, a core reset and ABORT each cancel a pending commit and a queued APPLY, so no APPLY can wait for ever. After a cancelled commit the engine holds the generation it last adopted (none after a reset of either domain) and both banks not holding that generation are free.
+
+The back-end part of a bank is latched with each cube buffer when the buffer is given to a frame, so later APPLY writes never reach a frame in the back end.
+
+Valid settings
+~~~~~~~~~~~~~~
+
+APPLY is refused unless all of the following hold:
+
+* 1 <= NUM_SLOTS <= 12, 4 <= LOG2_CHIRPS <= 8, 7 <= LOG2_FFT <= 10, DECIM <= 2.
+* BIN_COUNT is even and at least 2, and FIRST_BIN + BIN_COUNT <= N.
+* For every profile named by slots 0 to NUM_SLOTS - 1: IDLE >= 16, TX_LEAD <= IDLE, and ADC_START + N D <= RAMP_LEN.
+* FRAME_PERIOD >= 1.
+* TAPER_LEN <= 16.
+* Head build: 1 <= PACKET_PAIRS <= 64.
+
+Abort
+~~~~~
+
+Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set.
+
+Register map
+------------
+
+All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are honoured on read-write registers. A write-1-to-clear (W1C) or write-1 command bit acts only where its byte strobe is set. An access to an address not in the map, or to a register of a unit that the build does not contain, gets DECERR. An access refused by a busy table owner gets SLVERR. When a read and a write arrive in the same cycle the write is performed first.
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43544731
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - 0x0000_0100 (head), 0x0000_0101 (full)
+     - [0] FULL, [15:8] VERSION
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] RUN, [1] APPLY (write 1), [2] ABORT (write 1), [3] CUBE_HOLD (full)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] RUNNING, [1] COMMIT_PENDING, [2] APPLY_QUEUED, [3] ABORT_BUSY, [4] CONFIGURED, [5] FRAME_ACTIVE
+   * - 0x010
+     - GENERATION
+     - RO
+     - 0
+     - [7:0] LAST_TAKEN, [15:8] COMMITTED, [23:16] ENGINE
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] FRAME_START, [1] FRAME_DONE, [2] DETECTIONS (full, not raised in this release), [3] CONFIG_APPLIED, [4] ERROR
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x01C
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [0] CHIRP_OVERRUN, [1] FIFO_OVERFLOW, [2] FRAME_OVERRUN, [3] FRAME_DROPPED, [4] FRAME_ABORTED, [5] AXI_ERROR, [6] LIST_OVERFLOW, [7] CONFIG_REFUSED, [8] SYNC_TIMEOUT
+   * - 0x020 + 4 *e*
+     - ERR_COUNT[*e*]
+     - RO, write clears
+     - 0
+     - [15:0] saturating count of error *e* (bit *e* of ERR_STATUS), *e* = 0 to 8
+   * - 0x048
+     - AXI_ERR_INFO
+     - RO
+     - 0
+     - [1:0] client, [3:2] response, of the first AXI error after AXI_ERROR was last clear (full)
+   * - 0x050
+     - FRAME_STATUS
+     - RO
+     - 0
+     - last finished frame: [7:0] GEN, [8] BUFFER (1 = B), [9] CHIRP_OVERRUN, [10] FRAME_OVERRUN, [11] BAD, [12] DROPPED, [13] ABORTED, [14] IFM_HIT, [15] VALID
+   * - 0x054
+     - FRAME_NUMBER
+     - RO
+     - 0
+     - number of the last finished frame
+   * - 0x058, 0x05C
+     - FRAME_TIME_LO, _HI
+     - RO
+     - 0
+     - timestamp of the last finished frame
+   * - 0x060
+     - START_NUMBER
+     - RO
+     - 0
+     - number of the frame of the last FRAME_START interrupt
+   * - 0x064
+     - START_GEN
+     - RO
+     - 0
+     - [7:0] generation of that frame
+   * - 0x068
+     - ACQ_CYCLES
+     - RO
+     - 0
+     - core cycles from the last finished frame's FRAME_START event to its end
+   * - 0x070
+     - TABLE_ADDR
+     - RW
+     - 0
+     - [15:0] INDEX, [23:16] TABLE
+   * - 0x074
+     - TABLE_DATA
+     - RW
+     - 
+     - table word at INDEX, then INDEX increments
+   * - 0x080 + 4 *r*
+     - IFM_HITS[*r*]
+     - RO
+     - 0
+     - [15:0] interference hits of lane *r* in the last finished frame, saturating
+   * - 0x0C0
+     - CUBE_RELEASE
+     - W1
+     - 
+     - [0] release A, [1] release B (full)
+   * - 0x0C4
+     - CUBE_STATUS
+     - RO
+     - 0
+     - [0] A held, [1] B held, [2] A writing, [3] B writing (full)
+
+.. list-table:: Shadowed configuration (read back the shadow value)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x100
+     - FRAME_SIZE
+     - 0x0109060C
+     - [3:0] NUM_SLOTS, [11:8] LOG2_CHIRPS, [19:16] LOG2_FFT, [25:24] DECIM (0, 1, 2 for D = 1, 2, 4)
+   * - 0x104
+     - FRAME_PERIOD
+     - 2,500,000
+     - ADC cycles from frame start to frame start
+   * - 0x108
+     - FRAME_LIMIT
+     - 0
+     - frames per run, 0 for no limit
+   * - 0x10C
+     - TIMING_CTRL
+     - 0xACE10004
+     - [0] DITHER_EN, [1] SLAVE, [2] SYNC_OUT_EN, [31:16] DITHER_SEED
+   * - 0x110
+     - SYNC_TIMEOUT
+     - 5,000,000
+     - ADC cycles, 0 disables
+   * - 0x120 + 16 *p*
+     - PROFILE[*p*].IDLE
+     - 200
+     - [15:0] idle cycles before dither
+   * - 0x124 + 16 *p*
+     - PROFILE[*p*].RAMP_LEN
+     - 1025
+     - [15:0] ramp cycles
+   * - 0x128 + 16 *p*
+     - PROFILE[*p*].ADC_START
+     - 1
+     - [15:0] window offset from ramp start
+   * - 0x12C + 16 *p*
+     - PROFILE[*p*].TX_LEAD
+     - 10
+     - [15:0] transmitter lead before ramp start
+   * - 0x160 + 16 *t*
+     - SLOT[*t*].CTRL
+     - 1 << *t*
+     - [11:0] TX_EN, [17:16] PROFILE
+   * - 0x164 + 16 *t*
+     - SLOT[*t*].PHASE_A
+     - 0
+     - codes of transmitters 0 to 4, transmitter *x* at [6 *x* + 5 : 6 *x*]
+   * - 0x168 + 16 *t*
+     - SLOT[*t*].PHASE_B
+     - 0
+     - transmitters 5 to 9 at [6 (*x* - 5) + 5 : 6 (*x* - 5)]
+   * - 0x16C + 16 *t*
+     - SLOT[*t*].PHASE_C
+     - 0
+     - transmitters 10 and 11 at [6 (*x* - 10) + 5 : 6 (*x* - 10)]
+   * - 0x220
+     - ADC_CTRL
+     - 0x00000A00
+     - [1:0] DC_MODE (0 off, 1 programmed, 2 estimate), [12:8] DC_SHIFT
+   * - 0x240 + 4 *r*
+     - DC_OFFSET[*r*]
+     - 0
+     - [15:0] I offset, [31:16] Q offset, signed, on the 16-bit scale
+   * - 0x280
+     - IFM_CTRL
+     - 0x08024060
+     - [0] ENABLE, [7:4] AVG_SHIFT, [15:8] FACTOR (unsigned, 4 fraction bits), [19:16] GUARD, [28:24] TAPER_LEN
+   * - 0x284
+     - IFM_MIN
+     - 256
+     - [15:0] minimum envelope threshold
+   * - 0x290
+     - RANGE_CTRL
+     - 0x00000090
+     - [0] WINDOW_EN, [7:4] RANGE_SHIFT
+   * - 0x294
+     - RANGE_SEL
+     - 0x02000000
+     - [9:0] FIRST_BIN, [26:16] BIN_COUNT
+   * - 0x2A0, 0x2A4
+     - OUT_DST_LO, _HI
+     - 0
+     - destination MAC, [31:0] and [47:32] (head)
+   * - 0x2A8, 0x2AC
+     - OUT_SRC_LO, _HI
+     - 0
+     - source MAC (head)
+   * - 0x2B0
+     - OUT_ETHERTYPE
+     - 0x88B5
+     - [15:0] (head)
+   * - 0x2B4
+     - OUT_PAIRS
+     - 16
+     - [6:0] PACKET_PAIRS, bin pairs per packet (head)
+   * - 0x2C0, 0x2C4
+     - CUBE_A_MANT
+     - 0x00_0000_0000
+     - mantissa plane base of buffer A, low word then [7:0] of the high word, bits [11:0] read 0 (full)
+   * - 0x2C8, 0x2CC
+     - CUBE_A_EXP
+     - 0x00_0800_0000
+     - exponent plane base of buffer A (full)
+   * - 0x2D0, 0x2D4
+     - CUBE_B_MANT
+     - 0x00_1000_0000
+     - mantissa plane base of buffer B (full)
+   * - 0x2D8, 0x2DC
+     - CUBE_B_EXP
+     - 0x00_1800_0000
+     - exponent plane base of buffer B (full)
+
+STATUS.RUNNING is set while the engine is running a frame or waiting for its next start. STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
+
+Collisions on one register
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A W1C write and an event that sets the same status bit in the same cycle leave the bit set.
+* A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1.
+* APPLY written while a commit is pending or an abort is in progress is queued. ABORT and APPLY in one write perform the abort and then take the APPLY.
+* A CUBE_RELEASE of a buffer that is not held has no effect.
+* The register port performs one access at a time in arrival order, so a shadow write and an APPLY are ordered by their write responses.
+
+Interrupts and errors
+---------------------
+
+Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are sticky until software writes 1 to them. ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. Each error event also sets IRQ_STATUS.ERROR and increments its ERR_COUNT, so an error that repeats every frame is counted every frame even while its status bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raised when
+   * - FRAME_START
+     - the engine starts a frame. START_NUMBER and START_GEN are updated.
+   * - FRAME_DONE
+     - head: the last packet of the frame's last chirp is accepted at the stream port. Full: the last write response of the frame returns. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and ACQ_CYCLES are updated first.
+   * - CONFIG_APPLIED
+     - a commit completes.
+   * - CHIRP_OVERRUN
+     - a chirp reaches the range FFT with no free chirp buffer half, or arrives with fewer or more than N samples.
+   * - FIFO_OVERFLOW
+     - a sample beat or chirp descriptor finds its crossing FIFO full.
+   * - FRAME_OVERRUN
+     - a frame start is delayed by its predecessor's last chirp.
+   * - FRAME_DROPPED
+     - full: a frame starts while its cube buffer is held. Nothing of the frame is written.
+   * - FRAME_ABORTED
+     - a frame in progress is stopped by ABORT or an ADC-domain reset.
+   * - AXI_ERROR
+     - full: a write response is SLVERR or DECERR. The frame is carried to its end and marked BAD.
+   * - LIST_OVERFLOW
+     - not raised in this release.
+   * - CONFIG_REFUSED
+     - an APPLY finds an invalid shadow set, or a table access is refused.
+   * - SYNC_TIMEOUT
+     - a waiting slave sees no sync for SYNC_TIMEOUT cycles.
+
+A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER and FRAME_TIME are updated at each end, and VALID is set. FRAME_DONE is raised only for a done frame, including one marked BAD or FRAME_OVERRUN.
+
+Indirect table port
+-------------------
+
+Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TABLE_DATA moves INDEX on by one. Tables are not shadowed. An access while the owning engine is busy is refused with SLVERR and raises CONFIG_REFUSED, and INDEX does not move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TABLE
+     - Contents
+     - Entries
+     - Owner busy while
+   * - 0
+     - range window, [15:0] unsigned with 32768 for unity (see :doc:`fft`)
+     - 1,024
+     - the range FFT transforms a chirp with WINDOW_EN set
+   * - 1
+     - interference taper, [15:0] unsigned with 32768 for unity (see :doc:`datapath`)
+     - 16
+     - ctg_ifm is inside a chirp with ENABLE set
+
+An INDEX beyond the table's entries or an unknown TABLE gets SLVERR.
+
+Front-end output
+----------------
+
+Chirps leave the front end in the order they were sent. For each chirp the range bins FIRST_BIN to FIRST_BIN + BIN_COUNT - 1 are delivered as R / 2 records, record *p* holding bins FIRST_BIN + 2 *p* and FIRST_BIN + 2 *p* + 1. The record and exponent-byte formats are in :doc:`datapath`.
+
+Stream packets (head build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each chirp is sent as ceil((R / 2) / PACKET_PAIRS) packets in record order. Every packet but the last of a chirp holds PACKET_PAIRS records. A packet with P records has 48 + 16 ceil(P / 16) + 64 P bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 5
+     - destination MAC (OUT_DST, byte 0 = bits [47:40])
+   * - 6 to 11
+     - source MAC (OUT_SRC)
+   * - 12, 13
+     - EtherType (OUT_ETHERTYPE)
+   * - 14
+     - header version, 1
+   * - 15
+     - flags: [0] CHIRP_OVERRUN, [1] IFM_HIT, [2] first packet of the chirp, [3] last packet of the chirp, [4] first chirp of the frame, [5] last chirp of the frame, [6] FRAME_OVERRUN
+   * - 16 to 19
+     - frame number
+   * - 20, 21
+     - loop index *k*
+   * - 22
+     - TX slot *t*
+   * - 23
+     - profile
+   * - 24 to 31
+     - chirp timestamp
+   * - 32, 33
+     - first range bin of the packet, FIRST_BIN + 2 *p* of its first record
+   * - 34, 35
+     - range bins in the packet, 2 P
+   * - 36
+     - generation
+   * - 37
+     - packet index within the chirp
+   * - 38, 39
+     - BIN_COUNT of the chirp
+   * - 40 to 47
+     - zero
+   * - 48 to 48 + P - 1
+     - exponent bytes of the records, in record order
+   * - up to 48 + 16 ceil(P / 16) - 1
+     - zero padding
+   * - then 64 P bytes
+     - the records, in record order
+
+The packet buffer holds at least 32 KB, which rides out a 20 us ``m_axis_tready`` stall once per chirp at the default sizes. A packet is sent only once it is complete in the buffer, and ``m_axis_tvalid`` never falls inside a packet. When the buffer is full the front end waits, and a chirp that then finds no free range-FFT buffer half is reported as CHIRP_OVERRUN.
+
+Cube writes (full build)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frame *f* uses cube buffer A when *f* is even and B when it is odd. If that buffer is held, the frame is dropped. Within a buffer, with S slots, Nc loops and bin pair *p*:
+
+* record (*p*, *t*, *k*) is written at MANT + ((*p* S + *t*) Nc + *k*) 64 as one INCR burst of two 32-byte beats (``awsize`` 5, ``awlen`` 1, all strobes set);
+* its exponent byte is written at EXP + (*p* S + *t*) Nc + *k* as one single-beat write (``awsize`` 0, ``awlen`` 0) whose data byte sits on byte lane *a* mod 32 and whose only strobe bit is bit *a* mod 32, *a* being the byte address.
+
+The order of these writes is free. A buffer is held from its frame's start until the frame is done and, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 32 KB rides out a 20 us stall of the write channels once per chirp at the default sizes.
