@@ -1,0 +1,3 @@
+`verilator_config
+// The test uses a few of the shared package's constants, not all of them.
+lint_off -rule UNUSEDPARAM -file "*ctg_pkg.sv"
