@@ -1,0 +1,142 @@
+ctg_ifm
+=======
+
+ctg_ifm sits between ctg_adc and ctg_rfft on ``core_clk``. It pairs every chirp with its descriptor, finds interference hits per lane against a running threshold, blanks them with the programmed taper, and counts hits per lane and frame. The arithmetic is the one in :doc:`../datapath`, bit for bit. Within a chirp it takes one beat per cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``core_clk``, ``core_rst_n``
+     - in
+     - 1
+     - clock and synchronized reset
+   * - ``cfg_bank0``, ``cfg_bank1``
+     - in
+     - ``ctg_fe_cfg_t``
+     - both banks, only the ifm part is used
+   * - ``seq_fe_flush``
+     - in
+     - 1
+     - flush level from ctg_seq
+   * - ``adc_ifm_valid``, ``adc_ifm_ready``, ``adc_ifm_beat``
+     - in, out, in
+     - ``ctg_beat_t``
+     - beats from ctg_adc
+   * - ``tmg_ifm_desc_valid``, ``tmg_ifm_desc_ready``, ``tmg_ifm_desc``
+     - in, out, in
+     - ``ctg_desc_t``
+     - descriptors from ctg_tmg
+   * - ``ifm_rfft_valid``, ``ifm_rfft_ready``, ``ifm_rfft_beat``
+     - out, in, out
+     - ``ctg_beat_t``
+     - blanked beats to ctg_rfft
+   * - ``ifm_rfft_chirp_valid``, ``ifm_rfft_chirp_ready``, ``ifm_rfft_chirp``
+     - out, in, out
+     - ``ctg_chirp_t``
+     - chirp status, after the chirp's last beat
+   * - ``ifm_seq_chirp_start``, ``ifm_seq_start_gen``
+     - out
+     - 1, 8
+     - pulse for every descriptor taken, with its generation
+   * - ``ifm_seq_chirp_drop``, ``ifm_seq_chirp``
+     - out
+     - 1, ``ctg_chirp_t``
+     - pulse for every chirp discarded, with its status
+   * - ``ifm_seq_hits_valid``, ``ifm_seq_hits``
+     - out
+     - 1, 16 x 16
+     - hit counts of the last frame whose last chirp passed, lane *r* at [16 *r* + 15 : 16 *r*]
+   * - ``ifm_seq_idle``
+     - out
+     - 1
+     - nothing held and no chirp open
+   * - ``ifm_seq_busy``
+     - out
+     - 1
+     - the taper table is in use
+   * - ``table_wr_en``, ``table_wr_addr``, ``table_wr_data``
+     - in
+     - 1, 4, 16
+     - taper table write
+   * - ``table_rd_en``, ``table_rd_addr``, ``table_rd_data``
+     - in, in, out
+     - 1, 4, 16
+     - taper table read, data in the next cycle
+
+Every ``ifm_seq_*`` output is registered. ``ifm_seq_chirp`` of a dropped chirp carries its descriptor with ``ifm_hit`` and ``chirp_overrun`` clear.
+
+Pipeline
+--------
+
+A beat is accepted into four stages: input register, magnitudes, envelope, and hit decision. The hit decision updates the lane's running average in the same cycle, because the next sample of the lane may follow in the next cycle. The threshold test e > max(MIN, (a FACTOR) >> 4) is evaluated as e > MIN and 16 e > a FACTOR, so the loop through a holds one 16 x 8 multiply and one compare, with the average update beside it.
+
+The hit decision feeds a delay line of 32 slots. The samples of all lanes (512 bits per slot) sit in a ``ctg_ram_1r1w`` of 32 words addressed as a ring, and the hit bits and flags sit in flops. The line advances once per sample. The tap is always 31 slots behind the input, the largest GUARD + TAPER_LEN, so when a sample reaches the tap every hit within 31 samples after it is in the line. This holds for every setting and needs no change of tap between chirps.
+
+Five more stages follow the tap:
+
+#. distance to the nearest hit among the 31 newer slots, by a tree of pairwise picks;
+#. nearest hit on either side, with a per-lane counter of the distance since the last hit behind, restarted by the first sample of each chirp;
+#. weight from GUARD, TAPER_LEN and the taper table;
+#. product of sample and weight (16 x 17 bits);
+#. rounding half and saturation.
+
+Results go into a 16-entry ``ctg_fifo_sync`` toward ctg_rfft. Nothing inside the unit is stalled by ``ifm_rfft_ready``. Instead, beats are accepted, and the line drains after a chirp, only while the FIFO holds three beats or fewer. That leaves room for everything in the ten stages between input and FIFO.
+
+Chirps
+------
+
+A chirp starts when its first beat and a descriptor are both presented. The unit waits for the descriptor if it is late. The descriptor selects bank ``generation[0]`` for the whole chirp, in every stage.
+
+After a chirp's last sample the line keeps advancing on its own, one slot per cycle, until that sample reaches the tap. The next chirp's first beat is taken only once this drain is over, so the line never holds two chirps and needs no separation between them. The drain takes 35 cycles after the last beat is accepted. Chirps are at least 16 ADC cycles (123 core cycles) apart at the input, so the wait only appears when ctg_ifm has fallen behind.
+
+The chirp status (descriptor, ``ifm_hit``, ``chirp_overrun`` clear) is queued when the chirp's last sample has been judged, and offered to ctg_rfft from the cycle after the chirp's last beat has been taken. The status queue holds four chirps, and a new chirp is started only while there is room for its status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - beats per cycle within a chirp
+     - 1
+   * - last beat accepted to last beat at ``ifm_rfft_valid``
+     - 42 cycles (measured)
+   * - wait for the next first beat after a last beat
+     - up to 36 cycles
+
+Hit counts and table
+--------------------
+
+Each lane counts its hits, saturating at 65535. The counts restart with the first sample of a chirp whose descriptor has FIRST_OF_FRAME set. The counts after the last sample of a chirp with LAST_OF_FRAME set are kept, and move to ``ifm_seq_hits`` with a ``ifm_seq_hits_valid`` pulse in the cycle after that chirp's status has been taken by ctg_rfft.
+
+The taper table is 16 flops of 16 bits, because all lanes read their own entry in every cycle. It reads 0 after a core reset. ``ifm_seq_busy`` is high from the second cycle after the first beat of a chirp with ENABLE set is taken until the last slot of that chirp has read the table. The first table read comes at least 35 cycles after the first beat, so a write that ctg_seq allows on a low ``ifm_seq_busy`` always lands before it.
+
+Flush and lost beats
+--------------------
+
+The unit keeps descriptors and chirps paired through flushes and lost beats:
+
+* When ``seq_fe_flush`` is seen inside a chirp whose last beat has not arrived, the chirp is dropped and reported. Its beats inside the unit are discarded and the running averages return to their values at the start of the chirp. Beats of the chirp that have already left for ctg_rfft form a prefix without a last beat and without a status.
+* While ``seq_fe_flush`` is high and no chirp is open, every descriptor offered is taken and reported as dropped, and every beat is discarded. A descriptor whose chirp never opened is cleared out this way too.
+* A first beat that arrives inside a chirp drops the open chirp, because the rest of it was lost on the way, and then starts a new chirp.
+* A middle beat that arrives outside a chirp belongs to a chirp whose first beat was lost. It takes that chirp's descriptor, the chirp is reported as dropped, and its beats are discarded up to its last beat. After a drop, a flush or a reset, such beats are discarded without taking a descriptor.
+
+A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open and no beat or status is held. It says nothing about beats still crossing from ctg_adc.
+
+Checker
+-------
+
+``ctg_ifm_checker`` is bound to the unit. It binds ``ctg_handshake_checker`` to both output channels and asserts:
+
+* the output FIFO and the status FIFO are never written while full;
+* a chirp status is released only when it is queued;
+* outside a flush a descriptor is taken only together with a beat;
+* a chirp starts only with the line drained;
+* a drop is reported only for a chirp that was started;
+* the taper table is not written in a cycle where a lane reads it.

@@ -1,0 +1,265 @@
+// ADC receiver: DC removal, halfband decimation, chirp tagging and the crossing to core_clk.
+module ctg_adc
+  import ctg_pkg::*;
+(
+    input  logic                                 adc_clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The crossing FIFO and the core reset synchronizer also sample both resets as data.
+    input  logic                                 adc_rst_n,
+    input  logic         [NUM_RX-1:0][ADC_W-1:0] adc_lane_i,
+    input  logic         [NUM_RX-1:0][ADC_W-1:0] adc_lane_q,
+    input  logic                                 tmg_adc_window,
+    input  ctg_adc_cfg_t                         tmg_adc_cfg,
+    input  ctg_decim_e                           tmg_adc_decim,
+    input  logic                                 core_clk,
+    input  logic                                 core_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic                                 adc_ifm_valid,
+    input  logic                                 adc_ifm_ready,
+    output ctg_beat_t                            adc_ifm_beat,
+    output logic                                 adc_seq_overflow
+);
+
+  // Crossing FIFO depth. At D = 1 a beat is written every ADC cycle, and a written slot is
+  // seen free again on the write side about four ADC cycles later (two core flops and the
+  // read register, then two ADC flops and the pointer register), so five slots are in use
+  // with a reader that never waits. The other eleven let ctg_ifm hold its input for about
+  // 80 core cycles, which covers its drain of up to 36 cycles at a chirp boundary when a
+  // decimation change brings the next chirp early.
+  localparam int unsigned FIFO_LOG2_DEPTH = 4;
+  localparam int unsigned BEAT_W = $bits(ctg_beat_t);
+
+  // AFTER DC REMOVAL
+  logic                                  window_s1;
+  logic                                  first_s1;
+  logic                                  last_s1;
+  ctg_decim_e                            decim_s1;
+  logic       [NUM_RX-1:0][SAMPLE_W-1:0] dc_i_s1;
+  logic       [NUM_RX-1:0][SAMPLE_W-1:0] dc_q_s1;
+
+  // DECIMATION PATHS
+  logic                                  direct_valid;
+  logic                                  stage1_in_valid;
+  logic                                  stage1_in_tag;  // sample goes on to stage 2
+  logic                                  stage1_valid;
+  logic                                  stage1_first;
+  logic                                  stage1_last;
+  logic                                  stage1_tag;
+  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage1_i;
+  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage1_q;
+  logic                                  stage1_out_valid;
+  logic                                  stage2_in_valid;
+  logic                                  stage2_valid;
+  logic                                  stage2_first;
+  logic                                  stage2_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  stage2_tag;  // stage 2 is the last, so its tag is spare
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage2_i;
+  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage2_q;
+
+  // BEAT REGISTER AND WRITE SIDE
+  logic                                  beat_valid_s2;
+  ctg_beat_t                             beat_s2;
+  logic                                  beat_load;
+  ctg_beat_t                             beat_next;
+  logic                                  core_up_sync;
+  logic                                  skip_q;
+  logic                                  fifo_wr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  fifo_wr_ready;  // refusals are taken from wr_overflow
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  fifo_wr_overflow;
+  logic                                  overflow_seen_q;
+  logic                                  overflow_event;
+  logic       [BEAT_W-1:0]               fifo_rd_data;
+
+  // WINDOW AND FLAGS
+  // The last flag needs the window of the following cycle, so it is formed as the sample
+  // leaves the first register.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      window_s1 <= 1'b0;
+      first_s1  <= 1'b0;
+    end else begin
+      window_s1 <= tmg_adc_window;
+      first_s1  <= tmg_adc_window && !window_s1;
+    end
+  end
+
+  always_ff @(posedge adc_clk) begin
+    if (tmg_adc_window) begin
+      decim_s1 <= tmg_adc_decim;
+    end
+  end
+
+  assign last_s1 = window_s1 && !tmg_adc_window;
+
+  // DC REMOVAL
+  ctg_adc_dc u_dc (
+      .adc_clk(adc_clk),
+      .adc_rst_n(adc_rst_n),
+      .tmg_adc_window(tmg_adc_window),
+      .adc_lane_i(adc_lane_i),
+      .adc_lane_q(adc_lane_q),
+      .tmg_adc_cfg(tmg_adc_cfg),
+      .dc_i_s1(dc_i_s1),
+      .dc_q_s1(dc_q_s1)
+  );
+
+  // DECIMATION
+  assign direct_valid    = window_s1 && (decim_s1 != DECIM_2) && (decim_s1 != DECIM_4);
+  assign stage1_in_valid = window_s1 && ((decim_s1 == DECIM_2) || (decim_s1 == DECIM_4));
+  assign stage1_in_tag   = (decim_s1 == DECIM_4);
+
+  ctg_adc_halfband #(
+      .MULTS  (4),
+      .SPACING(1)
+  ) u_stage1 (
+      .adc_clk(adc_clk),
+      .adc_rst_n(adc_rst_n),
+      .in_valid(stage1_in_valid),
+      .in_first(first_s1),
+      .in_last(last_s1),
+      .in_tag(stage1_in_tag),
+      .in_i(dc_i_s1),
+      .in_q(dc_q_s1),
+      .out_valid(stage1_valid),
+      .out_first(stage1_first),
+      .out_last(stage1_last),
+      .out_tag(stage1_tag),
+      .out_i(stage1_i),
+      .out_q(stage1_q)
+  );
+
+  assign stage1_out_valid = stage1_valid && !stage1_tag;
+  assign stage2_in_valid  = stage1_valid && stage1_tag;
+
+  ctg_adc_halfband #(
+      .MULTS  (2),
+      .SPACING(2)
+  ) u_stage2 (
+      .adc_clk(adc_clk),
+      .adc_rst_n(adc_rst_n),
+      .in_valid(stage2_in_valid),
+      .in_first(stage1_first),
+      .in_last(stage1_last),
+      .in_tag(1'b0),
+      .in_i(stage1_i),
+      .in_q(stage1_q),
+      .out_valid(stage2_valid),
+      .out_first(stage2_first),
+      .out_last(stage2_last),
+      .out_tag(stage2_tag),
+      .out_i(stage2_i),
+      .out_q(stage2_q)
+  );
+
+  // BEAT REGISTER
+  // The paths differ in latency by 16 ADC cycles at most, and chirp windows are at least
+  // 16 idle cycles apart, so two paths never deliver in the same cycle.
+  assign beat_load = direct_valid || stage1_out_valid || stage2_valid;
+
+  always_comb begin
+    if (stage2_valid) begin
+      beat_next.first = stage2_first;
+      beat_next.last  = stage2_last;
+      beat_next.i     = stage2_i;
+      beat_next.q     = stage2_q;
+    end else if (stage1_out_valid) begin
+      beat_next.first = stage1_first;
+      beat_next.last  = stage1_last;
+      beat_next.i     = stage1_i;
+      beat_next.q     = stage1_q;
+    end else begin
+      beat_next.first = first_s1;
+      beat_next.last  = last_s1;
+      beat_next.i     = dc_i_s1;
+      beat_next.q     = dc_q_s1;
+    end
+  end
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      beat_valid_s2 <= 1'b0;
+    end else begin
+      beat_valid_s2 <= beat_load;
+    end
+  end
+
+  always_ff @(posedge adc_clk) begin
+    if (beat_load) begin
+      beat_s2 <= beat_next;
+    end
+  end
+
+  // CORE RESET SEEN FROM THE ADC SIDE
+  // After a core reset the rest of the interrupted chirp is not written, so the reopened
+  // FIFO starts on a first beat and the closed FIFO raises no overflow for the tail.
+  ctg_sync_2ff #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_core_up_sync (
+      .clk(adc_clk),
+      .rst_n(adc_rst_n),
+      .in_async(core_rst_n),
+      .out_sync(core_up_sync)
+  );
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      skip_q <= 1'b1;
+    end else if (!core_up_sync) begin
+      skip_q <= 1'b1;
+    end else if (beat_valid_s2 && beat_s2.first) begin
+      skip_q <= 1'b0;
+    end
+  end
+
+  assign fifo_wr_valid = beat_valid_s2 && core_up_sync && (!skip_q || beat_s2.first);
+
+  // CROSSING
+  ctg_fifo_async #(
+      .WIDTH(BEAT_W),
+      .LOG2_DEPTH(FIFO_LOG2_DEPTH)
+  ) u_beat_fifo (
+      .wr_clk(adc_clk),
+      .wr_rst_n(adc_rst_n),
+      .wr_valid(fifo_wr_valid),
+      .wr_ready(fifo_wr_ready),
+      .wr_data(beat_s2),
+      .wr_overflow(fifo_wr_overflow),
+      .rd_clk(core_clk),
+      .rd_rst_n(core_rst_n),
+      .rd_valid(adc_ifm_valid),
+      .rd_ready(adc_ifm_ready),
+      .rd_data(fifo_rd_data)
+  );
+
+  assign adc_ifm_beat   = ctg_beat_t'(fifo_rd_data);
+
+  // OVERFLOW EVENT
+  // One event per chirp that loses beats. The toggle synchronizer needs its events more
+  // than one ADC cycle apart, and a full FIFO can refuse every beat of a chirp.
+  assign overflow_event = fifo_wr_overflow && (beat_s2.first || !overflow_seen_q);
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      overflow_seen_q <= 1'b0;
+    end else if (fifo_wr_valid && beat_s2.first) begin
+      overflow_seen_q <= fifo_wr_overflow;
+    end else if (fifo_wr_overflow) begin
+      overflow_seen_q <= 1'b1;
+    end
+  end
+
+  ctg_sync_toggle u_overflow_sync (
+      .src_clk  (adc_clk),
+      .src_rst_n(adc_rst_n),
+      .src_pulse(overflow_event),
+      .dst_clk  (core_clk),
+      .dst_rst_n(core_rst_n),
+      .dst_pulse(adc_seq_overflow)
+  );
+
+endmodule

@@ -1,0 +1,401 @@
+// Interference mitigation: chirp framing, detection, blanking and hit counts.
+module ctg_ifm
+  import ctg_pkg::*;
+#(
+    localparam int unsigned TAPER_ENTRIES = 16,
+    localparam int unsigned TAPER_ADDR_W = $clog2(TAPER_ENTRIES),
+    localparam int unsigned WEIGHT_W = 16,
+    localparam int unsigned HITS_W = 16
+) (
+    input  logic                                       core_clk,
+    input  logic                                       core_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ifm part of each bank is used here.
+    input  ctg_fe_cfg_t                                cfg_bank0,
+    input  ctg_fe_cfg_t                                cfg_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                       seq_fe_flush,
+    input  logic                                       adc_ifm_valid,
+    output logic                                       adc_ifm_ready,
+    input  ctg_beat_t                                  adc_ifm_beat,
+    input  logic                                       tmg_ifm_desc_valid,
+    output logic                                       tmg_ifm_desc_ready,
+    input  ctg_desc_t                                  tmg_ifm_desc,
+    output logic                                       ifm_rfft_valid,
+    input  logic                                       ifm_rfft_ready,
+    output ctg_beat_t                                  ifm_rfft_beat,
+    output logic                                       ifm_rfft_chirp_valid,
+    input  logic                                       ifm_rfft_chirp_ready,
+    output ctg_chirp_t                                 ifm_rfft_chirp,
+    output logic                                       ifm_seq_chirp_start,
+    output logic        [       GEN_W-1:0]             ifm_seq_start_gen,
+    output logic                                       ifm_seq_chirp_drop,
+    output ctg_chirp_t                                 ifm_seq_chirp,
+    output logic                                       ifm_seq_hits_valid,
+    output logic        [      NUM_RX-1:0][HITS_W-1:0] ifm_seq_hits,
+    output logic                                       ifm_seq_idle,
+    output logic                                       ifm_seq_busy,
+    input  logic                                       table_wr_en,
+    input  logic        [TAPER_ADDR_W-1:0]             table_wr_addr,
+    input  logic        [    WEIGHT_W-1:0]             table_wr_data,
+    input  logic                                       table_rd_en,
+    input  logic        [TAPER_ADDR_W-1:0]             table_rd_addr,
+    output logic        [    WEIGHT_W-1:0]             table_rd_data
+);
+
+  // The output FIFO is never pushed back on. New samples and drain steps are let in only
+  // while the FIFO level leaves room for the ten stages between the input and the FIFO,
+  // plus two more admissions before the level registers.
+  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_ROOM_LIMIT = 3;
+  localparam int unsigned STATUS_DEPTH = 4;
+  localparam int unsigned STATUS_LEVEL_W = $clog2(STATUS_DEPTH + 1);
+  localparam int unsigned BEAT_W = $bits(ctg_beat_t);
+  localparam int unsigned CHIRP_W = $bits(ctg_chirp_t);
+  localparam logic [HITS_W-1:0] HITS_MAX = '1;
+
+  // INPUT FRAMING
+  logic                                          beat_first;
+  logic                                          beat_last;
+  logic                                          in_chirp_q;
+  logic                                          discard_q;
+  logic                                          bank_q;
+  ctg_desc_t                                     desc_q;
+  logic                                          chirp_enable;
+  logic       [               3:0]               chirp_avg_shift;
+  logic       [               7:0]               chirp_factor;
+  logic       [              15:0]               chirp_min_level;
+  logic                                          line_drained;
+  logic                                          status_room;
+  logic                                          space_ok_q;
+  logic                                          drop_chirp;
+  logic                                          start_chirp;
+  logic                                          continue_chirp;
+  logic                                          discard_beat;
+  logic                                          lost_first;
+  logic                                          flush_take;
+  logic                                          accept;
+
+  // DATAPATH
+  logic                                          detect_valid;
+  logic                                          detect_first;
+  logic                                          detect_last;
+  logic       [        NUM_RX-1:0]               detect_hit;
+  logic       [        NUM_RX-1:0][SAMPLE_W-1:0] detect_i;
+  logic       [        NUM_RX-1:0][SAMPLE_W-1:0] detect_q;
+  logic                                          detect_busy;
+  logic       [ TAPER_ENTRIES-1:0][WEIGHT_W-1:0] taper;
+  logic                                          blank_valid;
+  ctg_beat_t                                     blank_beat;
+  logic                                          tail_busy;
+  logic                                          pipe_busy;
+  logic                                          table_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          table_lookup;  // observed by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // OUTPUT QUEUES
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          out_in_ready;  // observed by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [        BEAT_W-1:0]               out_data;
+  logic       [   OUT_LEVEL_W-1:0]               out_level;
+  logic                                          out_last_sent;
+  logic                                          status_push;
+  ctg_chirp_t                                    status_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          status_in_ready;  // observed by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                          status_out_valid;
+  logic                                          status_out_ready;
+  logic       [       CHIRP_W-1:0]               status_out_data;
+  logic       [STATUS_LEVEL_W-1:0]               status_level;
+  logic       [STATUS_LEVEL_W-1:0]               released_q;
+  logic                                          chirp_sent;
+
+  // HIT COUNTS
+  logic       [        NUM_RX-1:0][  HITS_W-1:0] count_q;
+  logic       [        NUM_RX-1:0][  HITS_W-1:0] count_next;
+  logic       [        NUM_RX-1:0][  HITS_W-1:0] frame_hits_q;
+  logic                                          chirp_hit_q;
+  logic                                          chirp_hit_next;
+
+  assign beat_first = adc_ifm_beat.first;
+  assign beat_last  = adc_ifm_beat.last;
+
+  // SETTINGS OF THE CHIRP IN DETECTION
+  assign chirp_enable    = bank_q ? cfg_bank1.ifm.enable : cfg_bank0.ifm.enable;
+  assign chirp_avg_shift = bank_q ? cfg_bank1.ifm.avg_shift : cfg_bank0.ifm.avg_shift;
+  assign chirp_factor    = bank_q ? cfg_bank1.ifm.factor : cfg_bank0.ifm.factor;
+  assign chirp_min_level = bank_q ? cfg_bank1.ifm.min_level : cfg_bank0.ifm.min_level;
+
+  // ADMISSION
+  // A chirp starts on its first beat together with its descriptor, and only once the
+  // previous chirp has drained from the line, so the line never holds two chirps.
+  assign line_drained = !detect_busy && !tail_busy;
+  assign status_room  = (status_level < STATUS_LEVEL_W'(STATUS_DEPTH));
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      space_ok_q <= 1'b0;
+    end else begin
+      space_ok_q <= (out_level <= OUT_LEVEL_W'(OUT_ROOM_LIMIT));
+    end
+  end
+
+  // A first beat inside a chirp means the rest of that chirp was lost on the way.
+  assign drop_chirp = in_chirp_q && (seq_fe_flush || (adc_ifm_valid && beat_first));
+
+  assign start_chirp = !in_chirp_q && !seq_fe_flush && adc_ifm_valid && beat_first
+                       && tmg_ifm_desc_valid && line_drained && status_room && space_ok_q;
+
+  assign continue_chirp = in_chirp_q && !drop_chirp && adc_ifm_valid && space_ok_q;
+
+  // Beats outside a chirp are discarded during a flush and after a drop. A middle beat that
+  // arrives otherwise belongs to a chirp whose first beat was lost, so it takes and drops
+  // that chirp's descriptor to keep descriptors paired with chirps.
+  assign discard_beat = !in_chirp_q && adc_ifm_valid
+                        && (seq_fe_flush || (!beat_first && discard_q));
+
+  assign lost_first = !in_chirp_q && !seq_fe_flush && adc_ifm_valid && !beat_first && !discard_q
+                      && tmg_ifm_desc_valid;
+
+  // A flush takes and drops every descriptor, including those whose chirp never opened.
+  assign flush_take = !in_chirp_q && seq_fe_flush && tmg_ifm_desc_valid;
+
+  assign accept = start_chirp || continue_chirp;
+  assign adc_ifm_ready = accept || discard_beat || lost_first;
+  assign tmg_ifm_desc_ready = start_chirp || lost_first || flush_take;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      in_chirp_q <= 1'b0;
+    end else if (drop_chirp) begin
+      in_chirp_q <= 1'b0;
+    end else if (start_chirp) begin
+      in_chirp_q <= !beat_last;
+    end else if (continue_chirp && beat_last) begin
+      in_chirp_q <= 1'b0;
+    end
+  end
+
+  // Set out of reset, so a stray tail after a reset is discarded without a descriptor.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      discard_q <= 1'b1;
+    end else if (seq_fe_flush || drop_chirp) begin
+      discard_q <= 1'b1;
+    end else if (start_chirp) begin
+      discard_q <= 1'b0;
+    end else if (lost_first) begin
+      discard_q <= !beat_last;
+    end else if (discard_beat && beat_last) begin
+      discard_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      bank_q <= 1'b0;
+      desc_q <= '0;
+    end else if (start_chirp) begin
+      bank_q <= tmg_ifm_desc.generation[0];
+      desc_q <= tmg_ifm_desc;
+    end
+  end
+
+  // REPORTS TO CTG_SEQ
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ifm_seq_chirp_start <= 1'b0;
+      ifm_seq_start_gen   <= '0;
+      ifm_seq_chirp_drop  <= 1'b0;
+      ifm_seq_chirp       <= '0;
+    end else begin
+      ifm_seq_chirp_start <= tmg_ifm_desc_valid && tmg_ifm_desc_ready;
+      ifm_seq_chirp_drop  <= drop_chirp || lost_first || flush_take;
+      if (tmg_ifm_desc_valid && tmg_ifm_desc_ready) begin
+        ifm_seq_start_gen <= tmg_ifm_desc.generation;
+      end
+      if (drop_chirp) begin
+        ifm_seq_chirp <= '{desc: desc_q, ifm_hit: 1'b0, chirp_overrun: 1'b0};
+      end else if (lost_first || flush_take) begin
+        ifm_seq_chirp <= '{desc: tmg_ifm_desc, ifm_hit: 1'b0, chirp_overrun: 1'b0};
+      end
+    end
+  end
+
+  // DETECTION
+  ctg_ifm_detect u_detect (
+      .core_clk(core_clk),
+      .core_rst_n(core_rst_n),
+      .accept(accept),
+      .beat(adc_ifm_beat),
+      .kill(drop_chirp),
+      .average_save(start_chirp),
+      .average_restore(drop_chirp),
+      .enable(chirp_enable),
+      .avg_shift(chirp_avg_shift),
+      .factor(chirp_factor),
+      .min_level(chirp_min_level),
+      .valid_r3(detect_valid),
+      .first_r3(detect_first),
+      .last_r3(detect_last),
+      .hit_r3(detect_hit),
+      .i_r3(detect_i),
+      .q_r3(detect_q),
+      .busy(detect_busy)
+  );
+
+  // HITS PER CHIRP AND FRAME
+  assign chirp_hit_next = (!detect_first && chirp_hit_q) || (|detect_hit);
+
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_count
+    logic [HITS_W-1:0] base;
+
+    assign base = (detect_first && desc_q.first_of_frame) ? '0 : count_q[lane];
+    assign count_next[lane] = (detect_hit[lane] && (base != HITS_MAX)) ? base + 1'b1 : base;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      count_q     <= '0;
+      chirp_hit_q <= 1'b0;
+    end else if (detect_valid) begin
+      count_q     <= count_next;
+      chirp_hit_q <= chirp_hit_next;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_hits_q <= '0;
+    end else if (detect_valid && detect_last && desc_q.last_of_frame) begin
+      frame_hits_q <= count_next;
+    end
+  end
+
+  // BLANKING
+  ctg_ifm_taper #(
+      .ENTRIES(TAPER_ENTRIES)
+  ) u_taper (
+      .core_clk(core_clk),
+      .core_rst_n(core_rst_n),
+      .table_wr_en(table_wr_en),
+      .table_wr_addr(table_wr_addr),
+      .table_wr_data(table_wr_data),
+      .table_rd_en(table_rd_en),
+      .table_rd_addr(table_rd_addr),
+      .table_rd_data(table_rd_data),
+      .taper(taper)
+  );
+
+  ctg_ifm_blank #(
+      .TAPER_ENTRIES(TAPER_ENTRIES)
+  ) u_blank (
+      .core_clk(core_clk),
+      .core_rst_n(core_rst_n),
+      .in_valid(detect_valid),
+      .in_first(detect_first),
+      .in_last(detect_last),
+      .in_bank(bank_q),
+      .in_hit(detect_hit),
+      .in_i(detect_i),
+      .in_q(detect_q),
+      .kill(drop_chirp),
+      .space_ok(space_ok_q),
+      .cfg_ifm0(cfg_bank0.ifm),
+      .cfg_ifm1(cfg_bank1.ifm),
+      .taper(taper),
+      .out_valid(blank_valid),
+      .out_beat(blank_beat),
+      .tail_busy(tail_busy),
+      .pipe_busy(pipe_busy),
+      .table_busy(table_busy),
+      .table_lookup(table_lookup)
+  );
+
+  // BEATS TO CTG_RFFT
+  ctg_fifo_sync #(
+      .WIDTH(BEAT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .clear(1'b0),
+      .in_valid(blank_valid),
+      .in_ready(out_in_ready),
+      .in_data(blank_beat),
+      .out_valid(ifm_rfft_valid),
+      .out_ready(ifm_rfft_ready),
+      .out_data(out_data),
+      .level(out_level)
+  );
+
+  assign ifm_rfft_beat = ctg_beat_t'(out_data);
+  assign out_last_sent = ifm_rfft_valid && ifm_rfft_ready && ifm_rfft_beat.last;
+
+  // CHIRP STATUS
+  // The status is queued when the chirp's last sample has been judged, and released to
+  // ctg_rfft only after the chirp's last beat has gone out.
+  assign status_push = detect_valid && detect_last;
+  assign status_in = '{desc: desc_q, ifm_hit: chirp_hit_next, chirp_overrun: 1'b0};
+
+  ctg_fifo_sync #(
+      .WIDTH(CHIRP_W),
+      .DEPTH(STATUS_DEPTH)
+  ) u_status_fifo (
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .clear(1'b0),
+      .in_valid(status_push),
+      .in_ready(status_in_ready),
+      .in_data(status_in),
+      .out_valid(status_out_valid),
+      .out_ready(status_out_ready),
+      .out_data(status_out_data),
+      .level(status_level)
+  );
+
+  assign ifm_rfft_chirp_valid = status_out_valid && (released_q != '0);
+  assign ifm_rfft_chirp       = ctg_chirp_t'(status_out_data);
+  assign status_out_ready     = ifm_rfft_chirp_ready && (released_q != '0);
+  assign chirp_sent           = ifm_rfft_chirp_valid && ifm_rfft_chirp_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      released_q <= '0;
+    end else if (out_last_sent && !chirp_sent) begin
+      released_q <= released_q + 1'b1;
+    end else if (chirp_sent && !out_last_sent) begin
+      released_q <= released_q - 1'b1;
+    end
+  end
+
+  // FRAME HITS
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ifm_seq_hits_valid <= 1'b0;
+      ifm_seq_hits       <= '0;
+    end else begin
+      ifm_seq_hits_valid <= chirp_sent && ifm_rfft_chirp.desc.last_of_frame;
+      if (chirp_sent && ifm_rfft_chirp.desc.last_of_frame) begin
+        ifm_seq_hits <= frame_hits_q;
+      end
+    end
+  end
+
+  // IDLE AND TABLE OWNERSHIP
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ifm_seq_idle <= 1'b0;
+      ifm_seq_busy <= 1'b0;
+    end else begin
+      ifm_seq_idle <= !in_chirp_q && !detect_busy && !tail_busy && !pipe_busy
+                      && (out_level == '0) && (status_level == '0);
+      ifm_seq_busy <= ((in_chirp_q || detect_busy) && chirp_enable) || table_busy;
+    end
+  end
+
+endmodule

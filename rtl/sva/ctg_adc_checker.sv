@@ -1,0 +1,103 @@
+// Checker bound to ctg_adc.
+module ctg_adc_checker
+  import ctg_pkg::*;
+(
+    input logic       adc_clk,
+    input logic       adc_rst_n,
+    input logic       tmg_adc_window,
+    input ctg_decim_e tmg_adc_decim,
+    input logic       direct_valid,
+    input logic       stage1_out_valid,
+    input logic       stage2_valid,
+    input logic       beat_valid_s2,
+    input logic       beat_first,
+    input logic       beat_last,
+    input logic       overflow_event
+);
+
+  // The reset only disables the properties here and clears the reference counters.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned TALLY_W = 16;
+
+  logic                     window_prev_q;
+  ctg_decim_e               decim_q;
+  logic       [TALLY_W-1:0] window_count_q;
+  logic       [TALLY_W-1:0] expected_q;
+  logic       [TALLY_W-1:0] beat_count_q;
+  logic       [TALLY_W-1:0] beat_count_next;
+  logic                     chirp_open_q;
+
+  // REFERENCE COUNTS
+  // Beats per chirp are ceil(L / D) for a window of L cycles, so N for a whole window.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      window_prev_q  <= 1'b0;
+      decim_q        <= DECIM_1;
+      window_count_q <= '0;
+      expected_q     <= '0;
+    end else begin
+      window_prev_q <= tmg_adc_window;
+      if (tmg_adc_window) begin
+        window_count_q <= window_prev_q ? window_count_q + 1'b1 : TALLY_W'(1);
+        decim_q        <= tmg_adc_decim;
+      end else if (window_prev_q) begin
+        unique case (decim_q)
+          DECIM_2: expected_q <= (window_count_q + TALLY_W'(1)) >> 1;
+          DECIM_4: expected_q <= (window_count_q + TALLY_W'(3)) >> 2;
+          default: expected_q <= window_count_q;
+        endcase
+      end
+    end
+  end
+
+  assign beat_count_next = beat_first ? TALLY_W'(1) : beat_count_q + 1'b1;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      beat_count_q <= '0;
+      chirp_open_q <= 1'b0;
+    end else if (beat_valid_s2) begin
+      beat_count_q <= beat_count_next;
+      chirp_open_q <= !beat_last;
+    end
+  end
+
+  // PROPERTIES
+  a_one_path :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) $countones(
+      {direct_valid, stage1_out_valid, stage2_valid}
+  ) <= 1)
+  else $error("two decimation paths delivered in one cycle");
+
+  a_first_opens :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    beat_valid_s2 |-> (beat_first != chirp_open_q))
+  else $error("beat outside a chirp or first beat inside one");
+
+  a_beats_per_chirp :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    beat_valid_s2 && beat_last |-> beat_count_next == expected_q)
+  else $error("chirp closed with a wrong number of beats");
+
+  a_overflow_spacing :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) overflow_event |=> !overflow_event)
+  else $error("overflow events too close for the toggle synchronizer");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ctg_adc ctg_adc_checker u_adc_checker (
+    .adc_clk(adc_clk),
+    .adc_rst_n(adc_rst_n),
+    .tmg_adc_window(tmg_adc_window),
+    .tmg_adc_decim(tmg_adc_decim),
+    .direct_valid(direct_valid),
+    .stage1_out_valid(stage1_out_valid),
+    .stage2_valid(stage2_valid),
+    .beat_valid_s2(beat_valid_s2),
+    .beat_first(beat_s2.first),
+    .beat_last(beat_s2.last),
+    .overflow_event(overflow_event)
+);

@@ -1,0 +1,135 @@
+// Checker bound to ctg_ifm.
+module ctg_ifm_checker
+  import ctg_pkg::*;
+#(
+    parameter int unsigned STATUS_LEVEL_W = 3
+) (
+    input logic                            core_clk,
+    input logic                            core_rst_n,
+    input logic                            seq_fe_flush,
+    input logic                            adc_ifm_valid,
+    input logic                            adc_ifm_ready,
+    input logic                            tmg_ifm_desc_valid,
+    input logic                            tmg_ifm_desc_ready,
+    input logic                            ifm_rfft_valid,
+    input logic                            ifm_rfft_ready,
+    input ctg_beat_t                       ifm_rfft_beat,
+    input logic                            ifm_rfft_chirp_valid,
+    input logic                            ifm_rfft_chirp_ready,
+    input ctg_chirp_t                      ifm_rfft_chirp,
+    input logic                            ifm_seq_chirp_start,
+    input logic                            ifm_seq_chirp_drop,
+    input logic                            table_wr_en,
+    input logic                            table_lookup,
+    input logic                            blank_valid,
+    input logic                            out_in_ready,
+    input logic                            status_push,
+    input logic                            status_in_ready,
+    input logic       [STATUS_LEVEL_W-1:0] status_level,
+    input logic       [STATUS_LEVEL_W-1:0] released_q,
+    input logic                            start_chirp,
+    input logic                            line_drained,
+    input logic                            drop_chirp,
+    input logic                            in_chirp_q
+);
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // OUTPUT CHANNELS
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_beat_t))
+  ) u_beat_handshake (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .valid(ifm_rfft_valid),
+      .ready(ifm_rfft_ready),
+      .data (ifm_rfft_beat)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_chirp_t))
+  ) u_chirp_handshake (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .valid(ifm_rfft_chirp_valid),
+      .ready(ifm_rfft_chirp_ready),
+      .data (ifm_rfft_chirp)
+  );
+
+  // QUEUES NEVER REFUSE
+  a_out_fifo_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) blank_valid |-> out_in_ready)
+  else $error("blanked beat found the output FIFO full");
+
+  a_status_fifo_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) status_push |-> status_in_ready)
+  else $error("chirp status found its FIFO full");
+
+  // CHIRP STATUS AFTER THE LAST BEAT
+  a_release_has_status :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) released_q <= status_level)
+  else $error("a last beat left without a queued status");
+
+  // FRAMING
+  a_descriptor_with_first :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    tmg_ifm_desc_valid && tmg_ifm_desc_ready && !seq_fe_flush
+    |-> adc_ifm_valid && adc_ifm_ready)
+  else $error("descriptor taken without a beat outside a flush");
+
+  a_one_chirp_in_line :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) start_chirp |-> line_drained)
+  else $error("chirp started before the previous one drained");
+
+  a_drop_inside_chirp :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) drop_chirp |-> in_chirp_q)
+  else $error("drop outside a chirp");
+
+  a_start_and_drop_pulses :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    ifm_seq_chirp_drop && !ifm_seq_chirp_start |-> $past(
+      in_chirp_q
+  ))
+  else $error("drop reported for a chirp that was never started");
+
+  // TAPER TABLE
+  a_table_write_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) table_wr_en |-> !table_lookup)
+  else $error("taper table written during a lookup");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ctg_ifm ctg_ifm_checker #(
+    .STATUS_LEVEL_W(STATUS_LEVEL_W)
+) u_ifm_checker (
+    .core_clk(core_clk),
+    .core_rst_n(core_rst_n),
+    .seq_fe_flush(seq_fe_flush),
+    .adc_ifm_valid(adc_ifm_valid),
+    .adc_ifm_ready(adc_ifm_ready),
+    .tmg_ifm_desc_valid(tmg_ifm_desc_valid),
+    .tmg_ifm_desc_ready(tmg_ifm_desc_ready),
+    .ifm_rfft_valid(ifm_rfft_valid),
+    .ifm_rfft_ready(ifm_rfft_ready),
+    .ifm_rfft_beat(ifm_rfft_beat),
+    .ifm_rfft_chirp_valid(ifm_rfft_chirp_valid),
+    .ifm_rfft_chirp_ready(ifm_rfft_chirp_ready),
+    .ifm_rfft_chirp(ifm_rfft_chirp),
+    .ifm_seq_chirp_start(ifm_seq_chirp_start),
+    .ifm_seq_chirp_drop(ifm_seq_chirp_drop),
+    .table_wr_en(table_wr_en),
+    .table_lookup(table_lookup),
+    .blank_valid(blank_valid),
+    .out_in_ready(out_in_ready),
+    .status_push(status_push),
+    .status_in_ready(status_in_ready),
+    .status_level(status_level),
+    .released_q(released_q),
+    .start_chirp(start_chirp),
+    .line_drained(line_drained),
+    .drop_chirp(drop_chirp),
+    .in_chirp_q(in_chirp_q)
+);
