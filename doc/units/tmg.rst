@@ -1,0 +1,288 @@
+ctg_tmg
+=======
+
+ctg_tmg is the chirp and frame timing engine. It runs on ``adc_clk`` and drives the MMIC lines, the cascade sync and the ADC window, and it writes one descriptor per chirp into the descriptor FIFO whose read side is ``tmg_ifm_desc``. It also holds the ADC-domain configuration receiver and every crossing between the engine and ctg_seq.
+
+The unit is split into five modules and one FIFO:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Clock
+     - Job
+   * - ``ctg_tmg``
+     - both
+     - unit top, descriptor FIFO (``ctg_fifo_async``, four entries)
+   * - ``ctg_tmg_receiver``
+     - ADC
+     - synchronizes the run level, both toggles and the core reset, and holds the pending copy of the bank
+   * - ``ctg_tmg_plan``
+     - ADC
+     - look-ahead register with the next chirp (slot, loop, profile values, dither, window end)
+   * - ``ctg_tmg_dither``
+     - none
+     - sixteen LFSR steps, unrolled
+   * - ``ctg_tmg_sequencer``
+     - ADC
+     - state machine, counters, registered MMIC outputs, descriptor write, adoption and event pulses
+   * - ``ctg_tmg_report``
+     - both
+     - toggle synchronizers for the event pulses, core-side sampling of the frame report, level synchronizers
+
+``ctg_tmg_pkg`` holds the local types (the working copy, the chirp record, the state enum). ``rtl/tmg/ctg_tmg.f`` lists the files in compile order.
+
+Ports
+-----
+
+``adc_rst_n`` and ``core_rst_n`` are the domain resets after their reset synchronizers, so they assert asynchronously and release on their own clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Clock
+     - Meaning
+   * - ``adc_clk``, ``adc_rst_n``
+     - in
+     - 1
+     - ADC
+     - clock and reset
+   * - ``time_ns``
+     - in
+     - 64
+     - ADC
+     - gPTP time bus
+   * - ``sync_in``
+     - in
+     - 1
+     - ADC
+     - cascade sync from a master
+   * - ``sync_out``
+     - out
+     - 1
+     - ADC
+     - high in each frame start cycle when SYNC_OUT_EN is set
+   * - ``mmic_ramp_start``
+     - out
+     - 1
+     - ADC
+     - high in the ramp start cycle of every chirp
+   * - ``mmic_tx_enable``
+     - out
+     - 12
+     - ADC
+     - enables of the current slot
+   * - ``mmic_tx_phase``
+     - out
+     - 12 x 6
+     - ADC
+     - phase codes of the current slot
+   * - ``mmic_adc_window``
+     - out
+     - 1
+     - ADC
+     - ADC window
+   * - ``tmg_adc_window``
+     - out
+     - 1
+     - ADC
+     - same flop as ``mmic_adc_window``
+   * - ``tmg_adc_chirp_start``
+     - out
+     - 1
+     - ADC
+     - high in the first window cycle of every chirp
+   * - ``tmg_adc_cfg``
+     - out
+     - ``ctg_adc_cfg_t``
+     - ADC
+     - ADC part of the adopted generation
+   * - ``tmg_adc_decim``
+     - out
+     - ``ctg_decim_e``
+     - ADC
+     - decimation of the adopted generation
+   * - ``core_clk``, ``core_rst_n``
+     - in
+     - 1
+     - core
+     - clock and reset
+   * - ``seq_tmg_bank``
+     - in
+     - ``ctg_bank_t``
+     - core, held
+     - bank of the commit in progress
+   * - ``seq_tmg_apply_toggle``
+     - in
+     - 1
+     - core
+     - toggles once per commit
+   * - ``seq_tmg_run``
+     - in
+     - 1
+     - core
+     - CTRL.RUN
+   * - ``seq_tmg_abort_toggle``
+     - in
+     - 1
+     - core
+     - toggles once per abort
+   * - ``tmg_seq_adopt``
+     - out
+     - 1, pulse
+     - core
+     - the engine adopted a generation, given by ``tmg_seq_engine_gen`` in the same cycle
+   * - ``tmg_seq_abort_done``
+     - out
+     - 1, pulse
+     - core
+     - the engine has stopped after an abort
+   * - ``tmg_seq_event``
+     - out
+     - ``ctg_adc_events_t``, pulses
+     - core
+     - frame_start, frame_overrun, frame_aborted, sync_timeout, fifo_overflow
+   * - ``tmg_seq_frame``, ``tmg_seq_frame_gen``, ``tmg_seq_frame_time``
+     - out
+     - 32, 8, 64
+     - core
+     - number, generation and timestamp of the frame, valid in the cycle of frame_start and held until the next one
+   * - ``tmg_seq_running``
+     - out
+     - 1
+     - core
+     - the engine runs a frame or waits for its next start
+   * - ``tmg_seq_configured``
+     - out
+     - 1
+     - core
+     - the engine holds an adopted generation
+   * - ``tmg_seq_engine_gen``
+     - out
+     - 8
+     - core
+     - generation the engine last adopted, 0 while it holds none
+   * - ``tmg_ifm_desc_valid``, ``tmg_ifm_desc_ready``
+     - out, in
+     - 1
+     - core
+     - descriptor handshake
+   * - ``tmg_ifm_desc``
+     - out
+     - ``ctg_desc_t``
+     - core
+     - chirp descriptor
+
+Schedule
+--------
+
+The sequencer has five states: STOPPED, WAIT_SYNC (a slave waiting), WAIT_PERIOD (a master between frames), CHIRP_IDLE and CHIRP_RAMP. A chirp loads its record from the plan at its start cycle T\ :sub:`c`. CHIRP_IDLE counts down the cycles left to the ramp start (IDLE + d at T\ :sub:`c`), and CHIRP_RAMP counts up from 0 at R\ :sub:`c`. The transmitters are on while the idle count is at most TX_LEAD and through the whole ramp. The window is on while the ramp count is in [ADC_START, ADC_START + N D).
+
+Every MMIC output is a flop whose input is decoded from the next state, so an output lands in exactly the cycle its state holds and no output is combinational. The same holds for ``tmg_adc_window`` and ``tmg_adc_chirp_start``.
+
+The plan register always holds the chirp that starts next. Inside a frame that is the next slot (or slot 0 of the next loop) with the frame's dither. Otherwise it is chirp 0 of the next frame, with the dither drawn from the next frame number, built from the pending copy when that copy is usable. The plan is registered, so the chirp start only muxes registered values. The LFSR, the profile selection and the adders sit one cycle ahead.
+
+Frame starts follow the interface specification:
+
+* A master starts its first frame in the cycle after it sees RUN with a configuration held, and each next one at F + FRAME_PERIOD. A down-counter loaded with FRAME_PERIOD at F gives the distance to the programmed start and sticks at zero. At the last chirp's last cycle a count of 1 starts the next frame at once on time, a count of 0 starts it at once with FRAME_OVERRUN, and a larger count goes to WAIT_PERIOD.
+* A slave takes a rising edge of ``sync_in`` (low in s - 1, high in s), found in cycle s + 1, and starts in s + 2. It takes the edge while it waits and also in its last chirp's last cycle. A master that starts a frame right at its own last chirp's end raises ``sync_out`` two cycles before the slave's last chirp ends, so the slave must take that edge to keep up. A slave never flags FRAME_OVERRUN.
+* With RUN low at a frame end, or in WAIT_PERIOD or WAIT_SYNC, the engine stops. FRAME_LIMIT counts the frames of a run (from leaving STOPPED) and stops the engine at the end of the last one. The engine then stays stopped until it sees RUN low or adopts a new generation, and with RUN still set an adoption starts a new run at once.
+
+A frame takes its number at its first ramp start R\ :sub:`0`, where the frame counter increments and frame_start is reported. A frame stopped between F and R\ :sub:`0` reports nothing, and its number and dither go to the next frame. Only an ADC-domain reset clears the frame counter.
+
+Descriptors and reports
+-----------------------
+
+The descriptor is written into the FIFO in the ramp start cycle R\ :sub:`c`, and its timestamp field is ``time_ns`` itself, so the FIFO captures the bus value of that cycle. A descriptor that finds the FIFO full is dropped and reported as fifo_overflow. That happens only while the FIFO's read side is closed by a core reset, or if ctg_ifm falls four chirps behind.
+
+The frame report registers (number, generation, ``time_ns`` of R\ :sub:`0`) load at the edge after R\ :sub:`0`, and the frame_start pulse follows one ADC cycle later. The core samples the registers when the pulse arrives. frame_overrun is raised with frame_start of the delayed frame. frame_aborted is raised two cycles after the abort is seen, and abort_done one cycle after that, so the core always receives frame_start, frame_aborted and abort_done of one frame in that order.
+
+SYNC_TIMEOUT counts from 0 in the first waiting cycle w, and the events fall in cycles w + T, w + 2T and so on. The count also restarts when a waiting slave adopts a generation. A SYNC_TIMEOUT of 1 is taken as 2 to keep the events two cycles apart for the toggle crossing.
+
+Configuration receiver
+----------------------
+
+The receiver copies the ADC part of ``seq_tmg_bank`` (``tmg``, ``adc`` and ``fe.generation``) in the cycle after it sees the synchronized apply toggle change. The copy is usable only after three further cycles with no core reset seen. A core reset seen at any time drops it, and so does an abort. An apply and an abort seen in the same cycle count as apply then abort, so the copy is dropped.
+
+Adoption happens in one of two ways:
+
+* An idle engine (STOPPED or WAIT_SYNC) adopts a usable copy at once.
+* A frame start adopts the copy when the plan of its chirp 0 was built from it. The copy must therefore be usable in cycle F - 2. A copy that becomes usable later is adopted at the next boundary, which the specification allows for a commit that meets a frame boundary.
+
+A frame start and an idle adoption never happen in the same cycle. The start wins and the copy waits for the next boundary.
+
+The toggle edge detectors keep their previous values in step with the synchronized toggles while the ADC domain alone is in reset, so a toggle level left from before that reset is never taken as a request. While a core reset is seen they are held at zero, because the core reset returns both toggles to zero. The synchronizers themselves are cleared only while both resets are asserted.
+
+Crossings
+---------
+
+Latencies are counted from the source edge that changes the signal. Each synchronizer can add one more destination cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Path
+     - Latency
+   * - ``seq_tmg_apply_toggle`` to copy taken
+     - 2 flops, edge detect
+     - 3 ADC edges, usable 3 cycles later
+   * - APPLY to ``tmg_seq_adopt``, idle engine
+     - copy, hold, adopt, toggle back
+     - 8 ADC edges and 4 core edges
+   * - ``seq_tmg_abort_toggle`` to MMIC outputs inactive
+     - 2 flops, edge detect
+     - 3 ADC edges
+   * - ``seq_tmg_abort_toggle`` to ``tmg_seq_abort_done``
+     - as above, 3 stages, toggle back
+     - 6 ADC edges and 4 core edges
+   * - ``seq_tmg_run`` rising to first frame start of a master
+     - 2 flops
+     - F at the 3rd ADC edge
+   * - ``core_rst_n`` falling to MMIC outputs inactive
+     - 2 flops, synchronous stop
+     - 3 ADC edges
+   * - ADC event to ``tmg_seq_event`` or ``tmg_seq_adopt``
+     - toggle synchronizer, alignment flop
+     - 1 ADC edge and 4 core edges
+   * - ``mmic_ramp_start`` to ``tmg_ifm_desc_valid``
+     - ``ctg_fifo_async``
+     - 1 ADC edge and 4 core edges
+   * - running and configured levels
+     - 2 flops
+     - 2 core edges
+
+``tmg_seq_adopt`` and the frame_start pulse come with multi-bit values that are sampled without a synchronizer. They load at least one ADC cycle before the pulse toggles and hold until the next pulse, so the SDC needs a maximum delay of at most one core period on the paths from ``u_sequencer`` report and working registers to ``u_report``. The bank copy in the receiver is the same kind of path (``seq_tmg_bank`` is held while a commit is pending) and needs the same constraint.
+
+Resets and abort
+----------------
+
+* ``adc_rst_n`` resets every engine flop asynchronously, so the MMIC outputs go inactive at the assertion. After the release the engine is stopped without a configuration and the frame counter is 0.
+* A core reset seen in the ADC domain stops the engine at the next edge with the outputs inactive, drops the configuration and the pending copy, and raises no event. The frame counter and dither are kept.
+* An abort stops the engine at the next edge and drops the pending copy. The generation is kept. The run level is ignored for three cycles after the abort, because ctg_seq clears RUN with the abort but the two cross separately.
+
+``tmg_seq_configured`` is set by the adopt pulse and gated by the synchronized configured level, so an adopt pulse that arrives after an ADC-domain reset never shows the engine as configured.
+
+Rules for ctg_seq
+-----------------
+
+The receiver relies on the following behaviour of ctg_seq:
+
+* No toggle is sent while ctg_seq sees the ADC domain in reset. An APPLY written then waits for the release.
+* No APPLY toggle is sent between an abort toggle and ``tmg_seq_abort_done``.
+* ``seq_tmg_run`` falls no later than the abort toggle.
+* ``seq_tmg_bank`` holds from the toggle until the adoption is reported or the commit is cancelled.
+* Pulses that arrive while ctg_seq sees the ADC domain in reset are ignored. No ``tmg_seq_abort_done`` follows an abort that meets an ADC-domain reset.
+
+Notes for ctg_adc
+-----------------
+
+``tmg_adc_cfg`` and ``tmg_adc_decim`` change only at an adoption, which is never inside a window, but they can change in the cycle right after a window ends. ctg_adc should latch them at ``tmg_adc_chirp_start`` and keep them to the end of that chirp's decimation. ``tmg_adc_chirp_start`` marks the cycle where the filter history is cleared.
+
+Assertions
+----------
+
+``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that every event pulse source stays two cycles apart, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.

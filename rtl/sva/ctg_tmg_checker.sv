@@ -1,0 +1,217 @@
+// Checker bound to ctg_tmg.
+module ctg_tmg_checker
+  import ctg_pkg::*;
+  import ctg_tmg_pkg::*;
+(
+  input logic                                       adc_clk,
+  input logic                                       adc_rst_n,
+  input logic                                       core_clk,
+  input logic                                       core_rst_n,
+  input logic                                       sync_out,
+  input logic                                       mmic_ramp_start,
+  input logic            [ NUM_TX-1:0]              mmic_tx_enable,
+  input logic            [ NUM_TX-1:0][PHASE_W-1:0] mmic_tx_phase,
+  input logic                                       mmic_adc_window,
+  input logic                                       tmg_adc_chirp_start,
+  input logic                                       desc_write,
+  input logic                                       desc_read_open,
+  input logic                                       tmg_ifm_desc_valid,
+  input logic                                       tmg_ifm_desc_ready,
+  input ctg_desc_t                                  tmg_ifm_desc,
+  input ctg_tmg_state_e                             state,
+  input logic            [CYCLE_W-1:0]              ramp_cycle,
+  input logic                                       chirp_first,
+  input logic                                       launch,
+  input logic                                       adopt,
+  input logic                                       core_up,
+  input logic                                       abort,
+  input logic                                       configured,
+  input logic            [  GEN_W-1:0]              generation,
+  input logic            [        3:0]              log2_fft,
+  input ctg_decim_e                                 decim,
+  input logic                                       pending_valid,
+  input logic                                       pending_ready,
+  input logic                                       take_copy,
+  input ctg_adc_events_t                            event_pulse,
+  input logic                                       adopt_pulse,
+  input logic                                       abort_done_pulse
+);
+
+  // The resets only disable the properties and the window counter.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned WINDOW_COUNT_W = 14;
+
+  logic                      outputs_idle;
+  logic                      in_frame;
+  logic [WINDOW_COUNT_W-1:0] window_len;
+  logic [WINDOW_COUNT_W-1:0] window_count_q;
+
+  assign outputs_idle = !sync_out && !mmic_ramp_start && (mmic_tx_enable == '0)
+                        && (mmic_tx_phase == '0) && !mmic_adc_window && !tmg_adc_chirp_start;
+  assign in_frame = (state == ST_CHIRP_IDLE) || (state == ST_CHIRP_RAMP);
+  assign window_len = WINDOW_COUNT_W'(1) << (SHIFT_W'(log2_fft) + SHIFT_W'(decim));
+
+  // WINDOW LENGTH
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      window_count_q <= '0;
+    end else if (mmic_adc_window) begin
+      window_count_q <= window_count_q + 1'b1;
+    end else begin
+      window_count_q <= '0;
+    end
+  end
+
+  // RESETS AND STOPS
+  a_reset_outputs_idle :
+  assert property (@(posedge adc_clk) !adc_rst_n |-> outputs_idle)
+  else $error("MMIC output active during ADC reset");
+
+  a_core_reset_stops :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    !core_up |=> outputs_idle && !configured && !pending_valid && (state == ST_STOPPED))
+  else $error("engine still active after the core reset was seen");
+
+  a_abort_stops :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    abort |=> outputs_idle && !pending_valid && (state == ST_STOPPED))
+  else $error("engine still active after an abort");
+
+  a_state_legal :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    state inside {ST_STOPPED, ST_WAIT_SYNC, ST_WAIT_PERIOD, ST_CHIRP_IDLE, ST_CHIRP_RAMP})
+  else $error("illegal sequencer state");
+
+  // SCHEDULE SHAPE
+  a_ramp_start_single :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) mmic_ramp_start |=> !mmic_ramp_start)
+  else $error("ramp start longer than one cycle");
+
+  a_ramp_start_place :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    mmic_ramp_start |-> (state == ST_CHIRP_RAMP) && (ramp_cycle == '0))
+  else $error("ramp start outside the first ramp cycle");
+
+  a_descriptor_at_ramp :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) desc_write == mmic_ramp_start)
+  else $error("descriptor write not in the ramp start cycle");
+
+  a_window_in_ramp :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    mmic_adc_window |-> (state == ST_CHIRP_RAMP) && (window_count_q < window_len))
+  else $error("ADC window outside the ramp or longer than N D");
+
+  a_window_full :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    !mmic_adc_window && (window_count_q != '0) && $past(
+    core_up && !abort
+  ) |-> window_count_q == window_len)
+  else $error("ADC window closed before N D cycles");
+
+  a_chirp_start_first :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    tmg_adc_chirp_start == (mmic_adc_window && (window_count_q == '0)))
+  else $error("chirp start pulse not on the first window cycle");
+
+  a_tx_in_chirp :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    (mmic_tx_enable != '0) || (mmic_tx_phase != '0) |-> in_frame)
+  else $error("transmitter lines active outside a chirp");
+
+  a_sync_out_at_start :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    sync_out |-> (state == ST_CHIRP_IDLE) && chirp_first && $past(
+    launch
+  ))
+  else $error("sync_out outside a frame start cycle");
+
+  // GENERATIONS
+  a_adopt_ready :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) adopt |-> pending_ready)
+  else $error("adopted a copy that was not usable");
+
+  a_adopt_idle_or_start :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    adopt |-> launch || (state == ST_STOPPED) || (state == ST_WAIT_SYNC))
+  else $error("adopted a generation inside a frame");
+
+  a_generation_stable_in_frame :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) in_frame && !launch |=> $stable(
+    generation
+  ))
+  else $error("generation changed inside a frame");
+
+  a_no_copy_while_pending :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) take_copy |-> !pending_valid)
+  else $error("APPLY toggle arrived while a copy was pending");
+
+  // EVENT PULSES
+  // The toggle crossing needs each source two ADC cycles apart.
+  a_event_spacing :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    (event_pulse != '0) |=> ((event_pulse & $past(
+    event_pulse
+  )) == '0))
+  else $error("event pulses in consecutive cycles");
+
+  a_adopt_spacing :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) adopt_pulse |=> !adopt_pulse)
+  else $error("adopt pulses in consecutive cycles");
+
+  a_abort_done_spacing :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    abort_done_pulse |=> !abort_done_pulse)
+  else $error("abort done pulses in consecutive cycles");
+
+  // DESCRIPTOR CHANNEL
+  // An ADC-domain reset flushes the FIFO and may drop a waiting descriptor, so the rule is
+  // checked only while the read side is open.
+  ctg_handshake_checker #(
+    .WIDTH($bits(ctg_desc_t))
+  ) u_desc_handshake (
+    .clk  (core_clk),
+    .rst_n(core_rst_n && desc_read_open),
+    .valid(tmg_ifm_desc_valid),
+    .ready(tmg_ifm_desc_ready),
+    .data (tmg_ifm_desc)
+  );
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ctg_tmg ctg_tmg_checker u_tmg_checker (
+  .adc_clk(adc_clk),
+  .adc_rst_n(adc_rst_n),
+  .core_clk(core_clk),
+  .core_rst_n(core_rst_n),
+  .sync_out(sync_out),
+  .mmic_ramp_start(mmic_ramp_start),
+  .mmic_tx_enable(mmic_tx_enable),
+  .mmic_tx_phase(mmic_tx_phase),
+  .mmic_adc_window(mmic_adc_window),
+  .tmg_adc_chirp_start(tmg_adc_chirp_start),
+  .desc_write(sequencer_fifo_desc_valid),
+  .desc_read_open(u_desc_fifo.rd_open),
+  .tmg_ifm_desc_valid(tmg_ifm_desc_valid),
+  .tmg_ifm_desc_ready(tmg_ifm_desc_ready),
+  .tmg_ifm_desc(tmg_ifm_desc),
+  .state(u_sequencer.state_q),
+  .ramp_cycle(u_sequencer.ramp_cycle_q),
+  .chirp_first(u_sequencer.chirp_q.first),
+  .launch(u_sequencer.launch),
+  .adopt(u_sequencer.adopt),
+  .core_up(receiver_sequencer_core_up),
+  .abort(receiver_sequencer_abort),
+  .configured(u_sequencer.configured_q),
+  .generation(u_sequencer.working_q.generation),
+  .log2_fft(u_sequencer.working_q.tmg.log2_fft),
+  .decim(u_sequencer.working_q.tmg.decim),
+  .pending_valid(u_receiver.pending_valid_q),
+  .pending_ready(receiver_pending_ready),
+  .take_copy(u_receiver.take_copy),
+  .event_pulse(sequencer_report_event),
+  .adopt_pulse(sequencer_report_adopt),
+  .abort_done_pulse(sequencer_report_abort_done)
+);
