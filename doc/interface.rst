@@ -189,7 +189,7 @@ The frame starts in cycle F. Every chirp of the frame uses the same dither d (se
    * - ``mmic_ramp_start``
      - high in cycle R\ :sub:`c` only
    * - ``mmic_tx_enable``, ``mmic_tx_phase``
-     - the slot's enables and codes in cycles R\ :sub:`c` - TX_LEAD\ :sub:`p` to E\ :sub:`c` - 1, zero otherwise
+     - the slot's enables and the codes of all 12 transmitters, enabled or not, in cycles R\ :sub:`c` - TX_LEAD\ :sub:`p` to E\ :sub:`c` - 1, zero otherwise
    * - ``mmic_adc_window``
      - high in cycles R\ :sub:`c` + ADC_START\ :sub:`p` to R\ :sub:`c` + ADC_START\ :sub:`p` + N D - 1
    * - chirp timestamp
@@ -209,18 +209,18 @@ One dither value is drawn per frame and used in the idle time of every chirp of 
 Frame starts and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A master (TIMING_CTRL.SLAVE clear) starts its first frame within four ADC cycles of seeing RUN set while it holds a configuration, and each next frame at F + FRAME_PERIOD. The engine never truncates a chirp. When the last chirp of a frame ends after the next programmed start (E\ :sub:`last` > F + FRAME_PERIOD), the next frame starts in cycle E\ :sub:`last` instead, the frame grid restarts from there, and a FRAME_OVERRUN event is reported. The delayed frame carries the FRAME_OVERRUN flag in its descriptors, packets and FRAME_STATUS. E\ :sub:`last` equal to F + FRAME_PERIOD is no overrun.
+A master (TIMING_CTRL.SLAVE clear) starts its first frame within four ADC cycles of seeing RUN set while it holds a configuration, and each next frame at F + FRAME_PERIOD. A frame takes its number, and raises FRAME_START, at its first ramp start. A frame stopped between its start cycle F and its first ramp start is not reported, and its number and dither go to the next frame. The engine never truncates a chirp. When the last chirp of a frame ends after the next programmed start (E\ :sub:`last` > F + FRAME_PERIOD), the next frame starts in cycle E\ :sub:`last` instead, the frame grid restarts from there, and a FRAME_OVERRUN event is reported. The delayed frame carries the FRAME_OVERRUN flag in its descriptors, packets and FRAME_STATUS. E\ :sub:`last` equal to F + FRAME_PERIOD is no overrun.
 
-When FRAME_LIMIT is non-zero the engine stops after that many frames of the run. When RUN is cleared the engine completes the frame in progress and starts no new one. CTRL.ABORT stops it at once (see Abort).
+When FRAME_LIMIT is non-zero the engine stops after that many frames of the run. It starts a new run when it sees RUN cleared and set again, or when it adopts a generation while RUN is set. When RUN is cleared the engine completes the frame in progress and starts no new one. CTRL.ABORT stops it at once (see Abort).
 
 Frame numbers count every frame started since the ADC domain left reset, from 0, and are 32 bits wide.
 
 Cascade
 ~~~~~~~
 
-A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. While it waits with RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2. Edges that arrive while a frame is in progress are ignored. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
+A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. With RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2 when the slave's previous frame ends in cycle *s* + 2 or earlier. Other edges are ignored. A slave never reports FRAME_OVERRUN. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
 
-While waiting, the slave counts ADC cycles from the cycle it began to wait (the run start or the end of its previous frame's last chirp). When the count reaches a non-zero SYNC_TIMEOUT, a SYNC_TIMEOUT event is reported and the count restarts. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once.
+While waiting, the slave counts ADC cycles from the first cycle w in which it waits (after the run start or the end of its previous frame's last chirp). With a non-zero SYNC_TIMEOUT of T cycles, SYNC_TIMEOUT events fall in cycles w + T, w + 2T and so on, and the count restarts when the slave adopts a generation. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once.
 
 Configuration generations
 -------------------------
@@ -231,7 +231,7 @@ Taking an APPLY:
 
 #. The shadow set is checked (see Valid settings). An invalid set is refused: no generation is made, the CONFIG_REFUSED error is raised and APPLY clears.
 #. A valid set is copied into the bank not in use, in the cycle the APPLY is taken, and a commit begins. Shadow writes accepted before that cycle are part of the generation. Later ones are not.
-#. The ADC domain copies its part as soon as the request arrives. An idle engine (stopped, never started, after ABORT, or a slave waiting for sync) adopts it at once. A running engine adopts it at its next frame boundary. The generation then travels with every chirp of the frames that use it, so a frame is processed with exactly one generation.
+#. The ADC domain copies its part as soon as the request arrives. An idle engine (stopped, never started, after ABORT, or a slave waiting for sync) adopts it at once. A running engine adopts it at its next frame boundary, and the frame that starts there is the new generation's first, in the cycle the old grid gives it. FRAME_PERIOD of the new generation applies from that frame on. The generation then travels with every chirp of the frames that use it, so a frame is processed with exactly one generation.
 #. The commit completes when the engine has adopted the new generation and every chirp the engine issued under an older generation has left the front end. A chirp has left the front end when its last packet has been accepted at the stream port (head) or its last write has been accepted into ctg_cube's write buffer (full). GENERATION.COMMITTED then takes the new number, the CONFIG_APPLIED interrupt is raised and the other bank is free.
 
 CTRL.APPLY reads 1 from the write until the commit completes or the APPLY is refused. An APPLY written while a commit is pending is queued and taken when the commit completes, with the shadow values of that moment. Further APPLY writes while one is queued merge into it. STATUS.COMMIT_PENDING and STATUS.APPLY_QUEUED show the two states.
@@ -251,6 +251,7 @@ APPLY is refused unless all of the following hold:
 * BIN_COUNT is even and at least 2, and FIRST_BIN + BIN_COUNT <= N.
 * For every profile named by slots 0 to NUM_SLOTS - 1: IDLE >= 16, TX_LEAD <= IDLE, and ADC_START + N D <= RAMP_LEN.
 * FRAME_PERIOD >= 1.
+* SYNC_TIMEOUT is 0 or at least 2.
 * TAPER_LEN <= 16.
 * Head build: 1 <= PACKET_PAIRS <= 64.
 
@@ -516,7 +517,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - Event
      - Raised when
    * - FRAME_START
-     - the engine starts a frame. START_NUMBER and START_GEN are updated.
+     - the engine issues the first ramp start of a frame. START_NUMBER and START_GEN are updated.
    * - FRAME_DONE
      - head: the last packet of the frame's last chirp is accepted at the stream port. Full: the last write response of the frame returns. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and ACQ_CYCLES are updated first.
    * - CONFIG_APPLIED
@@ -524,7 +525,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - CHIRP_OVERRUN
      - a chirp reaches the range FFT with no free chirp buffer half, or arrives with fewer or more than N samples.
    * - FIFO_OVERFLOW
-     - a sample beat or chirp descriptor finds its crossing FIFO full.
+     - a chirp loses at least one sample beat at its crossing FIFO (counted once per chirp), or a chirp descriptor finds its crossing FIFO full.
    * - FRAME_OVERRUN
      - a frame start is delayed by its predecessor's last chirp.
    * - FRAME_DROPPED
@@ -607,7 +608,7 @@ Each chirp is sent as ceil((R / 2) / PACKET_PAIRS) packets in record order. Ever
    * - 36
      - generation
    * - 37
-     - packet index within the chirp
+     - packet index within the chirp, modulo 256
    * - 38, 39
      - BIN_COUNT of the chirp
    * - 40 to 47

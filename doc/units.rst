@@ -28,18 +28,18 @@ Front-end chain
    * - ``rfft_bfp_bin``, ``rfft_bfp_chirp``
      - ``ctg_bin_t``, ``ctg_chirp_t``
      - ctg_rfft, ctg_bfp
-     - R bins per chirp in bin order, one status per chirp, sent before the chirp's first bin.
+     - R bins per chirp in bin order, one status per chirp, sent before the chirp's first bin. Once a status is sent, all R bins of that chirp follow, also during a flush. ctg_bfp takes a status only after the previous chirp's last bin.
    * - ``bfp_out_record``, ``bfp_out_chirp``
      - ``ctg_record_t``, ``ctg_chirp_t``
      - ctg_bfp, ctg_out (head) or ctg_cube (full)
      - R / 2 records per chirp, pair index p from 0, one status per chirp before its first record.
 
-Every chirp whose descriptor ctg_ifm has taken ends exactly once, and the unit where it ends reports it to ctg_seq with a one-cycle pulse and the chirp's status: ctg_out or ctg_cube when its last packet or write is accepted (``*_seq_chirp_done``, ``*_seq_chirp``), or ctg_ifm or ctg_rfft when it discards a partial chirp on a flush (``*_seq_chirp_drop``, ``*_seq_chirp``). ctg_seq uses these to complete a commit and to build FRAME_STATUS.
+Every chirp whose descriptor ctg_ifm has taken ends exactly once, and the unit where it ends reports it to ctg_seq with a one-cycle pulse and the chirp's status: ctg_out or ctg_cube when its last packet or write is accepted (``*_seq_chirp_done``, ``*_seq_chirp``), or ctg_ifm, ctg_rfft, ctg_cube or ctg_out when it discards a chirp on a flush or an abort (``*_seq_chirp_drop``, ``*_seq_chirp``). ctg_seq uses these to complete a commit and to build FRAME_STATUS.
 
 Flush
 -----
 
-ctg_seq drives ``seq_fe_flush``, a core-domain level, while the ADC domain is seen in reset (``adc_rst_n`` through a two-flop synchronizer) and while an abort is in progress until the front end is empty. A unit that sees it drops its partial input chirp, reports the drop, and goes idle at the chirp boundary. During an abort the whole front end drops what it holds. During an ADC reset chirps already complete in ctg_rfft and beyond are still delivered. Each unit reports ``*_seq_idle``.
+ctg_seq drives ``seq_fe_flush``, a core-domain level, while the ADC domain is seen in reset (``adc_rst_n`` through a two-flop synchronizer) and while an abort is in progress until the front end is empty. A unit that sees it drops its partial input chirp, reports the drop, and goes idle at the chirp boundary. While the flush is high and no chirp is open, ctg_ifm takes every descriptor it is offered and reports each as dropped, and discards every beat. A first beat inside an open chirp drops the open chirp, and a beat without the first flag outside a chirp takes that chirp's descriptor and drops it, so descriptors and chirps never fall out of step. During an abort ctg_seq also drives ``seq_fe_abort``, and ctg_out drops and reports every chirp that reaches it while the abort lasts. ctg_seq keeps the flush high for at least 256 core cycles after ``tmg_seq_abort_done``, which covers the ADC pipeline (18 ADC cycles at D = 4). During an abort the whole front end drops what it holds. During an ADC reset chirps already complete in ctg_rfft and beyond are still delivered. Each unit reports ``*_seq_idle``.
 
 Timing engine and configuration crossing
 ----------------------------------------

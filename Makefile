@@ -1,0 +1,64 @@
+# Cotinga-RSP build and check targets.
+
+BUILD ?= $(CURDIR)/build
+BUILDS := head full
+JOBS ?= 4
+export BUILD
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+LINT_FLAGS := --lint-only -Wall --timing -Irtl/pkg rtl/lint_waivers.vlt
+
+.PHONY: all lint elab test long target1 target2 target3 sweep mutants mutants-draw synth clean \
+        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
+
+all: lint elab test
+
+# LINT
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) $(LINT_FLAGS) -f rtl/$*.f --top-module ctg_rsp_$*
+	$(SLANG) --quiet -f rtl/$*.f --top ctg_rsp_$*
+	@echo "lint $*: clean"
+
+# ELABORATION
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	scripts/elab.sh $* $(BUILD)/elab
+
+# TESTS
+
+test:
+	scripts/run_tests.sh $(BUILD)
+
+unit-test model-test top-test:
+	scripts/run_tests.sh $(BUILD) $@
+
+long target1 target2 target3:
+	$(MAKE) -C dv/tests $@ BUILD=$(BUILD)/harness
+
+sweep:
+	$(MAKE) -C dv/unit/model sweep BUILD=$(BUILD)/model
+
+# MUTANTS
+
+mutants-draw:
+	scripts/mutants_draw.sh
+
+mutants:
+	scripts/mutants_run.sh $(BUILD)/mutants
+
+# SYNTHESIS
+
+synth:
+	syn/run.sh synth $(BUILD)/syn
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,277 @@
+Streaming FFT and range transform
+=================================
+
+One streaming FFT core serves the range FFT (ctg_rfft, up to 1,024 points) and the Doppler FFT (ctg_dfft, up to 256 points). It is a radix-2\ :sup:`2` decimation-in-frequency pipeline that takes and gives two samples per ``core_clk`` cycle, so a block of N points passes in N / 2 cycles and blocks follow each other with no gap. The size can change from block to block, from 2\ :sup:`LOG2_MIN` to 2\ :sup:`LOG2_MAX` points.
+
+Words between stages are 18-bit signed I and Q. The input block is normalized from its known maximum, the large early stages scale by one bit, and the stages whose sub-blocks hold 64 points or fewer normalize every sub-block on its own maximum (convergent block floating point). Each sub-block carries its own exponent, and the output is aligned to one block exponent per transform. The rest of this note defines that arithmetic bit for bit, then the core's ports and timing, then the range datapath around the core.
+
+Notation
+--------
+
+All values are integers and every intermediate sum and product is exact. Only the steps named below round or saturate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Meaning
+   * - sat\ :sub:`w`\ (x)
+     - x clamped to the range of a w-bit signed number
+   * - rnd(x, k)
+     - floor((x + 2\ :sup:`k-1`) / 2\ :sup:`k`) for k >= 1 (round half up), and x for k = 0
+   * - mag(x)
+     - x for x >= 0 and -x - 1 for x < 0 (the ones-complement magnitude)
+   * - len(v)
+     - the number of bits of the unsigned value v, with len(0) = 0
+   * - rev\ :sub:`L`\ (r)
+     - r with its L low bits in reverse order
+   * - W
+     - 18, the word width
+   * - E\ :sub:`MIN`
+     - -16, the lowest exponent
+
+An operation on a complex value acts on I and Q separately. For a complex value z, mag(z) means mag(Re z) OR mag(Im z), and for a set of values it is the bitwise OR over the set.
+
+Transform
+---------
+
+The input is a block x[0..N-1] of 16-bit signed complex samples, N = 2\ :sup:`L`, with a magnitude hint H. H must satisfy len(mag(x[n])) <= len(H) for every n. The range datapath gives the OR of the magnitudes of the unwindowed samples, which meets this because the window never increases a magnitude.
+
+The transform runs L radix-2 stages s = 0 to L - 1. Stage s works on 2\ :sup:`s` sub-blocks of M = N / 2\ :sup:`s` points. Sub-block b holds c\ :sub:`b`\ [0..M-1] and its exponent e\ :sub:`b`, and stands for the values c\ :sub:`b`\ [k] 2\ :sup:`e_b`. Stage s turns sub-block b into sub-blocks 2b and 2b + 1 of stage s + 1.
+
+Stage kinds:
+
+* The lone stage is stage 0 when L is odd. It is a plain radix-2 stage followed by a twiddle multiplication.
+* Otherwise stage s is the first stage of a pair (BF2I) when L - s is even, and the second (BF2II) when L - s is odd. A BF2II stage rotates by -j on odd sub-blocks and is followed by a twiddle multiplication, except the last stage (M = 2), where every twiddle is 1.
+* Stage 0 is normalized by the input shift. A later stage is normalized when M <= 64, and it scales by one bit when M > 64.
+* The guard g\ :sub:`s` is 2 when the stage is followed by a twiddle multiplication (the lone stage, or a BF2II stage with M > 2), and 1 otherwise.
+
+Input
+~~~~~
+
+::
+
+    t  = (W - 1 - g0) - len(H)          # 0 to 16
+    c_0[n] = x[n] * 2^t                 # exact, fits 17 bits
+    e_0    = -t
+
+Stage s
+~~~~~~~
+
+For every sub-block b of the stage, in order:
+
+::
+
+    # normalize (only when s >= 1 and M <= 64)
+    m = mag(c_b[0..M-1])
+    t = min((W - 1 - g_s) - len(m), e_b - E_MIN)
+    if t >= 0:  c_b[k] = c_b[k] * 2^t            # exact
+    else:       c_b[k] = rnd(c_b[k], -t)         # t is -1 or -2
+    e_b = e_b - t
+
+    # butterfly, k = 0 to M/2 - 1
+    p = c_b[k]
+    q = c_b[k + M/2]
+    if BF2II and b is odd:  q = -j q             # (Re, Im) becomes (Im q, -Re q), exact
+    u = p + q
+    v = p - q
+    if the stage scales:  u = rnd(u, 1),  v = rnd(v, 1),  e = e_b + 1
+    else:                 e = e_b
+    c_2b[k]   = sat18(u),  e_2b   = e
+    c_2b+1[k] = sat18(v),  e_2b+1 = e
+
+    # twiddle, after the lone stage and after a BF2II stage with M > 2
+    for each new sub-block d in (2b, 2b + 1), k = 0 to M/2 - 1:
+        (wr, wi) = twiddle(f_d k, F)
+        y = c_d[k] * (wr + j wi)                 # exact complex product
+        c_d[k] = sat18(rnd(y, 16))
+
+The twiddle exponent f\ :sub:`d` and period F are:
+
+* after the lone stage, F = N, f\ :sub:`d` = d mod 2;
+* after a BF2II stage, F = 2 M (the size at the BF2I stage before it), and with k1 = b mod 2 (the parity of the stage's input sub-block) and k2 = d mod 2, f\ :sub:`d` = k1 + 2 k2.
+
+Saturation is rare. It needs a normalization that rounds up to the top of the range, or a one-bit stage (M > 64) whose twiddle product grows by up to the square root of two, and sat\ :sub:`18` then defines the result. The twiddle after a normalized stage never saturates because of its second guard bit.
+
+Twiddle table
+~~~~~~~~~~~~~
+
+The table holds the quarter wave at the largest size, 1,024 points, whatever LOG2_MAX the core is built for:
+
+  T(i) = floor(65536 cos(2 pi i / 1024) + 1/2),   i = 0 to 256.
+
+T(0) = 65536, so the twiddle factors are 18-bit signed numbers with 16 fraction bits and unity is exact. No value of 65536 cos(2 pi i / 1024) lies within 10\ :sup:`-6` of a rounding tie, so a float64 evaluation gives the same table. The table is generated by ``rtl/fft/gen_twiddle.py`` into ``rtl/fft/ctg_fft_twiddle_pkg.sv``.
+
+twiddle(e, F) gives the factor for W\ :sub:`F`\ :sup:`e` = exp(-2 pi j e / F). With a = e 1024 / F (always below 768), quadrant q = a div 256 and r = a mod 256:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - wr
+     - wi
+   * - 0
+     - T(r)
+     - -T(256 - r)
+   * - 1
+     - -T(256 - r)
+     - -T(r)
+   * - 2
+     - -T(r)
+     - T(256 - r)
+
+Output and alignment
+~~~~~~~~~~~~~~~~~~~~
+
+After stage L - 1 every sub-block holds one value. Sub-block r holds bin X\ :sub:`k` of the transform, k = rev\ :sub:`L`\ (r), with exponent e\ :sub:`r`. The two sub-blocks of one last-stage butterfly (r = 2i and 2i + 1) have the same exponent.
+
+The block exponent and the aligned mantissas are
+
+::
+
+    E   = max(E_MIN, max over all bins of (e_r + len(mag(X_k)) - (W - 1)))
+    Y_k = X_k * 2^(e_r - E)                   if e_r >= E  (exact)
+    Y_k = sat18(rnd(X_k, E - e_r))            if e_r <  E
+
+so Y\ :sub:`k` 2\ :sup:`E` approximates sum over n of x[n] exp(-2 pi j n k / N), the unscaled DFT of the 16-bit input. E lies in -16 to 9.
+
+Design figures
+~~~~~~~~~~~~~~
+
+The design sweep ran this arithmetic against NumPy float64 on the same 16-bit input. SQNR is the signal energy over the error energy summed over all N bins of Y\ :sub:`k` 2\ :sup:`E`. Tones are e\ :sup:`j(2 pi f n / N + phi)` with amplitude 32767 10\ :sup:`level/20`, rounded half up to integers, with a random phase phi. The project's own figures come from the model and the RTL.
+
+.. list-table:: N = 1,024, window at unity, 400 tones per cell, minimum / median in dB
+   :header-rows: 1
+
+   * - Level
+     - Bin-centred
+     - Within 0.05 bin
+     - Random f
+     - Format floor (minimum)
+   * - 0 dBFS
+     - 87.2 / 90.1
+     - 78.3 / 79.4
+     - 78.4 / 79.3
+     - 78.9
+   * - -6 dBFS
+     - 82.6 / 85.7
+     - 71.5 / 78.7
+     - 78.0 / 78.8
+     - 71.8
+   * - -10 dBFS
+     - 83.0 / 84.9
+     - 73.8 / 75.5
+     - 74.4 / 75.7
+     - 74.2
+   * - -20 dBFS
+     - 81.8 / 84.1
+     - 77.1 / 77.6
+     - 77.0 / 77.5
+     - 77.6
+   * - -30 dBFS
+     - 78.0 / 83.5
+     - 73.4 / 78.6
+     - 73.4 / 79.0
+     - 73.9
+   * - -40 dBFS
+     - 80.0 / 83.0
+     - 75.2 / 75.7
+     - 75.3 / 80.1
+     - 75.8
+
+The format floor is the SQNR of the exact DFT rounded half up to the output format (18-bit mantissas and the best single E), for the worst tone of the same row. A further 3,000 tones at -6 dBFS (one third bin-centred, one third within 0.05 bin, one third random) gave a minimum of 72.2 dB, a 1st percentile of 74.5 dB and a median of 78.8 dB. Gaussian noise of 300 to 7,300 rms gave 77.9 dB at minimum and 79.0 dB median. At N = 256 every cell lies between 78.4 and 90.8 dB. With a periodic Hann window (entries floor(32768 (1/2 - cos(2 pi n / N) / 2) + 1/2)) the -6 dBFS tones give 79.1 dB minimum and 79.8 dB median against float64 of the windowed 16-bit input.
+
+Note that the 18-bit output format sets the floor, not the internal arithmetic. The worst tones lie within 0.05 bin of a bin centre with the peak on the I or Q axis just above a power of two, so E steps up and the peak keeps only 17 bits of magnitude. The leakage bins then all carry nearly the same fractional part, and their rounding errors add up instead of averaging. Below 72 dB the internal error of such a tone is about 10 dB under the format floor. For comparison, one bit per stage after the same input normalization gives 65.5 dB minimum and 66.4 dB median on the 3,000 tones, and normalizing every stage instead of only M <= 64 gives the same minimum and a 1st percentile higher by 0.04 dB.
+
+Core ports and timing
+---------------------
+
+``ctg_fft_core`` has parameters LOG2_MIN (at least 4) and LOG2_MAX (at most 10). The range FFT builds it with 4 and 10, the Doppler FFT with 4 and 8. Types come from ``ctg_fft_pkg``: ``ctg_fft_sample_t`` is a 16-bit signed re and im, ``ctg_fft_word_t`` an 18-bit signed re and im.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and active-low asynchronous reset
+   * - ``in_valid``
+     - in
+     - 1
+     - a pair is presented this cycle
+   * - ``in_first``
+     - in
+     - 1
+     - first pair of a block
+   * - ``in_log2_size``
+     - in
+     - 4
+     - L of the block, LOG2_MIN to LOG2_MAX, read with ``in_first``
+   * - ``in_magnitude``
+     - in
+     - 15
+     - the hint H, read with ``in_first``
+   * - ``in_data``
+     - in
+     - 2 x ``ctg_fft_sample_t``
+     - element 0 is x[n], element 1 is x[n + N/2], for the n-th pair of the block
+   * - ``out_valid``
+     - out
+     - 1
+     - a result pair is presented this cycle
+   * - ``out_first``, ``out_last``
+     - out
+     - 1
+     - first and last pair of a block
+   * - ``out_log2_size``
+     - out
+     - 4
+     - L of the block
+   * - ``out_data``
+     - out
+     - 2 x ``ctg_fft_word_t``
+     - pair i of the block: element 0 is X at bin rev\ :sub:`L`\ (2i), element 1 is X at bin rev\ :sub:`L`\ (2i + 1) = rev\ :sub:`L`\ (2i) + N/2, both unaligned
+   * - ``out_exponent``
+     - out
+     - 6, signed
+     - e\ :sub:`r` of both bins of the pair
+   * - ``out_block_exponent``
+     - out
+     - 5, signed
+     - E of the block, valid with ``out_last``
+
+The core has no back-pressure. A block is presented as N / 2 pairs in consecutive cycles, n = 0 to N/2 - 1, and the next block may follow in the next cycle or after any gap. ``in_valid`` must not fall inside a block, and ``in_first`` must not rise before the previous block's last pair. The result of every block appears as N / 2 pairs in consecutive cycles, starting exactly LATENCY cycles after its first input pair. LATENCY is the same for every size, so results leave in input order and never overlap. The consumer must take a pair in every cycle where ``out_valid`` is high. Blocks already accepted always complete, and there is no flush.
+
+.. list-table:: Latency
+   :header-rows: 1
+
+   * - LOG2_MAX
+     - LATENCY (cycles)
+   * - 10
+     - see ``ctg_fft_core``, localparam LATENCY
+   * - 8
+     - see ``ctg_fft_core``, localparam LATENCY
+
+Range datapath
+--------------
+
+ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 2\ :sup:`LOG2_FFT` of the chirp's bank. For lane r the steps are the following. Missing samples of an overrun chirp count as zero in every step, and samples past the N-th are dropped.
+
+#. The hint is H = mag(a[0..N-1]), the OR over I and Q of all N stored samples a[n] of the lane, before the window.
+#. Window. With WINDOW_EN clear, x[n] = a[n]. With it set, x[n] = rnd(a[n] w, 15) with w = min(WINDOW[n], 32768), where WINDOW is table 0 (unsigned 16-bit, 32768 for unity). Entries above 32768 act as 32768, so the result always fits 16 bits. Entry n serves sample n at every N.
+#. Transform as above, giving Y\ :sub:`k` and E.
+#. Range selection keeps bins k = FIRST_BIN + i for i = 0 to BIN_COUNT - 1, in natural order (bit reversal undone).
+#. Cube conversion, with S = RANGE_SHIFT (0 to 15) and d = E - S:
+
+   ::
+
+       cube_k = sat16(Y_k * 2^d)        if d >= 0
+       cube_k = sat16(rnd(Y_k, -d))     if d <  0
+
+   so cube\ :sub:`k` is the unscaled DFT divided by 2\ :sup:`RANGE_SHIFT`, rounded half up and saturated to 16 bits, both from the aligned Y\ :sub:`k` and E.
+
+Bin i of lane r is I and Q of lane r in the i-th ``ctg_bin_t`` of the chirp sent to ctg_bfp. Unit behaviour (buffering, overrun, flush, ports) is in :doc:`units/rfft`.

@@ -1,0 +1,404 @@
+ctg_seq
+=======
+
+ctg_seq is the register port of Cotinga-RSP and the keeper of its sequencing state. It holds the AXI4-Lite slave, the shadow set and the two configuration banks, the commit controller, the abort sequence, the interrupt and error registers, the frame reports, the indirect table port and, in the full build, the cube buffer assignment. Everything runs on ``core_clk``.
+
+The parameter ``FULL`` selects the build (0 for the head build, 1 for the full build). Registers of units that a build does not contain are left out of its map and answer DECERR.
+
+Ports
+-----
+
+No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way select of the bank flops by a flop, and the AXI ready and valid signals are decoded from flops. Pulses are one ``core_clk`` cycle wide. Every input except ``ifm_seq_hits`` and the table port's busy and read data is registered once before use, so an input pulse takes effect one cycle after it arrives.
+
+.. list-table:: Clocks, resets and register port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``core_clk``
+     - in
+     - 1
+     - core clock
+   * - ``core_rst_n``
+     - in
+     - 1
+     - core reset, already through the core-domain reset synchronizer
+   * - ``adc_rst_n``
+     - in
+     - 1
+     - ADC-domain reset after the ADC-domain reset synchronizer, synchronized here with two flops
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+   * - ``s_axil_rdata``, ``s_axil_rresp``
+     - out
+     - 32, 2
+     - read data and response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+.. list-table:: Configuration and timing engine
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``cfg_bank0``, ``cfg_bank1``
+     - out
+     - ``ctg_fe_cfg_t``
+     - front-end part of banks 0 and 1. A bank changes only when an APPLY is taken into it, and only while no chirp of its parity is in the front end.
+   * - ``seq_tmg_bank``
+     - out
+     - ``ctg_bank_t``
+     - bank of the commit in progress, stable from the toggle until the next APPLY is taken
+   * - ``seq_tmg_apply_toggle``
+     - out
+     - 1
+     - toggles once per commit, in the cycle after the bank is written
+   * - ``seq_tmg_run``
+     - out
+     - 1
+     - CTRL.RUN, held low while an abort is in progress
+   * - ``seq_tmg_abort_toggle``
+     - out
+     - 1
+     - toggles once per abort
+   * - ``tmg_seq_adopt``
+     - in
+     - 1, pulse
+     - the engine adopted the bank of the last toggle
+   * - ``tmg_seq_abort_done``
+     - in
+     - 1, pulse
+     - the engine has stopped after the last abort toggle
+   * - ``tmg_seq_event``
+     - in
+     - ``ctg_adc_events_t``, pulses
+     - frame_start, frame_overrun, frame_aborted, sync_timeout, fifo_overflow of the descriptor FIFO
+   * - ``tmg_seq_frame``
+     - in
+     - 32
+     - number of the frame, valid with frame_start
+   * - ``tmg_seq_frame_gen``
+     - in
+     - 8
+     - generation of the frame, valid with frame_start
+   * - ``tmg_seq_frame_time``
+     - in
+     - 64
+     - timestamp of the frame, valid with frame_start
+   * - ``tmg_seq_running``, ``tmg_seq_configured``
+     - in
+     - 1
+     - engine state as the core sees it
+   * - ``tmg_seq_engine_gen``
+     - in
+     - 8
+     - generation the engine last adopted
+
+.. list-table:: Front end
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``seq_fe_flush``
+     - out
+     - 1
+     - level, high while the ADC domain is seen in reset and while an abort is in progress
+   * - ``seq_fe_abort``
+     - out
+     - 1
+     - level, high while an abort is in progress
+   * - ``adc_seq_overflow``
+     - in
+     - 1, pulse
+     - a sample beat found the crossing FIFO full
+   * - ``ifm_seq_chirp_start``
+     - in
+     - 1, pulse
+     - ctg_ifm took a chirp descriptor
+   * - ``ifm_seq_chirp_start_gen``
+     - in
+     - 8
+     - generation of that descriptor, valid with the pulse
+   * - ``ifm_seq_chirp_drop``, ``ifm_seq_chirp``
+     - in
+     - 1 pulse, ``ctg_chirp_t``
+     - ctg_ifm discarded a chirp on a flush
+   * - ``ifm_seq_idle``
+     - in
+     - 1
+     - ctg_ifm holds no chirp
+   * - ``ifm_seq_hits``
+     - in
+     - 16 x 16
+     - IFM_HITS of lane *r* at bits [16 *r* + 15 : 16 *r*], held by ctg_ifm
+   * - ``rfft_seq_chirp_drop``, ``rfft_seq_chirp``
+     - in
+     - 1 pulse, ``ctg_chirp_t``
+     - ctg_rfft discarded a chirp on a flush
+   * - ``rfft_seq_overrun``
+     - in
+     - 1, pulse
+     - CHIRP_OVERRUN event
+   * - ``rfft_seq_idle``, ``bfp_seq_idle``
+     - in
+     - 1
+     - the unit holds no chirp
+   * - ``out_seq_chirp_done``, ``out_seq_chirp``
+     - in
+     - 1 pulse, ``ctg_chirp_t``
+     - head: the last packet of the chirp was accepted at the stream port
+   * - ``out_seq_idle``
+     - in
+     - 1
+     - head: ctg_out holds no chirp, used by the abort
+
+.. list-table:: Indirect table port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``seq_rfft_table_req``
+     - out
+     - 1, pulse
+     - access to table 0, issued only when ``rfft_seq_busy`` was low in the previous cycle
+   * - ``seq_rfft_table_write``
+     - out
+     - 1
+     - 1 for a write, valid with the request
+   * - ``seq_rfft_table_index``, ``seq_rfft_table_wdata``
+     - out
+     - 10, 16
+     - entry and write data, valid with the request
+   * - ``rfft_seq_busy``
+     - in
+     - 1
+     - the range FFT uses its window
+   * - ``rfft_seq_table_rvalid``, ``rfft_seq_table_rdata``
+     - in
+     - 1 pulse, 16
+     - read data, exactly once per read request, at most 8 cycles after it
+   * - ``seq_ifm_table_req``, ``seq_ifm_table_write``
+     - out
+     - 1
+     - same for table 1
+   * - ``seq_ifm_table_index``, ``seq_ifm_table_wdata``
+     - out
+     - 4, 16
+     - entry and write data
+   * - ``ifm_seq_busy``
+     - in
+     - 1
+     - ctg_ifm is inside a chirp with IFM_CTRL.ENABLE set
+   * - ``ifm_seq_table_rvalid``, ``ifm_seq_table_rdata``
+     - in
+     - 1 pulse, 16
+     - read data, as for table 0
+
+The request flop is set in the cycle after busy was seen low. An owner must therefore raise busy at least one cycle before its own use of the table begins, and serve a request that arrives in that cycle.
+
+.. list-table:: Cube memory port (full build, tied off in the head build)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``cube_seq_chirp_done``, ``cube_seq_chirp``
+     - in
+     - 1 pulse, ``ctg_chirp_t``
+     - the last write of the chirp was accepted into the write buffer, or the chirp was discarded because its frame was dropped
+   * - ``cube_seq_frame_done``, ``cube_seq_frame``
+     - in
+     - 1 pulse, 32
+     - the last write response of the frame returned
+   * - ``cube_seq_idle``
+     - in
+     - 1
+     - ctg_cube holds no front-end chirp
+   * - ``cube_seq_write_idle``
+     - in
+     - 4
+     - bit *c*: client *c* has no write response outstanding
+   * - ``cube_seq_axi_error``
+     - in
+     - 1, pulse
+     - a write response was SLVERR or DECERR
+   * - ``cube_seq_axi_error_client``, ``cube_seq_axi_error_resp``
+     - in
+     - ``ctg_client_e``, ``ctg_axi_resp_e``
+     - client and response of that error
+   * - ``cube_seq_axi_error_buffer``
+     - in
+     - 1
+     - cube buffer of that write, used when the client is the front end
+   * - ``seq_cube_buffer``
+     - out
+     - ``ctg_cube_cfg_t`` [2]
+     - configuration latched for buffer A (index 0) and B (1) when the buffer was given to its frame, stable while the buffer is written
+   * - ``seq_cube_drop``, ``seq_cube_drop_frame``
+     - out
+     - 1 pulse, 32
+     - the frame of that number is dropped. ctg_cube discards its chirps and reports each with ``cube_seq_chirp_done``.
+
+Submodules
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``ctg_seq``
+     - unit top, ADC reset synchronizer, input registers, event routing
+   * - ``ctg_seq_pkg``
+     - local sizes, the access and frame record types, the shadow word masks and reset values
+   * - ``ctg_seq_axil``
+     - AXI4-Lite slave, one access at a time
+   * - ``ctg_seq_regmap``
+     - address decode, CTRL, read-back, DECERR
+   * - ``ctg_seq_shadow``
+     - shadow words, the validity check, banks 0 and 1
+   * - ``ctg_seq_commit``
+     - APPLY queue, commit, generation numbers, chirps in flight per bank parity
+   * - ``ctg_seq_abort``
+     - abort sequence, ``seq_fe_flush``, ``seq_tmg_run``
+   * - ``ctg_seq_frames``
+     - frame slots, FRAME_STATUS and the other frame reports, ACQ_CYCLES, drops
+   * - ``ctg_seq_cube``
+     - cube buffer hold and the configuration latched per buffer (full build only)
+   * - ``ctg_seq_events``
+     - IRQ_STATUS, IRQ_ENABLE, ERR_STATUS, ERR_COUNT, AXI_ERR_INFO, ``irq``
+   * - ``ctg_seq_table``
+     - TABLE_ADDR and the indirect table port
+
+The checker ``ctg_seq_checker`` in ``rtl/sva`` is bound to ``ctg_seq`` by the bind statement at the end of its file.
+
+Register port
+-------------
+
+The slave holds one write address, one write data and one read address. AW and W are taken in either order, and a write is performed once both are held. A read is not taken while part of a write is held, so accesses are performed in arrival order and a read that arrives with a write is performed after it. Readies are low during ``core_rst_n`` and in the first cycle after its release. The response comes four cycles after the last handshake of the request, and a TABLE_DATA read adds the owner's read latency.
+
+Reserved bits and registers absent from the build are constants, so they keep no flop. Byte strobes apply to every read-write register and to TABLE_ADDR. A write to ERR_COUNT clears the count when at least one strobe is set. TABLE_DATA takes bits [15:0] of a write whatever the strobes.
+
+Commit
+------
+
+We keep two banks and a shadow set. An APPLY request is taken when no commit is pending, no abort is in progress, the ADC domain is out of reset and the bank of the next generation holds no chirp in flight. A take also waits while the slave holds a write that it has accepted but not yet performed, and the validity check is two register stages behind the shadow words, so it waits until two cycles have passed without a shadow write. The bank therefore holds exactly the shadow writes accepted before the cycle of the take. A write accepted in that cycle or later goes to the next generation. An invalid set is refused under the same conditions (CONFIG_REFUSED, APPLY clears).
+
+A take writes bank (generation mod 2), toggles ``seq_tmg_apply_toggle`` and moves the select of ``seq_tmg_bank`` in the same edge. The commit completes once ``tmg_seq_adopt`` has arrived for it and no chirp of the other parity is left in the front end. We count chirps per bank parity: ``ifm_seq_chirp_start`` adds one, and each of ``out_seq_chirp_done``, ``cube_seq_chirp_done``, ``ifm_seq_chirp_drop`` and ``rfft_seq_chirp_drop`` takes one away. Up to three chirps leave in one cycle. The counts are 10 bits wide, enough for a packet or write buffer full of the smallest chirps.
+
+The rule is safe because the engine adopts at a frame boundary or while idle, and by then the first beat of every chirp of the old generation has reached ctg_ifm. Completion inferred from the core alone is not enough, because a cascade slave waiting for sync adopts late.
+
+ABORT and the entry into an ADC-domain reset cancel a pending commit and a queued APPLY. An APPLY written with ABORT or during the abort is kept and taken when the abort ends. An APPLY written while the ADC domain is in reset is held until the reset ends, because the receiver would lose the toggle.
+
+When an abort ends and the engine reports a configuration, LAST_TAKEN and COMMITTED take GENERATION.ENGINE. The next APPLY therefore goes into the bank the engine does not hold, whether or not the cancelled commit was adopted on the way. If it was not, the cancelled number is given again. After an ADC-domain reset the engine holds nothing, so the numbers run on, and the next take waits only for chirps of its parity still being delivered.
+
+Abort
+-----
+
+A write of CTRL.ABORT clears RUN, toggles ``seq_tmg_abort_toggle`` and raises ABORT_BUSY and ``seq_fe_flush``. ``seq_tmg_run`` stays low during the abort. ``seq_fe_abort`` is high for the whole abort. The abort ends when the engine has answered with ``tmg_seq_abort_done`` (or the ADC domain has been seen in reset since the abort began), 256 cycles have passed since that answer so that the ADC pipeline has drained under the flush, and ``ifm_seq_idle``, ``rfft_seq_idle``, ``bfp_seq_idle`` and, head, ``out_seq_idle`` or, full, ``cube_seq_idle`` with every bit of ``cube_seq_write_idle`` are all high. The chirp counts restart from zero at that point.
+
+Frames
+------
+
+Frames are kept in two slots indexed by frame number parity. FRAME_START loads the slot with number, generation, timestamp and the core cycle count. Each delivered chirp ORs its chirp_overrun, ifm_hit and frame_overrun flags into its frame's slot. A frame ends:
+
+* Done, at the delivery of its last_of_frame chirp (head) or at ``cube_seq_frame_done`` (full).
+* Dropped, at its start, when its cube buffer is held (full).
+* Aborted, when it was active at an ABORT, at the entry into an ADC-domain reset or at a frame_aborted event from the engine, and the front end has since drained without delivering its last chirp. A frame that starts during an abort or an ADC-domain reset is aborted from the start. In the head build a slot still active when the frame two numbers later starts is ended as aborted.
+
+One frame ends per cycle, done first. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and ACQ_CYCLES are written in one edge and the interrupt or error it raises is set one edge later. ACQ_CYCLES counts core cycles between the FRAME_START event and the end, both as they arrive at the ports of ctg_seq. FRAME_ABORTED is counted here once per frame that ends as aborted, so the frame_aborted event of the engine is used only to end frames.
+
+Cube buffers
+------------
+
+Frame *f* gets buffer *f* mod 2 at its start unless the buffer is held. The buffer is then writing until the frame ends. A done frame keeps its buffer while CTRL.CUBE_HOLD is set, until CUBE_RELEASE. Clearing CUBE_HOLD releases every kept buffer. An aborted frame releases its buffer. The cube part of the frame's bank is latched into ``seq_cube_buffer`` for that buffer at the start.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Counted from
+   * - CHIRP_OVERRUN
+     - ``rfft_seq_overrun``
+   * - FIFO_OVERFLOW
+     - ``adc_seq_overflow`` and ``tmg_seq_event.fifo_overflow``, two in one cycle count two
+   * - FRAME_OVERRUN
+     - ``tmg_seq_event.frame_overrun``
+   * - FRAME_DROPPED
+     - a dropped frame (full)
+   * - FRAME_ABORTED
+     - a frame that ends as aborted
+   * - AXI_ERROR
+     - ``cube_seq_axi_error`` (full), which also marks the frame of ``cube_seq_axi_error_buffer`` BAD when the client is the front end
+   * - CONFIG_REFUSED
+     - a refused APPLY and a refused table access, two in one cycle count two
+   * - SYNC_TIMEOUT
+     - ``tmg_seq_event.sync_timeout``
+
+AXI_ERR_INFO is written by an AXI error that finds AXI_ERROR clear or being cleared in the same cycle.
+
+What other units must do
+------------------------
+
+* ctg_tmg answers every toggle of ``seq_tmg_abort_toggle`` with ``tmg_seq_abort_done``. It drops a received but not yet adopted configuration on an abort, and ``tmg_seq_engine_gen`` and ``tmg_seq_configured`` are settled when ``tmg_seq_abort_done`` arrives.
+* ctg_tmg sends ``tmg_seq_adopt`` and ``tmg_seq_abort_done`` through synchronizers of the same latency, so an adopt launched before an abort answer never arrives after it.
+* The toggles from ctg_seq are reset by ``core_rst_n`` only. The receiver takes their value at its own reset release as the reference.
+* ``adc_rst_n`` at ctg_seq is the output of the ADC-domain reset synchronizer, so the core sees the release only once the ADC logic runs.
+* Every unit reports a chirp's drop or delivery no later than the cycle its idle level rises.
+* In the full build ctg_cube reports every chirp of a dropped frame with ``cube_seq_chirp_done``.

@@ -1,0 +1,246 @@
+Verification
+============
+
+We check the block against one bit-true C++ transaction model written from :doc:`interface`, :doc:`datapath` and :doc:`fft`, never from the RTL. The model predicts the MMIC event schedule to the ADC cycle, every decimated and blanked sample, the range FFT output, every record and exponent byte, every stream packet of the head build and every cube write of the full build. A scene generator builds the ADC input from point targets, noise and interfering chirps. NumPy checks the model's exports against float64 spectra and against the scene's physics, so the model itself is checked by an independent implementation.
+
+Everything here lives under ``dv/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Contents
+   * - ``dv/scene``
+     - scene generator library (``scene.h``) and the ``ctg_scene`` tool
+   * - ``dv/model``
+     - transaction model library, one class per unit, and the ``ctg_model`` tool
+   * - ``dv/py``
+     - NumPy checks and ``run_checks.py``, which drives them
+   * - ``dv/unit/model``
+     - tests of the model and the scene generator, and the SQNR sweep
+
+``make -C dv/unit/model test`` builds into ``build/model``, runs the C++ tests and the NumPy checks, and closes with one line of totals. ``make -C dv/unit/model sweep`` prints the SQNR table. The harness links ``build/model/libctg_model.a``, which holds both libraries.
+
+Scene generator
+---------------
+
+The generator makes the 14-bit I and Q of all 16 lanes, one sample per ``adc_clk`` cycle, for every chirp of a run. It takes the chirps as the model's event schedule places them, so each chirp carries its actual ramp start cycle, window, transmitter enables and phase codes. Cycles count from the start of the run, the same origin as the schedule.
+
+Signal model
+~~~~~~~~~~~~
+
+We model a complex IF whose phase grows with the round-trip delay, so a target at range R appears at the positive beat frequency 2 S R / c. For a target, transmitter *m* enabled in the chirp and receiver lane *l*, the sample in ADC cycle *n* is
+
+A exp(j 2 pi (f\ :sub:`0` tau + S t tau - S tau\ :sup:`2` / 2 + f\ :sub:`d` n / f\ :sub:`s` + phi + q\ :sub:`m` / 64))
+
+with these terms:
+
+* t = (n - R\ :sub:`c`) / f\ :sub:`s` is the time since the chirp's ramp start R\ :sub:`c`.
+* tau = 2 R / c - p . u / f\ :sub:`0` is the delay, where p is the virtual position in wavelengths and u the target direction.
+* f\ :sub:`d` = 2 f\ :sub:`0` v / c is the Doppler frequency. It runs on the absolute cycle *n*, so the phase of a moving target follows the real ramp times whatever the dither.
+* phi is the target's phase, drawn from the seed unless the scene gives it.
+* q\ :sub:`m` is the transmitter's 6-bit phase code.
+
+Positive velocity means a growing range. By default the delay keeps its start range, so only the carrier phase follows the motion and targets do not migrate across range bins. The scene keyword ``migration on`` lets the delay follow the range as well. Several enabled transmitters add their contributions. The carrier is 77 GHz. The slope and the ADC rate (50 MHz by default) come from the scene file or the command line.
+
+Array
+~~~~~
+
+The array lies in the x-z plane and looks along +y. Positions are in wavelengths at the carrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - x
+     - z
+   * - receiver lane *l* (0 to 15)
+     - 0.5 (*l* mod 4)
+     - 0.5 floor(*l* / 4)
+   * - transmitter *m* (0 to 11)
+     - 2 (*m* mod 6)
+     - 2 floor(*m* / 6)
+
+Each transmitter shifts the 4 x 4 receive block by its own width, so the 192 virtual positions fill a 24 x 8 grid at half-wavelength pitch without overlap. Virtual channel v = 16 *m* + *l* when transmitter *m* is alone in its slot. A target at azimuth az and elevation el has u = (cos el sin az, sin el), and the IF phase of the element at p is lower by 2 pi p . u than at the origin.
+
+Levels, noise and quantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+0 dBFS is a complex tone of magnitude 8192, the full scale of a 14-bit pin. Target amplitudes are given in dBFS on that scale. Noise is complex white Gaussian, and its level in dBFS is its total power against a 0 dBFS tone, split equally between I and Q. Every sample is rounded half up and clamped to -8192 to 8191.
+
+Interfering chirps
+~~~~~~~~~~~~~~~~~~
+
+Another radar's sweep is described by its slope relative to ours, the cycle after our ramp start at which it crosses 0 Hz, its level, and the chirps and lanes it reaches. Its IF frequency is the relative slope times the time from the crossing, and its phase is the integral of that. It passes the IF filter at full level up to the cutoff minus the transition width and falls to zero at the cutoff along a raised cosine (20 MHz and 2 MHz by default). Its starting phase is drawn per chirp and lane.
+
+Direct mode
+~~~~~~~~~~~
+
+A ``tone`` line replaces the targets by one complex tone per lane at a given frequency and level, with a per-lane phase from the seed (or zero). Its phase runs on the absolute cycle. The SQNR tests use it.
+
+Determinism
+~~~~~~~~~~~
+
+All random values come from SplitMix64, so a scene does not depend on the C++ library's generators. Each chirp and lane has its own stream, keyed from the seed and the chirp number, so a chirp made alone equals the same chirp made within a run. Gaussian values use the Box-Muller transform.
+
+Files
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Form
+   * - scene
+     - text, one keyword per line: ``seed``, ``slope_hz_per_s``, ``adc_rate_hz``, ``carrier_hz``, ``noise_dbfs``, ``migration on|off``, and ``target``, ``interferer`` and ``tone`` lines of key=value fields; ``#`` starts a comment
+   * - schedule
+     - text written by ``ctg_model``, a ``frame`` line per frame followed by one ``chirp`` line per chirp, each a list of key and value pairs
+   * - ADC samples
+     - binary, little endian: ``CTGADC01``, u32 lanes (16), u32 segment count, then per segment i64 start cycle, u32 length, u32 zero and int16 [cycle][lane][I, Q]
+
+A segment runs from a chirp's ramp start to the later of its ramp end and window end, cut at the next chirp's ramp start. The harness drives zero on the lanes outside the segments. The model does the same, so the two see the same pins.
+
+Transaction model
+-----------------
+
+The model is a C++17 library with one class per unit and a frame model on top. It runs chirp by chirp in issue order. State that outlives a chirp follows the reset of its own domain: the DC estimate clears on ``adc_reset()`` and the interference averages on ``core_reset()``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - File
+     - Predicts
+   * - ``Config``
+     - ``config.h``
+     - the shadow set by register address, reset values, the APPLY validity rules, and the text form of a configuration
+   * - ``TimingEngine``, ``MmicTimeline``
+     - ``timing.h``
+     - per-frame dither, chirp start, ramp start, TX enable window, ADC window, timestamps, frame overrun and the next frame start, and the MMIC outputs of any ADC cycle
+   * - ``AdcFrontEnd``
+     - ``adc_front.h``
+     - DC removal (off, programmed, estimate) and halfband decimation by 1, 2 or 4
+   * - ``InterferenceMitigator``
+     - ``interference.h``
+     - envelope, running threshold, hits, tapered blanking, per-frame hit counts and the chirp's ifm_hit flag
+   * - ``StreamingFft``
+     - ``fft.h``
+     - the FFT core's arithmetic stage by stage, unaligned and aligned outputs
+   * - ``RangeFft``
+     - ``range_fft.h``
+     - magnitude hint, window, transform, range selection and cube conversion
+   * - ``BfpCodec``
+     - ``bfp.h``
+     - group exponents, mantissas, records and decoding
+   * - ``Packetizer``, ``CubeWriter``, ``CubeImage``
+     - ``output.h``
+     - stream packets byte for byte, cube writes (address and bytes) and the expected memory image with a write count per byte
+   * - ``FrameModel``
+     - ``frame_model.h``
+     - every product above for each chirp of a frame, plus the frame's status and hit counts
+
+A chirp marked as overrun is carried with all samples zero, and its records, packets and writes follow from that.
+
+The harness passes the first frame start cycle and the frame number to ``TimingEngine``, because the engine starts within four ADC cycles of RUN and the exact cycle is not fixed by the specification. ``linear_time_bus`` models a ``time_ns`` that steps by 20 ns per cycle. A harness that drives another time bus passes its own function.
+
+Tool and exports
+~~~~~~~~~~~~~~~~
+
+``ctg_model`` reads a configuration (``reg ADDRESS VALUE`` and ``table TABLE INDEX VALUE`` lines), schedules a master run, builds the ADC input from a scene (or reads an ADC sample file), and writes the files below. ``ctg_model`` with no options runs one default frame of the head build on zero input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - File
+   * - ``--schedule``
+     - event schedule as text
+   * - ``--adc-out``
+     - the ADC samples the scene produced, for the harness
+   * - ``--decimated``
+     - ``CTGDEC01``, the 16-bit samples after DC removal and decimation
+   * - ``--blanked``
+     - ``CTGFIN01``, the range FFT input after interference mitigation
+   * - ``--fft``
+     - ``CTGFFT01``, the aligned range FFT mantissas and block exponent of every lane
+   * - ``--packets``
+     - ``CTGPKT01``, every stream packet in order
+   * - ``--cube``
+     - ``CTGCUB01``, every cube write with its address
+   * - ``--summary``
+     - per frame: generation, buffer, timestamp, flags and the 16 hit counts
+
+Every binary export is little endian and starts with its 8-byte magic. The per-chirp files then hold u32 lanes, u32 chirps and u32 N, and each chirp starts with u32 frame, chirp, loop and slot and the i64 ramp cycle. ``CTGDEC01`` and ``CTGFIN01`` continue with int16 [N][lane][I, Q]. ``CTGFFT01`` continues with an i32 exponent per lane and int32 [lane][bin][I, Q] in natural bin order. ``CTGPKT01`` holds a u32 count, then a u32 length and the bytes of each packet. ``CTGCUB01`` holds a u32 count, then a u64 address, a u32 length and the bytes of each write.
+
+Float checks
+------------
+
+The scripts in ``dv/py`` reimplement what they check in NumPy and never call the model. Each prints its own count of passed and failed checks and exits non-zero on a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Script
+     - Checks
+   * - ``check_scene.py``
+     - ADC samples against the scene: each target's beat frequency, level, and one common phase over all channels and chirps after the Doppler phase of the ramp start, the phase code and the array phase are taken out, interferer bursts on the chosen lanes only, noise power, and tone level and purity
+   * - ``check_targets.py``
+     - the model's decimated samples against the scene: peak position against 2 S R / c, level after the front end, and the Doppler and array phase as above
+   * - ``check_ifm.py``
+     - the model's blanked samples, hit counts and ifm_hit flags against a NumPy implementation of the mitigation rule
+   * - ``check_range_fft.py``
+     - SQNR of the model's aligned FFT output against ``numpy.fft`` of the same input, the 18-bit fit and the exponent range
+   * - ``check_stream.py``
+     - every packet header field, size and padding, or every cube write address (each written once), and every decoded record against the float64 DFT within the BFP rounding
+
+``run_checks.py`` drives these on fixed scenes and seeds: the scene alone, a reduced frame with decimation by 2 and dither, two default frames with different dither, head build packets with a Hann window and range selection, full build cube writes with saturation, interference mitigation, and the range FFT at 1,024 points. Two cases damage one bit of a packet file and pass only when ``check_stream.py`` fails, and one passes a wrong slope to ``check_scene.py``, so the checks are shown to catch errors.
+
+Model tests and SQNR
+--------------------
+
+``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. ``make -C dv/unit/model test`` ran 63 C++ tests and 13 NumPy cases, all passing.
+
+``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase, and SQNR is summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The format floor is the worst SQNR of the exact DFT rounded to 18-bit mantissas and one block exponent over the cell's tones. All figures are minimum / median in dB, from the rectangular window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Bin-centred
+     - Within 0.05 bin
+     - Random f
+     - Format floor
+   * - 0 dBFS
+     - 87.2 / 90.0
+     - 78.2 / 79.5
+     - 78.5 / 79.3
+     - 78.7
+   * - -6 dBFS
+     - 82.4 / 85.9
+     - 71.8 / 78.7
+     - 73.0 / 78.7
+     - 72.2
+   * - -10 dBFS
+     - 82.9 / 84.9
+     - 74.0 / 75.5
+     - 74.1 / 79.9
+     - 74.4
+   * - -20 dBFS
+     - 82.0 / 83.2
+     - 77.1 / 77.6
+     - 77.0 / 77.5
+     - 77.7
+   * - -30 dBFS
+     - 78.3 / 83.7
+     - 73.3 / 78.6
+     - 73.5 / 79.0
+     - 73.9
+   * - -40 dBFS
+     - 80.0 / 82.9
+     - 75.3 / 75.7
+     - 75.3 / 75.8
+     - 75.9
+
+These agree with the design figures in :doc:`fft` to within the spread of 400 random tones. With the Hann window every -6 dBFS cell has a minimum of 79.0 dB or more. A further 3,000 tones at -6 dBFS, a third of each placement, gave a minimum of 71.29 dB, a 1st percentile of 73.82 dB and a median of 78.85 dB, with 3 tones below 72 dB. The sweep exits non-zero because of them.
+
+The shortfall comes from the output format and not from the internal arithmetic. The sweep prints the failing tones. Rounding their exact DFT to the output format gives 71.6 to 72.3 dB on its own, while their unaligned output stays 82.8 dB or more above its error. The unit test ``fft_tone_error_is_set_by_the_output_format`` checks that split on 300 tones: the internal error stays 80 dB below the signal, and the error the model adds beyond that of the format stays 79 dB below it.

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run its test there.
+# Usage: scripts/mutants_run.sh OUT_DIR [UNIT ...]
+# The test field is SUITE:CASE; the suite's Makefile builds with `make build` and runs one case with `make run-one CASE=...`.
+set -uo pipefail
+out=$1
+shift
+units=" $* "
+table=dv/mutants/table.tsv
+jobs=${MUTANT_JOBS:-4}
+mkdir -p "$out"
+results=$out/results.tsv
+: > "$results"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$out/$id suite=${test%%:*} case=${test#*:}
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
+  if [ "$current" != "$old" ]; then
+    printf '%s\t%s\tline gone\n' "$id" "$unit"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
+  NEW_TEXT="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_TEXT}\n" }' "$copy/$file"
+  if ! make --no-print-directory -C "$copy/$suite" build BUILD="$copy/build" > "$copy/build.log" 2>&1; then
+    printf '%s\t%s\tno build\n' "$id" "$unit"
+    return
+  fi
+  make --no-print-directory -C "$copy/$suite" run-one CASE="$case" BUILD="$copy/build" > "$copy/test.log" 2>&1
+  local rc=$?
+  if [ $rc -ne 0 ] && grep -qE '^FAIL ' "$copy/test.log"; then
+    printf '%s\t%s\tkilled\n' "$id" "$unit"
+  elif [ $rc -ne 0 ]; then
+    printf '%s\t%s\terror (exit %s without a failed case)\n' "$id" "$unit" "$rc"
+  else
+    printf '%s\t%s\tsurvived\n' "$id" "$unit"
+  fi
+  rm -rf "$copy/build"
+}
+export -f run_one
+export out
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit class file line operator old new test; do
+  if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >> "$results"
+
+sort "$results" -o "$results"
+cat "$results"
+killed=$(grep -c $'\tkilled$' "$results" || true)
+survived=$(grep -c $'\tsurvived$' "$results" || true)
+other=$(grep -vcE $'\t(killed|survived)$' "$results" || true)
+waived=0
+if [ -f dv/mutants/waivers.tsv ]; then
+  while IFS=$'\t' read -r id _; do
+    grep -qE "^$id"$'\t.*\tsurvived$' "$results" && waived=$((waived + 1))
+  done < <(grep -v '^#' dv/mutants/waivers.tsv)
+fi
+echo "mutants: $killed killed, $survived survived ($waived waived), $other not run to a verdict"
+echo "$killed passed, $((survived - waived + other)) failed"
+[ $((survived - waived + other)) -eq 0 ]
