@@ -112,7 +112,7 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
    * - ``tmg_seq_adopt``
      - in
      - 1, pulse
-     - the engine adopted the bank of the last toggle
+     - the engine adopted the generation given by ``tmg_seq_engine_gen`` in the same cycle
    * - ``tmg_seq_abort_done``
      - in
      - 1, pulse
@@ -165,7 +165,7 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
      - in
      - 1, pulse
      - ctg_ifm took a chirp descriptor
-   * - ``ifm_seq_chirp_start_gen``
+   * - ``ifm_seq_start_gen``
      - in
      - 8
      - generation of that descriptor, valid with the pulse
@@ -180,7 +180,7 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
    * - ``ifm_seq_hits``
      - in
      - 16 x 16
-     - IFM_HITS of lane *r* at bits [16 *r* + 15 : 16 *r*], held by ctg_ifm
+     - IFM_HITS of lane *r* at bits [16 *r* + 15 : 16 *r*], held by ctg_ifm (``ifm_seq_hits_valid`` is not needed here)
    * - ``rfft_seq_chirp_drop``, ``rfft_seq_chirp``
      - in
      - 1 pulse, ``ctg_chirp_t``
@@ -197,6 +197,10 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
      - in
      - 1 pulse, ``ctg_chirp_t``
      - head: the last packet of the chirp was accepted at the stream port
+   * - ``out_seq_chirp_drop``
+     - in
+     - 1, pulse
+     - head: ctg_out discarded the chirp of ``out_seq_chirp`` during an abort
    * - ``out_seq_idle``
      - in
      - 1
@@ -258,7 +262,11 @@ The request flop is set in the cycle after busy was seen low. An owner must ther
    * - ``cube_seq_chirp_done``, ``cube_seq_chirp``
      - in
      - 1 pulse, ``ctg_chirp_t``
-     - the last write of the chirp was accepted into the write buffer, or the chirp was discarded because its frame was dropped
+     - the last write of the chirp was accepted into the write buffer
+   * - ``cube_seq_chirp_drop``
+     - in
+     - 1, pulse
+     - ctg_cube discarded the chirp of ``cube_seq_chirp``
    * - ``cube_seq_frame_done``, ``cube_seq_frame``
      - in
      - 1 pulse, 32
@@ -290,7 +298,7 @@ The request flop is set in the cycle after busy was seen low. An owner must ther
    * - ``seq_cube_drop``, ``seq_cube_drop_frame``
      - out
      - 1 pulse, 32
-     - the frame of that number is dropped. ctg_cube discards its chirps and reports each with ``cube_seq_chirp_done``.
+     - the frame of that number is dropped. ctg_cube discards its chirps and reports each with ``cube_seq_chirp_drop``.
 
 Submodules
 ----------
@@ -337,7 +345,7 @@ Commit
 
 We keep two banks and a shadow set. An APPLY request is taken when no commit is pending, no abort is in progress, the ADC domain is out of reset and the bank of the next generation holds no chirp in flight. A take also waits while the slave holds a write that it has accepted but not yet performed, and the validity check is two register stages behind the shadow words, so it waits until two cycles have passed without a shadow write. The bank therefore holds exactly the shadow writes accepted before the cycle of the take. A write accepted in that cycle or later goes to the next generation. An invalid set is refused under the same conditions (CONFIG_REFUSED, APPLY clears).
 
-A take writes bank (generation mod 2), toggles ``seq_tmg_apply_toggle`` and moves the select of ``seq_tmg_bank`` in the same edge. The commit completes once ``tmg_seq_adopt`` has arrived for it and no chirp of the other parity is left in the front end. We count chirps per bank parity: ``ifm_seq_chirp_start`` adds one, and each of ``out_seq_chirp_done``, ``cube_seq_chirp_done``, ``ifm_seq_chirp_drop`` and ``rfft_seq_chirp_drop`` takes one away. Up to three chirps leave in one cycle. The counts are 10 bits wide, enough for a packet or write buffer full of the smallest chirps.
+A take writes bank (generation mod 2), toggles ``seq_tmg_apply_toggle`` and moves the select of ``seq_tmg_bank`` in the same edge. The commit completes once ``tmg_seq_adopt`` has arrived for it and no chirp of the other parity is left in the front end. We count chirps per bank parity: ``ifm_seq_chirp_start`` adds one, and a done or drop pulse of ctg_out (head) or ctg_cube (full), ``ifm_seq_chirp_drop`` and ``rfft_seq_chirp_drop`` each take one away. Up to three chirps leave in one cycle. An adopt counts only when its generation is the one being committed. The counts are 10 bits wide, enough for a packet or write buffer full of the smallest chirps.
 
 The rule is safe because the engine adopts at a frame boundary or while idle, and by then the first beat of every chirp of the old generation has reached ctg_ifm. Completion inferred from the core alone is not enough, because a cascade slave waiting for sync adopts late.
 
@@ -353,7 +361,7 @@ A write of CTRL.ABORT clears RUN, toggles ``seq_tmg_abort_toggle`` and raises AB
 Frames
 ------
 
-Frames are kept in two slots indexed by frame number parity. FRAME_START loads the slot with number, generation, timestamp and the core cycle count. Each delivered chirp ORs its chirp_overrun, ifm_hit and frame_overrun flags into its frame's slot. A frame ends:
+Frames are kept in two slots indexed by frame number parity. FRAME_START loads the slot with number, generation, timestamp and the core cycle count. Each delivered chirp (a done pulse, not a drop) ORs its chirp_overrun, ifm_hit and frame_overrun flags into its frame's slot. A frame ends:
 
 * Done, at the delivery of its last_of_frame chirp (head) or at ``cube_seq_frame_done`` (full).
 * Dropped, at its start, when its cube buffer is held (full).
@@ -401,4 +409,4 @@ What other units must do
 * The toggles from ctg_seq are reset by ``core_rst_n`` only. The receiver takes their value at its own reset release as the reference.
 * ``adc_rst_n`` at ctg_seq is the output of the ADC-domain reset synchronizer, so the core sees the release only once the ADC logic runs.
 * Every unit reports a chirp's drop or delivery no later than the cycle its idle level rises.
-* In the full build ctg_cube reports every chirp of a dropped frame with ``cube_seq_chirp_done``.
+* In the full build ctg_cube reports every chirp of a dropped frame with ``cube_seq_chirp_drop``. ctg_out and ctg_cube never raise done and drop in the same cycle.

@@ -1,0 +1,77 @@
+// Cube buffer ownership and the configuration latched with each buffer (full build).
+module ctg_seq_cube
+  import ctg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // FRAMES
+    input  logic       frames_cube_start,
+    input  logic       frames_cube_start_buffer,
+    input  logic       frames_cube_start_parity,
+    input  logic       frames_cube_end,
+    input  logic       frames_cube_end_buffer,
+    input  logic       frames_cube_end_done,
+    output logic [1:0] cube_frames_held,
+
+    // REGISTER MAP
+    input  logic       regs_cube_hold,
+    input  logic       regs_cube_release,
+    input  logic [1:0] regs_cube_release_mask,
+    output logic [3:0] cube_regs_status,
+
+    // BANKS
+    input  ctg_fe_cfg_t   [1:0] cfg_bank,
+    output ctg_cube_cfg_t [1:0] seq_cube_buffer
+);
+
+  logic          [1:0] writing_q;
+  logic          [1:0] kept_q;
+  ctg_cube_cfg_t [1:0] buffer_cfg_q;
+
+  for (genvar b = 0; b < 2; b++) begin : g_buffer
+    logic start_here;
+    logic end_here;
+    logic release_here;
+
+    assign start_here = frames_cube_start && frames_cube_start_buffer == b[0];
+    assign end_here = frames_cube_end && frames_cube_end_buffer == b[0];
+    assign release_here = (regs_cube_release && regs_cube_release_mask[b]) || !regs_cube_hold;
+
+    // WRITING
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writing_q[b] <= 1'b0;
+      end else if (start_here || end_here) begin
+        writing_q[b] <= start_here;
+      end
+    end
+
+    // KEPT FOR SOFTWARE
+    // A release acts on the hold as it stood before the cycle, so one that meets the end of
+    // the frame's writes leaves the buffer kept.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_q[b] <= 1'b0;
+      end else if (end_here && frames_cube_end_done && regs_cube_hold) begin
+        kept_q[b] <= 1'b1;
+      end else if (release_here) begin
+        kept_q[b] <= 1'b0;
+      end
+    end
+
+    // LATCHED BACK-END PART
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_cfg_q[b] <= '0;
+      end else if (start_here) begin
+        buffer_cfg_q[b] <= cfg_bank[frames_cube_start_parity].cube;
+      end
+    end
+  end
+
+  assign cube_frames_held = writing_q | kept_q;
+  assign cube_regs_status = {writing_q, writing_q | kept_q};
+  assign seq_cube_buffer  = buffer_cfg_q;
+
+endmodule

@@ -1,0 +1,297 @@
+// Shadow register set, its validity check and the two configuration banks.
+module ctg_seq_shadow
+  import ctg_pkg::*;
+  import ctg_regs_pkg::*;
+  import ctg_seq_pkg::*;
+#(
+    parameter bit FULL = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // REGISTER MAP
+    input  logic                      regs_shadow_write,
+    input  logic [SHADOW_INDEX_W-1:0] regs_shadow_index,
+    input  logic [   AXIL_DATA_W-1:0] regs_shadow_data,
+    input  logic [        STRB_W-1:0] regs_shadow_strb,
+    output logic [   AXIL_DATA_W-1:0] shadow_regs_rdata,
+    output logic                      shadow_regs_exists,
+
+    // COMMIT
+    input  logic             commit_shadow_take,
+    input  logic [GEN_W-1:0] commit_shadow_generation,
+    output logic             shadow_commit_valid,
+    output logic             shadow_commit_settled,
+
+    // BANKS
+    output ctg_bank_t [1:0] shadow_bank
+);
+
+  // WORD POSITIONS
+  localparam int unsigned W_FRAME_SIZE = shadow_index(REG_FRAME_SIZE);
+  localparam int unsigned W_FRAME_PERIOD = shadow_index(REG_FRAME_PERIOD);
+  localparam int unsigned W_FRAME_LIMIT = shadow_index(REG_FRAME_LIMIT);
+  localparam int unsigned W_TIMING_CTRL = shadow_index(REG_TIMING_CTRL);
+  localparam int unsigned W_SYNC_TIMEOUT = shadow_index(REG_SYNC_TIMEOUT);
+  localparam int unsigned W_PROFILE = shadow_index(REG_PROFILE);
+  localparam int unsigned W_SLOT = shadow_index(REG_SLOT);
+  localparam int unsigned W_ADC_CTRL = shadow_index(REG_ADC_CTRL);
+  localparam int unsigned W_DC_OFFSET = shadow_index(REG_DC_OFFSET);
+  localparam int unsigned W_IFM_CTRL = shadow_index(REG_IFM_CTRL);
+  localparam int unsigned W_IFM_MIN = shadow_index(REG_IFM_MIN);
+  localparam int unsigned W_RANGE_CTRL = shadow_index(REG_RANGE_CTRL);
+  localparam int unsigned W_RANGE_SEL = shadow_index(REG_RANGE_SEL);
+  localparam int unsigned W_OUT_DST_LO = shadow_index(REG_OUT_DST_LO);
+  localparam int unsigned W_OUT_DST_HI = shadow_index(REG_OUT_DST_HI);
+  localparam int unsigned W_OUT_SRC_LO = shadow_index(REG_OUT_SRC_LO);
+  localparam int unsigned W_OUT_SRC_HI = shadow_index(REG_OUT_SRC_HI);
+  localparam int unsigned W_OUT_ETHERTYPE = shadow_index(REG_OUT_ETHERTYPE);
+  localparam int unsigned W_OUT_PAIRS = shadow_index(REG_OUT_PAIRS);
+  localparam int unsigned W_CUBE_A_MANT = shadow_index(REG_CUBE_A_MANT);
+  localparam int unsigned W_CUBE_A_EXP = shadow_index(REG_CUBE_A_EXP);
+  localparam int unsigned W_CUBE_B_MANT = shadow_index(REG_CUBE_B_MANT);
+  localparam int unsigned W_CUBE_B_EXP = shadow_index(REG_CUBE_B_EXP);
+  localparam int unsigned WORDS_PER_BLOCK = PROFILE_STRIDE / 4;
+
+  localparam int unsigned NUM_SLOTS_MIN = 1;
+  localparam int unsigned LOG2_CHIRPS_MIN = 4;
+  localparam int unsigned LOG2_CHIRPS_MAX = 8;
+  localparam int unsigned LOG2_FFT_MIN = 7;
+  localparam int unsigned DECIM_MAX = 2;
+  localparam int unsigned IDLE_MIN = 16;
+  localparam int unsigned TAPER_LEN_MAX = 16;
+  localparam int unsigned PACKET_PAIRS_MAX = 64;
+  localparam int unsigned WINDOW_LEN_W = 20;
+  localparam int unsigned RANGE_END_W = COUNT_W + 1;
+
+  function automatic ctg_bank_t bank_from_words(input ctg_seq_shadow_words_t words,
+                                                input logic [GEN_W-1:0] generation);
+    ctg_bank_t bank;
+    bank = '0;
+
+    // Timing engine
+    bank.tmg.num_slots = words[W_FRAME_SIZE][3:0];
+    bank.tmg.log2_chirps = words[W_FRAME_SIZE][11:8];
+    bank.tmg.log2_fft = words[W_FRAME_SIZE][19:16];
+    bank.tmg.decim = ctg_decim_e'(words[W_FRAME_SIZE][25:24]);
+    bank.tmg.frame_period = words[W_FRAME_PERIOD];
+    bank.tmg.frame_limit = words[W_FRAME_LIMIT];
+    bank.tmg.dither_en = words[W_TIMING_CTRL][0];
+    bank.tmg.slave = words[W_TIMING_CTRL][1];
+    bank.tmg.sync_out_en = words[W_TIMING_CTRL][2];
+    bank.tmg.dither_seed = words[W_TIMING_CTRL][31:16];
+    bank.tmg.sync_timeout = words[W_SYNC_TIMEOUT];
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      bank.tmg.profile[p].idle = words[W_PROFILE+WORDS_PER_BLOCK*p][CYCLE_W-1:0];
+      bank.tmg.profile[p].ramp_len = words[W_PROFILE+WORDS_PER_BLOCK*p+1][CYCLE_W-1:0];
+      bank.tmg.profile[p].adc_start = words[W_PROFILE+WORDS_PER_BLOCK*p+2][CYCLE_W-1:0];
+      bank.tmg.profile[p].tx_lead = words[W_PROFILE+WORDS_PER_BLOCK*p+3][CYCLE_W-1:0];
+    end
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      bank.tmg.slot[t].tx_en   = words[W_SLOT+WORDS_PER_BLOCK*t][NUM_TX-1:0];
+      bank.tmg.slot[t].profile = words[W_SLOT+WORDS_PER_BLOCK*t][17:16];
+      for (int x = 0; x < 5; x++) begin
+        bank.tmg.slot[t].phase[x] = words[W_SLOT+WORDS_PER_BLOCK*t+1][PHASE_W*x+:PHASE_W];
+      end
+      for (int x = 5; x < 10; x++) begin
+        bank.tmg.slot[t].phase[x] = words[W_SLOT+WORDS_PER_BLOCK*t+2][PHASE_W*(x-5)+:PHASE_W];
+      end
+      for (int x = 10; x < NUM_TX; x++) begin
+        bank.tmg.slot[t].phase[x] = words[W_SLOT+WORDS_PER_BLOCK*t+3][PHASE_W*(x-10)+:PHASE_W];
+      end
+    end
+
+    // ADC input side
+    bank.adc.dc_mode  = ctg_dc_mode_e'(words[W_ADC_CTRL][1:0]);
+    bank.adc.dc_shift = words[W_ADC_CTRL][12:8];
+    for (int r = 0; r < NUM_RX; r++) begin
+      bank.adc.dc_offset_i[r] = words[W_DC_OFFSET+r][15:0];
+      bank.adc.dc_offset_q[r] = words[W_DC_OFFSET+r][31:16];
+    end
+
+    // Core front end
+    bank.fe.generation = generation;
+    bank.fe.ifm.enable = words[W_IFM_CTRL][0];
+    bank.fe.ifm.avg_shift = words[W_IFM_CTRL][7:4];
+    bank.fe.ifm.factor = words[W_IFM_CTRL][15:8];
+    bank.fe.ifm.min_level = words[W_IFM_MIN][15:0];
+    bank.fe.ifm.guard = words[W_IFM_CTRL][19:16];
+    bank.fe.ifm.taper_len = words[W_IFM_CTRL][28:24];
+    bank.fe.rfft.log2_fft = words[W_FRAME_SIZE][19:16];
+    bank.fe.rfft.window_en = words[W_RANGE_CTRL][0];
+    bank.fe.rfft.first_bin = words[W_RANGE_SEL][BIN_W-1:0];
+    bank.fe.rfft.bin_count = words[W_RANGE_SEL][16+:COUNT_W];
+    bank.fe.rfft.range_shift = words[W_RANGE_CTRL][7:4];
+    bank.fe.out.mac_dst = {words[W_OUT_DST_HI][15:0], words[W_OUT_DST_LO]};
+    bank.fe.out.mac_src = {words[W_OUT_SRC_HI][15:0], words[W_OUT_SRC_LO]};
+    bank.fe.out.ethertype = words[W_OUT_ETHERTYPE][15:0];
+    bank.fe.out.packet_pairs = words[W_OUT_PAIRS][6:0];
+    bank.fe.cube.num_slots = words[W_FRAME_SIZE][3:0];
+    bank.fe.cube.log2_chirps = words[W_FRAME_SIZE][11:8];
+    bank.fe.cube.bin_count = words[W_RANGE_SEL][16+:COUNT_W];
+    bank.fe.cube.mant_base[0] = {words[W_CUBE_A_MANT+1][7:0], words[W_CUBE_A_MANT]};
+    bank.fe.cube.exp_base[0] = {words[W_CUBE_A_EXP+1][7:0], words[W_CUBE_A_EXP]};
+    bank.fe.cube.mant_base[1] = {words[W_CUBE_B_MANT+1][7:0], words[W_CUBE_B_MANT]};
+    bank.fe.cube.exp_base[1] = {words[W_CUBE_B_EXP+1][7:0], words[W_CUBE_B_EXP]};
+    return bank;
+  endfunction
+
+  ctg_seq_shadow_words_t                    words_q;
+  logic                  [SHADOW_WORDS-1:0] exists;
+  logic                  [             1:0] written_q;
+  ctg_bank_t             [             1:0] bank_q;
+  logic                  [ AXIL_DATA_W-1:0] strobe_mask;
+
+  for (genvar b = 0; b < STRB_W; b++) begin : g_strobe
+    assign strobe_mask[8*b+:8] = {8{regs_shadow_strb[b]}};
+  end
+
+  // SHADOW WORDS
+  // Reserved bits and registers the build lacks are constants, so no flop is kept for them.
+  for (genvar w = 0; w < SHADOW_WORDS; w++) begin : g_word
+    localparam logic [AXIL_DATA_W-1:0] MASK = shadow_mask(w, FULL);
+    localparam logic [AXIL_DATA_W-1:0] RESET = shadow_reset(w) & MASK;
+
+    assign exists[w] = MASK != '0;
+
+    if (MASK != '0) begin : g_flops
+      logic [AXIL_DATA_W-1:0] word_q;
+      logic                   word_write;
+
+      assign word_write = regs_shadow_write && regs_shadow_index == SHADOW_INDEX_W'(w);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          word_q <= RESET;
+        end else if (word_write) begin
+          word_q <= ((word_q & ~strobe_mask) | (regs_shadow_data & strobe_mask)) & MASK;
+        end
+      end
+
+      assign words_q[w] = word_q;
+    end else begin : g_absent
+      assign words_q[w] = '0;
+    end
+  end
+
+  assign shadow_regs_rdata  = words_q[regs_shadow_index];
+  assign shadow_regs_exists = exists[regs_shadow_index];
+
+  // VALIDITY, STAGE 1
+  logic [      SLOT_W-1:0] num_slots;
+  logic [             3:0] log2_chirps;
+  logic [             3:0] log2_fft;
+  logic [             1:0] decim;
+  logic [       BIN_W-1:0] first_bin;
+  logic [     COUNT_W-1:0] bin_count;
+  logic [             4:0] taper_len;
+  logic [             6:0] packet_pairs;
+  logic [ RANGE_END_W-1:0] range_end;
+  logic [ RANGE_END_W-1:0] fft_size;
+  logic [WINDOW_LEN_W-1:0] window_len;
+  logic                    sizes_ok;
+  logic                    range_ok_d;
+  logic [NUM_PROFILES-1:0] profile_ok_d;
+  logic [NUM_PROFILES-1:0] profile_used_d;
+  logic                    range_ok_q;
+  logic [NUM_PROFILES-1:0] profile_ok_q;
+  logic [NUM_PROFILES-1:0] profile_used_q;
+  logic                    valid_q;
+
+  assign num_slots = words_q[W_FRAME_SIZE][3:0];
+  assign log2_chirps = words_q[W_FRAME_SIZE][11:8];
+  assign log2_fft = words_q[W_FRAME_SIZE][19:16];
+  assign decim = words_q[W_FRAME_SIZE][25:24];
+  assign first_bin = words_q[W_RANGE_SEL][BIN_W-1:0];
+  assign bin_count = words_q[W_RANGE_SEL][16+:COUNT_W];
+  assign taper_len = words_q[W_IFM_CTRL][28:24];
+  assign packet_pairs = words_q[W_OUT_PAIRS][6:0];
+
+  // Sizes out of range give meaningless sums below, but sizes_ok refuses them anyway.
+  assign fft_size = RANGE_END_W'(1) << log2_fft[3:0];
+  assign range_end = RANGE_END_W'(first_bin) + RANGE_END_W'(bin_count);
+  assign window_len = WINDOW_LEN_W'(1) << (5'(log2_fft) + 5'(decim));
+
+  assign sizes_ok = num_slots >= SLOT_W'(NUM_SLOTS_MIN) && num_slots <= SLOT_W'(NUM_SLOTS)
+      && log2_chirps >= 4'(LOG2_CHIRPS_MIN) && log2_chirps <= 4'(LOG2_CHIRPS_MAX)
+      && log2_fft >= 4'(LOG2_FFT_MIN) && log2_fft <= 4'(LOG2_FFT_N_MAX)
+      && decim <= 2'(DECIM_MAX);
+
+  assign range_ok_d = sizes_ok && !bin_count[0] && bin_count != '0 && range_end <= fft_size
+      && words_q[W_FRAME_PERIOD] != '0 && words_q[W_SYNC_TIMEOUT] != 32'd1
+      && taper_len <= 5'(TAPER_LEN_MAX)
+      && (FULL || (packet_pairs != '0 && packet_pairs <= 7'(PACKET_PAIRS_MAX)));
+
+  for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profile_check
+    logic [     CYCLE_W-1:0] idle;
+    logic [     CYCLE_W-1:0] ramp_len;
+    logic [     CYCLE_W-1:0] adc_start;
+    logic [     CYCLE_W-1:0] tx_lead;
+    logic [WINDOW_LEN_W-1:0] window_end;
+    logic [   NUM_SLOTS-1:0] named;
+
+    assign idle = words_q[W_PROFILE+WORDS_PER_BLOCK*p][CYCLE_W-1:0];
+    assign ramp_len = words_q[W_PROFILE+WORDS_PER_BLOCK*p+1][CYCLE_W-1:0];
+    assign adc_start = words_q[W_PROFILE+WORDS_PER_BLOCK*p+2][CYCLE_W-1:0];
+    assign tx_lead = words_q[W_PROFILE+WORDS_PER_BLOCK*p+3][CYCLE_W-1:0];
+    assign window_end = WINDOW_LEN_W'(adc_start) + window_len;
+
+    assign profile_ok_d[p] = idle >= CYCLE_W'(IDLE_MIN) && tx_lead <= idle
+        && window_end <= WINDOW_LEN_W'(ramp_len);
+
+    for (genvar t = 0; t < NUM_SLOTS; t++) begin : g_slot
+      assign named[t] = num_slots > SLOT_W'(t)
+          && words_q[W_SLOT+WORDS_PER_BLOCK*t][17:16] == PROFILE_W'(p);
+    end
+
+    assign profile_used_d[p] = |named;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_ok_q     <= 1'b0;
+      profile_ok_q   <= '0;
+      profile_used_q <= '0;
+    end else begin
+      range_ok_q     <= range_ok_d;
+      profile_ok_q   <= profile_ok_d;
+      profile_used_q <= profile_used_d;
+    end
+  end
+
+  // VALIDITY, STAGE 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= range_ok_q && &(profile_ok_q | ~profile_used_q);
+    end
+  end
+
+  // The check trails the words by two cycles, so a take waits until two cycles have passed
+  // without a shadow write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 2'b11;
+    end else begin
+      written_q <= {written_q[0], regs_shadow_write};
+    end
+  end
+
+  assign shadow_commit_valid   = valid_q;
+  assign shadow_commit_settled = written_q == 2'b00;
+
+  // BANKS
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_q[b] <= '0;
+      end else if (commit_shadow_take && commit_shadow_generation[0] == b[0]) begin
+        bank_q[b] <= bank_from_words(words_q, commit_shadow_generation);
+      end
+    end
+  end
+
+  assign shadow_bank = bank_q;
+
+endmodule
