@@ -47,7 +47,7 @@ A reset of the core domain alone (``core_rst_n`` low, ``adc_rst_n`` high):
 * The ADC domain sees the reset within three ``adc_clk`` cycles. The timing engine then stops with every MMIC output inactive, drops its configuration and any pending configuration, and waits for APPLY. A configuration that crossed within three ADC cycles before the reset is never adopted.
 * The frame counter and the dither are not reset by a core reset.
 
-No port accepts a transfer while the logic behind it is in reset: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low while ``core_rst_n`` is low and in the first cycle after its synchronized release. The register port accepts an access in the second ``core_clk`` cycle after ``core_rst_n`` rises at the latest.
+No port accepts a transfer while the logic behind it is in reset: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low while ``core_rst_n`` is low and in the first cycle after its synchronized release. The register port accepts an access from the second ``core_clk`` cycle after the synchronized release of ``core_rst_n``, which comes two ``core_clk`` edges after the pin rises.
 
 Top-level ports
 ---------------
@@ -69,10 +69,6 @@ Both tops, ``ctg_rsp_head`` and ``ctg_rsp_full``, carry the common ports. Lane *
      - in
      - 1
      - core clock and reset
-   * - ``test_mode``
-     - in
-     - 1
-     - forces every clock gate open, 0 in operation
    * - ``adc_lane_i``, ``adc_lane_q``
      - in
      - 16 x 14
@@ -238,7 +234,7 @@ CTRL.APPLY reads 1 from the write until the commit completes or the APPLY is ref
 
 A commit that meets a frame boundary within the synchronizer delay (a few ADC cycles) is adopted at that boundary or at the next one. Either is correct, and START_GEN and FRAME_STATUS say which generation each frame used.
 
-An ADC-domain reset, a core reset and ABORT each cancel a pending commit and a queued APPLY, so no APPLY can wait for ever. After a cancelled commit the engine holds the generation it last adopted (none after a reset of either domain) and both banks not holding that generation are free.
+An ADC-domain reset, a core reset and ABORT each cancel a pending commit and a queued APPLY, so no APPLY can wait for ever. After a cancelled commit the engine holds the generation it last adopted (none after a reset of either domain) and both banks not holding that generation are free. When an abort completes and the engine holds a generation, LAST_TAKEN and COMMITTED take GENERATION.ENGINE, so the next APPLY is ENGINE + 1 and a number that was never adopted is given out again. An APPLY written while the ADC domain is in reset is taken when it leaves reset.
 
 The back-end part of a bank is latched with each cube buffer when the buffer is given to a frame, so later APPLY writes never reach a frame in the back end.
 
@@ -503,7 +499,8 @@ Collisions on one register
 * A W1C write and an event that sets the same status bit in the same cycle leave the bit set.
 * A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1.
 * APPLY written while a commit is pending or an abort is in progress is queued. ABORT and APPLY in one write perform the abort and then take the APPLY.
-* A CUBE_RELEASE of a buffer that is not held has no effect.
+* A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done. A CUBE_RELEASE in the cycle a frame ends acts on the hold as it stood before that cycle.
+* A write to ERR_COUNT with at least one strobe set clears it. TABLE_DATA writes bits [15:0] whatever the strobes.
 * The register port performs one access at a time in arrival order, so a shadow write and an APPLY are ordered by their write responses.
 
 Interrupts and errors
@@ -531,7 +528,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - FRAME_DROPPED
      - full: a frame starts while its cube buffer is held. Nothing of the frame is written.
    * - FRAME_ABORTED
-     - a frame in progress is stopped by ABORT or an ADC-domain reset.
+     - a frame ends without its last chirp being delivered because of ABORT or an ADC-domain reset. It is counted once per frame.
    * - AXI_ERROR
      - full: a write response is SLVERR or DECERR. The frame is carried to its end and marked BAD.
    * - LIST_OVERFLOW
@@ -541,7 +538,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - SYNC_TIMEOUT
      - a waiting slave sees no sync for SYNC_TIMEOUT cycles.
 
-A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER and FRAME_TIME are updated at each end, and VALID is set. FRAME_DONE is raised only for a done frame, including one marked BAD or FRAME_OVERRUN.
+A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER and FRAME_TIME are updated at each end, and VALID is set. A dropped frame is recorded when it starts, with only GEN, BUFFER, DROPPED and VALID set. In the head build BUFFER reads 0. FRAME_DONE is raised only for a done frame, including one marked BAD or FRAME_OVERRUN.
 
 Indirect table port
 -------------------

@@ -104,3 +104,5 @@ ctg_seq
 -------
 
 ctg_seq takes the AXI4-Lite port, the register file and both banks, sends ``cfg_bank0`` and ``cfg_bank1`` to the front end, drives the indirect table port to ctg_ifm (table 1) and ctg_rfft (table 0) with ``*_busy`` levels back, collects event pulses (``rfft_seq_overrun``, ``adc_seq_overflow``, ``cube_seq_axi_error``), and in the full build gives each frame its cube buffer (``seq_cube_buffer``, ``seq_cube_drop``) and takes ``cube_seq_frame_done`` and ``cube_seq_write_idle`` per client.
+
+A table owner raises its busy level at least one cycle before it starts to use the table, because the table request leaves ctg_seq from a flop.

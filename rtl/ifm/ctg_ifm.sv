@@ -35,12 +35,12 @@ module ctg_ifm
     output logic        [      NUM_RX-1:0][HITS_W-1:0] ifm_seq_hits,
     output logic                                       ifm_seq_idle,
     output logic                                       ifm_seq_busy,
-    input  logic                                       table_wr_en,
-    input  logic        [TAPER_ADDR_W-1:0]             table_wr_addr,
-    input  logic        [    WEIGHT_W-1:0]             table_wr_data,
-    input  logic                                       table_rd_en,
-    input  logic        [TAPER_ADDR_W-1:0]             table_rd_addr,
-    output logic        [    WEIGHT_W-1:0]             table_rd_data
+    input  logic                                       seq_ifm_table_req,
+    input  logic                                       seq_ifm_table_write,
+    input  logic        [TAPER_ADDR_W-1:0]             seq_ifm_table_index,
+    input  logic        [    WEIGHT_W-1:0]             seq_ifm_table_wdata,
+    output logic                                       ifm_seq_table_rvalid,
+    output logic        [    WEIGHT_W-1:0]             ifm_seq_table_rdata
 );
 
   // The output FIFO is never pushed back on. New samples and drain steps are let in only
@@ -282,14 +282,23 @@ module ctg_ifm
   ) u_taper (
       .core_clk(core_clk),
       .core_rst_n(core_rst_n),
-      .table_wr_en(table_wr_en),
-      .table_wr_addr(table_wr_addr),
-      .table_wr_data(table_wr_data),
-      .table_rd_en(table_rd_en),
-      .table_rd_addr(table_rd_addr),
-      .table_rd_data(table_rd_data),
+      .table_wr_en(seq_ifm_table_req && seq_ifm_table_write),
+      .table_wr_addr(seq_ifm_table_index),
+      .table_wr_data(seq_ifm_table_wdata),
+      .table_rd_en(seq_ifm_table_req && !seq_ifm_table_write),
+      .table_rd_addr(seq_ifm_table_index),
+      .table_rd_data(ifm_seq_table_rdata),
       .taper(taper)
   );
+
+  // Table read data follows the request by one cycle
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ifm_seq_table_rvalid <= 1'b0;
+    end else begin
+      ifm_seq_table_rvalid <= seq_ifm_table_req && !seq_ifm_table_write;
+    end
+  end
 
   ctg_ifm_blank #(
       .TAPER_ENTRIES(TAPER_ENTRIES)

@@ -120,7 +120,7 @@ bind ctg_ifm ctg_ifm_checker #(
     .ifm_rfft_chirp(ifm_rfft_chirp),
     .ifm_seq_chirp_start(ifm_seq_chirp_start),
     .ifm_seq_chirp_drop(ifm_seq_chirp_drop),
-    .table_wr_en(table_wr_en),
+    .table_wr_en(seq_ifm_table_req && seq_ifm_table_write),
     .table_lookup(table_lookup),
     .blank_valid(blank_valid),
     .out_in_ready(out_in_ready),
