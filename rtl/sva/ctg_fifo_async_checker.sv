@@ -1,0 +1,111 @@
+// Checker bound to ctg_fifo_async.
+module ctg_fifo_async_checker #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned LOG2_DEPTH = 3,
+    localparam int unsigned DEPTH = 1 << LOG2_DEPTH,
+    localparam int unsigned PTR_W = LOG2_DEPTH + 1
+) (
+    input logic             wr_clk,
+    input logic             wr_rst_n,
+    input logic             wr_valid,
+    input logic             wr_ready,
+    input logic             wr_overflow,
+    input logic             rd_clk,
+    input logic             rd_rst_n,
+    input logic             rd_valid,
+    input logic             rd_ready,
+    input logic [WIDTH-1:0] rd_data,
+    input logic             rst_both_n,
+    input logic [      1:0] wr_state,
+    input logic             wr_open,
+    input logic             wr_clear,
+    input logic [PTR_W-1:0] wr_bin_q,
+    input logic [PTR_W-1:0] wr_gray_q,
+    input logic [PTR_W-1:0] wr_rd_bin_q,
+    input logic [      1:0] rd_state,
+    input logic             rd_open,
+    input logic             rd_clear,
+    input logic             rd_load,
+    input logic [PTR_W-1:0] rd_bin_q,
+    input logic [PTR_W-1:0] rd_gray_q,
+    input logic [PTR_W-1:0] rd_wr_bin_q
+);
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [1:0] STATE_OPEN = 2'b00;
+
+  logic [PTR_W-1:0] wr_level;
+  logic [PTR_W-1:0] rd_level;
+
+  assign wr_level = wr_bin_q - wr_rd_bin_q;
+  assign rd_level = rd_wr_bin_q - rd_bin_q;
+
+  // WRITE SIDE
+  a_no_push_when_full :
+  assert property (@(posedge wr_clk) disable iff (!rst_both_n)
+    wr_valid && wr_ready |-> wr_level < PTR_W'(DEPTH))
+  else $error("push while full");
+
+  a_wr_level_bound :
+  assert property (@(posedge wr_clk) disable iff (!rst_both_n)
+    wr_open |-> wr_level <= PTR_W'(DEPTH))
+  else $error("write-side level above depth");
+
+  a_overflow_pulse :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_overflow == (wr_valid && !wr_ready))
+  else $error("wr_overflow does not match the refused write");
+
+  a_wr_gray_step :
+  assert property (@(posedge wr_clk) disable iff (!rst_both_n) !wr_clear |=> $countones(
+      wr_gray_q ^ $past(wr_gray_q)
+  ) <= 1)
+  else $error("write pointer moved by more than one gray step");
+
+  a_wr_clear_unseen :
+  assert property (@(posedge wr_clk) disable iff (!rst_both_n) wr_clear |-> rd_state != STATE_OPEN)
+  else $error("write pointer cleared while the read side samples it");
+
+  a_wr_state_step :
+  assert property (@(posedge wr_clk) disable iff (!rst_both_n) 1'b1 |=> $countones(
+      wr_state ^ $past(wr_state)
+  ) <= 1)
+  else $error("write gate state moved by two bits");
+
+  // READ SIDE
+  a_no_pop_when_empty :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n) rd_load |-> rd_level != '0)
+  else $error("pop while empty");
+
+  a_rd_level_bound :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n)
+    rd_open |-> rd_level <= PTR_W'(DEPTH))
+  else $error("read-side level above depth");
+
+  a_rd_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    rd_valid && !rd_ready |=> (rd_valid && $stable(
+      rd_data
+  )) || !rd_open)
+  else $error("read word changed while not taken");
+
+  a_rd_gray_step :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n) !rd_clear |=> $countones(
+      rd_gray_q ^ $past(rd_gray_q)
+  ) <= 1)
+  else $error("read pointer moved by more than one gray step");
+
+  a_rd_clear_unseen :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n) rd_clear |-> wr_state != STATE_OPEN)
+  else $error("read pointer cleared while the write side samples it");
+
+  a_rd_state_step :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n) 1'b1 |=> $countones(
+      rd_state ^ $past(rd_state)
+  ) <= 1)
+  else $error("read gate state moved by two bits");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

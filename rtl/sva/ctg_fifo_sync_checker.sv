@@ -1,0 +1,66 @@
+// Checker bound to ctg_fifo_sync.
+module ctg_fifo_sync_checker #(
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [LEVEL_W-1:0] level
+);
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic               push;
+  logic               pop;
+  logic [LEVEL_W-1:0] level_expected;
+
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+  assign level_expected = level + LEVEL_W'(push) - LEVEL_W'(pop);
+
+  // FULL AND EMPTY
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> level < LEVEL_W'(DEPTH))
+  else $error("push while full");
+
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !clear && (level < LEVEL_W'(DEPTH)) |-> in_ready)
+  else $error("in_ready low with room left");
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> level != '0)
+  else $error("out_valid while empty");
+
+  // LEVEL
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH))
+  else $error("level above depth");
+
+  a_level_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> level == $past(level_expected))
+  else $error("level does not follow push and pop");
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> level == '0 && !out_valid)
+  else $error("clear left words behind");
+
+  // OUTPUT HELD
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready && !clear |=> out_valid && $stable(
+      out_data
+  ))
+  else $error("output changed while not taken");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
