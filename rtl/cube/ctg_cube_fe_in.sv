@@ -1,0 +1,185 @@
+// Front-end record intake of ctg_cube with the record index generator.
+module ctg_cube_fe_in
+  import ctg_pkg::*;
+  import ctg_cube_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       active,
+    input  logic                                       discard,
+    // The plane bases are used by ctg_cube_issue.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctg_cube_cfg_t   [        1:0]              seq_cube_buffer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                       seq_cube_drop,
+    input  logic            [FRAME_W-1:0]              seq_cube_drop_frame,
+    input  logic                                       bfp_cube_chirp_valid,
+    output logic                                       bfp_cube_chirp_ready,
+    input  ctg_chirp_t                                 bfp_cube_chirp,
+    input  logic                                       bfp_cube_record_valid,
+    output logic                                       bfp_cube_record_ready,
+    // The pair number and first flag are checked by ctg_cube_checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctg_record_t                                bfp_cube_record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                       in_buffer_valid,
+    input  logic                                       in_buffer_ready,
+    output ctg_cube_entry_t                            in_buffer_entry,
+    output logic                                       cube_seq_chirp_done,
+    output logic                                       cube_seq_chirp_drop,
+    output ctg_chirp_t                                 cube_seq_chirp,
+    output logic            [        1:0][FRAME_W-1:0] in_frame_number,
+    output logic                                       in_idle
+);
+
+  logic                     chirp_open_q;
+  ctg_chirp_t               chirp_q;
+  logic                     chirp_buffer_q;
+  logic                     chirp_dropped_q;  // its frame was dropped
+  logic                     chirp_discard_q;  // an abort flush met it
+  logic                     chirp_frame_last_q;
+  logic       [INDEX_W-1:0] index_q;
+  logic       [INDEX_W-1:0] step_q;
+  logic       [        1:0] drop_valid_q;
+  logic       [FRAME_W-1:0] drop_frame_q                              [2];
+  logic       [FRAME_W-1:0] frame_number_q                            [2];
+  logic                     report_done_q;
+  logic                     report_drop_q;
+
+  logic                     chirp_take;
+  logic                     chirp_buffer;
+  logic       [        3:0] chirp_log2_chirps;
+  logic       [ SLOT_W-1:0] chirp_num_slots;
+  logic                     chirp_dropped;
+  logic       [INDEX_W-1:0] chirp_index;
+  logic       [INDEX_W-1:0] chirp_step;
+  logic                     record_skip;
+  logic                     record_take;
+  logic                     chirp_end;
+
+  // CHIRP STATUS
+  assign bfp_cube_chirp_ready = active && !chirp_open_q;
+  assign chirp_take = bfp_cube_chirp_valid && bfp_cube_chirp_ready;
+  assign chirp_buffer = bfp_cube_chirp.desc.frame[0];
+  assign chirp_log2_chirps = seq_cube_buffer[chirp_buffer].log2_chirps;
+  assign chirp_num_slots = seq_cube_buffer[chirp_buffer].num_slots;
+  assign chirp_dropped = drop_valid_q[chirp_buffer]
+      && (drop_frame_q[chirp_buffer] == bfp_cube_chirp.desc.frame);
+
+  // Record (p, t, k) has index (p S + t) Nc + k. Nc is a power of two, so the chirp start
+  // t Nc + k and the pair step S Nc are shifts, and later pairs add the step.
+  assign chirp_index = (INDEX_W'(bfp_cube_chirp.desc.slot) << chirp_log2_chirps)
+      + INDEX_W'(bfp_cube_chirp.desc.loop);
+  assign chirp_step = INDEX_W'(chirp_num_slots) << chirp_log2_chirps;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chirp_open_q <= 1'b0;
+    end else if (chirp_take || chirp_end) begin
+      chirp_open_q <= chirp_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chirp_q            <= '0;
+      chirp_buffer_q     <= 1'b0;
+      chirp_dropped_q    <= 1'b0;
+      chirp_frame_last_q <= 1'b0;
+      step_q             <= '0;
+    end else if (chirp_take) begin
+      chirp_q            <= bfp_cube_chirp;
+      chirp_buffer_q     <= chirp_buffer;
+      chirp_dropped_q    <= chirp_dropped;
+      chirp_frame_last_q <= bfp_cube_chirp.desc.last_of_frame;
+      step_q             <= chirp_step;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chirp_discard_q <= 1'b0;
+    end else if (chirp_take) begin
+      chirp_discard_q <= discard;
+    end else if (chirp_open_q && discard) begin
+      chirp_discard_q <= 1'b1;
+    end
+  end
+
+  // RECORDS
+  assign record_skip = chirp_dropped_q || chirp_discard_q || discard;
+  assign bfp_cube_record_ready = active && chirp_open_q && (record_skip || in_buffer_ready);
+  assign record_take = bfp_cube_record_valid && bfp_cube_record_ready;
+  assign chirp_end = record_take && bfp_cube_record.last;
+
+  assign in_buffer_valid = active && chirp_open_q && bfp_cube_record_valid && !record_skip;
+  assign in_buffer_entry = '{
+          data: bfp_cube_record.data,
+          exponents: bfp_cube_record.exponents,
+          index: index_q,
+          buffer: chirp_buffer_q,
+          frame_last: chirp_frame_last_q && bfp_cube_record.last
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_q <= '0;
+    end else if (chirp_take) begin
+      index_q <= chirp_index;
+    end else if (record_take) begin
+      index_q <= index_q + step_q;
+    end
+  end
+
+  // DROPPED FRAMES
+  // One entry per buffer parity, because the next frame can be dropped while records of
+  // the previous one are still arriving. An entry is forgotten once a later frame of its
+  // parity shows up.
+  for (genvar b = 0; b < 2; b++) begin : g_drop
+    logic drop_here;
+    logic forget_here;
+
+    assign drop_here = seq_cube_drop && (seq_cube_drop_frame[0] == b[0]);
+    assign forget_here = chirp_take && (chirp_buffer == b[0])
+        && (bfp_cube_chirp.desc.frame != drop_frame_q[b]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_valid_q[b] <= 1'b0;
+        drop_frame_q[b] <= '0;
+      end else if (drop_here) begin
+        drop_valid_q[b] <= 1'b1;
+        drop_frame_q[b] <= seq_cube_drop_frame;
+      end else if (forget_here) begin
+        drop_valid_q[b] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_number_q[b] <= '0;
+      end else if (chirp_take && (chirp_buffer == b[0]) && !chirp_dropped) begin
+        frame_number_q[b] <= bfp_cube_chirp.desc.frame;
+      end
+    end
+
+    assign in_frame_number[b] = frame_number_q[b];
+  end
+
+  // CHIRP REPORTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_done_q <= 1'b0;
+      report_drop_q <= 1'b0;
+    end else begin
+      report_done_q <= chirp_end && !(chirp_discard_q || discard);
+      report_drop_q <= chirp_end && (chirp_discard_q || discard);
+    end
+  end
+
+  assign cube_seq_chirp_done = report_done_q;
+  assign cube_seq_chirp_drop = report_drop_q;
+  assign cube_seq_chirp      = chirp_q;
+  assign in_idle             = !chirp_open_q;
+
+endmodule

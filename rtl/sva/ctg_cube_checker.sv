@@ -1,0 +1,151 @@
+// Checker bound to ctg_cube.
+module ctg_cube_checker
+  import ctg_pkg::*;
+  import ctg_cube_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             bfp_cube_chirp_valid,
+    input logic                                             bfp_cube_chirp_ready,
+    input ctg_chirp_t                                       bfp_cube_chirp,
+    input logic                                             bfp_cube_record_valid,
+    input logic                                             bfp_cube_record_ready,
+    input ctg_record_t                                      bfp_cube_record,
+    input logic        [   AXI_ID_W-1:0]                    m_axi_awid,
+    input logic        [ AXI_ADDR_W-1:0]                    m_axi_awaddr,
+    input logic        [            7:0]                    m_axi_awlen,
+    input logic        [            2:0]                    m_axi_awsize,
+    input logic                                             m_axi_awvalid,
+    input logic                                             m_axi_awready,
+    input logic        [ AXI_DATA_W-1:0]                    m_axi_wdata,
+    input logic        [ AXI_STRB_W-1:0]                    m_axi_wstrb,
+    input logic                                             m_axi_wlast,
+    input logic                                             m_axi_wvalid,
+    input logic                                             m_axi_wready,
+    input logic        [   AXI_ID_W-1:0]                    m_axi_bid,
+    input logic                                             m_axi_bvalid,
+    input logic                                             m_axi_bready,
+    input logic                                             m_axi_arvalid,
+    input logic                                             tag_out_valid,
+    input logic        [NUM_CLIENTS-1:0][OUTSTANDING_W-1:0] outstanding_q
+);
+
+  localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3;
+  localparam int unsigned W_PAYLOAD_W = AXI_DATA_W + AXI_STRB_W + 1;
+
+  logic              b_take;
+  logic              record_take;
+  logic [PAIR_W-1:0] pair_expected_q;
+  logic              release_q;
+
+  // CHANNEL RULES
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_chirp_t))
+  ) u_chirp_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bfp_cube_chirp_valid),
+      .ready(bfp_cube_chirp_ready),
+      .data (bfp_cube_chirp)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_record_t))
+  ) u_record_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bfp_cube_record_valid),
+      .ready(bfp_cube_record_ready),
+      .data (bfp_cube_record)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH(AW_PAYLOAD_W)
+  ) u_aw_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axi_awvalid),
+      .ready(m_axi_awready),
+      .data ({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize})
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH(W_PAYLOAD_W)
+  ) u_w_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axi_wvalid),
+      .ready(m_axi_wready),
+      .data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  );
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // RESET RULES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b1;
+    end else begin
+      release_q <= 1'b0;
+    end
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n || release_q
+      |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !bfp_cube_chirp_ready
+          && !bfp_cube_record_ready && !m_axi_bready)
+  else $error("port active in reset or in the cycle after release");
+
+  // BURST SHAPE
+  a_record_burst_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && m_axi_awlen != 8'd0 |-> m_axi_awlen == AXI_LEN_RECORD
+        && m_axi_awsize == AXI_SIZE_BEAT && m_axi_awaddr[RECORD_SHIFT-1:0] == '0)
+  else $error("record burst not a 64-byte aligned pair of beats");
+
+  a_single_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && m_axi_awlen == 8'd0 |-> m_axi_awsize == AXI_SIZE_BYTE)
+  else $error("single write is not a byte write");
+
+  a_strobe_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid |-> m_axi_wstrb == '1 || $onehot(
+      m_axi_wstrb
+  ))
+  else $error("write strobe neither full nor one byte");
+
+  // RESPONSES
+  assign b_take = m_axi_bvalid && m_axi_bready;
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_take |-> outstanding_q[m_axi_bid[1:0]] != '0 && m_axi_bid < AXI_ID_W'(NUM_CLIENTS))
+  else $error("write response without an outstanding burst");
+
+  a_response_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_take && m_axi_bid == AXI_ID_W'(CLIENT_FRONT_END) |-> tag_out_valid)
+  else $error("front-end response without a tag");
+
+  // RECORD ORDER
+  assign record_take = bfp_cube_record_valid && bfp_cube_record_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_expected_q <= '0;
+    end else if (record_take) begin
+      pair_expected_q <= bfp_cube_record.last ? '0 : bfp_cube_record.pair + 1'b1;
+    end
+  end
+
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_take |-> bfp_cube_record.pair == pair_expected_q
+        && bfp_cube_record.first == (pair_expected_q == '0))
+  else $error("records of a chirp out of pair order");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
