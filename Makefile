@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-LINT_FLAGS := --lint-only -Wall --timing -Irtl/pkg rtl/lint_waivers.vlt
+LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
 .PHONY: all lint elab test long target1 target2 target3 sweep mutants mutants-draw synth clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
@@ -22,7 +22,9 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR) $(LINT_FLAGS) -f rtl/$*.f --top-module ctg_rsp_$*
+	$(VERILATOR) $(LINT_FLAGS) --assert -f rtl/$*.f -f rtl/sva_$*.f --top-module ctg_rsp_$*
 	$(SLANG) --quiet -f rtl/$*.f --top ctg_rsp_$*
+	$(SLANG) --quiet -f rtl/$*.f -f rtl/sva_$*.f --top ctg_rsp_$*
 	@echo "lint $*: clean"
 
 # ELABORATION
