@@ -138,7 +138,7 @@ so Y\ :sub:`k` 2\ :sup:`E` approximates sum over n of x[n] exp(-2 pi j n k / N),
 Design figures
 ~~~~~~~~~~~~~~
 
-The design sweep ran this arithmetic against NumPy float64 on the same 16-bit input. SQNR is the signal energy over the error energy summed over all N bins of Y\ :sub:`k` 2\ :sup:`E`. Tones are e\ :sup:`j(2 pi f n / N + phi)` with amplitude 32767 10\ :sup:`level/20`, rounded half up to integers, with a random phase phi. The project's own figures come from the model and the RTL.
+The design sweep ran this arithmetic, with round half up at every rounding point, against NumPy float64 on the same 16-bit input. SQNR is the signal energy over the error energy summed over all N bins of Y\ :sub:`k` 2\ :sup:`E`. Tones are e\ :sup:`j(2 pi f n / N + phi)` with amplitude 32767 10\ :sup:`level/20`, rounded half up to integers, with a random phase phi. The project's own figures come from the model and the RTL.
 
 .. list-table:: N = 1,024, window at unity, 400 tones per cell, minimum / median in dB
    :header-rows: 1
@@ -181,12 +181,12 @@ The design sweep ran this arithmetic against NumPy float64 on the same 16-bit in
 
 The format floor is the SQNR of the exact DFT rounded half up to the output format (18-bit mantissas and the best single E), for the worst tone of the same row. A further 3,000 tones at -6 dBFS (one third bin-centred, one third within 0.05 bin, one third random) gave a minimum of 72.2 dB, a 1st percentile of 74.5 dB and a median of 78.8 dB. Gaussian noise of 300 to 7,300 rms gave 77.9 dB at minimum and 79.0 dB median. At N = 256 every cell lies between 78.4 and 90.8 dB. With a periodic Hann window (entries floor(32768 (1/2 - cos(2 pi n / N) / 2) + 1/2)) the -6 dBFS tones give 79.1 dB minimum and 79.8 dB median against float64 of the windowed 16-bit input.
 
-Note that the 18-bit output format sets the floor, not the internal arithmetic. The worst tones lie within 0.05 bin of a bin centre with the peak on the I or Q axis just above a power of two, so E steps up and the peak keeps only 17 bits of magnitude. The leakage bins then all carry nearly the same fractional part, and their rounding errors add up instead of averaging. Below 72 dB the internal error of such a tone is about 10 dB under the format floor. For comparison, one bit per stage after the same input normalization gives 65.5 dB minimum and 66.4 dB median on the 3,000 tones, and normalizing every stage instead of only M <= 64 gives the same minimum and a 1st percentile higher by 0.04 dB.
+Note that the 18-bit output format sets the floor, not the internal arithmetic. The worst tones lie within 0.05 bin of a bin centre with the peak on the I or Q axis just above a power of two, so E steps up and the peak keeps only 17 bits of magnitude. The leakage bins then all carry nearly the same fractional part, and their rounding errors add up instead of averaging. For the worst of the 3,000 tones (72.2 dB, f = 272.018 bins) the exact DFT rounded to the format gives 72.7 dB, and the error before alignment alone gives 83.2 dB. For comparison, one bit per stage after the same input normalization gives 65.5 dB minimum and 66.4 dB median on the 3,000 tones. Normalizing every stage instead of only those with M <= 64 raises the median by 0.7 dB and leaves the minimum and the 1st percentile within 0.05 dB, which does not justify the extra delay memory of about N words.
 
 Core ports and timing
 ---------------------
 
-``ctg_fft_core`` has parameters LOG2_MIN (at least 4) and LOG2_MAX (at most 10). The range FFT builds it with 4 and 10, the Doppler FFT with 4 and 8. Types come from ``ctg_fft_pkg``: ``ctg_fft_sample_t`` is a 16-bit signed re and im, ``ctg_fft_word_t`` an 18-bit signed re and im.
+``ctg_fft_core`` has parameters LOG2_MIN (at least 4) and LOG2_MAX (at most 10). The range FFT builds it with 7 and 10, and the Doppler FFT is meant to build it with 4 and 8. Types come from ``ctg_fft_pkg``: ``ctg_fft_sample_t`` is a 16-bit signed re and im, ``ctg_fft_word_t`` an 18-bit signed re and im.
 
 .. list-table::
    :header-rows: 1
@@ -252,16 +252,21 @@ The core has no back-pressure. A block is presented as N / 2 pairs in consecutiv
    * - LOG2_MAX
      - LATENCY (cycles)
    * - 10
-     - see ``ctg_fft_core``, localparam LATENCY
+     - 654
    * - 8
-     - see ``ctg_fft_core``, localparam LATENCY
+     - 255
+
+Smaller blocks pass the unused leading stages straight through those stages' delay lines, which is why LATENCY does not depend on N. The value is the localparam LATENCY of ``ctg_fft_core``: 5 cycles of input and output stages, and for each stage s of the built size (span h = 2\ :sup:`LOG2_MAX - 1 - s`) 4 cycles of normalization and butterfly, h + 1 cycles of commutator when s > 0, h + 1 cycles of shift lookahead when s > 0 and h <= 32, and 5 cycles of twiddle multiplication after a stage that can be a BF2II or lone stage with h > 1.
+
+The pipeline holds at most one multiplier or one wide adder per register stage. The twiddle multiplication takes the 18 x 18 products, the 37-bit sums and the rounding in separate cycles, and every RAM output is registered before use. The delay lines hold 1,160 words of 48 bits (36 data bits and a 12-bit tag) at LOG2_MAX = 10. Those longer than 8 cycles are RAMs (``ctg_ram_1r1w``), and the shorter ones are flops.
 
 Range datapath
 --------------
 
-ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 2\ :sup:`LOG2_FFT` of the chirp's bank. For lane r the steps are the following. Missing samples of an overrun chirp count as zero in every step, and samples past the N-th are dropped.
+ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 2\ :sup:`LOG2_FFT` of the chirp's bank. The stored samples a[n] of a lane are the chirp's beats in order, n = 0 to min(C, 1024) - 1 for a chirp of C beats. A chirp that found no free buffer half at its first beat keeps no sample. For lane r the steps are the following.
 
-#. The hint is H = mag(a[0..N-1]), the OR over I and Q of all N stored samples a[n] of the lane, before the window.
+#. Input. The transform sees a[n] for n < min(C, N) and zero for the other n below N. A chirp with no stored sample is all zero.
+#. The hint H is the OR of mag over I and Q of every stored sample of the lane, before the window. This includes the samples N to min(C, 1024) - 1 of a chirp longer than N, which are stored but not transformed.
 #. Window. With WINDOW_EN clear, x[n] = a[n]. With it set, x[n] = rnd(a[n] w, 15) with w = min(WINDOW[n], 32768), where WINDOW is table 0 (unsigned 16-bit, 32768 for unity). Entries above 32768 act as 32768, so the result always fits 16 bits. Entry n serves sample n at every N.
 #. Transform as above, giving Y\ :sub:`k` and E.
 #. Range selection keeps bins k = FIRST_BIN + i for i = 0 to BIN_COUNT - 1, in natural order (bit reversal undone).

@@ -214,7 +214,7 @@ Frame numbers count every frame started since the ADC domain left reset, from 0,
 Cascade
 ~~~~~~~
 
-A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. With RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2 when the slave's previous frame ends in cycle *s* + 2 or earlier. Other edges are ignored. A slave never reports FRAME_OVERRUN. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
+A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. With RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2 when the slave's previous frame ends in cycle *s* + 2 or earlier (for the first frame of a run, when the slave waits in cycle *s* + 2). Other edges are ignored. A slave never reports FRAME_OVERRUN. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
 
 While waiting, the slave counts ADC cycles from the first cycle w in which it waits (after the run start or the end of its previous frame's last chirp). With a non-zero SYNC_TIMEOUT of T cycles, SYNC_TIMEOUT events fall in cycles w + T, w + 2T and so on, and the count restarts when the slave adopts a generation. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once.
 
@@ -553,7 +553,7 @@ Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TA
      - Entries
      - Owner busy while
    * - 0
-     - range window, [15:0] unsigned with 32768 for unity (see :doc:`fft`)
+     - range window, [15:0] unsigned with 32768 for unity (see :doc:`fft`), not reset, so it must be loaded before WINDOW_EN is set
      - 1,024
      - the range FFT transforms a chirp with WINDOW_EN set
    * - 1

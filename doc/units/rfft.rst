@@ -1,0 +1,177 @@
+ctg_rfft
+========
+
+ctg_rfft turns each chirp of 16 lanes into R range bins per lane on the cube scale and hands them to ctg_bfp one bin of all lanes at a time. The arithmetic is defined in :doc:`../fft`. This note covers the buffering, the flow of chirps and the ports.
+
+A chirp is written into the free half of a ping-pong chirp buffer as its beats arrive. When the chirp's status has arrived too, the engine selects the chirp's configuration bank, claims a half of the transpose buffer and runs the 16 lanes through the FFT core one after another, N / 2 cycles per lane. Each lane's result goes through a bit-reverse buffer, where range selection and cube conversion read it in natural order, and is written into its lane bank of the transpose buffer. When the last lane is written, the chirp status goes to ctg_bfp, followed by the R bins.
+
+Ports
+-----
+
+Every port is in the ``core_clk`` domain. Pulses last one cycle.
+
+.. list-table:: Clock, reset and configuration
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``core_clk``, ``core_rst_n``
+     - in
+     - 1
+     - core clock and reset, asynchronous assertion, synchronous release
+   * - ``cfg_bank0``, ``cfg_bank1``
+     - in
+     - ``ctg_fe_cfg_t``
+     - both configuration banks. A chirp uses the ``rfft`` part of bank ``desc.generation[0]``, taken when its transform is set up.
+   * - ``seq_fe_flush``
+     - in
+     - 1
+     - level, drops the chirp being received (see Flush)
+
+.. list-table:: Chirp input from ctg_ifm
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``ifm_rfft_valid``, ``ifm_rfft_ready``
+     - in, out
+     - 1
+     - beat handshake. Ready is high from the second cycle after reset and never falls.
+   * - ``ifm_rfft_beat``
+     - in
+     - ``ctg_beat_t``
+     - one sample of all 16 lanes, first and last flags per chirp
+   * - ``ifm_rfft_chirp_valid``, ``ifm_rfft_chirp_ready``
+     - in, out
+     - 1
+     - status handshake
+   * - ``ifm_rfft_chirp``
+     - in
+     - ``ctg_chirp_t``
+     - status of the oldest chirp whose last beat has arrived
+
+.. list-table:: Bin output to ctg_bfp
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``rfft_bfp_chirp_valid``, ``rfft_bfp_chirp_ready``
+     - out, in
+     - 1
+     - status handshake
+   * - ``rfft_bfp_chirp``
+     - out
+     - ``ctg_chirp_t``
+     - status of the next chirp, with ``chirp_overrun`` set as described below
+   * - ``rfft_bfp_valid``, ``rfft_bfp_ready``
+     - out, in
+     - 1
+     - bin handshake
+   * - ``rfft_bfp_bin``
+     - out
+     - ``ctg_bin_t``
+     - bin FIRST_BIN + i of all lanes, i = 0 to R - 1, first flag on i = 0 and last flag on i = R - 1
+
+.. list-table:: Reports and window table
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``rfft_seq_overrun``
+     - out
+     - 1, pulse
+     - CHIRP_OVERRUN event, once per chirp whose status leaves with ``chirp_overrun`` set by this unit
+   * - ``rfft_seq_chirp_drop``, ``rfft_seq_chirp``
+     - out
+     - 1 pulse, ``ctg_chirp_t``
+     - a chirp dropped on a flush, reported when its status arrives
+   * - ``rfft_seq_idle``
+     - out
+     - 1
+     - the unit holds no chirp, registered
+   * - ``rfft_seq_busy``
+     - out
+     - 1
+     - the window is in use by a transform
+   * - ``seq_rfft_table_req``
+     - in
+     - 1, pulse
+     - access to table 0
+   * - ``seq_rfft_table_write``
+     - in
+     - 1
+     - 1 for a write, valid with the request
+   * - ``seq_rfft_table_index``, ``seq_rfft_table_wdata``
+     - in
+     - 10, 16
+     - entry and write data
+   * - ``rfft_seq_table_rvalid``, ``rfft_seq_table_rdata``
+     - out
+     - 1 pulse, 16
+     - read data, exactly 3 cycles after a read request
+
+Chirps in order
+---------------
+
+The unit pairs chirps with statuses strictly in order. Every chirp whose last beat arrives is given an entry, and the next status on ``ifm_rfft_chirp`` belongs to the oldest entry without one. A first beat starts a chirp and the beat with the last flag ends it. Beats outside a chirp are discarded. A first beat that arrives inside a chirp means the rest of that chirp was lost upstream, so the open chirp is discarded without a report and the new one starts.
+
+The unit takes a status only when its chirp has ended, and holds at most eight ended chirps, which covers the four statuses that ctg_ifm can hold.
+
+The chirp status leaves on ``rfft_bfp_chirp`` before the chirp's first bin, and only after the last bin of the chirp before it has been taken. A chirp of R bins takes R transfers. The output follows the order of the input.
+
+Overrun
+-------
+
+A chirp is flagged with ``chirp_overrun`` and reported on ``rfft_seq_overrun`` when it found no free chirp buffer half at its first beat, or when its beat count C differs from the N of its bank. The status's own ``chirp_overrun`` bit is passed on as well. A chirp that found no free half keeps no sample and is delivered with every bin zero, without running the core. A short chirp is transformed with its missing samples as zero, and a long one with its first N samples (see :doc:`../fft`). A half is free again once the engine has read all 16 lanes from it.
+
+Flush
+-----
+
+While ``seq_fe_flush`` is high, a chirp that has begun and not ended is dropped, its buffer half is freed, and the rest of its beats are discarded. If its last beat still arrives, the chirp's status will follow, and the unit reports the drop with ``rfft_seq_chirp_drop`` and that status when the status arrives. If a first beat arrives instead, the dropped chirp was ended upstream, which reports it. Chirps that have ended keep going and are delivered. There is no other reset of the unit's state by the flush, so the unit becomes idle once its ended chirps have left.
+
+Window table
+------------
+
+Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps two copies, so the transform reads entries n and n + N/2 in one cycle, and a write goes to both. ``rfft_seq_busy`` rises in the cycle after a transform with WINDOW_EN set is set up and falls in the cycle after its last window read. Because ctg_seq registers busy before it decides, it can issue a request in the cycle after busy rose. The transform therefore reads the window only from the third cycle after busy rises, so such a request is served first and the transform sees its result. A read request is answered exactly three cycles later. A request issued later than one cycle after busy rose would meet the transform on the same RAM port, and the bound checker flags it.
+
+Timing
+------
+
+The engine spends 8 N cycles on a chirp, plus 2 cycles to set it up, or 5 with the window. At N = 1,024 the chirp's status leaves about 8 N + 654 + R / 2 + 20 cycles after the chirp's last beat when the engine and the output are free. A chirp with a smaller N than the chirp before waits until the bit-reverse buffer has drained, because its shorter lanes would otherwise overwrite a lane before it is read.
+
+The unit never holds back a beat. It holds back ``ifm_rfft_chirp`` while the engine is busy with an earlier chirp, and it holds its own transform while the transpose half it needs is still being read by ctg_bfp.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Organization
+     - Size
+   * - chirp buffer
+     - 16 lanes x 2 banks (parity of n), 1,024 x 32 bits each, both halves in one RAM
+     - 1 Mbit
+   * - transpose buffer
+     - 16 lanes x 2 banks (even and odd bins), 1,024 x 32 bits each, both halves in one RAM
+     - 1 Mbit
+   * - bit-reverse buffer
+     - 4 banks (half of N, parity of k), 512 x 42 bits each, two lanes
+     - 84 kbit
+   * - window
+     - 2 copies, 1,024 x 16 bits
+     - 32 kbit
+   * - FFT core delay lines
+     - see :doc:`../fft`
+     - 56 kbit
+
+Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1]. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity.

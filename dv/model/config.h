@@ -1,0 +1,108 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <utility>
+#include <vector>
+
+namespace ctg::model {
+
+// SIZES
+constexpr int kLanes = 16;
+constexpr int kTransmitters = 12;
+constexpr int kSlots = 12;
+constexpr int kProfiles = 4;
+constexpr int kFftMax = 1024;
+constexpr int kRangeWindowEntries = 1024;
+constexpr int kTaperEntries = 16;
+constexpr int kRecordBytes = 64;
+
+enum class Build { kHead, kFull };
+
+struct Profile {
+  uint16_t idle = 200;
+  uint16_t ramp_len = 1025;
+  uint16_t adc_start = 1;
+  uint16_t tx_lead = 10;
+};
+
+struct Slot {
+  uint16_t tx_enable = 0;
+  uint8_t phase[kTransmitters] = {};
+  uint8_t profile = 0;
+};
+
+// One shadow set as software writes it, reset values by default
+struct Config {
+  Config();
+
+  // Timing
+  unsigned num_slots = 12;
+  unsigned log2_chirps = 6;
+  unsigned log2_fft = 9;
+  unsigned decim = 1;  // register code, D = 1 << decim
+  uint32_t frame_period = 2500000;
+  uint32_t frame_limit = 0;
+  bool dither_en = false;
+  bool slave = false;
+  bool sync_out_en = true;
+  uint16_t dither_seed = 0xACE1;
+  uint32_t sync_timeout = 5000000;
+  Profile profile[kProfiles];
+  Slot slot[kSlots];
+
+  // ADC front end
+  unsigned dc_mode = 0;
+  unsigned dc_shift = 10;
+  int16_t dc_offset_i[kLanes] = {};
+  int16_t dc_offset_q[kLanes] = {};
+
+  // Interference mitigation
+  bool ifm_enable = false;
+  unsigned ifm_avg_shift = 6;
+  unsigned ifm_factor = 0x40;
+  unsigned ifm_guard = 2;
+  unsigned ifm_taper_len = 8;
+  uint16_t ifm_min = 256;
+
+  // Range FFT
+  bool window_en = false;
+  unsigned range_shift = 9;
+  unsigned first_bin = 0;
+  unsigned bin_count = 512;
+
+  // Stream packets
+  uint64_t mac_dst = 0;
+  uint64_t mac_src = 0;
+  uint16_t ethertype = 0x88B5;
+  unsigned packet_pairs = 16;
+
+  // Cube buffers
+  uint64_t cube_mant[2] = {0x0000000000ull, 0x0010000000ull};
+  uint64_t cube_exp[2] = {0x0008000000ull, 0x0018000000ull};
+
+  // Tables, not shadowed. The taper reads 0 after a core reset.
+  uint16_t range_window[kRangeWindowEntries];
+  uint16_t taper[kTaperEntries];
+
+  unsigned fft_size() const { return 1u << log2_fft; }
+  unsigned chirps_per_slot() const { return 1u << log2_chirps; }
+  unsigned decimation() const { return 1u << decim; }
+  unsigned chirps_per_frame() const { return num_slots * chirps_per_slot(); }
+  const Profile& profile_of_slot(unsigned t) const { return profile[slot[t].profile]; }
+
+  // Register port view
+  void write_register(uint32_t address, uint32_t value);
+  uint32_t read_register(uint32_t address) const;
+  std::vector<std::pair<uint32_t, uint32_t>> register_writes() const;
+
+  // Empty when APPLY would take the set, else the first rule broken
+  std::string check(Build build) const;
+};
+
+// Text form: "reg ADDRESS VALUE" and "table TABLE INDEX VALUE" lines,
+// with # comments. Numbers take C prefixes (0x for hexadecimal).
+Config read_config(const std::string& path);
+void write_config(const std::string& path, const Config& config);
+
+}  // namespace ctg::model

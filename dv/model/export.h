@@ -1,0 +1,54 @@
+#pragma once
+
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "../scene/scene.h"
+#include "frame_model.h"
+#include "timing.h"
+
+namespace ctg::model {
+
+// Pins from the scene generator's segments, zero outside them
+PinSource pins_from_segments(const std::vector<scene::Segment>& segments);
+
+// Chirps of a schedule in the scene generator's form
+std::vector<scene::Chirp> scene_chirps(const std::vector<FrameSchedule>& frames);
+
+// Text schedule: one frame line, then its chirp lines
+void write_schedule(const std::string& path, const std::vector<FrameSchedule>& frames);
+
+// Binary exports, little endian, each file opened with an 8-byte magic.
+//
+// CTGDEC01 and CTGFIN01 (decimated and blanked samples): u32 lanes,
+// u32 chirps, u32 N, then per chirp u32 frame, chirp, loop, slot, i64 ramp
+// cycle, and int16 [N][lane][I, Q].
+// CTGFFT01 (range FFT output): the same header, then per chirp its header,
+// i32 exponent per lane, and int32 [lane][bin][I, Q] mantissas in natural
+// bin order.
+// CTGPKT01 (stream packets): u32 count, then per packet u32 length and its
+// bytes.
+// CTGCUB01 (cube writes): u32 count, then per write u64 address, u32
+// length and its bytes.
+class ExportFile {
+ public:
+  enum class Kind { kDecimated, kBlanked, kFft, kPackets, kCube };
+  ExportFile(const std::string& path, Kind kind);
+  ~ExportFile();
+  void add(const ChirpResult& result);
+  void close();
+
+ private:
+  void put(const void* data, size_t bytes);
+  template <typename T>
+  void put_value(T value) { put(&value, sizeof(value)); }
+
+  std::FILE* file_ = nullptr;
+  std::string path_;
+  Kind kind_;
+  uint32_t count_ = 0;
+  uint32_t points_ = 0;
+};
+
+}  // namespace ctg::model

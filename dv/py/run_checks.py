@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+SLOPE = 25e12
+
+TARGET_SCENE = """seed 21
+noise_dbfs -65
+target range_m=12.5 velocity_mps=8.0 azimuth_deg=-20 elevation_deg=4 amplitude_dbfs=-18
+target range_m=31.0 velocity_mps=-14.0 azimuth_deg=12 elevation_deg=-6 amplitude_dbfs=-24
+target range_m=47.0 velocity_mps=2.5 azimuth_deg=35 elevation_deg=0 amplitude_dbfs=-30
+"""
+
+INTERFERENCE_SCENE = """seed 5
+noise_dbfs -70
+target range_m=20 velocity_mps=3 amplitude_dbfs=-30
+interferer amplitude_dbfs=-6 relative_slope_hz_per_s=4e13 crossing_cycle=600 chirps=2,5-7 lanes=0x0f0f
+interferer amplitude_dbfs=-12 relative_slope_hz_per_s=-2e13 crossing_cycle=300 chirps=9 lanes=0xffff
+"""
+
+TONE_SCENE = """seed 3
+noise_dbfs -80
+tone frequency_hz=3.1e6 level_dbfs=-6
+"""
+
+
+def frame_size(slots, log2_chirps, log2_fft, decim):
+    return slots | (log2_chirps << 8) | (log2_fft << 16) | (decim << 24)
+
+
+def write_config(path, registers, window=None):
+    with open(path, "w") as handle:
+        for address, value in registers.items():
+            handle.write(f"reg 0x{address:03x} 0x{value:08x}\n")
+        if window is not None:
+            for index, weight in enumerate(window):
+                handle.write(f"table 0 {index} {weight}\n")
+
+
+def hann_table(points):
+    # Periodic Hann on the unsigned 16-bit scale with 32768 for unity
+    return [min(65535, int(math.floor(32768.0 * (0.5 - 0.5 * math.cos(2.0 * math.pi * n / points)) + 0.5)))
+            for n in range(points)]
+
+
+class Runner:
+    def __init__(self, tools, work):
+        self.tools = tools
+        self.work = work
+        self.passed = 0
+        self.failed = 0
+        os.makedirs(work, exist_ok=True)
+
+    def path(self, name):
+        return os.path.join(self.work, name)
+
+    def write(self, name, text):
+        with open(self.path(name), "w") as handle:
+            handle.write(text)
+        return self.path(name)
+
+    def run(self, command):
+        print("  $ " + " ".join(command), flush=True)
+        try:
+            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=900)
+        except (OSError, subprocess.TimeoutExpired) as error:
+            print(f"  {error}")
+            return 1
+        for line in result.stdout.splitlines():
+            print("    " + line)
+        return result.returncode
+
+    def case(self, name, steps, expect_failure_of_last=False):
+        ok = True
+        for index, command in enumerate(steps):
+            code = self.run(command)
+            last = index == len(steps) - 1
+            if last and expect_failure_of_last:
+                ok = ok and code != 0
+            else:
+                ok = ok and code == 0
+            if not ok:
+                break
+        print(("PASS " if ok else "FAIL ") + name, flush=True)
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+
+    def damage(self, source, target, offset):
+        # Flip one bit of the first packet, counted past the file's own header
+        try:
+            with open(source, "rb") as handle:
+                data = bytearray(handle.read())
+            data[16 + offset] ^= 0x10
+            with open(target, "wb") as handle:
+                handle.write(data)
+        except (OSError, IndexError) as error:
+            print(f"  cannot damage {source}: {error}")
+
+    def scene_tool(self, *arguments):
+        return [os.path.join(self.tools, "ctg_scene"), *arguments]
+
+    def model_tool(self, *arguments):
+        return [os.path.join(self.tools, "ctg_model"), *arguments]
+
+    def python(self, script, *arguments):
+        return [sys.executable, os.path.join(HERE, script), *arguments]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tools", required=True, help="folder with ctg_scene and ctg_model")
+    parser.add_argument("--work", required=True)
+    options = parser.parse_args()
+    run = Runner(options.tools, options.work)
+    slope = f"{SLOPE:g}"
+
+    # Scene generator alone
+    targets = run.write("targets.scene", TARGET_SCENE)
+    run.case("scene_targets", [
+        run.scene_tool("--scene", targets, "--slope", slope, "--out", run.path("targets.adc"),
+                       "--simple-schedule", "chirps=36,slots=12,idle=150,ramp=1100,window=20,length=1024,dither=1",
+                       "--write-schedule", run.path("targets.sched")),
+        run.python("check_scene.py", "--scene", targets, "--slope", slope, "--samples", run.path("targets.adc"),
+                   "--schedule", run.path("targets.sched")),
+    ])
+    run.case("scene_targets_wrong_slope_is_caught", [
+        run.python("check_scene.py", "--scene", targets, "--slope", f"{SLOPE * 1.02:g}",
+                   "--samples", run.path("targets.adc"), "--schedule", run.path("targets.sched")),
+    ], expect_failure_of_last=True)
+    interference = run.write("interference.scene", INTERFERENCE_SCENE)
+    run.case("scene_interference", [
+        run.scene_tool("--scene", interference, "--slope", slope, "--out", run.path("interference.adc"),
+                       "--simple-schedule", "chirps=12,slots=4,idle=120,ramp=1100,window=20,length=1024",
+                       "--write-schedule", run.path("interference.sched")),
+        run.python("check_scene.py", "--scene", interference, "--slope", slope,
+                   "--samples", run.path("interference.adc"), "--schedule", run.path("interference.sched")),
+    ])
+    tone = run.write("tone.scene", TONE_SCENE)
+    run.case("scene_tone", [
+        run.scene_tool("--scene", tone, "--out", run.path("tone.adc"), "--span", "100,4096"),
+        run.python("check_scene.py", "--scene", tone, "--samples", run.path("tone.adc")),
+    ])
+
+    # Model front end on a reduced frame with dither and decimation by 2
+    reduced = {0x100: frame_size(3, 4, 9, 1), 0x104: 200000, 0x10C: 0x5A5A0005, 0x294: 512 << 16}
+    config = run.path("reduced.cfg")
+    write_config(config, reduced)
+    run.case("model_targets_reduced_frame", [
+        run.model_tool("--config", config, "--frames", "2", "--first-start", "40", "--scene", targets,
+                       "--slope", slope, "--schedule", run.path("reduced.sched"), "--adc-out",
+                       run.path("reduced.adc"), "--decimated", run.path("reduced.dec")),
+        run.python("check_scene.py", "--scene", targets, "--slope", slope, "--samples", run.path("reduced.adc"),
+                   "--schedule", run.path("reduced.sched")),
+        run.python("check_targets.py", "--scene", targets, "--slope", slope, "--schedule",
+                   run.path("reduced.sched"), "--decimated", run.path("reduced.dec"), "--decimation", "2"),
+    ])
+
+    # Two default frames, each with its own dither
+    write_config(run.path("default.cfg"), {0x10C: 0xACE10005})
+    run.case("model_targets_default_frames", [
+        run.model_tool("--config", run.path("default.cfg"), "--frames", "2", "--scene", targets, "--slope", slope,
+                       "--schedule", run.path("default.sched"), "--decimated", run.path("default.dec")),
+        run.python("check_targets.py", "--scene", targets, "--slope", slope, "--schedule",
+                   run.path("default.sched"), "--decimated", run.path("default.dec"), "--decimation", "2"),
+    ])
+
+    # Head build packets and full build cube writes on a reduced frame
+    head = dict(reduced)
+    head.update({0x290: 0x71, 0x294: (100 << 16) | 6, 0x2A0: 0x33445566, 0x2A4: 0x1122, 0x2A8: 0xCCDDEEFF,
+                 0x2AC: 0xAABB, 0x2B0: 0x88B6, 0x2B4: 16})
+    write_config(run.path("head.cfg"), head, hann_table(512))
+    run.case("model_head_packets", [
+        run.model_tool("--config", run.path("head.cfg"), "--frames", "2", "--first-start", "7", "--scene", targets,
+                       "--slope", slope, "--generation", "9", "--time-zero", "1000000",
+                       "--schedule", run.path("head.sched"), "--blanked", run.path("head.fin"),
+                       "--packets", run.path("head.pkt")),
+        run.python("check_stream.py", "--config", run.path("head.cfg"), "--schedule", run.path("head.sched"),
+                   "--blanked", run.path("head.fin"), "--packets", run.path("head.pkt")),
+    ])
+    for name, offset in (("record", 1000), ("header", 23)):
+        damaged = run.path(f"head_{name}.pkt")
+        run.damage(run.path("head.pkt"), damaged, offset)
+        run.case(f"model_head_damaged_{name}_is_caught", [
+            run.python("check_stream.py", "--config", run.path("head.cfg"), "--schedule", run.path("head.sched"),
+                       "--blanked", run.path("head.fin"), "--packets", damaged),
+        ], expect_failure_of_last=True)
+    full = dict(reduced)
+    full.update({0x290: 0x60, 0x294: (64 << 16) | 30, 0x2C0: 0x40000000, 0x2C4: 0x12, 0x2C8: 0x40800000,
+                 0x2CC: 0x12, 0x2D0: 0x00200000, 0x2D8: 0x00300000})
+    write_config(run.path("full.cfg"), full)
+    run.case("model_full_cube_writes", [
+        run.model_tool("--config", run.path("full.cfg"), "--build", "full", "--frames", "2", "--scene", targets,
+                       "--slope", slope, "--schedule", run.path("full.sched"), "--blanked", run.path("full.fin"),
+                       "--cube", run.path("full.cub")),
+        run.python("check_stream.py", "--config", run.path("full.cfg"), "--schedule", run.path("full.sched"),
+                   "--blanked", run.path("full.fin"), "--cube", run.path("full.cub")),
+    ])
+
+    # Interference mitigation against its own NumPy implementation
+    ifm = dict(reduced)
+    ifm.update({0x280: 0x06034041, 0x284: 3000})
+    with open(run.path("ifm.cfg"), "w") as handle:
+        for address, value in ifm.items():
+            handle.write(f"reg 0x{address:03x} 0x{value:08x}\n")
+        for index in range(16):
+            handle.write(f"table 1 {index} {min(32768, 4681 * (index + 1))}\n")
+    run.case("model_interference_mitigation", [
+        run.model_tool("--config", run.path("ifm.cfg"), "--frames", "2", "--scene", interference, "--slope", slope,
+                       "--schedule", run.path("ifm.sched"), "--decimated", run.path("ifm.dec"),
+                       "--blanked", run.path("ifm.fin"), "--packets", run.path("ifm.pkt"),
+                       "--summary", run.path("ifm.sum")),
+        run.python("check_ifm.py", "--config", run.path("ifm.cfg"), "--decimated", run.path("ifm.dec"),
+                   "--blanked", run.path("ifm.fin"), "--summary", run.path("ifm.sum"), "--min-hit-chirps", "5"),
+        run.python("check_stream.py", "--config", run.path("ifm.cfg"), "--schedule", run.path("ifm.sched"),
+                   "--blanked", run.path("ifm.fin"), "--packets", run.path("ifm.pkt"), "--ifm-hit", "2,5,6,7,9"),
+    ])
+
+    # Frame by frame with a generation change. Every frame of the first
+    # generation overruns its short period, the second has its own grid.
+    first = dict(reduced)
+    first.update({0x104: 50000, 0x164: 0x0FFFFFFF, 0x16C: 0x0FFF})
+    write_config(run.path("gen_first.cfg"), first)
+    second = dict(reduced)
+    second.update({0x104: 150000, 0x10C: 0x13570001, 0x120: 180, 0x12C: 40, 0x170: 0x00010C30,
+                   0x174: 0x2AAAAAAA})
+    write_config(run.path("gen_second.cfg"), second)
+    timing = ["--config", run.path("gen_first.cfg"), "--apply", "2:" + run.path("gen_second.cfg"), "--frames", "4",
+              "--first-start", "33", "--first-frame", "254", "--generation", "255", "--time-zero", "5000"]
+    run.case("model_generation_change_schedule", [
+        run.model_tool(*timing, "--schedule", run.path("gen.sched"), "--summary", run.path("gen.sum")),
+        run.python("check_schedule.py", *timing, "--schedule", run.path("gen.sched"),
+                   "--summary", run.path("gen.sum"), "--min-overruns", "2"),
+    ])
+    early = list(timing)
+    early[early.index("--apply") + 1] = "1:" + run.path("gen_second.cfg")
+    run.case("model_generation_change_wrong_boundary_is_caught", [
+        run.python("check_schedule.py", *early, "--schedule", run.path("gen.sched")),
+    ], expect_failure_of_last=True)
+
+    # Range FFT against float64 at 1,024 points, rectangular and Hann
+    sqnr = {0x100: frame_size(1, 4, 10, 0), 0x104: 100000, 0x124: 1100, 0x294: 1024 << 16, 0x290: 0x00}
+    write_config(run.path("sqnr.cfg"), sqnr)
+    hann = dict(sqnr)
+    hann[0x290] = 0x01
+    write_config(run.path("sqnr_hann.cfg"), hann, hann_table(1024))
+    for name, cfg, floor in (("rectangular", "sqnr.cfg", "72"), ("hann", "sqnr_hann.cfg", "72")):
+        run.case(f"model_range_fft_sqnr_{name}", [
+            run.model_tool("--config", run.path(cfg), "--scene", tone, "--blanked", run.path(f"sqnr_{name}.fin"),
+                           "--fft", run.path(f"sqnr_{name}.fft")),
+            run.python("check_range_fft.py", "--config", run.path(cfg), "--input", run.path(f"sqnr_{name}.fin"),
+                       "--output", run.path(f"sqnr_{name}.fft"), "--min-sqnr", floor),
+        ])
+
+    print(f"{run.passed} passed, {run.failed} failed")
+    return 0 if run.failed == 0 and run.passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
