@@ -13,7 +13,7 @@ trap 'rm -rf "$work"' EXIT
 
 # A line is a candidate when it is logic (an assignment or a condition) that one operator of the list can change.
 grep -nE '(<=|=|if \(|\? )' rtl/"$unit"/*.sv \
-  | grep -vE ':\s*//|^\S+:[0-9]+:\s*(localparam|parameter|typedef|input|output|import|module|package|logic|bit|int)\b' \
+  | grep -vE ':\s*//|\bfor \(|^\S+:[0-9]+:\s*(localparam|parameter|typedef|input|output|import|module|package|logic|bit|int)\b' \
   | grep -E '(==|!=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]|\+|-|&|\||~|1'"'"'b[01])' > "$work/candidates" || true
 
 control_re='if \(|case|state|valid|ready|_en\b|enable|count|busy|pending|first|last|toggle|flush|done|full|empty|drop'

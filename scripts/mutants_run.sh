@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its test there.
 # Usage: scripts/mutants_run.sh OUT_DIR [UNIT ...]
-# The test field is SUITE:CASE; the suite's Makefile builds with `make build` and runs one case with `make run-one CASE=...`.
+# The test field is a suite folder, whose `make test` is run, or SUITE:CASE, run with `make run-one CASE=...`.
+# A build error or a wall-clock time-out is no kill; only a failed case is.
 set -uo pipefail
 out=$1
 shift
@@ -27,13 +28,15 @@ run_one() {
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_TEXT="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_TEXT}\n" }' "$copy/$file"
-  if ! make --no-print-directory -C "$copy/$suite" build BUILD="$copy/build" > "$copy/build.log" 2>&1; then
-    printf '%s\t%s\tno build\n' "$id" "$unit"
-    return
+  if [ "$suite" = "$test" ]; then
+    timeout 1800 make --no-print-directory -C "$copy/$suite" test BUILD="$copy/build" > "$copy/test.log" 2>&1
+  else
+    timeout 1800 make --no-print-directory -C "$copy/$suite" run-one CASE="$case" BUILD="$copy/build" > "$copy/test.log" 2>&1
   fi
-  make --no-print-directory -C "$copy/$suite" run-one CASE="$case" BUILD="$copy/build" > "$copy/test.log" 2>&1
   local rc=$?
-  if [ $rc -ne 0 ] && grep -qE '^FAIL ' "$copy/test.log"; then
+  if grep -qE '^%Error: Exiting due to' "$copy/test.log"; then
+    printf '%s\t%s\tno build\n' "$id" "$unit"
+  elif [ $rc -ne 0 ] && grep -qE '^FAIL ' "$copy/test.log"; then
     printf '%s\t%s\tkilled\n' "$id" "$unit"
   elif [ $rc -ne 0 ]; then
     printf '%s\t%s\terror (exit %s without a failed case)\n' "$id" "$unit" "$rc"
