@@ -20,7 +20,7 @@ all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) $(LINT_FLAGS) -f rtl/$*.f --top-module ctg_rsp_$*
 	$(VERILATOR) $(LINT_FLAGS) --assert -f rtl/$*.f -f rtl/sva_$*.f --top-module ctg_rsp_$*
 	$(SLANG) --quiet -f rtl/$*.f --top ctg_rsp_$*
@@ -31,7 +31,7 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh $* $(BUILD)/elab
 

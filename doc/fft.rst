@@ -263,12 +263,12 @@ The pipeline holds at most one multiplier or one wide adder per register stage. 
 Range datapath
 --------------
 
-ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 2\ :sup:`LOG2_FFT` of the chirp's bank. The stored samples a[n] of a lane are the chirp's beats in order, n = 0 to min(C, 1024) - 1 for a chirp of C beats. A chirp that found no free buffer half at its first beat keeps no sample. For lane r the steps are the following.
+ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 2\ :sup:`LOG2_FFT` of the chirp's bank. The samples a[n] of a lane are the chirp's beats in order, n = 0 to C - 1 for a chirp of C beats. A chirp that found no free buffer half at its first beat keeps no sample. For lane r the steps are the following.
 
-#. Input. The transform sees a[n] for n < min(C, N) and zero for the other n below N. A chirp with no stored sample is all zero.
-#. The hint H is the OR of mag over I and Q of every stored sample of the lane, before the window. This includes the samples N to min(C, 1024) - 1 of a chirp longer than N, which are stored but not transformed.
-#. Window. With WINDOW_EN clear, x[n] = a[n]. With it set, x[n] = rnd(a[n] w, 15) with w = min(WINDOW[n], 32768), where WINDOW is table 0 (unsigned 16-bit, 32768 for unity). Entries above 32768 act as 32768, so the result always fits 16 bits. Entry n serves sample n at every N.
-#. Transform as above, giving Y\ :sub:`k` and E.
+#. Input. u[n] = a[n] for n < min(C, N), and u[n] = 0 for the other n below N. A chirp with no stored sample is all zero.
+#. The hint H is the OR of mag over I and Q of u[0..N-1], before the window. Samples past the N-th of a chirp longer than N do not count.
+#. Window. With WINDOW_EN clear, x[n] = u[n]. With it set, x[n] = rnd(u[n] w, 15) with w = min(WINDOW[n], 32768), where WINDOW is table 0 (unsigned 16-bit, 32768 for unity). Entries above 32768 act as 32768, so the result always fits 16 bits. Entry n serves sample n at every N.
+#. Transform of x[0..N-1] with the hint H as above, giving Y\ :sub:`k` and E.
 #. Range selection keeps bins k = FIRST_BIN + i for i = 0 to BIN_COUNT - 1, in natural order (bit reversal undone).
 #. Cube conversion, with S = RANGE_SHIFT (0 to 15) and d = E - S:
 

@@ -8,6 +8,8 @@ rtl/sva/ctg_tmg_checker.sv
 rtl/sva/ctg_adc_checker.sv
 rtl/sva/ctg_ifm_checker.sv
 rtl/sva/ctg_fft_normalize_checker.sv
+rtl/sva/ctg_fft_core_checker.sv
+rtl/sva/ctg_rfft_checker.sv
 rtl/sva/ctg_bfp_checker.sv
 rtl/sva/ctg_out_checker.sv
 rtl/sva/ctg_seq_checker.sv

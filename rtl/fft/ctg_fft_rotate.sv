@@ -1,0 +1,230 @@
+// Twiddle multiplication after a BF2II stage or the lone radix-2 stage.
+module ctg_fft_rotate
+  import ctg_fft_pkg::*;
+  import ctg_fft_twiddle_pkg::*;
+#(
+    parameter int unsigned SPAN_LOG2  = 1,
+    parameter int unsigned ACTIVE_MIN = 2
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  ctg_fft_element_t               in_upper,
+    input  ctg_fft_element_t               in_lower,
+    input  logic             [SPAN_LOG2:0] in_index,
+    output ctg_fft_element_t               out_upper,
+    output ctg_fft_element_t               out_lower
+);
+
+  localparam int unsigned ANGLE_W = 10;  // table angle in 1/1024 turns
+  localparam int unsigned ANGLE_SHIFT = ANGLE_W - 2 - SPAN_LOG2;
+  localparam int unsigned QUARTER = 256;
+
+  typedef logic signed [TWIDDLE_W-1:0] twiddle_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PRODUCT_W:0] sum_t;
+
+  typedef struct packed {
+    twiddle_t re;
+    twiddle_t im;
+  } twiddle_pair_t;
+
+  typedef struct packed {
+    product_t re_re;
+    product_t im_im;
+    product_t re_im;
+    product_t im_re;
+  } products_t;
+
+  typedef struct packed {
+    sum_t re;
+    sum_t im;
+  } sums_t;
+
+  logic             [SPAN_LOG2-1:0] position;
+  logic                             odd_parent;
+  logic                             active;
+  logic                             lone;
+  logic             [SPAN_LOG2+1:0] step_upper;
+  logic             [SPAN_LOG2+1:0] step_lower;
+
+  ctg_fft_element_t                 staged_upper_q;
+  ctg_fft_element_t                 staged_lower_q;
+  logic             [  ANGLE_W-1:0] angle_upper_q;
+  logic             [  ANGLE_W-1:0] angle_lower_q;
+  ctg_fft_element_t                 twiddle_upper_q;
+  ctg_fft_element_t                 twiddle_lower_q;
+  twiddle_pair_t                    factor_upper_q;
+  twiddle_pair_t                    factor_lower_q;
+  ctg_fft_tag_t                     product_upper_tag_q;
+  ctg_fft_tag_t                     product_lower_tag_q;
+  products_t                        product_upper_q;
+  products_t                        product_lower_q;
+  ctg_fft_tag_t                     sum_upper_tag_q;
+  ctg_fft_tag_t                     sum_lower_tag_q;
+  sums_t                            sum_upper_q;
+  sums_t                            sum_lower_q;
+  ctg_fft_element_t                 out_upper_q;
+  ctg_fft_element_t                 out_lower_q;
+
+  // TWIDDLE EXPONENT
+  // BF2II: the upper child takes W^(n k1), the lower W^(n (k1 + 2)) of a 4 SPAN period.
+  // Lone stage: W^n of a 2 SPAN period on the lower child, written as W^(2n) of 4 SPAN.
+  assign position   = in_index[SPAN_LOG2-1:0];
+  assign odd_parent = in_index[SPAN_LOG2];
+  assign active     = in_upper.tag.log2_size >= SIZE_W'(ACTIVE_MIN);
+  assign lone       = (in_upper.tag.log2_size == SIZE_W'(ACTIVE_MIN)) && in_upper.tag.log2_size[0];
+
+  always_comb begin
+    step_upper = '0;
+    step_lower = '0;
+    if (active && lone) begin
+      step_lower = {1'b0, position, 1'b0};
+    end else if (active) begin
+      step_upper = odd_parent ? {2'b00, position} : '0;
+      step_lower = {1'b0, position, 1'b0} + (odd_parent ? {2'b00, position} : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_upper_q <= '0;
+      staged_lower_q <= '0;
+      angle_upper_q  <= '0;
+      angle_lower_q  <= '0;
+    end else begin
+      staged_upper_q.tag <= in_upper.tag;
+      staged_lower_q.tag <= in_lower.tag;
+      if (in_upper.tag.valid) begin
+        staged_upper_q.word <= in_upper.word;
+        staged_lower_q.word <= in_lower.word;
+        angle_upper_q       <= ANGLE_W'(step_upper) << ANGLE_SHIFT;
+        angle_lower_q       <= ANGLE_W'(step_lower) << ANGLE_SHIFT;
+      end
+    end
+  end
+
+  // TABLE LOOKUP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twiddle_upper_q <= '0;
+      twiddle_lower_q <= '0;
+      factor_upper_q  <= '0;
+      factor_lower_q  <= '0;
+    end else begin
+      twiddle_upper_q.tag <= staged_upper_q.tag;
+      twiddle_lower_q.tag <= staged_lower_q.tag;
+      if (staged_upper_q.tag.valid) begin
+        twiddle_upper_q.word <= staged_upper_q.word;
+        twiddle_lower_q.word <= staged_lower_q.word;
+        factor_upper_q       <= factor(angle_upper_q);
+        factor_lower_q       <= factor(angle_lower_q);
+      end
+    end
+  end
+
+  // PRODUCTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_upper_tag_q <= '0;
+      product_lower_tag_q <= '0;
+      product_upper_q     <= '0;
+      product_lower_q     <= '0;
+    end else begin
+      product_upper_tag_q <= twiddle_upper_q.tag;
+      product_lower_tag_q <= twiddle_lower_q.tag;
+      if (twiddle_upper_q.tag.valid) begin
+        product_upper_q <= multiply(twiddle_upper_q.word, factor_upper_q);
+        product_lower_q <= multiply(twiddle_lower_q.word, factor_lower_q);
+      end
+    end
+  end
+
+  // SUMS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_upper_tag_q <= '0;
+      sum_lower_tag_q <= '0;
+      sum_upper_q     <= '0;
+      sum_lower_q     <= '0;
+    end else begin
+      sum_upper_tag_q <= product_upper_tag_q;
+      sum_lower_tag_q <= product_lower_tag_q;
+      if (product_upper_tag_q.valid) begin
+        sum_upper_q.re <= sum_t'(product_upper_q.re_re) - sum_t'(product_upper_q.im_im);
+        sum_upper_q.im <= sum_t'(product_upper_q.re_im) + sum_t'(product_upper_q.im_re);
+        sum_lower_q.re <= sum_t'(product_lower_q.re_re) - sum_t'(product_lower_q.im_im);
+        sum_lower_q.im <= sum_t'(product_lower_q.re_im) + sum_t'(product_lower_q.im_re);
+      end
+    end
+  end
+
+  // ROUND AND SATURATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_upper_q <= '0;
+      out_lower_q <= '0;
+    end else begin
+      out_upper_q.tag <= sum_upper_tag_q;
+      out_lower_q.tag <= sum_lower_tag_q;
+      if (sum_upper_tag_q.valid) begin
+        out_upper_q.word.re <= round_product(sum_upper_q.re);
+        out_upper_q.word.im <= round_product(sum_upper_q.im);
+        out_lower_q.word.re <= round_product(sum_lower_q.re);
+        out_lower_q.word.im <= round_product(sum_lower_q.im);
+      end
+    end
+  end
+
+  assign out_upper = out_upper_q;
+  assign out_lower = out_lower_q;
+
+  // FUNCTIONS
+
+  // W = cos - j sin from the quarter-wave table, quadrants 0 to 2
+  function automatic twiddle_pair_t factor(input logic [ANGLE_W-1:0] angle);
+    twiddle_pair_t       result;
+    logic          [7:0] offset;
+    twiddle_t            near_value;
+    twiddle_t            far_value;
+    offset     = angle[7:0];
+    near_value = twiddle_t'(twiddle_cos({1'b0, offset}));
+    far_value  = twiddle_t'(twiddle_cos(TWIDDLE_INDEX_W'(QUARTER - int'(offset))));
+    case (angle[ANGLE_W-1:8])
+      2'd0: begin
+        result.re = near_value;
+        result.im = -far_value;
+      end
+      2'd1: begin
+        result.re = -far_value;
+        result.im = -near_value;
+      end
+      default: begin
+        result.re = -near_value;
+        result.im = far_value;
+      end
+    endcase
+    return result;
+  endfunction
+
+  function automatic products_t multiply(input ctg_fft_word_t word, input twiddle_pair_t w);
+    products_t result;
+    result.re_re = product_t'(word.re) * product_t'(w.re);
+    result.im_im = product_t'(word.im) * product_t'(w.im);
+    result.re_im = product_t'(word.re) * product_t'(w.im);
+    result.im_re = product_t'(word.im) * product_t'(w.re);
+    return result;
+  endfunction
+
+  function automatic logic signed [WORD_W-1:0] round_product(input sum_t value);
+    sum_t                     rounded;
+    logic signed [WORD_W-1:0] result;
+    rounded = (value + (sum_t'(1) <<< (TWIDDLE_FRAC_W - 1))) >>> TWIDDLE_FRAC_W;
+    if (rounded[PRODUCT_W:WORD_W-1] == '0 || rounded[PRODUCT_W:WORD_W-1] == '1) begin
+      result = rounded[WORD_W-1:0];
+    end else begin
+      result = rounded[PRODUCT_W] ? {1'b1, {(WORD_W - 1) {1'b0}}} : {1'b0, {(WORD_W - 1) {1'b1}}};
+    end
+    return result;
+  endfunction
+
+endmodule

@@ -1,0 +1,235 @@
+// Lane-to-bin transpose ping-pong and the bin stream toward the BFP encoder.
+module ctg_rfft_transpose
+  import ctg_pkg::*;
+  import ctg_rfft_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+    input logic engine_transpose_claim,
+    input logic engine_transpose_half,
+    output logic [1:0] transpose_engine_free,
+    input logic reorder_transpose_valid,
+    input logic reorder_transpose_half,
+    input logic [$clog2(NUM_RX)-1:0] reorder_transpose_lane,
+    input logic [BIN_W-2:0] reorder_transpose_pair,
+    input logic [1:0][2*SAMPLE_W-1:0] reorder_transpose_data,
+    input logic reorder_done_valid,
+    input ctg_rfft_job_t reorder_done_job,
+    output logic rfft_bfp_valid,
+    input logic rfft_bfp_ready,
+    output ctg_bin_t rfft_bfp_bin,
+    output logic rfft_bfp_chirp_valid,
+    input logic rfft_bfp_chirp_ready,
+    output ctg_chirp_t rfft_bfp_chirp,
+    output logic transpose_idle,
+    output logic done_in_ready  // for the bound checker
+);
+
+  localparam int unsigned LANE_W = $clog2(NUM_RX);
+  localparam int unsigned WORD_W = 2 * SAMPLE_W;
+  localparam int unsigned ADDR_W = BIN_W;  // half and pair
+  localparam int unsigned JOB_W = $bits(ctg_rfft_job_t);
+  localparam int unsigned BIN_STRUCT_W = $bits(ctg_bin_t);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned READ_LATENCY = 2;
+
+  typedef enum logic [1:0] {
+    READ_IDLE   = 2'd0,
+    READ_STATUS = 2'd1,
+    READ_BINS   = 2'd2
+  } read_state_e;
+
+  typedef struct packed {
+    logic valid;
+    logic zero;
+    logic first;
+    logic last;
+    logic odd;
+  } read_tag_t;
+
+  logic          [             1:0]                  owned_q;
+  read_state_e                                       state_q;
+  logic                                              job_valid;
+  ctg_rfft_job_t                                     job;
+  logic                                              job_pop;
+  logic          [             1:0]                  job_level;
+  logic          [     COUNT_W-1:0]                  bin_q;
+  logic                                              issue;
+  logic                                              issue_last;
+  read_tag_t                                         tag_in;
+  read_tag_t     [READ_LATENCY-1:0]                  tag_q;
+  logic          [             1:0]                  inflight_q;
+  logic          [ OUT_LEVEL_W-1:0]                  out_level;
+  logic                                              out_in_ready;
+  logic          [      NUM_RX-1:0][1:0][WORD_W-1:0] bank_data;
+  ctg_bin_t                                          bin_in;
+  logic          [BIN_STRUCT_W-1:0]                  out_data;
+  logic                                              unused_job_level;
+
+  // HALF OWNERSHIP
+  // Claimed by the engine when it begins a chirp, free again once every bin is read.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      owned_q <= '0;
+    end else begin
+      if (issue && issue_last) begin
+        owned_q[job.half] <= 1'b0;
+      end
+      if (engine_transpose_claim) begin
+        owned_q[engine_transpose_half] <= 1'b1;
+      end
+    end
+  end
+
+  assign transpose_engine_free = ~owned_q;
+
+  // BANKS
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      ctg_ram_1r1w #(
+          .WIDTH       (WORD_W),
+          .DEPTH       (1 << ADDR_W),
+          .READ_LATENCY(READ_LATENCY)
+      ) u_ram (
+          .clk    (core_clk),
+          .wr_en  (reorder_transpose_valid && (reorder_transpose_lane == LANE_W'(lane))),
+          .wr_addr({reorder_transpose_half, reorder_transpose_pair}),
+          .wr_data(reorder_transpose_data[bank]),
+          .rd_en  (issue && !job.zero && (bin_q[0] == 1'(bank))),
+          .rd_addr({job.half, bin_q[BIN_W-1:1]}),
+          .rd_data(bank_data[lane][bank])
+      );
+    end
+  end
+
+  // CHIRPS READY FOR OUTPUT
+  ctg_fifo_sync #(
+      .WIDTH(JOB_W),
+      .DEPTH(2)
+  ) u_job_fifo (
+      .clk      (core_clk),
+      .rst_n    (core_rst_n),
+      .clear    (1'b0),
+      .in_valid (reorder_done_valid),
+      .in_ready (done_in_ready),
+      .in_data  (reorder_done_job),
+      .out_valid(job_valid),
+      .out_ready(job_pop),
+      .out_data (job),
+      .level    (job_level)
+  );
+
+  assign unused_job_level = ^{job_level, job.log2_size, job.first_bin, job.range_shift};
+
+  // STATUS, THEN BINS
+  // A status is offered only after every bin of the previous chirp has left.
+  assign rfft_bfp_chirp_valid = state_q == READ_STATUS;
+  assign rfft_bfp_chirp = job.chirp;
+
+  // Reads are issued only while the output FIFO has room for them and those in flight
+  assign issue = (state_q == READ_BINS)
+      && ((OUT_LEVEL_W + 1)'(out_level) + (OUT_LEVEL_W + 1)'(inflight_q) < (OUT_LEVEL_W + 1)'(OUT_DEPTH));
+  assign issue_last = bin_q == (job.bin_count - 1'b1);
+  assign job_pop = issue && issue_last;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q <= READ_IDLE;
+    end else begin
+      case (state_q)
+        READ_IDLE: begin
+          if (job_valid && (inflight_q == '0) && (out_level == '0)) begin
+            state_q <= READ_STATUS;
+          end
+        end
+        READ_STATUS: begin
+          if (rfft_bfp_chirp_ready) begin
+            state_q <= READ_BINS;
+          end
+        end
+        default: begin
+          if (job_pop) begin
+            state_q <= READ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      bin_q <= '0;
+    end else if (state_q == READ_STATUS) begin
+      bin_q <= '0;
+    end else if (issue) begin
+      bin_q <= bin_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    tag_in       = '0;
+    tag_in.valid = issue;
+    tag_in.zero  = job.zero;
+    tag_in.first = bin_q == '0;
+    tag_in.last  = issue_last;
+    tag_in.odd   = bin_q[0];
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tag_q <= '0;
+    end else begin
+      tag_q[0] <= tag_in;
+      for (int unsigned i = 1; i < READ_LATENCY; i++) begin
+        tag_q[i] <= tag_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      inflight_q <= '0;
+    end else if (issue != tag_q[READ_LATENCY-1].valid) begin
+      inflight_q <= issue ? inflight_q + 1'b1 : inflight_q - 1'b1;
+    end
+  end
+
+  // OUTPUT
+  always_comb begin
+    bin_in       = '0;
+    bin_in.first = tag_q[READ_LATENCY-1].first;
+    bin_in.last  = tag_q[READ_LATENCY-1].last;
+    for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+      if (!tag_q[READ_LATENCY-1].zero) begin
+        {bin_in.i[lane], bin_in.q[lane]} = bank_data[lane][tag_q[READ_LATENCY-1].odd];
+      end
+    end
+  end
+
+  ctg_fifo_sync #(
+      .WIDTH(BIN_STRUCT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (core_clk),
+      .rst_n    (core_rst_n),
+      .clear    (1'b0),
+      .in_valid (tag_q[READ_LATENCY-1].valid),
+      .in_ready (out_in_ready),
+      .in_data  (bin_in),
+      .out_valid(rfft_bfp_valid),
+      .out_ready(rfft_bfp_ready),
+      .out_data (out_data),
+      .level    (out_level)
+  );
+
+  assign rfft_bfp_bin = ctg_bin_t'(out_data);
+
+  assign transpose_idle = (state_q == READ_IDLE) && !job_valid && (owned_q == '0)
+      && (inflight_q == '0) && (out_level == '0);
+
+  logic unused_out_ready;
+
+  assign unused_out_ready = out_in_ready;
+
+endmodule

@@ -1,0 +1,181 @@
+// Channel rules, queue bounds and table port timing of the range FFT unit.
+module ctg_rfft_checker
+  import ctg_pkg::*;
+(
+    input logic       core_clk,
+    input logic       core_rst_n,
+    input logic       ifm_rfft_valid,
+    input logic       ifm_rfft_ready,
+    input logic       ifm_rfft_chirp_valid,
+    input logic       ifm_rfft_chirp_ready,
+    input ctg_chirp_t ifm_rfft_chirp,
+    input logic       rfft_bfp_valid,
+    input logic       rfft_bfp_ready,
+    input ctg_bin_t   rfft_bfp_bin,
+    input logic       rfft_bfp_chirp_valid,
+    input logic       rfft_bfp_chirp_ready,
+    input ctg_chirp_t rfft_bfp_chirp,
+    input logic       rfft_seq_busy,
+    input logic       seq_rfft_table_req,
+    input logic       seq_rfft_table_write,
+    input logic       rfft_seq_table_rvalid,
+    input logic       entry_overflow,
+    input logic       done_in_ready,
+    input logic       done_valid,
+    input logic       table_collision,
+    input logic       lane_overwrite
+);
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // OUTPUT CHANNELS
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_bin_t))
+  ) u_bin_handshake (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .valid(rfft_bfp_valid),
+      .ready(rfft_bfp_ready),
+      .data (rfft_bfp_bin)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_chirp_t))
+  ) u_chirp_handshake (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .valid(rfft_bfp_chirp_valid),
+      .ready(rfft_bfp_chirp_ready),
+      .data (rfft_bfp_chirp)
+  );
+
+  // Upstream keeps its status stable until taken
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_chirp_t))
+  ) u_status_handshake (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .valid(ifm_rfft_chirp_valid),
+      .ready(ifm_rfft_chirp_ready),
+      .data (ifm_rfft_chirp)
+  );
+
+  // Beats are never held back once out of reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  a_beats_taken :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    out_of_reset_q && ifm_rfft_valid |-> ifm_rfft_ready)
+  else $error("rfft: beat held back");
+
+  // BIN FRAMING
+  // A chirp status goes out first, then its bins from first to last, and no status while
+  // a chirp's bins are still going out.
+  logic in_chirp_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      in_chirp_q <= 1'b0;
+    end else if (rfft_bfp_chirp_valid && rfft_bfp_chirp_ready) begin
+      in_chirp_q <= 1'b1;
+    end else if (rfft_bfp_valid && rfft_bfp_ready && rfft_bfp_bin.last) begin
+      in_chirp_q <= 1'b0;
+    end
+  end
+
+  a_status_first :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) rfft_bfp_valid |-> in_chirp_q)
+  else $error("rfft: bin offered before its chirp status");
+
+  a_no_status_inside :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    rfft_bfp_chirp_valid |-> !in_chirp_q)
+  else $error("rfft: status offered inside a chirp");
+
+  logic first_expected_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      first_expected_q <= 1'b1;
+    end else if (rfft_bfp_valid && rfft_bfp_ready) begin
+      first_expected_q <= rfft_bfp_bin.last;
+    end
+  end
+
+  a_first_flag :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    rfft_bfp_valid |-> rfft_bfp_bin.first == first_expected_q)
+  else $error("rfft: first flag misplaced");
+
+  // QUEUES
+  a_entry_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !entry_overflow)
+  else $error("rfft: chirp entry queue overflow");
+
+  a_done_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) done_valid |-> done_in_ready)
+  else $error("rfft: finished chirp queue overflow");
+
+  a_lane_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !lane_overwrite)
+  else $error("rfft: a lane overwrote one not yet read");
+
+  // TABLE PORT
+  a_table_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) seq_rfft_table_req |-> !$past(
+      rfft_seq_busy
+  ))
+  else $error("rfft: table access while busy");
+
+  a_table_port_free :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !table_collision)
+  else $error("rfft: table read met a window read");
+
+  a_table_read_data :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    seq_rfft_table_req && !seq_rfft_table_write |-> ##3 rfft_seq_table_rvalid)
+  else $error("rfft: table read data late");
+
+  a_table_read_once :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) rfft_seq_table_rvalid |-> $past(
+      seq_rfft_table_req && !seq_rfft_table_write, 3
+  ))
+  else $error("rfft: table read data without a request");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ctg_rfft ctg_rfft_checker u_rfft_checker (
+    .core_clk             (core_clk),
+    .core_rst_n           (core_rst_n),
+    .ifm_rfft_valid       (ifm_rfft_valid),
+    .ifm_rfft_ready       (ifm_rfft_ready),
+    .ifm_rfft_chirp_valid (ifm_rfft_chirp_valid),
+    .ifm_rfft_chirp_ready (ifm_rfft_chirp_ready),
+    .ifm_rfft_chirp       (ifm_rfft_chirp),
+    .rfft_bfp_valid       (rfft_bfp_valid),
+    .rfft_bfp_ready       (rfft_bfp_ready),
+    .rfft_bfp_bin         (rfft_bfp_bin),
+    .rfft_bfp_chirp_valid (rfft_bfp_chirp_valid),
+    .rfft_bfp_chirp_ready (rfft_bfp_chirp_ready),
+    .rfft_bfp_chirp       (rfft_bfp_chirp),
+    .rfft_seq_busy        (rfft_seq_busy),
+    .seq_rfft_table_req   (seq_rfft_table_req),
+    .seq_rfft_table_write (seq_rfft_table_write),
+    .rfft_seq_table_rvalid(rfft_seq_table_rvalid),
+    .entry_overflow       (entry_overflow),
+    .done_in_ready        (done_in_ready),
+    .done_valid           (done_valid),
+    .table_collision      (table_collision),
+    .lane_overwrite       (lane_overwrite)
+);
