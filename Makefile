@@ -43,8 +43,12 @@ test:
 unit-test model-test top-test:
 	scripts/run_tests.sh $(BUILD) $@
 
-long target1 target2 target3:
+long target1 target2:
 	$(MAKE) -C dv/tests $@ BUILD=$(BUILD)/harness
+
+# The target is measured on the range FFT core's 18-bit output, which only its unit testbench sees.
+target3:
+	$(MAKE) -C dv/unit/fft target3 BUILD=$(BUILD)/unit_fft
 
 sweep:
 	$(MAKE) -C dv/unit/model sweep BUILD=$(BUILD)/model

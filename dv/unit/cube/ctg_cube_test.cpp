@@ -393,6 +393,11 @@ void CubeBench::sample_and_clock() {
   if (aw_take) {
     if (top_->m_axi_awburst != 1) fail("burst type %d", top_->m_axi_awburst);
     if (top_->m_axi_awid != 0) fail("front-end write with ID %d", top_->m_axi_awid);
+    // Fixed write attributes of the interface specification
+    if (top_->m_axi_awlock != 0) fail("locked write");
+    if (top_->m_axi_awcache != 0x3) fail("write cache attribute %d", top_->m_axi_awcache);
+    if (top_->m_axi_awprot != 0) fail("write protection attribute %d", top_->m_axi_awprot);
+    if (top_->m_axi_awqos != 0) fail("write QoS %d", top_->m_axi_awqos);
     aw_queue_.push_back({top_->m_axi_awaddr, top_->m_axi_awlen, top_->m_axi_awsize,
                          top_->m_axi_awid});
     ++bursts_;
