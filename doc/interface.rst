@@ -44,7 +44,7 @@ A reset of the ADC domain alone (``adc_rst_n`` low, ``core_rst_n`` high):
 A reset of the core domain alone (``core_rst_n`` low, ``adc_rst_n`` high):
 
 * The register file returns to its reset values, every core unit is cleared and the AXI and stream ports drop what is in flight, following the AXI reset rules (every VALID low while the reset is asserted and for the cycle after release).
-* The ADC domain sees the reset within three ``adc_clk`` cycles. The timing engine then stops with every MMIC output inactive, drops its configuration and any pending configuration, and waits for APPLY. A configuration that crossed within three ADC cycles before the reset is never adopted.
+* The ADC domain sees the reset within three ``adc_clk`` cycles, and every MMIC output is inactive within four. The timing engine drops its configuration and any pending configuration, and waits for APPLY. A configuration that crossed within three ADC cycles before the reset is never adopted.
 * The frame counter and the dither are not reset by a core reset.
 
 No port accepts a transfer while the logic behind it is in reset: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low while ``core_rst_n`` is low and in the first cycle after its synchronized release. The register port accepts an access from the second ``core_clk`` cycle after the synchronized release of ``core_rst_n``, which comes two ``core_clk`` edges after the pin rises.
@@ -205,7 +205,7 @@ One dither value is drawn per frame and used in the idle time of every chirp of 
 Frame starts and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A master (TIMING_CTRL.SLAVE clear) starts its first frame within four ADC cycles of seeing RUN set while it holds a configuration, and each next frame at F + FRAME_PERIOD. A frame takes its number, and raises FRAME_START, at its first ramp start. A frame stopped between its start cycle F and its first ramp start is not reported, and its number and dither go to the next frame. The engine never truncates a chirp. When the last chirp of a frame ends after the next programmed start (E\ :sub:`last` > F + FRAME_PERIOD), the next frame starts in cycle E\ :sub:`last` instead, the frame grid restarts from there, and a FRAME_OVERRUN event is reported. The delayed frame carries the FRAME_OVERRUN flag in its descriptors, packets and FRAME_STATUS. E\ :sub:`last` equal to F + FRAME_PERIOD is no overrun.
+A master (TIMING_CTRL.SLAVE clear) that holds a configuration starts its first frame within eight ADC cycles of the write response that sets RUN, and each next frame at F + FRAME_PERIOD. A frame takes its number, and raises FRAME_START, at its first ramp start. A frame stopped between its start cycle F and its first ramp start is not reported, and its number and dither go to the next frame. The engine never truncates a chirp. When the last chirp of a frame ends after the next programmed start (E\ :sub:`last` > F + FRAME_PERIOD), the next frame starts in cycle E\ :sub:`last` instead, the frame grid restarts from there, and a FRAME_OVERRUN event is reported. The delayed frame carries the FRAME_OVERRUN flag in its descriptors, packets and FRAME_STATUS. E\ :sub:`last` equal to F + FRAME_PERIOD is no overrun.
 
 When FRAME_LIMIT is non-zero the engine stops after that many frames of the run. It starts a new run when it sees RUN cleared and set again, or when it adopts a generation while RUN is set. When RUN is cleared the engine completes the frame in progress and starts no new one. CTRL.ABORT stops it at once (see Abort).
 
@@ -232,7 +232,7 @@ Taking an APPLY:
 
 CTRL.APPLY reads 1 from the write until the commit completes or the APPLY is refused. An APPLY written while a commit is pending is queued and taken when the commit completes, with the shadow values of that moment. Further APPLY writes while one is queued merge into it. STATUS.COMMIT_PENDING and STATUS.APPLY_QUEUED show the two states.
 
-A commit that meets a frame boundary within the synchronizer delay (a few ADC cycles) is adopted at that boundary or at the next one. Either is correct, and START_GEN and FRAME_STATUS say which generation each frame used.
+An APPLY whose write response comes at least 96 core cycles before a frame boundary is adopted at that boundary by a running engine. One that comes later meets the synchronizer delay and is adopted at that boundary or at the next one. Either is correct, and START_GEN and FRAME_STATUS say which generation each frame used. A write that sets RUN and APPLY together on an idle engine holding a generation may start one frame with the old generation before the new one is adopted, so software that needs the new generation from the first frame sets RUN after CONFIG_APPLIED.
 
 An ADC-domain reset, a core reset and ABORT each cancel a pending commit and a queued APPLY, so no APPLY can wait for ever. After a cancelled commit the engine holds the generation it last adopted (none after a reset of either domain) and both banks not holding that generation are free. When an abort completes and the engine holds a generation, LAST_TAKEN and COMMITTED take GENERATION.ENGINE, so the next APPLY is ENGINE + 1 and a number that was never adopted is given out again. An APPLY written while the ADC domain is in reset is taken when it leaves reset.
 
@@ -491,7 +491,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - 0x00_1800_0000
      - exponent plane base of buffer B (full)
 
-STATUS.RUNNING is set while the engine is running a frame or waiting for its next start. STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
+STATUS.RUNNING is set while the engine sees RUN and holds a generation, running a frame or waiting for its next start (a slave waiting for sync included). STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
 
 Collisions on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -526,7 +526,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - FRAME_OVERRUN
      - a frame start is delayed by its predecessor's last chirp.
    * - FRAME_DROPPED
-     - full: a frame starts while its cube buffer is held. Nothing of the frame is written.
+     - full: a frame takes its number (at its first ramp start) while its cube buffer is held. Nothing of the frame is written.
    * - FRAME_ABORTED
      - a frame ends without its last chirp being delivered because of ABORT or an ADC-domain reset. It is counted once per frame.
    * - AXI_ERROR

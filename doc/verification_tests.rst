@@ -1,0 +1,203 @@
+Top-level tests
+===============
+
+The top-level tests drive ``ctg_rsp_head`` and ``ctg_rsp_full`` through their ports only, with a plain C++ harness around the Verilated tops. Expected values come from the transaction model in ``dv/model`` and from the formulas of :doc:`interface`, never from the RTL. The harness lives in ``dv/harness`` and the test cases in ``dv/tests``.
+
+Harness
+-------
+
+Time advances in ticks of 1 / 19.2 GHz, so both clocks have whole half-periods: ``core_clk`` is 50 ticks and ``adc_clk`` 384 ticks, which keeps their true ratio of 7.68. Each clock starts at a phase drawn from the test seed. A time-step scheduler moves to the next clock edge or timed event, and settles the model before every rising edge so that drivers see the handshakes as the edge will. Drivers run right after the edge they follow and set the inputs of the next cycle, which matches the cycle convention of :doc:`interface`.
+
+Both resets are asserted at time zero as an edge, so asynchronous resets act before the first clock. Each can be asserted and released at any tick. Verilator starts from random state (``--x-initial unique`` and ``+verilator+rand+reset+2``), so the bound checkers are enabled only after four ADC cycles under reset. A failed assertion ends the test as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it does
+   * - ``Sim``
+     - scheduler, timed events, cycle counters of both clocks, cycle watchdog
+   * - ``Device``
+     - one Verilated top with its drivers and monitors, and its reset drivers
+   * - ``AxiLiteMaster``
+     - register reads, writes and polls, one access at a time, with random valid delays and ready gaps, or exact timing from a chosen core cycle
+   * - ``MmicMonitor``
+     - records every change of ``mmic_ramp_start``, ``mmic_tx_enable``, ``mmic_tx_phase``, ``mmic_adc_window`` and ``sync_out`` with its ADC cycle, and compares them cycle by cycle with the model's timeline
+   * - ``AdcDriver``
+     - drives ``time_ns`` (start value plus 20 ns per ADC cycle), ``sync_in`` and the 16 lanes from a source: a tone from the scene generator's tone mode, or targets, noise and interferers generated per chirp at each ramp start seen on the outputs
+   * - ``StreamSink``
+     - ``m_axis`` sink with random ``tready`` gaps and a stall of a chosen length when the first packet of each chirp is presented, packet parsing and AXI4-Stream checks
+   * - ``AxiMemory``
+     - ``m_axi`` slave of the full build: sparse 4 KB pages with a write count per byte, 8 GB/s shared by reads and writes, 150 ns read latency, write stalls, SLVERR and DECERR injection, AXI4 burst checks, and everything in flight dropped on a core reset
+
+Every test is a named function in one binary per build. A test passes when it ends without a failure and without a failed check. The cycle watchdog (50 million core cycles by default) and every wait with a time-out end a hung test as a failure.
+
+Running
+-------
+
+The binaries build into ``build/harness`` with ``verilator --cc --exe --build -j 2 --assert``. They link the model library that ``dv/unit/model`` builds. Each test runs in its own process, and the runner closes with one line of totals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Runs
+   * - ``make -C dv/tests test``
+     - the CI set on both builds
+   * - ``make -C dv/tests long``
+     - the default-frame runs
+   * - ``make -C dv/tests target1``
+     - event schedule over one default frame
+   * - ``make -C dv/tests target2``
+     - 20 us stream stall per chirp over one default frame
+   * - ``make -C dv/tests target3``
+     - range-FFT SQNR of a -6 dBFS tone at N = 1,024
+   * - ``build/harness/head/ctg_head_tests --test NAME --seed N``
+     - one test, with ``--list`` for the names
+
+``SEED`` selects the seed of a make run (1 by default). A test that fails stays in the set, and the known-issue list names it.
+
+Test cases
+----------
+
+Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16 chirps at N = 128 and D = 1, four profiles that change from slot to slot, and dither on. The small frame used for configuration tests has one slot of 16 chirps at N = 128 without dither, and its variants differ in the profile and transmitter of the slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``registers_reset_and_map``
+     - reads after reset, writes with byte strobes, unmapped and other-build addresses, an invalid shadow set (both builds)
+     - reset values, reserved bits, DECERR, CONFIG_REFUSED with no generation made
+   * - ``schedule_dither_profiles``
+     - reduced frame, three frames with FRAME_LIMIT
+     - every MMIC edge on its cycle, dither per frame, first start within the bound after RUN, START_NUMBER and START_GEN, FRAME_TIME equal to ``time_ns`` at the first ramp, packet timestamps, silence after the last frame
+   * - ``target1_default_frame``
+     - default frame (12 slots of 64 chirps, N = 512, D = 2), four profiles, dither on
+     - as above over one default frame
+   * - ``dither_overrun``
+     - FRAME_PERIOD equal to the length of a frame with the middle dither value
+     - delayed starts as the model gives them, the frame ending exactly on the grid not delayed, FRAME_OVERRUN in FRAME_STATUS, packet flags and the error count
+   * - ``dr9_overrun_every_frame``
+     - FRAME_PERIOD of half a frame
+     - ERR_COUNT grows by one per frame, ERR_STATUS and IRQ_STATUS clear on write 1 and set again, ``irq`` follows, a write clears ERR_COUNT
+   * - ``apply_at_boundary_sweep``
+     - a shadow write and APPLY timed to the core cycle, from 112 cycles before a frame boundary to 8 after it, every third offset (``apply_at_boundary_sweep_full`` takes every offset)
+     - every frame matches one variant exactly, START_GEN, FRAME_STATUS and the stream name the generation of that variant, and a commit accepted 96 or more core cycles before a boundary is adopted there
+   * - ``dr2_adc_reset_then_apply``
+     - ADC reset in the first frame of a new generation, then APPLY
+     - outputs inactive at the assertion, FRAME_ABORTED, STATUS, the next APPLY taken and run with frames from 0
+   * - ``dr2_slave_timeout_then_master``
+     - slave with SYNC_TIMEOUT 1,000 and no sync, then APPLY as master
+     - three time-outs in 3,500 cycles, adoption at once, master schedule
+   * - ``dr2_abort_then_apply``
+     - ABORT in the access after APPLY
+     - commit cancelled, GENERATION back to the engine's, no packet begun after the abort, the next APPLY adopted at once and run
+   * - ``dr3_core_reset_before_boundary``
+     - core reset 0 to 5 ADC cycles before a frame boundary with an APPLY accepted two cycles before the reset
+     - outputs inactive from three cycles after the reset, nothing runs with RUN alone, frame numbers and dither go on, then an exact schedule
+   * - ``reset_adc_alone_mid_frame``
+     - ADC reset in mid-frame, a read presented in the first core cycle after the release
+     - as for DR2, and the stream of the next run equal to the model
+   * - ``reset_core_alone_mid_frame``
+     - core reset in mid-frame, a read presented in the first core cycle after the release
+     - no VALID or READY while in reset and in the two cycles after, the read taken in the third cycle after the pin rises, register reset values, the stream of the next run equal to the model
+   * - ``cascade_sync_and_dither``
+     - two heads, master ``sync_out`` into slave ``sync_in``, the same seed, different transmitters and profiles
+     - both schedules exact, slave two cycles after the master, the same dither, slave timestamps
+   * - ``commit_waits_for_adoption``
+     - slave waiting for sync, APPLY at a planned cycle and sync 0 to 12 ADC cycles later, a second APPLY in the frame
+     - every frame one generation, as for the sweep
+   * - ``stream_random_scenes``
+     - random targets, noise and an interfering chirp, random decimation, DC mode, window, range selection, PACKET_PAIRS and taper, random ``tready`` gaps (``stream_random_scenes_second`` makes a second draw from the same seed)
+     - every packet equal to the model, per-chirp checksums, FRAME_STATUS and IFM_HITS
+   * - ``stream_stall_reduced``
+     - 16 chirps of default size, 20 us ``tready`` stall when each chirp's first packet is presented
+     - every packet equal to the model, one stall per chirp, no CHIRP_OVERRUN or FIFO_OVERFLOW
+   * - ``target2_stream_stall``
+     - as above over one default frame
+     - as above
+   * - ``target3_sqnr``
+     - complex tone at -6 dBFS, N = 1,024, D = 1, window at unity and then Hann
+     - packets equal to the model, and the SQNR figures below
+   * - ``full_cube_writes``
+     - full build, random scene over two frames (buffers A and B), random range selection
+     - every model byte written exactly once with its value, nothing else written, per-chirp checksums, burst shapes and IDs
+   * - ``full_write_stall``
+     - full build, 16 chirps of default size, 20 us write-channel stall per chirp (``full_write_stall_default`` over one default frame)
+     - as above, no error raised
+   * - ``full_axi_error``
+     - full build, SLVERR on a record of frame 0 and DECERR on an exponent of frame 1
+     - AXI_ERROR, AXI_ERR_INFO, FRAME_STATUS.BAD, FRAME_DONE still raised, the rest of the cube written once
+   * - ``full_held_buffer_drop``
+     - full build, CUBE_HOLD set over five frames, both buffers released during the dropped frame
+     - FRAME_DROPPED and its FRAME_STATUS, nothing of the dropped frame written, frames 3 and 4 written once
+   * - ``full_adc_reset_mid_frame``
+     - full build, ADC reset in mid-frame
+     - FRAME_ABORTED and ABORTED in FRAME_STATUS, both buffers free afterwards, whole frames written once after a fresh APPLY
+   * - ``full_core_reset_bursts``
+     - full build, core reset while write responses are held back and bursts are outstanding
+     - first access in the third cycle, inactive outputs, and whole frames written once after a fresh APPLY
+
+Targets
+-------
+
+Target 1 is measured by ``target1_default_frame``. The monitor compares every cycle of the run with the model's timeline, counts a deviation at every edge of one side that the other side does not have, and prints the table per signal. The frame timestamp is read from FRAME_TIME when FRAME_DONE is raised and compared with ``time_ns`` in the cycle of the frame's first ramp start.
+
+Target 2 is measured by ``target2_stream_stall``: every packet of the default frame equals the model byte for byte, so no sample is lost or duplicated.
+
+Target 3 is measured by ``target3_sqnr``. ``dv/tests/sqnr.py`` computes the float64 DFT of the same 16-bit FFT input (the decimated samples, windowed with the table entries as the RTL does) and prints the SQNR at the model's 18-bit FFT output, at the model's 16-bit cube samples and at the stream samples of the RTL. The 18-bit output is not visible at the ports, so the 72 dB target is checked on the model's figure, and the RTL is tied to it by the stream being equal to the model. At the ports the RTL can only show the cube after compression:
+
+* the 16-bit cube scale rounds the DFT to integers after RANGE_SHIFT, which limits a -6 dBFS tone at N = 1,024 to about 62 dB at the shift that cannot saturate (10);
+* the 8-bit BFP mantissa limits the decoded stream to about 49 dB, set by the group that holds the peak;
+* groups with exponent 0 carry the cube samples exactly, so the error of those bins, taken as the error density of every bin, gives the cube figure from the RTL stream.
+
+Results
+-------
+
+The runs below were made with the RTL of the current tree, each test in its own process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make -C dv/tests test``, seeds 1, 2 and 3
+     - all tests of both builds pass
+   * - CI set of the head build, seed 4
+     - all pass
+   * - ``target1_default_frame``, seed 1
+     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations; FRAME_TIME equals ``time_ns`` at the first ramp (88 s)
+   * - ``target2_stream_stall``, seed 1
+     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s)
+   * - ``full_write_stall_default``, seed 1
+     - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s)
+   * - ``apply_at_boundary_sweep_full``, seed 1
+     - every frame one generation at every offset; commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
+   * - ``target3_sqnr``, seed 1
+     - see below
+
+Target 3, tone at 2.154 MHz and -6 dBFS, RANGE_SHIFT 10, 16 chirps of 16 lanes each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Unity (dB)
+     - Hann (dB)
+   * - model, 18-bit FFT output
+     - 79.0
+     - 78.7
+   * - model, 16-bit cube samples
+     - 61.8
+     - 71.7
+   * - RTL stream, BFP decoded
+     - 49.2
+     - 48.2
+   * - RTL stream, groups with exponent 0 (97 % and 99.6 % of groups)
+     - 61.8
+     - 72.2
+
+The RTL stream equals the model's packets for every chirp of both runs, and its exactly coded bins give the model's cube figure. The Hann cube figure is the higher one because the window's far sidelobes fall below half an LSB, so most bins round to zero with an error well under the rounding step.

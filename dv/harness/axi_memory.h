@@ -1,0 +1,159 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+#include "dut.h"
+#include "sim.h"
+
+namespace ctg::harness {
+
+// One write burst as the memory took it
+struct WriteBurst {
+  unsigned id = 0;
+  uint64_t address = 0;
+  unsigned length = 0;  // beats
+  unsigned size = 0;    // awsize
+  int64_t address_cycle = 0;
+  int64_t last_data_cycle = 0;
+  unsigned response = 0;
+  std::vector<uint8_t> data;   // bytes with their strobes, in address order
+  std::vector<uint64_t> bytes; // addresses of the strobed bytes
+};
+
+// Sparse byte memory with a write count per byte. Pages are 4 KB.
+class SparseMemory {
+ public:
+  void write(uint64_t address, uint8_t value);
+  bool written(uint64_t address) const { return writes(address) != 0; }
+  uint8_t byte(uint64_t address) const;
+  unsigned writes(uint64_t address) const;
+  void clear_counts();
+  void for_each_written(const std::function<void(uint64_t address, uint8_t value, unsigned count)>& visit) const;
+
+ private:
+  struct Page {
+    uint8_t data[4096] = {};
+    uint16_t count[4096] = {};
+  };
+  std::unordered_map<uint64_t, std::unique_ptr<Page>> pages_;
+};
+
+// AXI4 slave on m_axi for the full build: 8 GB/s shared by reads and
+// writes, 150 ns read latency, programmable write stalls and error responses
+class AxiMemory {
+ public:
+  AxiMemory(Sim& sim, Top* top);
+
+  void set_bandwidth(double bytes_per_second) { credit_per_cycle_ = int64_t(bytes_per_second / 1.0e6); }
+  void set_read_latency(int64_t core_cycles) { read_latency_ = core_cycles; }
+  void set_response_latency(int64_t core_cycles) { response_latency_ = core_cycles; }
+  void set_ready_percent(unsigned percent) { ready_percent_ = percent; }
+
+  // Write channels (AW and W) held off for a time
+  void stall_writes(int64_t core_cycles);
+  int64_t stalls() const { return stalls_; }
+
+  // The next count bursts that touch [first, last] get this response
+  void inject_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
+
+  SparseMemory& storage() { return storage_; }
+  const std::vector<WriteBurst>& bursts() const { return bursts_; }
+  void clear_log() { bursts_.clear(); }
+  int64_t outstanding_writes() const { return int64_t(addresses_.size() + responses_.size()); }
+  int64_t error_responses() const { return error_responses_; }
+
+  void set_reset(bool asserted);
+
+ private:
+  struct Address {
+    unsigned id;
+    uint64_t address;
+    unsigned length;
+    unsigned size;
+    int64_t cycle;
+  };
+  struct Beat {
+    uint8_t data[32];
+    uint32_t strobe;
+    bool last;
+    int64_t cycle;
+  };
+  struct Response {
+    unsigned id;
+    unsigned response;
+    int64_t ready_cycle;
+  };
+  struct ReadBurst {
+    unsigned id;
+    uint64_t address;
+    unsigned length;
+    unsigned size;
+    unsigned sent;
+    int64_t ready_cycle;
+  };
+  struct ErrorRule {
+    uint64_t first;
+    uint64_t last;
+    unsigned response;
+    int remaining;
+  };
+
+  void sample();
+  void rise();
+  void commit_writes();
+  void check_address(const Address& address, bool write);
+  bool take_credit();
+
+  Sim& sim_;
+  Top* top_;
+  SparseMemory storage_;
+  int64_t credit_per_cycle_ = 8000;  // bytes per microsecond
+  int64_t credit_ = 0;               // bytes x 384 per core cycle scale
+  int64_t read_latency_ = 58;
+  int64_t response_latency_ = 16;
+  unsigned ready_percent_ = 100;
+  int64_t stall_until_ = -1;
+  int64_t stalls_ = 0;
+  bool in_reset_ = true;
+
+  // Driven values
+  bool awready_ = false;
+  bool wready_ = false;
+  bool arready_ = false;
+
+  // Sampled handshakes
+  bool aw_fire_ = false;
+  bool w_fire_ = false;
+  bool b_fire_ = false;
+  bool ar_fire_ = false;
+  bool r_fire_ = false;
+  Address aw_sampled_{};
+  Beat w_sampled_{};
+  Address ar_sampled_{};
+
+  // Stability of the master's payloads
+  bool aw_waiting_ = false;
+  Address aw_waiting_value_{};
+  bool w_waiting_ = false;
+  Beat w_waiting_value_{};
+
+  std::deque<Address> addresses_;
+  std::deque<Beat> beats_;
+  std::deque<Response> responses_;
+  std::deque<ReadBurst> reads_;
+  bool b_valid_ = false;
+  bool r_valid_ = false;
+  unsigned beats_taken_ = 0;  // beats of the front address already committed
+  WriteBurst open_burst_;
+
+  std::vector<ErrorRule> errors_;
+  std::vector<WriteBurst> bursts_;
+  int64_t error_responses_ = 0;
+};
+
+}  // namespace ctg::harness

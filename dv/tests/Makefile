@@ -1,0 +1,121 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+SHELL := /bin/bash
+BUILD ?= $(ROOT)/build/harness
+VERILATOR ?= verilator
+SEED ?= 1
+HEAD_F ?= $(ROOT)/rtl/head.f
+FULL_F ?= $(ROOT)/rtl/full.f
+MODEL_BUILD := $(ROOT)/build/model
+MODEL_LIB := $(MODEL_BUILD)/libctg_model.a
+
+HARNESS_SRC := $(wildcard $(ROOT)/dv/harness/*.cpp)
+TEST_SRC := $(wildcard $(ROOT)/dv/tests/*.cpp)
+SOURCES := $(HARNESS_SRC) $(TEST_SRC) $(wildcard $(ROOT)/dv/harness/*.h $(ROOT)/dv/tests/*.h)
+RUN := $(ROOT)/dv/tests/run_tests.sh
+export CTG_SQNR_SCRIPT := $(ROOT)/dv/tests/sqnr.py
+
+HEAD_BIN := $(BUILD)/head/ctg_head_tests
+FULL_BIN := $(BUILD)/full/ctg_full_tests
+
+CXX_FLAGS := -std=c++17 -O2 -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/scene
+VERILATOR_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -O3 \
+	-CFLAGS "$(CXX_FLAGS)"
+
+# Bound checkers of each build
+HEAD_SVA_F ?= $(ROOT)/rtl/sva_head.f
+FULL_SVA_F ?= $(ROOT)/rtl/sva_full.f
+sva_list = $(if $(wildcard $(1)),-f $(1))
+
+# CI SET
+HEAD_TESTS := \
+	registers_reset_and_map \
+	schedule_dither_profiles \
+	dither_overrun \
+	dr9_overrun_every_frame \
+	apply_at_boundary_sweep \
+	dr2_adc_reset_then_apply \
+	dr2_slave_timeout_then_master \
+	dr2_abort_then_apply \
+	dr3_core_reset_before_boundary \
+	reset_adc_alone_mid_frame \
+	reset_core_alone_mid_frame \
+	cascade_sync_and_dither \
+	commit_waits_for_adoption \
+	stream_random_scenes \
+	stream_random_scenes_second \
+	stream_stall_reduced
+
+FULL_TESTS := \
+	registers_reset_and_map \
+	full_cube_writes \
+	full_write_stall \
+	full_axi_error \
+	full_held_buffer_drop \
+	full_adc_reset_mid_frame \
+	full_core_reset_bursts
+
+LONG_HEAD := target1_default_frame target2_stream_stall apply_at_boundary_sweep_full
+LONG_FULL := full_write_stall_default
+
+.PHONY: all head full builds test long target1 target2 target3 list clean FORCE
+
+all: head
+
+$(MODEL_LIB): FORCE
+	$(MAKE) -C $(ROOT)/dv/unit/model BUILD=$(MODEL_BUILD) $(MODEL_LIB)
+
+FORCE:
+
+head: $(HEAD_BIN)
+full: $(FULL_BIN)
+
+$(HEAD_BIN): $(SOURCES) $(HEAD_F) $(wildcard $(HEAD_SVA_F)) $(MODEL_LIB)
+	@mkdir -p $(BUILD)/head
+	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) -CFLAGS -DCTG_BUILD_HEAD --top-module ctg_rsp_head \
+		-f $(HEAD_F) $(call sva_list,$(HEAD_SVA_F)) --Mdir $(BUILD)/head -o ctg_head_tests \
+		$(HARNESS_SRC) $(TEST_SRC) $(MODEL_LIB)
+
+$(FULL_BIN): $(SOURCES) $(FULL_F) $(wildcard $(FULL_SVA_F)) $(MODEL_LIB)
+	@mkdir -p $(BUILD)/full
+	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) -CFLAGS -DCTG_BUILD_FULL --top-module ctg_rsp_full \
+		-f $(FULL_F) $(call sva_list,$(FULL_SVA_F)) --Mdir $(BUILD)/full -o ctg_full_tests \
+		$(HARNESS_SRC) $(TEST_SRC) $(MODEL_LIB)
+
+# RUNS
+# A build that fails leaves no binary, and the runner then fails its tests.
+# The full build joins once its file list exists.
+
+HAVE_FULL := $(wildcard $(FULL_F))
+CI_SET := --bin $(HEAD_BIN) $(HEAD_TESTS) $(if $(HAVE_FULL),--bin $(FULL_BIN) $(FULL_TESTS))
+LONG_SET := --bin $(HEAD_BIN) $(LONG_HEAD) $(if $(HAVE_FULL),--bin $(FULL_BIN) $(LONG_FULL))
+
+# A stale binary never stands in for a failed build
+builds:
+	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
+	$(if $(HAVE_FULL),@$(MAKE) --no-print-directory full || rm -f $(FULL_BIN),@echo "rtl/full.f is not present: no full build")
+
+test: builds
+	@$(RUN) $(SEED) $(BUILD)/logs/test $(CI_SET)
+
+long: builds
+	@$(RUN) $(SEED) $(BUILD)/logs/long $(LONG_SET)
+
+target1:
+	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/target1 --bin $(HEAD_BIN) target1_default_frame
+
+target2:
+	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/target2 --bin $(HEAD_BIN) target2_stream_stall
+
+target3:
+	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/target3 --bin $(HEAD_BIN) target3_sqnr
+
+list:
+	@echo "head: $(HEAD_TESTS)"
+	@echo "full: $(FULL_TESTS)"
+	@echo "long: $(LONG_HEAD) $(LONG_FULL)"
+
+clean:
+	rm -rf $(BUILD)
