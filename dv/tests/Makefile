@@ -57,6 +57,16 @@ FULL_TESTS := \
 LONG_HEAD := target1_default_frame target2_stream_stall apply_at_boundary_sweep_full
 LONG_FULL := full_write_stall_default
 
+# Sample-path cases
+-include $(ROOT)/dv/tests/frontend.mk
+HEAD_TESTS += $(FRONTEND_HEAD_TESTS)
+FULL_TESTS += $(FRONTEND_FULL_TESTS)
+LONG_HEAD += $(FRONTEND_LONG_TESTS)
+
+# One case of the head build, for the mutant runs
+run-one: builds
+	@$(RUN) $(SEED) $(BUILD)/logs/one --bin $(HEAD_BIN) $(CASE)
+
 .PHONY: all head full builds test long target1 target2 target3 list clean FORCE
 
 all: head

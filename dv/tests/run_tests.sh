@@ -39,8 +39,12 @@ for word in "$@"; do
     echo "PASS $test ($(basename "$binary"))"
   else
     failed=$((failed + 1))
-    [ $status -eq 124 ] && echo "time-out after $limit s" >>"$log"
-    echo "FAIL $test ($(basename "$binary"), exit $status), last lines of $log:"
+    reason="exit $status"
+    if [ $status -eq 124 ]; then
+      echo "time-out after $limit s" >>"$log"
+      reason="wall-clock time-out"
+    fi
+    echo "FAIL $test ($(basename "$binary"), $reason), last lines of $log:"
     tail -n 30 "$log" | sed 's/^/    /'
   fi
 done

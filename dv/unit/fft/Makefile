@@ -40,7 +40,10 @@ TESTS := \
 	$(foreach n,$(SIZES_8),fft8_random_n$(n):core8:+case=random_n$(n)+blocks=40) \
 	fft8_mixed_sizes:core8:+case=mixed_sizes+blocks=300 \
 	fft8_gaps:core8:+case=gaps+blocks=120 \
-	fft8_reset:core8:+case=reset
+	fft8_reset:core8:+case=reset \
+	size_check_min:guard:3+10 \
+	size_check_max:guard:4+11 \
+	size_check_order:guard:9+8
 
 .PHONY: test target3 build lint clean
 
@@ -53,6 +56,8 @@ test:
 	  seed=$$((seed + 1)); log=$(BUILD)/$$name.log; \
 	  if [ "$$binary" = model_check ]; then \
 	    command="$(BUILD)/model_check $$args $$seed"; \
+	  elif [ "$$binary" = guard ]; then \
+	    command="./parameter_guard.sh $(ROOT) $$(echo "$$args" | tr '+' ' ')"; \
 	  else \
 	    command="$(BUILD)/$$binary/run $(RUN_FLAGS) +verilator+seed+$$((seed + 100)) \
 	      $$(echo "$$args" | sed 's/+/ +/g') +seed=$$seed"; \

@@ -1,0 +1,18 @@
+FRONTEND_HEAD_TESTS := \
+	frontend_decimation_counts \
+	frontend_decimation_tight_switch \
+	frontend_dc_removal \
+	frontend_ifm_blanking \
+	frontend_blanked_chirp_bfp \
+	frontend_chirp_overrun \
+	frontend_reset_adc_mid_chirp \
+	frontend_reset_core_in_fft \
+	frontend_range_window_table
+
+FRONTEND_FULL_TESTS := \
+	frontend_full_decim2_cube
+
+# Longer variants, head build
+FRONTEND_LONG_TESTS := \
+	frontend_decimation_counts_long \
+	frontend_chirp_overrun_long
