@@ -34,6 +34,21 @@ total_known=0
 status=0
 mkdir -p "$build/logs"
 
+# Suites run side by side, each logging to its own file, and are read in order afterwards.
+declare -A exit_code
+declare -A process
+for suite in $suites; do
+  name=$(echo "$suite" | tr '/' '_')
+  [ -f "$suite/Makefile" ] || continue
+  make --no-print-directory -C "$suite" test BUILD="$build/$name" > "$build/logs/$name.log" 2>&1 &
+  process[$suite]=$!
+done
+for suite in $suites; do
+  [ -n "${process[$suite]:-}" ] || continue
+  wait "${process[$suite]}"
+  exit_code[$suite]=$?
+done
+
 for suite in $suites; do
   name=$(echo "$suite" | tr '/' '_')
   log=$build/logs/$name.log
@@ -42,8 +57,7 @@ for suite in $suites; do
     status=1
     continue
   fi
-  make --no-print-directory -C "$suite" test BUILD="$build/$name" > "$log" 2>&1
-  rc=$?
+  rc=${exit_code[$suite]}
   closing=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   if [ -z "$closing" ]; then
     echo "ERROR $suite: no closing line (exit $rc), see $log"

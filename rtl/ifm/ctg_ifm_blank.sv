@@ -358,7 +358,9 @@ module ctg_ifm_blank
   assign tail_busy = (tail_count_q != '0);
   assign pipe_busy = advance_q || valid_p1 || valid_p2 || valid_p3 || valid_p4 || valid_p5;
   assign table_lookup = valid_p2 && enable_p2;
-  assign table_busy   = (|slot_enabled) || table_lookup
+  // A sample left at the tap after the tail has drained was looked up already, so it does not
+  // keep the table busy.
+  assign table_busy   = (|slot_enabled[TAP-1:0]) || (slot_enabled[TAP] && advance_q) || table_lookup
                         || (valid_p1 && (bank_p1 ? cfg_ifm1.enable : cfg_ifm0.enable));
 
 endmodule

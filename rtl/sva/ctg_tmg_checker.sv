@@ -45,6 +45,7 @@ module ctg_tmg_checker
   logic                      outputs_idle;
   logic                      in_frame;
   logic [WINDOW_COUNT_W-1:0] window_len;
+  logic [WINDOW_COUNT_W-1:0] window_len_q;
   logic [WINDOW_COUNT_W-1:0] window_count_q;
 
   assign outputs_idle = !sync_out && !mmic_ramp_start && (mmic_tx_enable == '0)
@@ -53,11 +54,17 @@ module ctg_tmg_checker
   assign window_len = WINDOW_COUNT_W'(1) << (SHIFT_W'(log2_fft) + SHIFT_W'(decim));
 
   // WINDOW LENGTH
+  // The length is held from the window's first cycle, because a new generation can be adopted
+  // in the cycle right after a window that ends its frame.
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
       window_count_q <= '0;
+      window_len_q   <= '0;
     end else if (mmic_adc_window) begin
       window_count_q <= window_count_q + 1'b1;
+      if (window_count_q == '0) begin
+        window_len_q <= window_len;
+      end
     end else begin
       window_count_q <= '0;
     end
@@ -106,7 +113,7 @@ module ctg_tmg_checker
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     !mmic_adc_window && (window_count_q != '0) && $past(
     core_up && !abort
-  ) |-> window_count_q == window_len)
+  ) |-> window_count_q == window_len_q)
   else $error("ADC window closed before N D cycles");
 
   a_chirp_start_first :
