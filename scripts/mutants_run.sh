@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its test there.
 # Usage: scripts/mutants_run.sh OUT_DIR [UNIT ...]
-# The test field is a suite folder, whose `make test` is run, or SUITE:CASE, run with `make run-one CASE=...`.
+# The test field is a suite folder, whose `make mutant-test` is run in the copy.
 # A build error or a wall-clock time-out is no kill; only a failed case is.
 set -uo pipefail
 out=$1
@@ -15,28 +15,27 @@ results=$out/results.tsv
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local copy=$out/$id suite=${test%%:*} case=${test#*:}
+  local copy=$out/$id suite=$test
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
-  if [ "$current" != "$old" ]; then
+  # The row's text is looked for near its recorded line, so edits elsewhere in the file do not lose it.
+  local found
+  found=$(awk -v want="$old" -v near="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text) }
+    text == want && NR >= near - 80 && NR <= near + 80 { print NR }' "$copy/$file")
+  if [ "$(printf '%s\n' "$found" | grep -c .)" -ne 1 ]; then
     printf '%s\t%s\tline gone\n' "$id" "$unit"
     return
   fi
   local indent
-  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
-  NEW_TEXT="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_TEXT}\n" }' "$copy/$file"
-  if [ "$suite" = "$test" ]; then
-    timeout 1800 make --no-print-directory -C "$copy/$suite" test BUILD="$copy/build" > "$copy/test.log" 2>&1
-  else
-    timeout 1800 make --no-print-directory -C "$copy/$suite" run-one CASE="$case" BUILD="$copy/build" > "$copy/test.log" 2>&1
-  fi
+  indent=$(sed -n "${found}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
+  NEW_TEXT="$indent$new" LINE=$found perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_TEXT}\n" }' "$copy/$file"
+  timeout 3600 make --no-print-directory -C "$copy/$suite" mutant-test BUILD="$copy/build" > "$copy/test.log" 2>&1
   local rc=$?
   if grep -qE '^%Error: Exiting due to' "$copy/test.log"; then
     printf '%s\t%s\tno build\n' "$id" "$unit"
-  elif [ $rc -ne 0 ] && grep -qE '^FAIL ' "$copy/test.log"; then
+  elif [ $rc -ne 0 ] && grep -E '^FAIL ' "$copy/test.log" | grep -qv 'time-out'; then
     printf '%s\t%s\tkilled\n' "$id" "$unit"
   elif [ $rc -ne 0 ]; then
     printf '%s\t%s\terror (exit %s without a failed case)\n' "$id" "$unit" "$rc"

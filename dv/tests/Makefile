@@ -63,9 +63,10 @@ HEAD_TESTS += $(FRONTEND_HEAD_TESTS)
 FULL_TESTS += $(FRONTEND_FULL_TESTS)
 LONG_HEAD += $(FRONTEND_LONG_TESTS)
 
-# One case of the head build, for the mutant runs
-run-one: builds
-	@$(RUN) $(SEED) $(BUILD)/logs/one --bin $(HEAD_BIN) $(CASE)
+# The head CI set alone, for the mutant runs of head-build units
+mutant-test:
+	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(HEAD_BIN) $(HEAD_TESTS)
 
 .PHONY: all head full builds test long target1 target2 target3 list clean FORCE
 

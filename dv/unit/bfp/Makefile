@@ -11,7 +11,7 @@ SOURCES := $(ROOT)/rtl/pkg/ctg_pkg.sv \
            $(TOP).sv
 TESTS   := bfp_codec_test.cpp
 
-.PHONY: test clean
+.PHONY: mutant-test test clean
 
 test: $(BUILD)/V$(TOP)
 	SEED=$(SEED) $(BUILD)/V$(TOP)
@@ -23,3 +23,6 @@ $(BUILD)/V$(TOP): $(SOURCES) $(TESTS) waivers.vlt
 
 clean:
 	rm -rf $(BUILD)
+
+# The mutant runs use the whole unit set
+mutant-test: test

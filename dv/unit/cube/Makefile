@@ -26,7 +26,7 @@ TESTS := \
 	default_stall:+test=default_stall+seed=5+stall_offset=0 \
 	default_stall_late:+test=default_stall+seed=6+stall_offset=5000
 
-.PHONY: test build lint clean
+.PHONY: mutant-test test build lint clean
 
 test: build
 	@passed=0; failed=0; \
@@ -61,3 +61,6 @@ lint:
 
 clean:
 	rm -rf $(BUILD)
+
+# The mutant runs use the whole unit set
+mutant-test: test

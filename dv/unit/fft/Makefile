@@ -45,7 +45,7 @@ TESTS := \
 	size_check_max:guard:4+11 \
 	size_check_order:guard:9+8
 
-.PHONY: test target3 build lint clean
+.PHONY: mutant-test test target3 build lint clean
 
 # A binary that failed to build leaves its cases failing, not skipped.
 test:
@@ -99,3 +99,6 @@ lint:
 
 clean:
 	rm -rf $(BUILD)
+
+# The mutant runs use the whole unit set
+mutant-test: test
