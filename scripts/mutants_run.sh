@@ -19,12 +19,16 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
-  # The row's text is looked for near its recorded line, so edits elsewhere in the file do not lose it.
+  # The row's text is looked for nearest its recorded line, so edits elsewhere in the file do not lose it.
   local found
   found=$(awk -v want="$old" -v near="$line" '
     { text = $0; sub(/^[ \t]+/, "", text) }
-    text == want && NR >= near - 80 && NR <= near + 80 { print NR }' "$copy/$file")
-  if [ "$(printf '%s\n' "$found" | grep -c .)" -ne 1 ]; then
+    text == want && NR >= near - 80 && NR <= near + 80 {
+      distance = (NR > near) ? NR - near : near - NR
+      if (best == "" || distance < best) { best = distance; at = NR }
+    }
+    END { if (at != "") print at }' "$copy/$file")
+  if [ -z "$found" ]; then
     printf '%s\t%s\tline gone\n' "$id" "$unit"
     return
   fi

@@ -130,7 +130,7 @@ The chirp status leaves on ``rfft_bfp_chirp`` before the chirp's first bin, and 
 Overrun
 -------
 
-A chirp is flagged with ``chirp_overrun`` and reported on ``rfft_seq_overrun`` when it found no free chirp buffer half at its first beat, or when its beat count C differs from the N of its bank. The status's own ``chirp_overrun`` bit is passed on as well. A chirp that found no free half keeps no sample and is delivered with every bin zero, without running the core. A short chirp is transformed with its missing samples as zero, and a long one with its first N samples (see :doc:`../fft`). A half is free again once the engine has read all 16 lanes from it.
+A chirp is flagged with ``chirp_overrun`` and reported on ``rfft_seq_overrun`` when it found no free chirp buffer half at its first beat, or when its beat count C differs from the N of its bank. The status's own ``chirp_overrun`` bit is passed on as well. A chirp that found no free half keeps no sample and is delivered with every bin zero, without running the core. A short chirp is transformed with its missing samples as zero, and a long one with its first N samples (see :doc:`../fft`). A half is free again in the cycle in which the engine issues the last read of lane 15 from it, and a first beat in that same cycle is given the half. This is safe because the RAM latches that read at the end of the cycle, while the new chirp writes its sample 0 one cycle later and its later samples no faster than one per cycle. The cycle of the release is given under Timing.
 
 Flush
 -----
@@ -146,6 +146,36 @@ Timing
 ------
 
 The engine spends 8 N cycles on a chirp, plus 2 cycles to set it up, or 5 with the window. At N = 1,024 the chirp's status leaves about 8 N + 654 + R / 2 + 20 cycles after the chirp's last beat when the engine and the output are free. A chirp with a smaller N than the chirp before waits until the bit-reverse buffer has drained, because its shorter lanes would otherwise overwrite a lane before it is read.
+
+The engine handles one chirp at a time, in these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - take (entry and status)
+     - the first cycle after the chirp's last beat in which the engine is idle and the status is presented
+   * - set-up
+     - the cycle after the take at the earliest, and later while the transpose half is busy, the job queue is full or the bit-reverse buffer must drain
+   * - first read
+     - 1 cycle after set-up, 4 with the window
+   * - last read of lane 15, half released
+     - 8 N cycles after set-up, 8 N + 3 with the window
+   * - engine idle again
+     - the cycle after the release
+
+A chirp that has no half is taken and set up in the same way, reads nothing and leaves the engine idle in the cycle after its set-up. A dropped chirp leaves it idle in the cycle after its take.
+
+With the engine idle and the transpose half free, a half is therefore released 8 N + 2 cycles after its chirp's last beat (8 N + 5 with the window). When the engine is still busy with the chirp before, the half is released 8 N + 2 cycles (8 N + 5 with the window) after that chirp's release instead. A first beat is given a half when one of the two halves is held by no earlier chirp, and a half released in the beat's own cycle counts as free.
+
+Beats from ctg_ifm are not evenly spaced. After a chirp's last sample, ctg_ifm drains its delay line at one beat per cycle (see :doc:`ifm`), so the last 31 beats arrive in consecutive cycles after beat N - 32. The last beat therefore arrives N - 32 sample periods plus 31 cycles after the first. With N = 1,024 and D = 1 that is 992 ADC periods plus 31 cycles, which comes to 7,649 or 7,650 cycles.
+
+As an example, take N = 1,024, D = 1, no window and a chirp every 1,040 ADC cycles (7,987 cycles), all times counted from chirp 0's first beat:
+
+* chirp 0 ends at 7,649 and its half is released at 15,843, before chirp 2's first beat at 15,974, so chirp 2 is given that half;
+* chirp 1 waits for the engine, and its half is released at 15,843 + 8,194 = 24,037, after chirp 3's first beat at 23,961, so chirp 3 overruns;
+* chirp 4 is given chirp 1's half and, like chirp 0, finds the engine idle at its last beat, so the pattern repeats every four chirps with overruns at chirps 3, 7, 11 and so on.
 
 The unit never holds back a beat. It holds back ``ifm_rfft_chirp`` while the engine is busy with an earlier chirp, and it holds its own transform while the transpose half it needs is still being read by ctg_bfp.
 

@@ -257,6 +257,9 @@ module ctg_rfft_engine
     end
   end
 
+  // The half is released in the cycle of its last read, and a first beat in that cycle
+  // takes it. The RAM latches that read at the end of the cycle, and the new chirp's write
+  // of sample 0 lands a cycle later, so the writer never overtakes the reads.
   assign engine_write_release      = chirp_end;
   assign engine_write_release_half = entry_q.half;
 
