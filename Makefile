@@ -55,11 +55,14 @@ sweep:
 
 # MUTANTS
 
+# New rows only: make mutants-draw UNIT=cfar CONTROL=1 DATA=1 SUITE=dv/tests
 mutants-draw:
-	scripts/mutants_draw.sh
+	scripts/mutants_draw.sh $(UNIT) $(CONTROL) $(DATA) $(SUITE)
+
+MUTANT_JOBS ?= 4
 
 mutants:
-	scripts/mutants_run.sh $(BUILD)/mutants
+	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh $(BUILD)/mutants
 
 # SYNTHESIS
 

@@ -34,7 +34,7 @@ First review
      - high
      - A tone 6 dB below full scale at 1,024 points gives about 71 dB with one bit of scaling per stage, below the 72 dB target.
      - Data-dependent scaling chosen by a model sweep before the RTL (:doc:`fft`).
-     - ``make target3`` and ``make sweep``
+     - ``make target3`` on the RTL core and ``make sweep`` on the model. The scheme reaches a median of 78.8 dB but a minimum of 71.2 dB at -6 dBFS, which is listed in the README's known issues.
    * - DR5
      - high
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors, 1,024 detections. A one-deep angle prefetch pays 150 ns per detection and misses the latency bound.
@@ -82,7 +82,7 @@ Second review
      - high
      - ``core_rst_n`` alone cleared the run level and configuration receiver of the ADC domain asynchronously while the timing engine's other flops kept running, and ``adc_rst_n`` alone cleared the core side of the sample FIFO in mid-cycle while ctg_ifm sampled it. A torn state or a transmitter left on could follow.
      - Each domain sees the other's reset through a synchronizer, gates its side of every crossing, then clears it synchronously. A FIFO pointer is cleared only after the other side is gated. MMIC outputs are cleared by ``adc_rst_n`` itself.
-     - ``reset_adc_alone_mid_frame``, ``reset_core_alone_mid_frame`` and the ctg_fifo_async unit test
+     - ``reset_adc_alone_mid_frame``, ``reset_core_alone_mid_frame``, ``frontend_reset_adc_mid_chirp``, ``frontend_reset_core_in_fft`` and the ctg_fifo_async unit test (each side reset alone at random phases)
    * - SR3
      - high
      - A cascade slave waits for sync with generation 5. APPLY of 6 completes at once because no frame is in flight in the core, sync then starts a frame with 5, and a second APPLY overwrites the bank that frame is using.

@@ -39,7 +39,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, event schedul
 The checks run with Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy and SciPy. `.ci/run` installs the Python packages and runs the check command:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 | Target | What it does |
@@ -55,4 +55,26 @@ make lint elab test
 
 ## Measured results
 
+All figures were measured on this tree with the make target named. Targets are the customer's figures.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over two default frames, 0 deviations, frame timestamp equal to `time_ns` at the first ramp | `make target1` |
+| Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls, every packet equal to the model, 768 of 768 per-chirp checksums | `make target2` |
+| Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build | no sample lost or duplicated | every cube byte of a default frame written exactly once and equal to the model | `make long` (`full_write_stall_default`) |
+| Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, RTL core output against NumPy float64 | at least 72 dB | 1,200 tones: minimum 71.2 dB, median 78.8 dB; 50-tone CI set: minimum 73.4 dB | `make target3` |
+| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.0 dB, median 80.0 dB | `make target3` |
+| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 71.3 dB, 4 tones below 72 dB | `make sweep` |
+| Mutants: one-line faults of the front-end units in the table | every one caught or waived | see `make mutants` | `make mutants` |
+
 ## Known issues
+
+Work may land with these. Each has its reason.
+
+- **Target 3 is missed for a few tones.** At -6 dBFS the minimum over 1,200 tones on the RTL is 71.2 dB against the 72 dB target (median 78.8 dB). The tones that miss lie within 0.05 bin of a bin centre with the peak just above a power of two. The specified output format (an 18-bit mantissa with one block exponent per lane and chirp) is the limit: the exact DFT rounded to that format gives 71.6 dB for the worst tone, while the FFT's own error is about 10 dB lower. Two schemes were tried (one bit per stage after input normalization, 65.5 dB minimum, and the chosen input normalization with convergent block floating point on the small stages, 71.2 dB); the best figure is 71.2 dB.
+- **The back end is not built.** ctg_dfft, ctg_cfar, ctg_aoa and the detection-list writer of ctg_out do not exist yet, so the full build acquires the range cube only. Target 4 (latency) and the detection-list tests are not run. The rules fixed for them are in `doc/backend.rst` and the cases in `doc/test_plan.rst`.
+- **Coverage, formal proofs and place and route have not been run.** `make coverage`, `make formal` and `make pnr` do not exist yet.
+- **Cube drops are matched by frame number.** After an ADC-domain reset frame numbers restart from 0, so a frame of the new run could in principle be taken for an older dropped one in ctg_cube. No test restarts frame numbers with a drop pending.
+- **Write stalls at a random point of each chirp period were not run at the top level.** The tests place the 20 us stall at a fixed point of every chirp period. Two stalls at random points can nearly join into 40 us, and then the cube unit test saw its record source wait up to 7,859 cycles, which back-pressures the range FFT.
+- **Stream checksums repeat after a frame-number restart.** The harness keys per-chirp checksums by frame and chirp, so a test that restarts frame numbers with an ADC reset compares those packets by range instead.
+- **Interference settings.** A FACTOR of 16 (unity) or less keeps every sample above IFM_MIN a hit. This is the specified arithmetic, not a fault, and software must program FACTOR above 16.
