@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
+#include <cstdlib>
+#include <limits>
 #include <map>
 #include <memory>
 #include <set>
@@ -706,6 +708,63 @@ CTG_TEST(frontend_ifm_blanking) {
 
 namespace {
 
+// Chirps of a run that find both halves of the range FFT's chirp buffer
+// held at their first beat, numbered f C + c. Times are ticks from chirp
+// 0's first beat at ctg_rfft, which trails its window start by a fixed
+// latency, and assume a free transpose half at every set-up.
+struct BufferPrediction {
+  std::set<uint32_t> overruns;
+  int64_t margin = std::numeric_limits<int64_t>::max();  // nearest deciding release to a first beat
+  uint32_t closest = 0;
+};
+
+BufferPrediction predict_overruns(const model::Config& config, const std::vector<model::FrameSchedule>& schedule) {
+  const int64_t cycle = Sim::kCorePeriod;
+  const int64_t points = config.fft_size();
+  const int64_t sample = int64_t(config.decimation()) * Sim::kAdcPeriod;
+  const int64_t transform = (8 * points + (config.window_en ? 3 : 0)) * cycle;
+  const int64_t origin = schedule.front().chirps.front().window;
+
+  BufferPrediction prediction;
+  std::vector<int64_t> held;  // releases of the chirps that hold a half
+  int64_t idle = std::numeric_limits<int64_t>::min();
+  for (const model::FrameSchedule& frame : schedule) {
+    for (const model::ChirpEvent& chirp : frame.chirps) {
+      const uint32_t index = frame.frame * config.chirps_per_frame() + chirp.chirp;
+      const int64_t first = (chirp.window - origin) * Sim::kAdcPeriod;
+
+      // ctg_ifm drains its delay line one beat per cycle after beat N - 32
+      const int64_t last = first + (points - 32) * sample + 31 * cycle;
+
+      // With both halves taken, the earlier release decides
+      if (held.size() == 2) {
+        const int64_t margin = std::abs(std::min(held[0], held[1]) - first);
+        if (margin < prediction.margin) {
+          prediction.margin = margin;
+          prediction.closest = index;
+        }
+      }
+
+      // A half released in the first beat's own cycle is free
+      held.erase(std::remove_if(held.begin(), held.end(), [&](int64_t release) { return release <= first; }),
+                 held.end());
+      const bool overrun = held.size() == 2;
+      if (overrun) prediction.overruns.insert(index);
+
+      // Engine steps
+      const int64_t take = std::max(last + cycle, idle);
+      const int64_t setup = take + cycle;
+      if (overrun) {
+        idle = setup + cycle;
+      } else {
+        held.push_back(setup + transform);
+        idle = held.back() + cycle;
+      }
+    }
+  }
+  return prediction;
+}
+
 void overrun_run(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned frames) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -743,21 +802,25 @@ void overrun_run(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigne
     flagged.insert(header.frame * config.chirps_per_frame() + chirp);
   }
 
-  // Two halves, and a half is free only 8 N cycles after its chirp's last
-  // beat, which is later than the second chirp after it begins. So a chirp
-  // overruns exactly when both chirps before it were given a half.
+  // Overrun chirps by the buffer rule. Beat times are known to within a
+  // core cycle, so the prediction is trusted only where every deciding
+  // release is at least two cycles away from the first beat.
+  const BufferPrediction prediction = predict_overruns(config, schedule);
+  ctx.note(format("nearest release %.2f cycles from the first beat of chirp %u",
+                  double(prediction.margin) / Sim::kCorePeriod, prediction.closest));
+  ctx.check(prediction.margin >= 2 * Sim::kCorePeriod, "a release falls too close to a first beat to predict");
   const uint32_t total = uint32_t(schedule.size()) * config.chirps_per_frame();
   std::string list;
   unsigned against_rule = 0;
   for (uint32_t c = 0; c < total; ++c) {
     const bool seen = flagged.count(c) != 0;
-    const bool rule = c >= 2 && !flagged.count(c - 1) && !flagged.count(c - 2);
+    const bool rule = prediction.overruns.count(c) != 0;
     if (seen && list.size() < 160) list += format(" %u", c);
     if (seen != rule && against_rule++ < 6)
       ctx.note(format("chirp %u: CHIRP_OVERRUN %d, the buffer rule gives %d", c, seen, rule));
   }
-  ctx.note(format("%zu of %u chirps overran:%s%s", flagged.size(), total, list.c_str(),
-                  list.size() >= 160 ? " and more" : ""));
+  ctx.note(format("%zu of %u chirps overran, %zu by the rule:%s%s", flagged.size(), total,
+                  prediction.overruns.size(), list.c_str(), list.size() >= 160 ? " and more" : ""));
   ctx.check(!flagged.empty() && against_rule == 0, "overrun chirps do not follow the buffer rule");
 
   // Looser bound: the first two chirps find free halves, and an overrun
