@@ -198,7 +198,7 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
 Model tests and SQNR
 --------------------
 
-``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. ``make -C dv/unit/model test`` ran 63 C++ tests and 13 NumPy cases, all passing.
+``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. ``make -C dv/unit/model test`` ran 79 C++ tests and 15 NumPy cases, all passing.
 
 ``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase, and SQNR is summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The format floor is the worst SQNR of the exact DFT rounded to 18-bit mantissas and one block exponent over the cell's tones. All figures are minimum / median in dB, from the rectangular window.
 
@@ -241,6 +241,6 @@ Model tests and SQNR
      - 75.3 / 75.8
      - 75.9
 
-These agree with the design figures in :doc:`fft` to within the spread of 400 random tones. With the Hann window every -6 dBFS cell has a minimum of 79.0 dB or more. A further 3,000 tones at -6 dBFS, a third of each placement, gave a minimum of 71.29 dB, a 1st percentile of 73.82 dB and a median of 78.85 dB, with 3 tones below 72 dB. The sweep exits non-zero because of them.
+These agree with the design figures in :doc:`fft` to within the spread of 400 random tones. With the Hann window every -6 dBFS cell has a minimum of 79.0 dB or more. A further 3,000 tones at -6 dBFS, a third of each placement, gave a minimum of 71.29 dB, a 1st percentile of 73.82 dB and a median of 78.85 dB. Over all 4,200 tones at -6 dBFS, table cells included, 4 lie below 72 dB, and the sweep exits non-zero because of them.
 
 The shortfall comes from the output format and not from the internal arithmetic. The sweep prints the failing tones. Rounding their exact DFT to the output format gives 71.6 to 72.3 dB on its own, while their unaligned output stays 82.8 dB or more above its error. The unit test ``fft_tone_error_is_set_by_the_output_format`` checks that split on 300 tones: the internal error stays 80 dB below the signal, and the error the model adds beyond that of the format stays 79 dB below it.
