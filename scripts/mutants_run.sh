@@ -4,7 +4,7 @@
 # The test field is a suite folder, whose `make mutant-test` is run in the copy.
 # A build error or a wall-clock time-out is no kill; only a failed case is.
 set -uo pipefail
-out=$1
+out=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 units=" $* "
 table=dv/mutants/table.tsv
@@ -35,9 +35,15 @@ run_one() {
   local indent
   indent=$(sed -n "${found}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_TEXT="$indent$new" LINE=$found perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_TEXT}\n" }' "$copy/$file"
+  # A mutant that fails the project's lint does not build
+  if ! make --no-print-directory -C "$copy" lint BUILD="$copy/build" > "$copy/lint.log" 2>&1; then
+    printf '%s\t%s\tno build (lint)\n' "$id" "$unit"
+    rm -rf "$copy/build"
+    return
+  fi
   timeout 3600 make --no-print-directory -C "$copy/$suite" mutant-test BUILD="$copy/build" > "$copy/test.log" 2>&1
   local rc=$?
-  if grep -qE '^%Error: Exiting due to' "$copy/test.log"; then
+  if grep -qE '^%Error: Exiting due to|was not built' "$copy/test.log"; then
     printf '%s\t%s\tno build\n' "$id" "$unit"
   elif [ $rc -ne 0 ] && grep -E '^FAIL ' "$copy/test.log" | grep -qv 'time-out'; then
     printf '%s\t%s\tkilled\n' "$id" "$unit"

@@ -63,10 +63,8 @@ HEAD_TESTS += $(FRONTEND_HEAD_TESTS)
 FULL_TESTS += $(FRONTEND_FULL_TESTS)
 LONG_HEAD += $(FRONTEND_LONG_TESTS)
 
-# The head CI set alone, for the mutant runs of head-build units
-mutant-test:
-	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
-	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(HEAD_BIN) $(HEAD_TESTS)
+# The mutant runs use the whole CI set of both builds
+mutant-test: test
 
 .PHONY: all head full builds test long target1 target2 target3 list clean FORCE
 
