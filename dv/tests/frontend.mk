@@ -7,7 +7,9 @@ FRONTEND_HEAD_TESTS := \
 	frontend_chirp_overrun \
 	frontend_reset_adc_mid_chirp \
 	frontend_reset_core_in_fft \
-	frontend_range_window_table
+	frontend_range_window_table \
+	size_switch_large_small_large \
+	size_switch_small_large_twice
 
 FRONTEND_FULL_TESTS := \
 	frontend_full_decim2_cube
