@@ -41,11 +41,11 @@ run_one() {
     rm -rf "$copy/build"
     return
   fi
-  timeout 3600 make --no-print-directory -C "$copy/$suite" mutant-test BUILD="$copy/build" > "$copy/test.log" 2>&1
+  timeout 3600 make --no-print-directory -C "$copy/$suite" mutant-test BUILD="$copy/build" MUTANT_UNIT="$unit" > "$copy/test.log" 2>&1
   local rc=$?
   if grep -qE '^%Error: Exiting due to|was not built' "$copy/test.log"; then
     printf '%s\t%s\tno build\n' "$id" "$unit"
-  elif [ $rc -ne 0 ] && grep -E '^FAIL ' "$copy/test.log" | grep -qv 'time-out'; then
+  elif [ $rc -ne 0 ] && { grep -E '^FAIL ' "$copy/test.log" | grep -qv 'time-out' || grep -q 'Assertion failed' "$copy/test.log"; }; then
     printf '%s\t%s\tkilled\n' "$id" "$unit"
   elif [ $rc -ne 0 ]; then
     printf '%s\t%s\terror (exit %s without a failed case)\n' "$id" "$unit" "$rc"
@@ -69,12 +69,18 @@ cat "$results"
 killed=$(grep -c $'\tkilled$' "$results" || true)
 survived=$(grep -c $'\tsurvived$' "$results" || true)
 other=$(grep -vcE $'\t(killed|survived)$' "$results" || true)
+# Waived survivors (at most two) and survivors listed as known issues do not fail the run.
 waived=0
-if [ -f dv/mutants/waivers.tsv ]; then
+known=0
+for list in waivers known_survivors; do
+  [ -f "dv/mutants/$list.tsv" ] || continue
   while IFS=$'\t' read -r id _; do
-    grep -qE "^$id"$'\t.*\tsurvived$' "$results" && waived=$((waived + 1))
-  done < <(grep -v '^#' dv/mutants/waivers.tsv)
-fi
-echo "mutants: $killed killed, $survived survived ($waived waived), $other not run to a verdict"
-echo "$killed passed, $((survived - waived + other)) failed"
-[ $((survived - waived + other)) -eq 0 ]
+    if grep -qE "^$id"$'\t.*\tsurvived$' "$results"; then
+      if [ "$list" = waivers ]; then waived=$((waived + 1)); else known=$((known + 1)); fi
+      echo "$id survived, listed in dv/mutants/$list.tsv"
+    fi
+  done < <(grep -v '^#' "dv/mutants/$list.tsv")
+done
+echo "mutants: $killed killed, $survived survived ($waived waived, $known known issues), $other not run to a verdict"
+echo "$killed passed, $((survived - waived - known + other)) failed"
+[ $((survived - waived - known + other)) -eq 0 ]

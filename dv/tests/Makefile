@@ -63,8 +63,15 @@ HEAD_TESTS += $(FRONTEND_HEAD_TESTS)
 FULL_TESTS += $(FRONTEND_FULL_TESTS)
 LONG_HEAD += $(FRONTEND_LONG_TESTS)
 
-# The mutant runs use the whole CI set of both builds
+# Mutants of ctg_seq run both builds, others the head build, which holds every other unit under test here
+MUTANT_UNIT ?=
+ifeq ($(MUTANT_UNIT),seq)
 mutant-test: test
+else
+mutant-test:
+	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(HEAD_BIN) $(HEAD_TESTS)
+endif
 
 .PHONY: all head full builds test long target1 target2 target3 list clean FORCE
 

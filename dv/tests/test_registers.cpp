@@ -56,7 +56,25 @@ CTG_TEST(registers_reset_and_map) {
       {reg::kRangeCtrl, 0x00000090, "RANGE_CTRL"},
       {reg::kRangeSel, 0x02000000, "RANGE_SEL"},
   };
-  for (const ResetValue& entry : resets) {
+  // Registers of the end unit each build contains
+  const ResetValue head_resets[] = {
+      {0x2A0, 0, "OUT_DST_LO"},         {0x2A4, 0, "OUT_DST_HI"},  {0x2A8, 0, "OUT_SRC_LO"},
+      {0x2AC, 0, "OUT_SRC_HI"},         {0x2B0, 0x88B5, "OUT_ETHERTYPE"}, {0x2B4, 16, "OUT_PAIRS"},
+  };
+  const ResetValue full_resets[] = {
+      {0x2C0, 0x00000000, "CUBE_A_MANT low"}, {0x2C4, 0x00, "CUBE_A_MANT high"},
+      {0x2C8, 0x08000000, "CUBE_A_EXP low"},  {0x2CC, 0x00, "CUBE_A_EXP high"},
+      {0x2D0, 0x10000000, "CUBE_B_MANT low"}, {0x2D4, 0x00, "CUBE_B_MANT high"},
+      {0x2D8, 0x18000000, "CUBE_B_EXP low"},  {0x2DC, 0x00, "CUBE_B_EXP high"},
+      {0x0C4, 0, "CUBE_STATUS"},              {0x048, 0, "AXI_ERR_INFO"},
+  };
+  std::vector<ResetValue> all(std::begin(resets), std::end(resets));
+  if (harness::kFullBuild) {
+    all.insert(all.end(), std::begin(full_resets), std::end(full_resets));
+  } else {
+    all.insert(all.end(), std::begin(head_resets), std::end(head_resets));
+  }
+  for (const ResetValue& entry : all) {
     const uint32_t value = dut.host.read(entry.address);
     ctx.check(value == entry.value,
               format("%s reads 0x%08x after reset, 0x%08x expected", entry.name, value, entry.value));
