@@ -33,20 +33,38 @@ module ctg_ram_1r1w_macro #(
     return (numerator + denominator - 1) / denominator;
   endfunction
 
+  // WORD FOLDING
+  // A RAM narrower than half a macro row keeps several words in one row, a power of two of
+  // them, and writes one word through the write mask. Deep narrow RAMs then need half the
+  // macros or fewer. The Liberty view gives no mask polarity, so a set bit is taken to
+  // enable the write, as in the simulation model.
+  function automatic int unsigned fold_of(int unsigned bits);
+    int unsigned fold;
+
+    fold = 1;
+    for (int unsigned words = 2; words * WIDTH <= bits; words = 2 * words) begin
+      fold = words;
+    end
+    return fold;
+  endfunction
+
   // MACRO CHOICE
   // The macro whose tiles cover the array in the least placed area, halo included, is used.
   // Equal costs keep the larger macro, which comes first in the table.
   function automatic macro_e pick_macro();
     macro_e          best;
     longint unsigned best_cost;
+    int unsigned     fold;
     longint unsigned tiles;
     longint unsigned cost;
 
     best      = REGFILE_128X64;
     best_cost = '1;
     for (int unsigned m = 0; m < MACRO_COUNT; m++) begin
-      tiles = 64'(ceil_div(WIDTH, MACRO_BITS[m])) * 64'(ceil_div(DEPTH, MACRO_WORDS[m]));
-      cost  = tiles * (MACRO_X_NM[m] + 2 * HALO_NM) * (MACRO_Y_NM[m] + 2 * HALO_NM);
+      fold = fold_of(MACRO_BITS[m]);
+      tiles = 64'(ceil_div(fold * WIDTH, MACRO_BITS[m])) *
+          64'(ceil_div(ceil_div(DEPTH, fold), MACRO_WORDS[m]));
+      cost = tiles * (MACRO_X_NM[m] + 2 * HALO_NM) * (MACRO_Y_NM[m] + 2 * HALO_NM);
       if (cost < best_cost) begin
         best      = macro_e'(m);
         best_cost = cost;
@@ -59,37 +77,59 @@ module ctg_ram_1r1w_macro #(
   localparam int unsigned TILE_WORDS = MACRO_WORDS[MACRO];
   localparam int unsigned TILE_BITS = MACRO_BITS[MACRO];
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_WORDS);
-  localparam int unsigned SLICES = ceil_div(WIDTH, TILE_BITS);
-  localparam int unsigned BANKS = ceil_div(DEPTH, TILE_WORDS);
+  localparam int unsigned FOLD = fold_of(TILE_BITS);
+  localparam int unsigned SLOT_W = $clog2(FOLD);  // zero when unfolded
+  localparam int unsigned ROW_BITS = FOLD * WIDTH;
+  localparam int unsigned SLICES = ceil_div(ROW_BITS, TILE_BITS);
+  localparam int unsigned BANKS = ceil_div(ceil_div(DEPTH, FOLD), TILE_WORDS);
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned FULL_ADDR_W = SLOT_W + TILE_ADDR_W + BANK_W;
   localparam int unsigned PADDED_W = SLICES * TILE_BITS;
 
-  logic [TILE_ADDR_W+BANK_W-1:0]               wr_addr_full;
-  logic [       TILE_ADDR_W-1:0]               wr_tile_addr;
-  logic [            BANK_W-1:0]               wr_bank;
-  logic [             BANKS-1:0]               wr_bank_enable;
-  logic [          PADDED_W-1:0]               wr_data_padded;
-  logic [TILE_ADDR_W+BANK_W-1:0]               rd_addr_full;
-  logic [       TILE_ADDR_W-1:0]               rd_tile_addr;
-  logic [            BANK_W-1:0]               rd_bank;
-  logic [             BANKS-1:0]               rd_bank_enable;
+  logic [FULL_ADDR_W-1:0]               wr_addr_full;
+  logic [TILE_ADDR_W-1:0]               wr_row;
+  logic [     BANK_W-1:0]               wr_bank;
+  logic [      BANKS-1:0]               wr_bank_enable;
+  logic [   PADDED_W-1:0]               wr_data_row;
+  logic [   PADDED_W-1:0]               wr_mask_row;
+  logic [FULL_ADDR_W-1:0]               rd_addr_full;
+  logic [TILE_ADDR_W-1:0]               rd_row;
+  logic [     BANK_W-1:0]               rd_bank;
+  logic [      BANKS-1:0]               rd_bank_enable;
   // verilator lint_off UNUSEDSIGNAL
-  // Columns past WIDTH in the last slice are written as zero and never read.
-  logic [             BANKS-1:0][PADDED_W-1:0] bank_rd_data;
+  // Columns past the last word of a row are never read.
+  logic [      BANKS-1:0][PADDED_W-1:0] bank_rd_data;
   // verilator lint_on UNUSEDSIGNAL
-  logic [             WIDTH-1:0]               tile_rd_data;
+  logic [   ROW_BITS-1:0]               rd_row_data;
+  logic [      WIDTH-1:0]               tile_rd_data;
 
   // ADDRESS SPLIT
-  assign wr_addr_full   = (TILE_ADDR_W + BANK_W)'(wr_addr);
-  assign wr_tile_addr   = wr_addr_full[TILE_ADDR_W-1:0];
-  assign wr_bank        = wr_addr_full[TILE_ADDR_W+:BANK_W];
-  assign wr_data_padded = PADDED_W'(wr_data);
-  assign rd_addr_full   = (TILE_ADDR_W + BANK_W)'(rd_addr);
-  assign rd_tile_addr   = rd_addr_full[TILE_ADDR_W-1:0];
-  assign rd_bank        = rd_addr_full[TILE_ADDR_W+:BANK_W];
+  assign wr_addr_full = FULL_ADDR_W'(wr_addr);
+  assign wr_row       = wr_addr_full[SLOT_W+:TILE_ADDR_W];
+  assign wr_bank      = wr_addr_full[SLOT_W+TILE_ADDR_W+:BANK_W];
+  assign rd_addr_full = FULL_ADDR_W'(rd_addr);
+  assign rd_row       = rd_addr_full[SLOT_W+:TILE_ADDR_W];
+  assign rd_bank      = rd_addr_full[SLOT_W+TILE_ADDR_W+:BANK_W];
+
+  // WRITE ROW
+  if (FOLD == 1) begin : g_whole_row
+    assign wr_data_row = PADDED_W'(wr_data);
+    assign wr_mask_row = '1;
+  end else begin : g_folded_row
+    logic [SLOT_W-1:0]            wr_slot;
+    logic [  FOLD-1:0][WIDTH-1:0] wr_mask_words;
+
+    assign wr_slot = wr_addr_full[SLOT_W-1:0];
+
+    for (genvar w = 0; w < FOLD; w++) begin : g_word
+      assign wr_mask_words[w] = {WIDTH{wr_slot == SLOT_W'(w)}};
+    end
+
+    assign wr_data_row = PADDED_W'({FOLD{wr_data}});
+    assign wr_mask_row = PADDED_W'(wr_mask_words);
+  end
 
   // TILES
-  // The write mask is tied open because the wrapper always writes whole words.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign wr_bank_enable[b] = wr_en && (wr_bank == BANK_W'(b));
     assign rd_bank_enable[b] = rd_en && (rd_bank == BANK_W'(b));
@@ -99,47 +139,47 @@ module ctg_ram_1r1w_macro #(
         fakeregfile_128x64 u_macro (
             .rclk(clk),
             .ren_in(rd_bank_enable[b]),
-            .raddr_in(rd_tile_addr),
+            .raddr_in(rd_row),
             .rdata_out(bank_rd_data[b][s*TILE_BITS+:TILE_BITS]),
             .wclk(clk),
             .wen_in(wr_bank_enable[b]),
-            .waddr_in(wr_tile_addr),
-            .wdata_in(wr_data_padded[s*TILE_BITS+:TILE_BITS]),
-            .wmask_in({TILE_BITS{1'b1}})
+            .waddr_in(wr_row),
+            .wdata_in(wr_data_row[s*TILE_BITS+:TILE_BITS]),
+            .wmask_in(wr_mask_row[s*TILE_BITS+:TILE_BITS])
         );
       end else if (MACRO == REGFILE_64X64) begin : g_64x64
         fakeregfile_64x64 u_macro (
             .rclk(clk),
             .ren_in(rd_bank_enable[b]),
-            .raddr_in(rd_tile_addr),
+            .raddr_in(rd_row),
             .rdata_out(bank_rd_data[b][s*TILE_BITS+:TILE_BITS]),
             .wclk(clk),
             .wen_in(wr_bank_enable[b]),
-            .waddr_in(wr_tile_addr),
-            .wdata_in(wr_data_padded[s*TILE_BITS+:TILE_BITS]),
-            .wmask_in({TILE_BITS{1'b1}})
+            .waddr_in(wr_row),
+            .wdata_in(wr_data_row[s*TILE_BITS+:TILE_BITS]),
+            .wmask_in(wr_mask_row[s*TILE_BITS+:TILE_BITS])
         );
       end else begin : g_32x46
         fakeregfile_32x46 u_macro (
             .rclk(clk),
             .ren_in(rd_bank_enable[b]),
-            .raddr_in(rd_tile_addr),
+            .raddr_in(rd_row),
             .rdata_out(bank_rd_data[b][s*TILE_BITS+:TILE_BITS]),
             .wclk(clk),
             .wen_in(wr_bank_enable[b]),
-            .waddr_in(wr_tile_addr),
-            .wdata_in(wr_data_padded[s*TILE_BITS+:TILE_BITS]),
-            .wmask_in({TILE_BITS{1'b1}})
+            .waddr_in(wr_row),
+            .wdata_in(wr_data_row[s*TILE_BITS+:TILE_BITS]),
+            .wmask_in(wr_mask_row[s*TILE_BITS+:TILE_BITS])
         );
       end
     end
   end
 
-  // BANK SELECT
-  // The bank of the last read is kept, so the output holds until the next read like the
-  // macro output does.
+  // BANK AND WORD SELECT
+  // The bank and word of the last read are kept, so the output holds until the next read
+  // like the macro output does.
   if (BANKS == 1) begin : g_one_bank
-    assign tile_rd_data = bank_rd_data[0][WIDTH-1:0];
+    assign rd_row_data = bank_rd_data[0][ROW_BITS-1:0];
   end else begin : g_banks
     logic [BANK_W-1:0] read_bank_q;
 
@@ -149,7 +189,23 @@ module ctg_ram_1r1w_macro #(
       end
     end
 
-    assign tile_rd_data = bank_rd_data[read_bank_q][WIDTH-1:0];
+    assign rd_row_data = bank_rd_data[read_bank_q][ROW_BITS-1:0];
+  end
+
+  if (FOLD == 1) begin : g_whole_word
+    assign tile_rd_data = rd_row_data;
+  end else begin : g_folded_word
+    logic [SLOT_W-1:0]            read_slot_q;
+    logic [  FOLD-1:0][WIDTH-1:0] rd_row_words;
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        read_slot_q <= rd_addr_full[SLOT_W-1:0];
+      end
+    end
+
+    assign rd_row_words = rd_row_data;
+    assign tile_rd_data = rd_row_words[read_slot_q];
   end
 
   // OUTPUT STAGE

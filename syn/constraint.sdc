@@ -1,0 +1,129 @@
+# CLOCKS
+# ASAP7 Liberty time is in picoseconds. The flow hands the first clock period in this file
+# to ABC, so core_clk comes first and its period stays a literal.
+create_clock -name core_clk -period 2604 [get_ports core_clk]
+create_clock -name adc_clk -period 20000 [get_ports adc_clk]
+
+set core_period [get_property [get_clocks core_clk] period]
+set adc_period [get_property [get_clocks adc_clk] period]
+
+# The two clocks come from unrelated sources. The groups carry -allow_paths because OpenSTA
+# otherwise drops every set_max_delay between them, and every crossing is bounded below.
+set_clock_groups -asynchronous -allow_paths -group core_clk -group adc_clk
+
+# PORT GROUPS
+# Ports not named as ADC-domain ports belong to the core domain.
+proc ctg_ports_matching {ports patterns} {
+  set matched {}
+  foreach port $ports {
+    foreach pattern $patterns {
+      if {[string match $pattern [get_full_name $port]]} {
+        lappend matched $port
+        break
+      }
+    }
+  }
+  return $matched
+}
+
+proc ctg_ports_except {ports patterns} {
+  set kept {}
+  foreach port $ports {
+    if {[llength [ctg_ports_matching [list $port] $patterns]] == 0} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+
+set adc_port_patterns {adc_lane_i* adc_lane_q* time_ns* sync_in sync_out mmic_*}
+set reset_port_patterns {adc_rst_n core_rst_n}
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set adc_inputs [ctg_ports_matching $inputs $adc_port_patterns]
+set adc_outputs [ctg_ports_matching $outputs $adc_port_patterns]
+set core_inputs [ctg_ports_except $inputs [concat $adc_port_patterns $reset_port_patterns]]
+set core_outputs [ctg_ports_except $outputs $adc_port_patterns]
+
+# PORT DELAYS
+# The SoC is assumed to launch and capture every port in a flop clocked at the block boundary,
+# with only top-level wiring between. Its clock-to-output or setup plus that wiring takes at
+# most 30% of the period, which leaves 70% to the block. At least 5% of the period passes
+# before an input changes. The neighbour's hold time on an output is taken as covered by the
+# wiring, so the output minimum is zero.
+set io_max 0.30
+set io_min 0.05
+
+set_input_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_inputs
+set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] $adc_inputs
+set_output_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_outputs
+set_output_delay -clock adc_clk -min 0.0 $adc_outputs
+
+set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_inputs
+set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] $core_inputs
+set_output_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_outputs
+set_output_delay -clock core_clk -min 0.0 $core_outputs
+
+# The reset ports take delays like every other port. The exception under RESETS removes
+# their paths.
+set_input_delay -clock adc_clk -max [expr {$io_max * $adc_period}] [get_ports adc_rst_n]
+set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] [get_ports adc_rst_n]
+set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] [get_ports core_rst_n]
+set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] [get_ports core_rst_n]
+
+# TEST MODE
+# test_mode only forces the clock gates open and is tied low in operation, so timing is
+# signed off with it at zero.
+set test_mode_port [get_ports -quiet test_mode]
+if {[llength $test_mode_port] > 0} {
+  set_case_analysis 0 $test_mode_port
+}
+
+# RESETS
+# Both resets assert asynchronously and are released through the reset synchronizer of their
+# own domain. Where the other domain sees a reset, it samples it through a synchronizer too.
+# No path from the reset ports has a cycle relationship to either clock.
+set_false_path -from [get_ports {adc_rst_n core_rst_n}]
+
+# CROSSINGS
+# Every crossing ends in a two-flop synchronizer or in a register loaded by a synchronized
+# control, such as the read register of an asynchronous FIFO. One core period is the default
+# bound. It keeps the bits of a gray pointer within one cycle of each other and every bus
+# well inside the synchronizer delay of its control. Hold is meaningless between unrelated
+# clocks and is not checked across. OpenSTA has no -datapath_only, and -ignore_clock_latency
+# with the hold false paths gives the same bound.
+set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks adc_clk]
+set_max_delay -ignore_clock_latency $core_period -from [get_clocks adc_clk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]
+set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks core_clk]
+
+# The buses below cross without a synchronizer. Each is held stable from before its control
+# is launched until the destination loads it, more than one ADC period later, so one ADC
+# period bounds them. Synthesis names a register after the net it drives, so the exceptions
+# take the registers of one module instance itself and leave out the synchronizers below
+# it. An instance without registers stops the flow, so no exception lapses silently.
+proc ctg_own_registers {instance} {
+  set registers {}
+  foreach cell [get_cells -quiet "$instance.*"] {
+    set local [string range [get_full_name $cell] [string length "$instance."] end]
+    if {[string first . $local] < 0} {
+      lappend registers $cell
+    }
+  }
+  if {[llength $registers] == 0} {
+    error "constraint.sdc: no registers in $instance"
+  }
+  return $registers
+}
+
+# The configuration bank is frozen while APPLY is pending, and the receiver copies it once
+# the apply toggle has passed its synchronizer.
+set_max_delay -ignore_clock_latency $adc_period -from [get_clocks core_clk] \
+  -to [ctg_own_registers u_front.u_tmg.u_receiver]
+
+# The frame report and engine generation are loaded an ADC cycle before their event toggles
+# and hold until the next event. The core loads them once the toggle has passed its
+# synchronizer.
+set_max_delay -ignore_clock_latency $adc_period -from [get_clocks adc_clk] \
+  -to [ctg_own_registers u_front.u_tmg.u_report]

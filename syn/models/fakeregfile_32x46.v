@@ -1,0 +1,32 @@
+// Simulation model of the ASAP7 fakeregfile_32x46 one-read one-write macro.
+module fakeregfile_32x46 (
+    input             rclk,
+    input             ren_in,
+    input      [ 4:0] raddr_in,
+    output reg [45:0] rdata_out,
+    input             wclk,
+    input             wen_in,
+    input      [ 4:0] waddr_in,
+    input      [45:0] wdata_in,
+    input      [45:0] wmask_in
+);
+
+  reg [45:0] mem[0:31];
+
+  // WRITE PORT
+  // A set wmask_in bit enables the write of that data bit.
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // READ PORT
+  // A read of the word being written returns the old word. rdata_out holds between reads.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
