@@ -72,14 +72,6 @@ set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] [get_ports ad
 set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] [get_ports core_rst_n]
 set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] [get_ports core_rst_n]
 
-# TEST MODE
-# test_mode only forces the clock gates open and is tied low in operation, so timing is
-# signed off with it at zero.
-set test_mode_port [get_ports -quiet test_mode]
-if {[llength $test_mode_port] > 0} {
-  set_case_analysis 0 $test_mode_port
-}
-
 # RESETS
 # Both resets assert asynchronously and are released through the reset synchronizer of their
 # own domain. Where the other domain sees a reset, it samples it through a synchronizer too.

@@ -92,6 +92,10 @@ if [ "${failing:-0}" != 0 ]; then
     }
     END {for (pair in count) printf "%8d %10.1f %8d  %s\n", count[pair], worst[pair], wide[pair], pair}' \
     "$timing" | sort -k2,2n
+  awk -F' [|] ' '/^failing / {split($1, slack, " "); split($6, fanout, " ")
+      if (fanout[2] <= 32) {count++; if (count == 1 || slack[2] < worst) worst = slack[2]}}
+    END {if (count) printf "failing endpoints without a net of fanout over 32: %d, worst %.1f ps\n", count, worst
+         else print "failing endpoints without a net of fanout over 32: 0"}' "$timing"
 fi
 
 # CONSTRAINT CHECKS

@@ -74,7 +74,7 @@ All figures were measured on this tree with the make target named. Targets are t
 Work may land with these. Each has its reason.
 
 - **Target 3 is missed for a few tones.** At -6 dBFS the minimum over 1,200 tones on the RTL is 71.2 dB against the 72 dB target (median 78.8 dB). The tones that miss lie within 0.05 bin of a bin centre with the peak just above a power of two. The specified output format (an 18-bit mantissa with one block exponent per lane and chirp) is the limit: the exact DFT rounded to that format gives 71.6 dB for the worst tone, while the FFT's own error is about 10 dB lower. Two schemes were tried (one bit per stage after input normalization, 65.5 dB minimum, and the chosen input normalization with convergent block floating point on the small stages, 71.2 dB); the best figure is 71.2 dB.
-- **core_clk timing is not closed in the head build.** On the synthesized netlist before placement (`make synth`), 27,745 core_clk endpoints fail at the WC corner. The largest figures, down to -3.2 us, are unbuffered nets of fanout 4,099 from the range FFT's write index into the chirp-buffer macros and from its reorder into the transpose buffer, which placement buffers and which say nothing of logic depth yet. Paths of real logic depth fail too: inside the range FFT's cube conversion (-2.77 ns), in its transpose buffer (-1.66 ns), from conversion to transpose (-1.62 ns), from the table port of ctg_seq to the taper table of ctg_ifm (-0.52 ns) and from the range FFT engine to its buffer (-0.15 ns). Hold at the BC corner misses by 2 ps. These paths must be fixed in the RTL; that was not done in this release, so no layout was attempted either.
+- **core_clk timing is not closed in the head build.** On the synthesized netlist before placement (`make synth`), 27,712 core_clk endpoints fail at the WC corner, and every one of them passes through an unbuffered net of fanout over 32. The worst, down to -3.2 us, are nets of about 4,099 loads from the range FFT's write index into the chirp-buffer macros and from its reorder into the transpose buffer, where the macro tiling of narrow RAMs shares one word-slot address bit across all 32 lane RAMs. Nets of fanout 64 to 129 in the range FFT's conversion and transpose add 2 to 4 ns against 0.25 to 0.6 ns of logic on the paths inspected. Whether timing closes after buffering is unknown, because no placement was run. The fan-out into the buffer macros should be cut in the RTL (address registers duplicated per group of lanes, or larger single-port macros per ping-pong half). Hold at the BC corner misses by 2 ps.
 - **Mutant M06 survives.** It changes the reset value of the cube-hold flag of ctg_seq, which is cleared in the first cycle after reset because CUBE_HOLD resets to 0, so no top-level stimulus can see it. It needs a unit test of ctg_seq or an equivalence proof, and is listed in `dv/mutants/known_survivors.tsv`.
 - **The back end is not built.** ctg_dfft, ctg_cfar, ctg_aoa and the detection-list writer of ctg_out do not exist yet, so the full build acquires the range cube only. Target 4 (latency) and the detection-list tests are not run. The rules fixed for them are in `doc/backend.rst` and the cases in `doc/test_plan.rst`.
 - **Coverage, formal proofs and place and route have not been run.** `make coverage`, `make formal` and `make pnr` do not exist yet.
