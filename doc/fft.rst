@@ -3,7 +3,7 @@ Streaming FFT and range transform
 
 One streaming FFT core serves the range FFT (ctg_rfft, up to 1,024 points) and the Doppler FFT (ctg_dfft, up to 256 points). It is a radix-2\ :sup:`2` decimation-in-frequency pipeline that takes and gives two samples per ``core_clk`` cycle, so a block of N points passes in N / 2 cycles and blocks follow each other with no gap. The size can change from block to block, from 2\ :sup:`LOG2_MIN` to 2\ :sup:`LOG2_MAX` points.
 
-Words between stages are 18-bit signed I and Q. The input block is normalized from its known maximum, the large early stages scale by one bit, and the stages whose sub-blocks hold 64 points or fewer normalize every sub-block on its own maximum (convergent block floating point). Each sub-block carries its own exponent, and the output is aligned to one block exponent per transform. The rest of this note defines that arithmetic bit for bit, then the core's ports and timing, then the range datapath around the core.
+Words between stages are 18-bit signed I and Q. The input block is normalized from its known maximum, the large early stages scale by one bit, and the stages whose sub-blocks hold 64 points or fewer normalize every sub-block on its own maximum (convergent block floating point). Each sub-block carries its own exponent, and the output keeps it: every output pair leaves with the exponent of its last-stage sub-block, and the consumer rounds once to its own format. The rest of this note defines that arithmetic bit for bit, then the core's ports and timing, then the range datapath around the core.
 
 Notation
 --------
@@ -120,20 +120,18 @@ twiddle(e, F) gives the factor for W\ :sub:`F`\ :sup:`e` = exp(-2 pi j e / F). W
      - -T(r)
      - T(256 - r)
 
-Output and alignment
-~~~~~~~~~~~~~~~~~~~~
+Output
+~~~~~~
 
-After stage L - 1 every sub-block holds one value. Sub-block r holds bin X\ :sub:`k` of the transform, k = rev\ :sub:`L`\ (r), with exponent e\ :sub:`r`. The two sub-blocks of one last-stage butterfly (r = 2i and 2i + 1) have the same exponent.
+After stage L - 1 every sub-block holds one value. Sub-block r holds bin X\ :sub:`k` of the transform, k = rev\ :sub:`L`\ (r), with exponent e\ :sub:`r`, so X\ :sub:`k` 2\ :sup:`e_r` approximates sum over n of x[n] exp(-2 pi j n k / N), the unscaled DFT of the 16-bit input. The two sub-blocks of one last-stage butterfly (r = 2i and 2i + 1, bins k and k + N/2) have the same exponent, and e\ :sub:`r` fits the 6-bit signed ``out_exponent``.
 
-The block exponent and the aligned mantissas are
+The core also gives the block exponent
 
 ::
 
-    E   = max(E_MIN, max over all bins of (e_r + len(mag(X_k)) - (W - 1)))
-    Y_k = X_k * 2^(e_r - E)                   if e_r >= E  (exact)
-    Y_k = sat18(rnd(X_k, E - e_r))            if e_r <  E
+    E = max(E_MIN, max over all bins of (e_r + len(mag(X_k)) - (W - 1)))
 
-so Y\ :sub:`k` 2\ :sup:`E` approximates sum over n of x[n] exp(-2 pi j n k / N), the unscaled DFT of the 16-bit input. E lies in -16 to 9.
+with the last pair of each block. The range datapath does not use it. It is kept for the Doppler FFT and for the checkers.
 
 Design figures
 ~~~~~~~~~~~~~~
@@ -268,15 +266,17 @@ ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 
 #. Input. u[n] = a[n] for n < min(C, N), and u[n] = 0 for the other n below N. A chirp with no stored sample is all zero.
 #. The hint H is the OR of mag over I and Q of u[0..N-1], before the window. Samples past the N-th of a chirp longer than N do not count.
 #. Window. With WINDOW_EN clear, x[n] = u[n]. With it set, x[n] = rnd(u[n] w, 15) with w = min(WINDOW[n], 32768), where WINDOW is table 0 (unsigned 16-bit, 32768 for unity). Entries above 32768 act as 32768, so the result always fits 16 bits. Entry n serves sample n at every N.
-#. Transform of x[0..N-1] with the hint H as above, giving Y\ :sub:`k` and E.
+#. Transform of x[0..N-1] with the hint H as above, giving X\ :sub:`k` and its exponent e\ :sub:`k` (the e\ :sub:`r` of the sub-block that holds bin k).
 #. Range selection keeps bins k = FIRST_BIN + i for i = 0 to BIN_COUNT - 1, in natural order (bit reversal undone).
-#. Cube conversion, with S = RANGE_SHIFT (0 to 15) and d = E - S:
+#. Cube conversion, with S = RANGE_SHIFT (0 to 15) and d = e\ :sub:`k` - S:
 
    ::
 
-       cube_k = sat16(Y_k * 2^d)        if d >= 0
-       cube_k = sat16(rnd(Y_k, -d))     if d <  0
+       cube_k = sat16(X_k * 2^d)        if d >= 0
+       cube_k = sat16(rnd(X_k, -d))     if d <  0
 
-   so cube\ :sub:`k` is the unscaled DFT divided by 2\ :sup:`RANGE_SHIFT`, rounded half up and saturated to 16 bits, both from the aligned Y\ :sub:`k` and E.
+   so cube\ :sub:`k` is the unscaled DFT divided by 2\ :sup:`RANGE_SHIFT`, rounded half up once and saturated to 16 bits. Any -d of 18 or more gives 0, and any non-zero X\ :sub:`k` with d of 16 or more saturates, so a converter can clamp the shift to those ranges.
+
+The range datapath hands X\ :sub:`k` and e\ :sub:`k` to the cube conversion unchanged, so the accuracy target is measured on X\ :sub:`k` 2\ :sup:`e_k` against float64. An earlier revision aligned every bin to the block exponent E before the conversion. That second rounding to 18 bits set a floor of 71.6 dB for a few tones at -6 dBFS, below the 72 dB target, while the core's own error stays near 83 dB for the same tones.
 
 Bin i of lane r is I and Q of lane r in the i-th ``ctg_bin_t`` of the chirp sent to ctg_bfp. Unit behaviour (buffering, overrun, flush, ports) is in :doc:`units/rfft`.
