@@ -1,7 +1,88 @@
-Back-end rules
-==============
+Back end
+========
 
-The back end (ctg_dfft, ctg_cfar, ctg_aoa and the detection-list writer of ctg_out) is not built in this release. The rules below are fixed now because they change what is seen at the memory port and in the detection list, and the reference model and the test plan already follow them.
+The back end of the full build turns one range cube in memory into a detection list. ctg_dfft fetches the cube segment by segment, transforms every channel over the loops, writes the Doppler cube back in place and sums the channel powers into the range-Doppler (RD) map. ctg_cfar tests every cell of the map as it arrives and keeps the detections in an M-deep list. ctg_out writes the list and its header to memory. ctg_aoa, which fills the angle fields, is not built in this release. What is seen at the ports and registers is in :doc:`interface`, and the FFT arithmetic in :doc:`fft`.
+
+We use these names: S slots, Nc = 2\ :sup:`LOG2_CHIRPS` loops, R = BIN_COUNT range bins and bin pairs p = 0 to R/2 - 1. Map row i (0 to R - 1) is range bin FIRST_BIN + i. sat\ :sub:`w`, rnd and mag are those of :doc:`fft`.
+
+Doppler transform
+-----------------
+
+Channel (b, r) of segment (p, t) is receiver r of range bin 2p + b in slot t. For loop k its input u[k] is the decoded record (p, t, k) (:doc:`datapath`, Block floating point): the mantissa of lane r, bin b, times 2 to the power of the record's exponent for that bin, an exponent above 8 taken as 8. The channel is then transformed as the range datapath does it:
+
+#. The hint H is the OR of mag over I and Q of u[0..Nc-1].
+#. Window. With WINDOW_EN clear x[k] = u[k]. With it set x[k] = rnd(u[k] w, 15) with w = min(DWIN[k], 32768), where DWIN is table 2. Entry k serves loop k at every Nc.
+#. Transform of x[0..Nc-1] with the hint H by the core arithmetic of :doc:`fft` at L = LOG2_CHIRPS, giving X\ :sub:`d` and its exponent e\ :sub:`d` for Doppler bin d = 0 to Nc - 1.
+#. Doppler scale, with D = DOPPLER_SHIFT and s = e\ :sub:`d` - D: z\ :sub:`d` = sat\ :sub:`16`\ (X\ :sub:`d` 2\ :sup:`s`) for s >= 0 and sat\ :sub:`16`\ (rnd(X\ :sub:`d`, -s)) for s < 0.
+
+Bin d is Doppler frequency d / Nc cycles per loop, and bins Nc/2 to Nc - 1 are the negative frequencies.
+
+Write-back
+~~~~~~~~~~
+
+Record (p, t, d) of the Doppler cube holds z\ :sub:`d` of the 32 channels of segment (p, t), encoded by the block-floating-point encoder of :doc:`datapath` into groups for bins 2p and 2p + 1 and their exponent byte. It replaces record (p, t, k = d) of the range cube at the same address.
+
+Noncoherent integration and the map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For map row i = 2p + b and Doppler bin d
+
+::
+
+    A[i][d] = sum over t = 0..S-1 and r = 0..15 of (Re z^2 + Im z^2)   # exact, below 2^39
+    P[i][d] = min(A[i][d] >> NCI_SHIFT, 2^24 - 1)
+
+where z is z\ :sub:`d` of channel (b, r) of segment (p, t). P is the 24-bit RD word that CFAR tests and the list reports.
+
+Order
+~~~~~
+
+Segments are transformed pair by pair from p = R/2 - 1 down to 0 and, within a pair, slot by slot from t = 0. Rows reach CFAR from the longest range inward, row 2p + 1 before row 2p, each row as bins d = 0 to Nc - 1. This is the scan order of the map.
+
+CFAR
+----
+
+Every cell (i, d) of the map is tested with a cross window of two arms. Each arm is off or combines a leading and a lagging side.
+
+Range arm
+~~~~~~~~~
+
+The leading side holds rows i + Gr + j and the lagging side rows i - Gr - j, j = 1 to Tr, all at bin d. With W the range weights of table 3 (lagging position j at entry j - 1, leading position j at entry 16 + j - 1):
+
+::
+
+    lead = (sum over j of W_lead[j] P[i + Gr + j][d]) >> 16
+    lag  = (sum over j of W_lag[j]  P[i - Gr - j][d]) >> 16
+
+A side that reaches past the map (i + Gr + Tr > R - 1 for the leading side, i - Gr - Tr < 0 for the lagging side) is dropped and takes the value of the other side, so the other side counts double. The settings rule BIN_COUNT >= 2 (Gr + Tr) + 1 keeps at least one side on the map. The estimate is lead + lag in CA mode, max(lead, lag) in GO mode and min(lead, lag) in SO mode. Weights carry the normalization, so for a mean over both sides of Tr cells each weight is 65536 / (2 Tr), rounded.
+
+Doppler arm
+~~~~~~~~~~~
+
+The leading side holds bins (d + Gd + j) mod Nc and the lagging side bins (d - Gd - j) mod Nc, j = 1 to Td, all in row i, so the arm wraps around the Doppler axis. The settings rule 2 (Gd + Td) + 1 <= Nc keeps every cell of the arm distinct and apart from the cell under test. Each side is the plain sum of its Td cells. The estimate is lead + lag in CA mode, max(lead, lag) in GO mode and min(lead, lag) in SO mode. In OS mode it is the OS_RANK-th smallest of the 2 Td cells, counting from 1 and with equal values counted separately.
+
+Test
+~~~~
+
+A cell passes when, for every arm that is on,
+
+::
+
+    P[i][d] * 256 > estimate * SCALE          # SCALE of that arm, 8 fraction bits
+
+With both arms off every cell passes. The estimate reported with a detection is the Doppler arm's when it is on, else the range arm's, else 0.
+
+Local maximum
+~~~~~~~~~~~~~
+
+A cell that passes is a detection only when it is a local maximum of its 3 x 3 neighbourhood, rows i - 1 to i + 1 and bins (d - 1) mod Nc to (d + 1) mod Nc, where rows outside 0 to R - 1 are left out. Equal values are broken by scan order, so a plateau of equal cells yields exactly one detection. A neighbour earlier in scan order (a larger row, or the same row and a smaller bin index) must be strictly smaller than the cell, and a later one smaller or equal. Across the Doppler wrap the order follows the bin indices, so bin Nc - 1 comes after bin 0 of the same row.
+
+Example: two saturated cells at Doppler bins Nc - 1 and 0 of one row. Bin 0 is earlier, so bin 0 needs bin Nc - 1 to be smaller or equal, which holds, and bin Nc - 1 needs bin 0 to be strictly smaller, which fails. One detection is reported, at bin 0.
+
+List
+~~~~
+
+Detections enter an M-deep list in scan order. While fewer than M are held each one is appended. Once M are held, each new one overwrites the oldest, which is the farthest, and the overwrite count rises by one. The list then holds the last min(n, M) detections of the n found, oldest first, and COUNT is min(n, M). LIST_OVERFLOW is raised once for a frame whose overwrite count is not zero.
 
 Phases and memory ordering
 --------------------------
@@ -10,9 +91,7 @@ A frame in the back end runs DOPPLER, AOA and LIST in turn. DOPPLER ends only wh
 
 The list header is built and written only after ctg_cube reports that the detection-list client has no record write outstanding. A record write that ends in SLVERR or DECERR therefore marks the frame bad before the header leaves, and the header carries the bad flag. The detection interrupt is raised when the header's own write response returns.
 
-Local maximum
--------------
+Throughput
+----------
 
-A cell that passes the CFAR test is reported only when it is a local maximum of its 3 x 3 neighbourhood, with the Doppler axis wrapping and the range edges cutting the neighbourhood. Equal values are broken by scan order, so a plateau of equal cells yields exactly one detection. Scan order runs over range bins from the longest range inward and, within a range bin, over Doppler bins 0 to Nc - 1. A neighbour that comes earlier in scan order must be strictly smaller than the cell, and a neighbour that comes later must be smaller or equal. Across the Doppler wrap the order follows the bin indices, so bin Nc - 1 comes after bin 0 of the same range bin.
-
-Example: two saturated cells at Doppler bins Nc - 1 and 0 of one range bin. Bin 0 is earlier, so bin 0 needs bin Nc - 1 to be smaller or equal, which holds, and bin Nc - 1 needs bin 0 to be strictly smaller, which fails. One detection is reported, at bin 0.
+The Doppler FFT runs two samples per cycle, so a segment of 32 channels takes 16 Nc cycles and the DOPPLER phase at least R S 16 Nc / 2 cycles (3,145,728 at the default sizes). The phase must take at most 1.05 times that plus a fixed fill of a few thousand cycles at every size of the run-time range. The corner-turn ring holds 3,072 records, used whole as 3,072 / Nc segment slots, and the fetch runs ahead across bin-pair boundaries, so at least 11 segments of look-ahead hide the memory latency at every size, including S = 1 with Nc = 256. CFAR tests one cell per cycle and takes a finished row pair in at least 2 Nc cycles, against the 16 Nc S cycles that the next pair takes in the FFT, and the NCI rows are double-buffered so the next pair accumulates while CFAR drains the last.

@@ -156,13 +156,13 @@ Both tops, ``ctg_rsp_head`` and ``ctg_rsp_full``, carry the common ports. Lane *
    * - ``m_axi_arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``, ``arvalid``, ``arready``
      - 
      - 4, 40, 8, 3, 2, 1, 4, 3, 4
-     - read address channel, idle in this release
+     - read address channel
    * - ``m_axi_rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
      - 
      - 4, 256, 2
      - read data channel, ``rready`` held high
 
-The AXI4 master uses INCR bursts, ``awcache`` = 0011, ``awprot`` = 000, ``awlock`` = 0 and ``awqos`` = 0. The write ID is the client number (front end 0). No burst crosses a 4 KB boundary.
+The AXI4 master uses INCR bursts, ``awcache`` = 0011, ``awprot`` = 000, ``awlock`` = 0 and ``awqos`` = 0, and the same values on the read channel. The write ID is the client number (front end 0, Doppler write-back 1, detection list 2). Every read uses ID 0, so read data returns in request order. Reads are INCR bursts of 32-byte beats (``arsize`` 5, ``arlen`` 0 to 7), at most 16 are outstanding, and ``m_axi_rready`` is held high outside reset. No burst crosses a 4 KB boundary.
 
 MMIC event schedule
 -------------------
@@ -250,6 +250,7 @@ APPLY is refused unless all of the following hold:
 * SYNC_TIMEOUT is 0 or at least 2.
 * TAPER_LEN <= 16.
 * Head build: 1 <= PACKET_PAIRS <= 64.
+* Full build with BACKEND.ENABLE set: DOPPLER_SHIFT <= LOG2_CHIRPS + 1, 1 <= M <= 1,024, RANGE_MODE off or Tr >= 1 with Gr + Tr <= 16 and BIN_COUNT >= 2 (Gr + Tr) + 1, DOPPLER_MODE 0 to 4 and, when not off, Td >= 1 with Gd + Td <= 16 and 2 (Gd + Td) + 1 <= Nc, and in OS mode 1 <= OS_RANK <= 2 Td.
 
 Abort
 ~~~~~
@@ -298,7 +299,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] FRAME_START, [1] FRAME_DONE, [2] DETECTIONS (full, not raised in this release), [3] CONFIG_APPLIED, [4] ERROR
+     - [0] FRAME_START, [1] FRAME_DONE, [2] DETECTIONS (full), [3] CONFIG_APPLIED, [4] ERROR
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -374,6 +375,46 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - RO
      - 0
      - [0] A held, [1] B held, [2] A writing, [3] B writing (full)
+   * - 0x0C8
+     - BE_STATUS
+     - RO
+     - 0
+     - [1:0] PHASE (0 idle, 1 DOPPLER, 2 AOA, 3 LIST), [4] BUFFER (1 = B) of the frame in the back end, [8] A queued, [9] B queued (full)
+   * - 0x0CC
+     - DOPPLER_CYCLES
+     - RO
+     - 0
+     - core cycles of the DOPPLER phase of the last list written (full)
+   * - 0x0D0
+     - AOA_CYCLES
+     - RO
+     - 0
+     - core cycles of its AOA phase, 0 in this release (full)
+   * - 0x0D4
+     - LIST_CYCLES
+     - RO
+     - 0
+     - core cycles of its LIST phase (full)
+   * - 0x0D8
+     - LATENCY_CYCLES
+     - RO
+     - 0
+     - core cycles from the frame's last sample beat leaving the ADC crossing FIFO to its DETECTIONS event (full)
+   * - 0x0DC
+     - LIST_FRAME
+     - RO
+     - 0
+     - frame number of the last list written (full)
+   * - 0x0E0
+     - LIST_COUNT
+     - RO
+     - 0
+     - [10:0] detections in the last list written (full)
+   * - 0x0E4
+     - LIST_OVERWRITES
+     - RO
+     - 0
+     - [18:0] detections of that frame overwritten in the full list (full)
 
 .. list-table:: Shadowed configuration (read back the shadow value)
    :header-rows: 1
@@ -490,6 +531,42 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - CUBE_B_EXP
      - 0x00_1800_0000
      - exponent plane base of buffer B (full)
+   * - 0x300
+     - BACKEND
+     - 0
+     - [0] ENABLE: frames written to the cube go through the back end (full)
+   * - 0x304
+     - DOPPLER_CTRL
+     - 0x000A0500
+     - [0] WINDOW_EN, [11:8] DOPPLER_SHIFT (0 to LOG2_CHIRPS + 1), [20:16] NCI_SHIFT (full)
+   * - 0x310
+     - CFAR_CTRL
+     - 0x00000111
+     - [1:0] RANGE_MODE (0 off, 1 CA, 2 GO, 3 SO), [6:4] DOPPLER_MODE (0 off, 1 CA, 2 GO, 3 SO, 4 OS), [13:8] OS_RANK (full)
+   * - 0x314
+     - CFAR_RANGE
+     - 0x00000802
+     - [4:0] GUARD (Gr), [12:8] TRAIN (Tr) (full)
+   * - 0x318
+     - CFAR_DOPPLER
+     - 0x00000402
+     - [4:0] GUARD (Gd), [12:8] TRAIN (Td) (full)
+   * - 0x31C
+     - CFAR_SCALE
+     - 0x08000800
+     - [15:0] RANGE_SCALE, [31:16] DOPPLER_SCALE, unsigned with 8 fraction bits (full)
+   * - 0x320
+     - LIST_DEPTH
+     - 1,024
+     - [10:0] M, list entries kept, 1 to 1,024 (full)
+   * - 0x328, 0x32C
+     - LIST_A_BASE
+     - 0x00_2000_0000
+     - detection-list base for frames in cube buffer A, bits [4:0] read 0 (full)
+   * - 0x330, 0x334
+     - LIST_B_BASE
+     - 0x00_2010_0000
+     - detection-list base for frames in cube buffer B (full)
 
 STATUS.RUNNING is set while the engine sees RUN and holds a generation, running a frame or waiting for its next start (a slave waiting for sync included). STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
 
@@ -530,9 +607,11 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - FRAME_ABORTED
      - a frame ends without its last chirp being delivered because of ABORT or an ADC-domain reset. It is counted once per frame.
    * - AXI_ERROR
-     - full: a write response is SLVERR or DECERR. The frame is carried to its end and marked BAD.
+     - full: a write response or a read beat is SLVERR or DECERR. The frame is carried to its end and marked BAD, and its list header carries the BAD flag. AXI_ERR_INFO names the client (0 front end, 1 Doppler fetch or write-back, 2 detection list, 3 angle fetch).
+   * - DETECTIONS
+     - full: the write response of a frame's list header returns. The LIST_* and *_CYCLES registers are updated first.
    * - LIST_OVERFLOW
-     - not raised in this release.
+     - full: a frame's detection list overwrote at least one entry. Counted once per frame.
    * - CONFIG_REFUSED
      - an APPLY finds an invalid shadow set, or a table access is refused.
    * - SYNC_TIMEOUT
@@ -560,6 +639,14 @@ Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TA
      - interference taper, [15:0] unsigned with 32768 for unity (see :doc:`datapath`)
      - 16
      - ctg_ifm is inside a chirp with ENABLE set
+   * - 2
+     - Doppler window, [15:0] unsigned with 32768 for unity, entry k for loop k at every Nc (see :doc:`backend`), not reset (full)
+     - 256
+     - the back end is in its DOPPLER phase
+   * - 3
+     - CFAR range weights, [15:0] unsigned with 16 fraction bits, entry j - 1 for lagging position j and 16 + j - 1 for leading position j (see :doc:`backend`), not reset (full)
+     - 32
+     - the back end is in its DOPPLER phase
 
 An INDEX beyond the table's entries or an unknown TABLE gets SLVERR.
 
@@ -627,4 +714,83 @@ Frame *f* uses cube buffer A when *f* is even and B when it is odd. If that buff
 * record (*p*, *t*, *k*) is written at MANT + ((*p* S + *t*) Nc + *k*) 64 as one INCR burst of two 32-byte beats (``awsize`` 5, ``awlen`` 1, all strobes set);
 * its exponent byte is written at EXP + (*p* S + *t*) Nc + *k* as one single-beat write (``awsize`` 0, ``awlen`` 0) whose data byte sits on byte lane *a* mod 32 and whose only strobe bit is bit *a* mod 32, *a* being the byte address.
 
-The order of these writes is free. A buffer is held from its frame's start until the frame is done and, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 32 KB rides out a 20 us stall of the write channels once per chirp at the default sizes.
+The order of these writes is free. A buffer is held from its frame's start until the frame is done or, with BACKEND.ENABLE set in the frame's generation, until its back end ends, and then, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 32 KB rides out a 20 us stall of the write channels once per chirp at the default sizes.
+
+Back end (full build)
+---------------------
+
+With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is queued for the back end when its last front-end write response returns, marked BAD or not. Aborted and dropped frames are not queued. The back end takes queued frames one at a time in the order they were done, and runs three phases on each: DOPPLER, AOA and LIST. The back-end part of the configuration (BACKEND, DOPPLER_CTRL, CFAR_*, LIST_*, FRAME_SIZE, RANGE_SEL and the buffer bases) is latched with the cube buffer when the frame takes it, so a later APPLY never reaches a frame in the back end. The arithmetic is defined in :doc:`backend`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Memory traffic
+     - Ends when
+   * - DOPPLER
+     - reads every segment (p, t) of both planes, bin pairs p = R/2 - 1 down to 0 and slots t = 0 to S - 1 within a pair; writes every record (p, t, d) and its exponent byte back in place (client 1)
+     - CFAR has tested the last cell of the map and every write-back response has returned
+   * - AOA
+     - none in this release (the phase lasts one cycle)
+     - at once
+   * - LIST
+     - writes the detection records, then the list header (client 2)
+     - the header's write response returns, which raises DETECTIONS
+
+The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of a segment is issued after any write-back of that segment. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
+
+The detection list of a frame in buffer A is written at LIST_A_BASE, and of a frame in buffer B at LIST_B_BASE. Record n (n = 0 to COUNT - 1) is written at BASE + 32 + 32 n, and the header at BASE as one 32-byte beat after every record's write response has returned. Records may be written in any order and in INCR bursts of up to eight beats that never cross a 4 KB boundary. The records are the kept detections in scan order (see :doc:`backend`), farthest first. Bytes are little-endian.
+
+.. list-table:: Detection record
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0, 1
+     - range bin, FIRST_BIN + i
+   * - 2, 3
+     - Doppler bin d, 0 to Nc - 1
+   * - 4 to 6
+     - CUT power, the RD map word
+   * - 7
+     - flags: [0] leading range side dropped at the map edge, [1] lagging range side dropped
+   * - 8 to 11
+     - CFAR estimate: the Doppler arm's when that arm is on, else the range arm's, else 0
+   * - 12 to 31
+     - angle fields (azimuth and elevation index, peak beam power, four neighbour powers), zero in this release
+
+.. list-table:: List header
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - frame number
+   * - 4 to 11
+     - frame timestamp
+   * - 12, 13
+     - COUNT, records in the list (at most M)
+   * - 14
+     - generation
+   * - 15
+     - status: [0] BAD, [1] CHIRP_OVERRUN, [2] FRAME_OVERRUN, [3] LIST_OVERFLOW
+   * - 16 to 19
+     - detections overwritten in the full list
+   * - 20, 21
+     - FIRST_BIN
+   * - 22, 23
+     - BIN_COUNT
+   * - 24
+     - NUM_SLOTS
+   * - 25
+     - LOG2_CHIRPS
+   * - 26 to 31
+     - zero
+
+BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The buffer of the frame is released when DETECTIONS is raised (or held further by CUBE_HOLD). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
+
+CTRL.ABORT in a back-end phase stops new reads and writes, waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. No list header is written, DETECTIONS is not raised, and their buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued.
+
+* The list header of frame n is written before any record of a later frame, because the back end takes one frame at a time.
+* A table 2 or 3 access while the back end is in DOPPLER is refused with SLVERR. Between frames it is accepted, and the next DOPPLER phase uses the new values.
+* A BACKEND.ENABLE change applies from the first frame of the generation that carries it.

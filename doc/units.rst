@@ -106,3 +106,82 @@ ctg_seq
 ctg_seq takes the AXI4-Lite port, the register file and both banks, sends ``cfg_bank0`` and ``cfg_bank1`` to the front end, drives the indirect table port to ctg_ifm (table 1) and ctg_rfft (table 0) with ``*_busy`` levels back, collects event pulses (``rfft_seq_overrun``, ``adc_seq_overflow``, ``cube_seq_axi_error``), and in the full build gives each frame its cube buffer (``seq_cube_buffer``, ``seq_cube_drop``) and takes ``cube_seq_frame_done`` and ``cube_seq_write_idle`` per client.
 
 A table owner raises its busy level at least one cycle before it starts to use the table, because the table request leaves ctg_seq from a flop.
+
+Back end
+--------
+
+ctg_seq starts each back-end frame and each phase, and the units tell it when they are done. Configuration reaches the back-end units as the ``ctg_be_cfg_t`` latched with the frame's cube buffer, held stable by ctg_seq from the start of DOPPLER until the frame leaves the back end, with the frame facts (``ctg_be_frame_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel or signal
+     - Payload
+     - From, to
+     - Rule
+   * - ``seq_be_cfg``, ``seq_be_frame``
+     - ``ctg_be_cfg_t``, ``ctg_be_frame_t``
+     - ctg_seq, back-end units
+     - stable while any phase of the frame runs
+   * - ``seq_dfft_start``, ``seq_cfar_start``
+     - pulse
+     - ctg_seq, ctg_dfft and ctg_cfar
+     - the same cycle, at the start of DOPPLER. ctg_cfar clears its list and counts.
+   * - ``dfft_seq_done``
+     - pulse
+     - ctg_dfft, ctg_seq
+     - the last RD cell has been sent and every write-back record and exponent byte has been accepted by ctg_cube
+   * - ``cfar_seq_done``
+     - pulse, with ``cfar_out_count`` and ``cfar_out_overwrites``
+     - ctg_cfar, ctg_seq and ctg_out
+     - the last cell of the map has been tested and the list is final. COUNT and the overwrite count are stable until the next ``seq_cfar_start``.
+   * - ``seq_out_start``
+     - pulse
+     - ctg_seq, ctg_out
+     - start of LIST, after DOPPLER (and AOA) ended
+   * - ``out_seq_done``
+     - pulse
+     - ctg_out, ctg_seq
+     - the header's write response has returned, which is the DETECTIONS event
+   * - ``seq_be_abort``
+     - level
+     - ctg_seq, back-end units
+     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight.
+   * - ``dfft_cube_rd_req``
+     - ``ctg_cube_rd_req_t``
+     - ctg_dfft, ctg_cube
+     - valid/ready. The requester has room for every beat before it asks, because read data cannot be held.
+   * - ``cube_dfft_rd_beat``
+     - ``ctg_cube_rd_beat_t``
+     - ctg_cube, ctg_dfft
+     - valid only. Beats return in request order, ``last`` on the last beat of each request, ``error`` on a SLVERR or DECERR beat, whose data is then zero.
+   * - ``dfft_cube_wb``
+     - ``ctg_cube_wb_t``
+     - ctg_dfft, ctg_cube
+     - valid/ready, one record and its exponent byte, written by ctg_cube as client 1 with the front-end bursts
+   * - ``dfft_cfar_cell``
+     - ``ctg_rd_cell_t``
+     - ctg_dfft, ctg_cfar
+     - valid/ready, the map in scan order. ctg_cfar takes one cell per cycle once its line buffers have room.
+   * - ``out_cfar_rd_index``, ``cfar_out_rd_entry``
+     - ``LIST_INDEX_W`` bits, ``ctg_detection_t``
+     - ctg_out, ctg_cfar
+     - list read port. Position n (0 to COUNT - 1, oldest first) asked in cycle c is answered in cycle c + 2 with ``cfar_out_rd_valid``. Reads are taken only between ``cfar_seq_done`` and the next ``seq_cfar_start``.
+   * - ``out_cube_list_aw``, ``out_cube_list_w``
+     - ``ctg_cube_list_aw_t``, ``ctg_cube_list_w_t``
+     - ctg_out, ctg_cube
+     - valid/ready each, written as client 2. ctg_cube forwards the bursts in order and counts them outstanding until their responses.
+   * - ``cube_seq_write_idle[c]``
+     - level per client
+     - ctg_cube, ctg_seq and ctg_out
+     - client c has no write burst outstanding (accepted and not yet answered)
+   * - ``cube_seq_read_idle``
+     - level
+     - ctg_cube, ctg_seq
+     - no read is outstanding
+   * - ``seq_dfft_table_*``, ``seq_cfar_table_*``, ``dfft_seq_busy``, ``cfar_seq_busy``
+     - as for tables 0 and 1
+     - ctg_seq, ctg_dfft (table 2) and ctg_cfar (table 3)
+     - busy for the whole DOPPLER phase
+
+The RD cells that ctg_cfar takes carry the row and bin, so the unit needs no count of its own to find row edges, but it takes R and Nc from ``seq_be_cfg``. An error beat or response never stops a phase: ctg_cube reports it to ctg_seq (``cube_seq_axi_error`` with the client), which marks the frame BAD.

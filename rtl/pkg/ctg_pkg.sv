@@ -96,8 +96,10 @@ package ctg_pkg;
 
   // Tables behind the indirect port
   typedef enum logic [7:0] {
-    TABLE_RANGE_WINDOW = 8'd0,
-    TABLE_IFM_TAPER    = 8'd1
+    TABLE_RANGE_WINDOW   = 8'd0,
+    TABLE_IFM_TAPER      = 8'd1,
+    TABLE_DOPPLER_WINDOW = 8'd2,
+    TABLE_CFAR_WEIGHT    = 8'd3
   } ctg_table_e;
 
   // CONFIGURATION PARTS
@@ -243,6 +245,139 @@ package ctg_pkg;
     logic sync_timeout;
     logic frame_start;
   } ctg_adc_events_t;
+
+  // BACK END
+
+  localparam int unsigned RD_W = 24;  // range-Doppler map word
+  localparam int unsigned NCI_W = 39;  // exact sum of I^2 + Q^2 over 192 channels
+  localparam int unsigned DBIN_W = 8;  // Doppler bin 0 to Nc - 1
+  localparam int unsigned MAP_ROW_W = 10;  // range row 0 to R - 1 of the map
+  localparam int unsigned CFAR_WIN_W = 5;  // guard and training sizes, 0 to 16
+  localparam int unsigned CFAR_WEIGHT_W = 16;  // range weights, 16 fraction bits
+  localparam int unsigned CFAR_SCALE_W = 16;  // arm scales, 8 fraction bits
+  localparam int unsigned CFAR_EST_W = 29;  // arm estimates
+  localparam int unsigned LIST_DEPTH_MAX = 1024;
+  localparam int unsigned LIST_INDEX_W = 10;
+  localparam int unsigned LIST_COUNT_W = 11;
+  localparam int unsigned OVERWRITE_W = 19;  // up to R x Nc cells
+  localparam int unsigned DET_RECORD_BYTES = 32;
+  localparam int unsigned DET_RECORD_W = DET_RECORD_BYTES * 8;
+  localparam int unsigned SEGMENT_BEATS_W = 10;  // up to 512 beats of 32 bytes
+
+  typedef enum logic [1:0] {
+    ARM_OFF = 2'd0,
+    ARM_CA  = 2'd1,
+    ARM_GO  = 2'd2,
+    ARM_SO  = 2'd3
+  } ctg_range_mode_e;
+
+  typedef enum logic [2:0] {
+    DOPPLER_ARM_OFF = 3'd0,
+    DOPPLER_ARM_CA  = 3'd1,
+    DOPPLER_ARM_GO  = 3'd2,
+    DOPPLER_ARM_SO  = 3'd3,
+    DOPPLER_ARM_OS  = 3'd4
+  } ctg_doppler_mode_e;
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE    = 2'd0,
+    PHASE_DOPPLER = 2'd1,
+    PHASE_AOA     = 2'd2,
+    PHASE_LIST    = 2'd3
+  } ctg_phase_e;
+
+  // Back-end part of a bank, latched with each cube buffer
+  typedef struct packed {
+    logic                    enable;
+    logic [SLOT_W-1:0]       num_slots;
+    logic [3:0]              log2_chirps;
+    logic [BIN_W-1:0]        first_bin;
+    logic [COUNT_W-1:0]      bin_count;
+    logic                    window_en;      // Doppler window
+    logic [3:0]              doppler_shift;
+    logic [4:0]              nci_shift;
+    ctg_range_mode_e         range_mode;
+    ctg_doppler_mode_e       doppler_mode;
+    logic [CFAR_WIN_W-1:0]   range_guard;
+    logic [CFAR_WIN_W-1:0]   range_train;
+    logic [CFAR_WIN_W-1:0]   doppler_guard;
+    logic [CFAR_WIN_W-1:0]   doppler_train;
+    logic [5:0]              os_rank;        // k of OS mode, 1 to 2 x doppler_train
+    logic [CFAR_SCALE_W-1:0] range_scale;
+    logic [CFAR_SCALE_W-1:0] doppler_scale;
+    logic [LIST_COUNT_W-1:0] list_depth;     // M, 1 to 1,024
+    logic [AXI_ADDR_W-1:0]   list_base;      // of the frame's cube buffer
+  } ctg_be_cfg_t;
+
+  // Frame facts the back end carries into the list header
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic [TIME_W-1:0]  timestamp;
+    logic [GEN_W-1:0]   generation;
+    logic               buffer;          // 1 for cube buffer B
+    logic               bad;             // AXI error so far
+    logic               chirp_overrun;
+    logic               frame_overrun;
+  } ctg_be_frame_t;
+
+  // Read request to ctg_cube, addressed by cube indices
+  typedef struct packed {
+    logic                       buffer;  // 1 for cube buffer B
+    logic                       exponent_plane;
+    logic [PAIR_W-1:0]          pair;
+    logic [SLOT_W-1:0]          slot;
+    logic [LOOP_W-1:0]          loop;
+    logic                       half;    // mantissa plane: second 32 bytes of the record
+    logic [SEGMENT_BEATS_W-1:0] beats;   // 32-byte beats, 1 to 512
+  } ctg_cube_rd_req_t;
+
+  // Read data returned to the requesting client, in request order
+  typedef struct packed {
+    logic                  last;         // last beat of its request
+    logic                  error;        // SLVERR or DECERR on this beat
+    logic [AXI_DATA_W-1:0] data;
+  } ctg_cube_rd_beat_t;
+
+  // Doppler write-back: record (p, t, d) and its exponent byte
+  typedef struct packed {
+    logic                buffer;
+    logic [PAIR_W-1:0]   pair;
+    logic [SLOT_W-1:0]   slot;
+    logic [LOOP_W-1:0]   loop;           // Doppler bin d
+    logic [7:0]          exponents;
+    logic [RECORD_W-1:0] data;
+  } ctg_cube_wb_t;
+
+  // Detection-list write: burst address, then its beats
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [2:0]            len;          // beats - 1, 0 to 7, never across 4 KB
+  } ctg_cube_list_aw_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } ctg_cube_list_w_t;
+
+  // One cell of the range-Doppler map toward CFAR, rows from the longest range inward
+  typedef struct packed {
+    logic [RD_W-1:0]   power;
+    logic [MAP_ROW_W-1:0]  row;             // i, 0 to R - 1
+    logic [DBIN_W-1:0] dbin;            // d, 0 to Nc - 1
+    logic              row_first;
+    logic              row_last;
+    logic              map_last;        // last cell of row 0
+  } ctg_rd_cell_t;
+
+  // One detection as CFAR keeps it in its list
+  typedef struct packed {
+    logic [MAP_ROW_W-1:0]      row;
+    logic [DBIN_W-1:0]     dbin;
+    logic [RD_W-1:0]       power;
+    logic [CFAR_EST_W-1:0] estimate;
+    logic                  lead_dropped;
+    logic                  lag_dropped;
+  } ctg_detection_t;
 
   // HELPERS
 

@@ -35,6 +35,16 @@ package ctg_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CUBE_RELEASE  = 12'h0C0;
   localparam logic [REG_ADDR_W-1:0] REG_CUBE_STATUS   = 12'h0C4;
 
+  // BACK-END REPORTS (full build)
+  localparam logic [REG_ADDR_W-1:0] REG_BE_STATUS       = 12'h0C8;
+  localparam logic [REG_ADDR_W-1:0] REG_DOPPLER_CYCLES  = 12'h0CC;
+  localparam logic [REG_ADDR_W-1:0] REG_AOA_CYCLES      = 12'h0D0;
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_CYCLES     = 12'h0D4;
+  localparam logic [REG_ADDR_W-1:0] REG_LATENCY_CYCLES  = 12'h0D8;
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_FRAME      = 12'h0DC;
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_COUNT      = 12'h0E0;
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_OVERWRITES = 12'h0E4;
+
   // SHADOWED CONFIGURATION
   localparam logic [REG_ADDR_W-1:0] REG_FRAME_SIZE    = 12'h100;
   localparam logic [REG_ADDR_W-1:0] REG_FRAME_PERIOD  = 12'h104;
@@ -59,6 +69,15 @@ package ctg_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CUBE_A_EXP    = 12'h2C8;
   localparam logic [REG_ADDR_W-1:0] REG_CUBE_B_MANT   = 12'h2D0;
   localparam logic [REG_ADDR_W-1:0] REG_CUBE_B_EXP    = 12'h2D8;
+  localparam logic [REG_ADDR_W-1:0] REG_BACKEND       = 12'h300;
+  localparam logic [REG_ADDR_W-1:0] REG_DOPPLER_CTRL  = 12'h304;
+  localparam logic [REG_ADDR_W-1:0] REG_CFAR_CTRL     = 12'h310;
+  localparam logic [REG_ADDR_W-1:0] REG_CFAR_RANGE    = 12'h314;
+  localparam logic [REG_ADDR_W-1:0] REG_CFAR_DOPPLER  = 12'h318;
+  localparam logic [REG_ADDR_W-1:0] REG_CFAR_SCALE    = 12'h31C;
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_DEPTH    = 12'h320;
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_A_BASE   = 12'h328;  // low word, high word
+  localparam logic [REG_ADDR_W-1:0] REG_LIST_B_BASE   = 12'h330;
 
   // BLOCK STRIDES
   localparam int unsigned PROFILE_STRIDE = 16;
@@ -113,5 +132,14 @@ package ctg_regs_pkg;
   localparam logic [39:0] RESET_CUBE_A_EXP = 40'h00_0800_0000;
   localparam logic [39:0] RESET_CUBE_B_MANT = 40'h00_1000_0000;
   localparam logic [39:0] RESET_CUBE_B_EXP = 40'h00_1800_0000;
+  localparam logic [31:0] RESET_BACKEND = 32'd0;
+  localparam logic [31:0] RESET_DOPPLER_CTRL = 32'h000A_0500;
+  localparam logic [31:0] RESET_CFAR_CTRL = 32'h0000_0111;
+  localparam logic [31:0] RESET_CFAR_RANGE = 32'h0000_0802;
+  localparam logic [31:0] RESET_CFAR_DOPPLER = 32'h0000_0402;
+  localparam logic [31:0] RESET_CFAR_SCALE = 32'h0800_0800;
+  localparam logic [31:0] RESET_LIST_DEPTH = 32'd1024;
+  localparam logic [39:0] RESET_LIST_A_BASE = 40'h00_2000_0000;
+  localparam logic [39:0] RESET_LIST_B_BASE = 40'h00_2010_0000;
 
 endpackage
