@@ -184,4 +184,6 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
      - ctg_seq, ctg_dfft (table 2) and ctg_cfar (table 3)
      - busy for the whole DOPPLER phase
 
+A read request names a place in the cube and a number of 32-byte beats. In the mantissa plane the first beat is at MANT + ((p S + t) Nc + k) 64 + 32 ``half``. In the exponent plane it is the beat that holds byte EXP + (p S + t) Nc + k, that is the byte address rounded down to 32, so at Nc = 16 one beat holds the exponents of two segments and the requester picks its bytes. ctg_cube splits a request into bursts of at most eight beats that never cross 4 KB, and returns the beats in order.
+
 The RD cells that ctg_cfar takes carry the row and bin, so the unit needs no count of its own to find row edges, but it takes R and Nc from ``seq_be_cfg``. An error beat or response never stops a phase: ctg_cube reports it to ctg_seq (``cube_seq_axi_error`` with the client), which marks the frame BAD.
