@@ -125,10 +125,10 @@ The model is a C++17 library with one class per unit and a frame model on top. I
      - envelope, running threshold, hits, tapered blanking, per-frame hit counts and the chirp's ifm_hit flag
    * - ``StreamingFft``
      - ``fft.h``
-     - the FFT core's arithmetic stage by stage, unaligned and aligned outputs
+     - the FFT core's arithmetic stage by stage, every bin X\ :sub:`k` with its exponent e\ :sub:`k`, and the block exponent E
    * - ``RangeFft``
      - ``range_fft.h``
-     - magnitude hint, window, transform, range selection and cube conversion
+     - magnitude hint, window, transform, range selection and the cube conversion from each bin's own exponent
    * - ``BfpCodec``
      - ``bfp.h``
      - group exponents, mantissas, records and decoding
@@ -162,7 +162,7 @@ Tool and exports
    * - ``--blanked``
      - ``CTGFIN01``, the range FFT input after interference mitigation
    * - ``--fft``
-     - ``CTGFFT01``, the aligned range FFT mantissas and block exponent of every lane
+     - ``CTGFFT02``, the range FFT output X\ :sub:`k` and e\ :sub:`k` of every lane and bin
    * - ``--packets``
      - ``CTGPKT01``, every stream packet in order
    * - ``--cube``
@@ -170,7 +170,7 @@ Tool and exports
    * - ``--summary``
      - per frame: generation, buffer, timestamp, flags and the 16 hit counts
 
-Every binary export is little endian and starts with its 8-byte magic. The per-chirp files then hold u32 lanes, u32 chirps and u32 N, and each chirp starts with u32 frame, chirp, loop and slot and the i64 ramp cycle. ``CTGDEC01`` and ``CTGFIN01`` continue with int16 [N][lane][I, Q]. ``CTGFFT01`` continues with an i32 exponent per lane and int32 [lane][bin][I, Q] in natural bin order. ``CTGPKT01`` holds a u32 count, then a u32 length and the bytes of each packet. ``CTGCUB01`` holds a u32 count, then a u64 address, a u32 length and the bytes of each write.
+Every binary export is little endian and starts with its 8-byte magic. The per-chirp files then hold u32 lanes, u32 chirps and u32 N, and each chirp starts with u32 frame, chirp, loop and slot and the i64 ramp cycle. ``CTGDEC01`` and ``CTGFIN01`` continue with int16 [N][lane][I, Q]. ``CTGFFT02`` continues with int32 [lane][bin][I, Q, exponent] in natural bin order. ``CTGPKT01`` holds a u32 count, then a u32 length and the bytes of each packet. ``CTGCUB01`` holds a u32 count, then a u64 address, a u32 length and the bytes of each write.
 
 Float checks
 ------------
@@ -189,7 +189,7 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
    * - ``check_ifm.py``
      - the model's blanked samples, hit counts and ifm_hit flags against a NumPy implementation of the mitigation rule
    * - ``check_range_fft.py``
-     - SQNR of the model's aligned FFT output against ``numpy.fft`` of the same input, the 18-bit fit and the exponent range
+     - SQNR of the model's X\ :sub:`k` 2\ :sup:`e_k` against ``numpy.fft`` of the same input, the 18-bit fit, the exponent range and the shared exponent of bins k and k + N/2
    * - ``check_stream.py``
      - every packet header field, size and padding, or every cube write address (each written once), and every decoded record against the float64 DFT within the BFP rounding
 
@@ -198,9 +198,9 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
 Model tests and SQNR
 --------------------
 
-``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. ``make -C dv/unit/model test`` ran 79 C++ tests and 15 NumPy cases, all passing.
+``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. ``make -C dv/unit/model test`` ran 82 C++ tests and 15 NumPy cases, all passing.
 
-``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase, and SQNR is summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The format floor is the worst SQNR of the exact DFT rounded to 18-bit mantissas and one block exponent over the cell's tones. All figures are minimum / median in dB, from the rectangular window.
+``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase. SQNR is taken on X\ :sub:`k` 2\ :sup:`e_k`, each bin at its own exponent as the range datapath hands it to the cube conversion, with the energy summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The last column gives, for comparison, the worst tone of the row after alignment to one block exponent E, the output of the earlier revision. All figures are minimum / median in dB, from the rectangular window, as measured by ``make sweep``.
 
 .. list-table::
    :header-rows: 1
@@ -209,38 +209,38 @@ Model tests and SQNR
      - Bin-centred
      - Within 0.05 bin
      - Random f
-     - Format floor
+     - Aligned to E (minimum)
    * - 0 dBFS
-     - 87.2 / 90.0
-     - 78.2 / 79.5
-     - 78.5 / 79.3
-     - 78.7
+     - 87.8 / 90.9
+     - 86.8 / 88.7
+     - 85.1 / 88.0
+     - 78.2
    * - -6 dBFS
-     - 82.4 / 85.9
-     - 71.8 / 78.7
-     - 73.0 / 78.7
-     - 72.2
+     - 82.9 / 87.0
+     - 82.1 / 84.4
+     - 81.8 / 84.8
+     - 71.8
    * - -10 dBFS
-     - 82.9 / 84.9
-     - 74.0 / 75.5
-     - 74.1 / 79.9
-     - 74.4
+     - 84.9 / 87.5
+     - 83.2 / 85.1
+     - 83.4 / 85.2
+     - 74.0
    * - -20 dBFS
-     - 82.0 / 83.2
-     - 77.1 / 77.6
-     - 77.0 / 77.5
-     - 77.7
+     - 85.8 / 89.0
+     - 85.5 / 87.3
+     - 84.6 / 86.8
+     - 77.0
    * - -30 dBFS
-     - 78.3 / 83.7
-     - 73.3 / 78.6
-     - 73.5 / 79.0
-     - 73.9
+     - 82.5 / 86.3
+     - 81.7 / 84.1
+     - 82.5 / 85.4
+     - 73.3
    * - -40 dBFS
-     - 80.0 / 82.9
-     - 75.3 / 75.7
-     - 75.3 / 75.8
-     - 75.9
+     - 84.4 / 87.3
+     - 83.7 / 85.6
+     - 83.9 / 85.6
+     - 75.3
 
-These agree with the design figures in :doc:`fft` to within the spread of 400 random tones. With the Hann window every -6 dBFS cell has a minimum of 79.0 dB or more. A further 3,000 tones at -6 dBFS, a third of each placement, gave a minimum of 71.29 dB, a 1st percentile of 73.82 dB and a median of 78.85 dB. Over all 4,200 tones at -6 dBFS, table cells included, 4 lie below 72 dB, and the sweep exits non-zero because of them.
+With the Hann window every -6 dBFS cell has a minimum of 80.1 dB or more. A further 3,000 tones at -6 dBFS, a third of each placement, gave a minimum of 81.31 dB, a 1st percentile of 82.56 dB and a median of 85.04 dB. Over all 4,200 tones at -6 dBFS, table cells included, the minimum is 81.31 dB and the median 85.03 dB, so every tone meets the 72 dB target and the sweep exits with status 0. It exits non-zero if any of the 4,200 tones falls below 72 dB.
 
-The shortfall comes from the output format and not from the internal arithmetic. The sweep prints the failing tones. Rounding their exact DFT to the output format gives 71.6 to 72.3 dB on its own, while their unaligned output stays 82.8 dB or more above its error. The unit test ``fft_tone_error_is_set_by_the_output_format`` checks that split on 300 tones: the internal error stays 80 dB below the signal, and the error the model adds beyond that of the format stays 79 dB below it.
+Aligned to one E, the same 3,000 tones gave 71.29 dB at minimum with 3 below 72 dB. The second rounding to 18 bits at E caused that loss, and the single rounding of the cube conversion removes it. The unit test ``fft_tone_sqnr_with_per_bin_exponents`` keeps 300 tones at -6 dBFS at 80 dB or more.

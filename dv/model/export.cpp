@@ -84,7 +84,7 @@ const char* magic(ExportFile::Kind kind) {
   switch (kind) {
     case ExportFile::Kind::kDecimated: return "CTGDEC01";
     case ExportFile::Kind::kBlanked: return "CTGFIN01";
-    case ExportFile::Kind::kFft: return "CTGFFT01";
+    case ExportFile::Kind::kFft: return "CTGFFT02";
     case ExportFile::Kind::kPackets: return "CTGPKT01";
     default: return "CTGCUB01";
   }
@@ -130,11 +130,11 @@ void ExportFile::add(const ChirpResult& result) {
     put_value<uint32_t>(result.event.slot);
     put_value<int64_t>(result.event.ramp);
     if (kind_ == Kind::kFft) {
-      for (int lane = 0; lane < kLanes; ++lane) put_value<int32_t>(result.range.exponent[lane]);
       for (int lane = 0; lane < kLanes; ++lane)
         for (unsigned k = 0; k < points; ++k) {
           put_value<int32_t>(result.range.mantissa.re(k, lane));
           put_value<int32_t>(result.range.mantissa.im(k, lane));
+          put_value<int32_t>(result.range.exponent_at(k, lane));
         }
     } else {
       std::vector<int16_t> raw(size_t(points) * kLanes * 2);

@@ -24,9 +24,9 @@ void write_schedule(const std::string& path, const std::vector<FrameSchedule>& f
 // CTGDEC01 and CTGFIN01 (decimated and blanked samples): u32 lanes,
 // u32 chirps, u32 N, then per chirp u32 frame, chirp, loop, slot, i64 ramp
 // cycle, and int16 [N][lane][I, Q].
-// CTGFFT01 (range FFT output): the same header, then per chirp its header,
-// i32 exponent per lane, and int32 [lane][bin][I, Q] mantissas in natural
-// bin order.
+// CTGFFT02 (range FFT output): the same header, then per chirp its header
+// and int32 [lane][bin][I, Q, exponent] in natural bin order, each bin with
+// its own exponent e_k.
 // CTGPKT01 (stream packets): u32 count, then per packet u32 length and its
 // bytes.
 // CTGCUB01 (cube writes): u32 count, then per write u64 address, u32

@@ -168,10 +168,16 @@ StreamingFft::Result StreamingFft::transform(const std::vector<Complex64>& x, un
     exponents.swap(next);
   }
 
-  // Alignment to one block exponent
+  // Natural order, block exponent and alignment
   Result result;
   result.raw = c;
   result.raw_exponent = exponents;
+  result.bins.resize(points);
+  result.bin_exponent.resize(points);
+  for (unsigned r = 0; r < points; ++r) {
+    result.bins[reverse(r, log2_size)] = c[r];
+    result.bin_exponent[reverse(r, log2_size)] = exponents[r];
+  }
   int block = kMinExponent;
   for (unsigned r = 0; r < points; ++r)
     block = std::max(block, exponents[r] + int(length(complex_magnitude(c[r]))) - int(top));

@@ -20,12 +20,16 @@ class StreamingFft {
   static constexpr int kMinExponent = -16;
 
   struct Result {
-    // Before alignment, indexed by sub-block r (bin rev(r))
+    // Indexed by sub-block r (bin rev(r))
     std::vector<Complex64> raw;
     std::vector<int> raw_exponent;
-    // After alignment, in natural bin order
-    std::vector<Complex64> aligned;
+    // X_k and e_k in natural bin order, the output the consumers round from
+    std::vector<Complex64> bins;
+    std::vector<int> bin_exponent;
+    // Block exponent E, and the bins aligned to it as the earlier output
+    // format did. The range datapath uses neither.
     int exponent = 0;
+    std::vector<Complex64> aligned;
   };
 
   // x holds N = 2^log2_size 16-bit samples, hint meets the magnitude rule

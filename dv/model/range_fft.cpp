@@ -8,12 +8,19 @@
 
 namespace ctg::model {
 
+int32_t cube_sample(int64_t value, int exponent, unsigned range_shift) {
+  const int shift = exponent - int(range_shift);
+  const int64_t scaled = shift >= 0 ? value * (int64_t(1) << shift) : StreamingFft::rnd(value, unsigned(-shift));
+  return int32_t(StreamingFft::sat(scaled, 16));
+}
+
 RangeOutput RangeFft::chirp(const Config& config, const LaneBlock& input) {
   const unsigned points = config.fft_size();
   const unsigned log2_size = config.log2_fft;
   if (config.first_bin + config.bin_count > points) throw std::runtime_error("rfft: range selection past N");
   RangeOutput output;
   output.mantissa = LaneBlock(points);
+  output.exponent.assign(size_t(points) * kLanes, 0);
   output.bins = LaneBlock(config.bin_count);
   std::vector<Complex64> x(points);
 
@@ -36,28 +43,19 @@ RangeOutput RangeFft::chirp(const Config& config, const LaneBlock& input) {
       }
     }
 
-    // Transform and alignment
+    // Transform, each bin with its own exponent
     const StreamingFft::Result result = StreamingFft::transform(x, log2_size, uint32_t(hint));
-    output.exponent[lane] = result.exponent;
     for (unsigned k = 0; k < points; ++k) {
-      output.mantissa.re(k, lane) = int32_t(result.aligned[k].re);
-      output.mantissa.im(k, lane) = int32_t(result.aligned[k].im);
+      output.mantissa.re(k, lane) = int32_t(result.bins[k].re);
+      output.mantissa.im(k, lane) = int32_t(result.bins[k].im);
+      output.exponent_at(k, lane) = result.bin_exponent[k];
     }
 
-    // Range selection and cube scale
-    const int shift = result.exponent - int(config.range_shift);
+    // Range selection and cube conversion
     for (unsigned i = 0; i < config.bin_count; ++i) {
-      const Complex64& y = result.aligned[config.first_bin + i];
-      int64_t re, im;
-      if (shift >= 0) {
-        re = y.re * (int64_t(1) << shift);
-        im = y.im * (int64_t(1) << shift);
-      } else {
-        re = StreamingFft::rnd(y.re, unsigned(-shift));
-        im = StreamingFft::rnd(y.im, unsigned(-shift));
-      }
-      output.bins.re(i, lane) = int32_t(StreamingFft::sat(re, 16));
-      output.bins.im(i, lane) = int32_t(StreamingFft::sat(im, 16));
+      const unsigned k = config.first_bin + i;
+      output.bins.re(i, lane) = cube_sample(result.bins[k].re, result.bin_exponent[k], config.range_shift);
+      output.bins.im(i, lane) = cube_sample(result.bins[k].im, result.bin_exponent[k], config.range_shift);
     }
   }
   return output;

@@ -1,20 +1,26 @@
 #pragma once
 
 #include <cstdint>
+#include <vector>
 
 #include "config.h"
 #include "samples.h"
 
 namespace ctg::model {
 
-// Range FFT of one chirp: N-point mantissas per lane in natural bin order
-// with one block exponent per lane, and the R selected bins on the cube
-// scale
+// Range FFT of one chirp: X_k and e_k of every lane in natural bin order,
+// and the R selected bins on the cube scale
 struct RangeOutput {
   LaneBlock mantissa;
-  int32_t exponent[kLanes] = {};
+  std::vector<int32_t> exponent;  // point-major like LaneBlock
   LaneBlock bins;
+
+  int32_t& exponent_at(unsigned k, int lane) { return exponent[size_t(k) * kLanes + lane]; }
+  int32_t exponent_at(unsigned k, int lane) const { return exponent[size_t(k) * kLanes + lane]; }
 };
+
+// Cube conversion of one FFT output value with exponent e
+int32_t cube_sample(int64_t value, int exponent, unsigned range_shift);
 
 class RangeFft {
  public:

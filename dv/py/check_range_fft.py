@@ -7,17 +7,11 @@ import numpy as np
 import ctg_files as cf
 
 
-def magnitude_bits(values):
-    parts = np.concatenate([values.real, values.imag]).astype(np.int64)
-    magnitude = np.where(parts >= 0, parts, -parts - 1)
-    return int(np.bitwise_or.reduce(magnitude)).bit_length()
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--config", required=True)
     parser.add_argument("--input", required=True, help="CTGFIN01 export, the range FFT input")
-    parser.add_argument("--output", required=True, help="CTGFFT01 export")
+    parser.add_argument("--output", required=True, help="CTGFFT02 export")
     parser.add_argument("--min-sqnr", type=float, required=True)
     options = parser.parse_args()
 
@@ -42,19 +36,21 @@ def main():
                 a_re = np.floor_divide(a_re * weights + 16384, 32768)
                 a_im = np.floor_divide(a_im * weights + 16384, 32768)
             reference = np.fft.fft(a_re.astype(np.float64) + 1j * a_im.astype(np.float64))
-            exponent = int(exponents[lane])
-            model = mantissas[lane] * np.ldexp(1.0, exponent)
+            model = mantissas[lane] * np.exp2(exponents[lane].astype(np.float64))
             signal = np.sum(np.abs(reference) ** 2)
             error = np.sum(np.abs(model - reference) ** 2)
             figures.append(10.0 * np.log10(signal / error) if error > 0 else np.inf)
-            bits = magnitude_bits(mantissas[lane])
-            if not -16 <= exponent <= 9:
-                failures.append(f"chirp {header['chirp']} lane {lane}: exponent {exponent} outside -16 to 9")
-            if bits > 17 or (bits < 17 and exponent != -16):
-                failures.append(f"chirp {header['chirp']} lane {lane}: largest bin has {bits} magnitude bits")
+            where = f"chirp {header['chirp']} lane {lane}"
+            if np.min(exponents[lane]) < -16 or np.max(exponents[lane]) > 31:
+                failures.append(f"{where}: exponent outside -16 to 31")
+            parts = np.concatenate([mantissas[lane].real, mantissas[lane].imag])
+            if np.min(parts) < -(1 << 17) or np.max(parts) >= 1 << 17:
+                failures.append(f"{where}: mantissa outside 18 bits")
+            if np.any(exponents[lane][:points // 2] != exponents[lane][points // 2:]):
+                failures.append(f"{where}: bins k and k + N/2 differ in exponent")
     if figures:
         figures = np.array(figures)
-        print(f"range FFT SQNR over {len(figures)} lane transforms: minimum {np.min(figures):.2f} dB, "
+        print(f"range FFT SQNR of X_k 2^e_k over {len(figures)} lane transforms: minimum {np.min(figures):.2f} dB, "
               f"median {np.median(figures):.2f} dB, floor {options.min_sqnr:.1f} dB")
         if np.min(figures) < options.min_sqnr:
             failures.append(f"minimum SQNR {np.min(figures):.2f} dB below {options.min_sqnr:.1f} dB")

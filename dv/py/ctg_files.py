@@ -185,26 +185,25 @@ def read_chirp_samples(path):
 
 
 def read_fft_output(path):
-    """Model export of range FFT outputs (CTGFFT01).
+    """Model export of range FFT outputs (CTGFFT02).
 
-    Returns a list of (header dictionary, exponents [lane], complex mantissas
-    [lane][N] in natural bin order).
+    Returns a list of (header dictionary, exponents [lane][N], complex
+    mantissas [lane][N]), both in natural bin order.
     """
     with open(path, "rb") as handle:
         data = handle.read()
-    lanes, count, points = _header(data, path, b"CTGFFT01")
+    lanes, count, points = _header(data, path, b"CTGFFT02")
     offset = 20
     chirps = []
     for _ in range(count):
         frame, chirp, loop, slot, ramp = struct.unpack_from("<IIIIq", data, offset)
         offset += 24
-        exponents = np.frombuffer(data, dtype="<i4", count=lanes, offset=offset).copy()
-        offset += lanes * 4
-        raw = np.frombuffer(data, dtype="<i4", count=lanes * points * 2, offset=offset)
-        offset += lanes * points * 8
-        raw = raw.reshape(lanes, points, 2).astype(np.float64)
+        raw = np.frombuffer(data, dtype="<i4", count=lanes * points * 3, offset=offset)
+        offset += lanes * points * 12
+        raw = raw.reshape(lanes, points, 3).astype(np.int64)
         header = {"frame": frame, "chirp": chirp, "loop": loop, "slot": slot, "ramp": ramp}
-        chirps.append((header, exponents, raw[:, :, 0] + 1j * raw[:, :, 1]))
+        mantissas = raw[:, :, 0].astype(np.float64) + 1j * raw[:, :, 1].astype(np.float64)
+        chirps.append((header, raw[:, :, 2].copy(), mantissas))
     return chirps
 
 

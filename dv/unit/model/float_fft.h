@@ -30,57 +30,39 @@ inline void float_fft(std::vector<Cplx>& data) {
   }
 }
 
-// SQNR in dB of mantissas times 2^exponent against the float transform of
-// the same integer input, energy summed over all bins
-inline double sqnr_db(const std::vector<model::Complex64>& input, const std::vector<model::Complex64>& aligned,
-                      int exponent) {
+inline std::vector<Cplx> float_reference(const std::vector<model::Complex64>& input) {
   std::vector<Cplx> reference(input.size());
   for (size_t n = 0; n < input.size(); ++n) reference[n] = Cplx(double(input[n].re), double(input[n].im));
   float_fft(reference);
+  return reference;
+}
+
+inline double sqnr_of(const std::vector<Cplx>& reference, const std::vector<Cplx>& values) {
   double signal = 0.0, error = 0.0;
-  const double scale = std::ldexp(1.0, exponent);
-  for (size_t k = 0; k < input.size(); ++k) {
-    const Cplx model(double(aligned[k].re) * scale, double(aligned[k].im) * scale);
+  for (size_t k = 0; k < reference.size(); ++k) {
     signal += std::norm(reference[k]);
-    error += std::norm(model - reference[k]);
+    error += std::norm(values[k] - reference[k]);
   }
   return 10.0 * std::log10(signal / error);
 }
 
-// SQNR of the exact transform rounded to 18-bit mantissas and one block
-// exponent, the floor that the output format sets
-inline double format_floor_db(const std::vector<model::Complex64>& input) {
-  std::vector<Cplx> reference(input.size());
-  for (size_t n = 0; n < input.size(); ++n) reference[n] = Cplx(double(input[n].re), double(input[n].im));
-  float_fft(reference);
-  double largest = 0.0;
-  for (const Cplx& z : reference) largest = std::max({largest, std::fabs(z.real()), std::fabs(z.imag())});
-  const int exponent = std::max(-16, int(std::floor(std::log2(largest + 1.0))) + 1 - 17);
-  const double step = std::ldexp(1.0, exponent);
-  double signal = 0.0, error = 0.0;
-  for (const Cplx& z : reference) {
-    const Cplx rounded(std::floor(z.real() / step + 0.5) * step, std::floor(z.imag() / step + 0.5) * step);
-    signal += std::norm(z);
-    error += std::norm(rounded - z);
-  }
-  return 10.0 * std::log10(signal / error);
+// SQNR in dB of X_k 2^e_k, natural bin order, against the float transform
+// of the same integer input, energy summed over all bins
+inline double sqnr_db(const std::vector<model::Complex64>& input, const model::StreamingFft::Result& result) {
+  std::vector<Cplx> values(input.size());
+  for (size_t k = 0; k < input.size(); ++k)
+    values[k] = Cplx(std::ldexp(double(result.bins[k].re), result.bin_exponent[k]),
+                     std::ldexp(double(result.bins[k].im), result.bin_exponent[k]));
+  return sqnr_of(float_reference(input), values);
 }
 
-// SQNR of the unaligned output, each bin at its own sub-block exponent
-inline double internal_sqnr_db(const std::vector<model::Complex64>& input, const model::StreamingFft::Result& result,
-                               unsigned log2_size) {
-  std::vector<Cplx> reference(input.size());
-  for (size_t n = 0; n < input.size(); ++n) reference[n] = Cplx(double(input[n].re), double(input[n].im));
-  float_fft(reference);
-  double signal = 0.0, error = 0.0;
-  for (unsigned r = 0; r < input.size(); ++r) {
-    const Cplx& exact = reference[model::StreamingFft::reverse(r, log2_size)];
-    const Cplx value(std::ldexp(double(result.raw[r].re), result.raw_exponent[r]),
-                     std::ldexp(double(result.raw[r].im), result.raw_exponent[r]));
-    signal += std::norm(exact);
-    error += std::norm(value - exact);
-  }
-  return 10.0 * std::log10(signal / error);
+// The same for the bins aligned to the block exponent E
+inline double aligned_sqnr_db(const std::vector<model::Complex64>& input, const model::StreamingFft::Result& result) {
+  std::vector<Cplx> values(input.size());
+  for (size_t k = 0; k < input.size(); ++k)
+    values[k] = Cplx(std::ldexp(double(result.aligned[k].re), result.exponent),
+                     std::ldexp(double(result.aligned[k].im), result.exponent));
+  return sqnr_of(float_reference(input), values);
 }
 
 // Tone of amplitude 32767 10^(level/20) at f cycles per N points with a

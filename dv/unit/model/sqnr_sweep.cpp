@@ -20,7 +20,7 @@ enum class Placement { kCentred, kNearCentre, kRandom };
 
 struct Cell {
   std::vector<double> figures;
-  double floor = 1e9;  // worst format floor of the cell
+  std::vector<double> aligned;  // the same tones aligned to E, for comparison
   std::vector<std::string> misses;
 };
 
@@ -49,14 +49,13 @@ Cell run_cell(double level, Placement placement, bool hann, int tones, ctg::scen
     auto x = tone(kPoints, bins, level, random);
     if (hann) x = apply_window(x, table);
     const auto result = StreamingFft::transform(x, kLog2Points, hint_of(x));
-    const double figure = sqnr_db(x, result.aligned, result.exponent);
-    const double floor = format_floor_db(x);
+    const double figure = sqnr_db(x, result);
+    const double aligned = aligned_sqnr_db(x, result);
     cell.figures.push_back(figure);
-    cell.floor = std::min(cell.floor, floor);
+    cell.aligned.push_back(aligned);
     if (figure < kTarget) {
       char line[160];
-      std::snprintf(line, sizeof(line), "  tone at %.4f bins: %.2f dB, format floor %.2f dB, unaligned %.2f dB", bins,
-                    figure, floor, internal_sqnr_db(x, result, kLog2Points));
+      std::snprintf(line, sizeof(line), "  tone at %.4f bins: %.2f dB, %.2f dB aligned to E", bins, figure, aligned);
       cell.misses.push_back(line);
     }
   }
@@ -73,32 +72,34 @@ int main() {
   std::vector<std::string> target_misses;
 
   for (int hann = 0; hann < 2; ++hann) {
-    std::printf("Range FFT SQNR against float64, N = %u, %s window, %d tones per cell, minimum / median in dB\n\n",
+    std::printf("Range FFT SQNR of X_k 2^e_k against float64, N = %u, %s window, %d tones per cell, "
+                "minimum / median in dB\n\n",
                 kPoints, hann ? "Hann" : "rectangular", kTonesPerCell);
-    std::printf("%8s  %15s  %15s  %15s  %12s\n", "level", "bin-centred", "within 0.05", "random f", "format floor");
+    std::printf("%8s  %15s  %15s  %15s  %12s\n", "level", "bin-centred", "within 0.05", "random f", "aligned min");
     for (double level : levels) {
       std::printf("%5.0f dB", level);
-      double floor = 1e9;
+      double aligned = 1e9;
       for (Placement placement : placements) {
         const Cell cell = run_cell(level, placement, hann, kTonesPerCell, random);
-        floor = std::min(floor, cell.floor);
+        aligned = std::min(aligned, minimum(cell.aligned));
         std::printf("  %6.1f / %6.1f", minimum(cell.figures), percentile(cell.figures, 0.5));
         if (!hann && level == -6.0) {
           target_figures.insert(target_figures.end(), cell.figures.begin(), cell.figures.end());
           target_misses.insert(target_misses.end(), cell.misses.begin(), cell.misses.end());
         }
       }
-      std::printf("  %12.1f\n", floor);
+      std::printf("  %12.1f\n", aligned);
     }
     std::printf("\n");
   }
 
   // A larger draw at the target level, a third of each placement
-  std::vector<double> figures;
+  std::vector<double> figures, aligned;
   std::vector<std::string> misses;
   for (Placement placement : placements) {
     const Cell cell = run_cell(-6.0, placement, false, 1000, random);
     figures.insert(figures.end(), cell.figures.begin(), cell.figures.end());
+    aligned.insert(aligned.end(), cell.aligned.begin(), cell.aligned.end());
     misses.insert(misses.end(), cell.misses.begin(), cell.misses.end());
   }
   auto count_below = [](const std::vector<double>& values) {
@@ -108,6 +109,8 @@ int main() {
               "%ld below %.0f dB\n",
               figures.size(), minimum(figures), percentile(figures, 0.01), percentile(figures, 0.5),
               long(count_below(figures)), kTarget);
+  std::printf("The same tones aligned to E: minimum %.2f dB, median %.2f dB, %ld below %.0f dB\n", minimum(aligned),
+              percentile(aligned, 0.5), long(count_below(aligned)), kTarget);
   target_figures.insert(target_figures.end(), figures.begin(), figures.end());
   target_misses.insert(target_misses.end(), misses.begin(), misses.end());
   if (!target_misses.empty()) std::printf("\nTones below %.0f dB at -6 dBFS, rectangular\n", kTarget);
@@ -116,12 +119,12 @@ int main() {
   const long below = long(count_below(target_figures));
   std::printf("\n");
   if (below == 0) {
-    std::printf("SQNR at -6 dBFS, rectangular: minimum %.2f dB over %zu tones, meets the %.0f dB target\n",
-                minimum(target_figures), target_figures.size(), kTarget);
+    std::printf("SQNR at -6 dBFS, rectangular: minimum %.2f dB, median %.2f dB over %zu tones, meets the %.0f dB target\n",
+                minimum(target_figures), percentile(target_figures, 0.5), target_figures.size(), kTarget);
     return 0;
   }
-  std::printf("SQNR at -6 dBFS, rectangular: minimum %.2f dB over %zu tones, %ld below the %.0f dB target, "
-              "so the target is missed and the sweep exits with status 1\n",
-              minimum(target_figures), target_figures.size(), below, kTarget);
+  std::printf("SQNR at -6 dBFS, rectangular: minimum %.2f dB, median %.2f dB over %zu tones, %ld below the %.0f dB "
+              "target, so the target is missed and the sweep exits with status 1\n",
+              minimum(target_figures), percentile(target_figures, 0.5), target_figures.size(), below, kTarget);
   return 1;
 }
