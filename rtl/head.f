@@ -25,6 +25,7 @@ rtl/tmg/ctg_tmg_report.sv
 rtl/tmg/ctg_tmg.sv
 rtl/adc/ctg_adc_dc.sv
 rtl/adc/ctg_adc_halfband.sv
+rtl/adc/ctg_adc_halfband_filter.sv
 rtl/adc/ctg_adc.sv
 rtl/ifm/ctg_ifm_detect.sv
 rtl/ifm/ctg_ifm_taper.sv

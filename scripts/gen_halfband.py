@@ -3,7 +3,9 @@
 
 Equiripple design with passband to 0.2 and stopband from 0.3 of the input
 rate, quantized to 18-bit signed with 17 fraction bits. Even taps other than
-the centre are zero, and the centre tap is exactly one half.
+the centre are zero, and the centre tap is exactly one half. The package also
+holds the canonical signed digits of the eight distinct outer coefficients
+h_2p (p = 0 to 7), from which the decimator builds its shift-and-add products.
 """
 import argparse
 import numpy as np
@@ -11,6 +13,7 @@ import scipy.signal
 
 TAPS = 31
 FRAC = 17
+PAIRS = 8
 
 
 def coefficients():
@@ -20,6 +23,28 @@ def coefficients():
     quant[offset % 2 == 0] = 0
     quant[(TAPS - 1) // 2] = 1 << (FRAC - 1)
     return quant
+
+
+def canonical_digits(value):
+    """Non-adjacent form of value as (shift, sign) pairs, least significant first."""
+    digits = []
+    shift = 0
+    while value != 0:
+        if value & 1:
+            sign = 2 - (value & 3)
+            digits.append((shift, sign))
+            value -= sign
+        value >>= 1
+        shift += 1
+    return digits
+
+
+def sv_table(name, rows):
+    lines = [f"  localparam int {name} [HB_PAIRS][HB_DIGITS] = '{{"]
+    body = ["    '{" + ", ".join(str(v) for v in row) + "}" for row in rows]
+    lines.append(",\n".join(body))
+    lines.append("  };")
+    return lines
 
 
 def main():
@@ -46,7 +71,24 @@ def main():
     ]
     body = [f"    {'-' if c < 0 else ''}18'sd{abs(c)}" for c in quant]
     lines.append(",\n".join(body))
-    lines += ["  };", "", "endpackage", ""]
+    lines += ["  };", ""]
+
+    pair_digits = [canonical_digits(int(quant[2 * p])) for p in range(PAIRS)]
+    width = max(len(digits) for digits in pair_digits)
+    for pair, digits in enumerate(pair_digits):
+        assert sum(sign << shift for shift, sign in digits) == int(quant[2 * pair])
+    shifts = [[shift for shift, _ in digits] + [0] * (width - len(digits)) for digits in pair_digits]
+    signs = [[sign for _, sign in digits] + [0] * (width - len(digits)) for digits in pair_digits]
+    lines += [
+        "  // Canonical signed digits of h[2p], least significant first, sign 0 for an unused digit",
+        f"  localparam int unsigned HB_PAIRS = {PAIRS};",
+        f"  localparam int unsigned HB_DIGITS = {width};",
+        "",
+    ]
+    lines += sv_table("HB_DIGIT_SHIFT", shifts)
+    lines.append("")
+    lines += sv_table("HB_DIGIT_SIGN", signs)
+    lines += ["", "endpackage", ""]
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines))
     print(" ".join(str(c) for c in quant))

@@ -28,6 +28,8 @@ module ctg_adc
   // decimation change brings the next chirp early.
   localparam int unsigned FIFO_LOG2_DEPTH = 4;
   localparam int unsigned BEAT_W = $bits(ctg_beat_t);
+  localparam int unsigned CHANNELS = 2 * NUM_RX;
+  localparam int unsigned ODD_TAPS = 16;
 
   // AFTER DC REMOVAL
   logic                                  window_s1;
@@ -38,25 +40,36 @@ module ctg_adc
   logic       [NUM_RX-1:0][SAMPLE_W-1:0] dc_q_s1;
 
   // DECIMATION PATHS
-  logic                                  direct_valid;
-  logic                                  stage1_in_valid;
-  logic                                  stage1_in_tag;  // sample goes on to stage 2
-  logic                                  stage1_valid;
-  logic                                  stage1_first;
-  logic                                  stage1_last;
-  logic                                  stage1_tag;
-  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage1_i;
-  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage1_q;
-  logic                                  stage1_out_valid;
-  logic                                  stage2_in_valid;
-  logic                                  stage2_valid;
-  logic                                  stage2_first;
-  logic                                  stage2_last;
+  logic                                              direct_valid;
+  logic                                              stage1_in_valid;
+  logic                                              stage1_in_tag;  // sample goes on to stage 2
+  logic                                              stage1_read_valid;
+  logic                                              stage1_read_grant;
+  logic                                              stage1_read_first;
+  logic                                              stage1_read_last;
+  logic                                              stage1_read_tag;
+  logic       [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage1_read_odd;
+  logic       [CHANNELS-1:0]              [SAMPLE_W-1:0] stage1_read_center;
+  logic                                              stage2_in_valid;
+  logic                                              stage2_read_valid;
+  logic                                              stage2_read_grant;
+  logic                                              stage2_read_first;
+  logic                                              stage2_read_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  stage2_tag;  // stage 2 is the last, so its tag is spare
+  logic                                              stage2_read_tag;  // stage 2 is the last
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage2_i;
-  logic       [NUM_RX-1:0][SAMPLE_W-1:0] stage2_q;
+  logic       [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage2_read_odd;
+  logic       [CHANNELS-1:0]              [SAMPLE_W-1:0] stage2_read_center;
+  logic                                              filter_valid;
+  logic                                              filter_stage2;
+  logic                                              filter_first;
+  logic                                              filter_last;
+  logic                                              filter_tag;
+  logic       [  NUM_RX-1:0]              [SAMPLE_W-1:0] filter_i;
+  logic       [  NUM_RX-1:0]              [SAMPLE_W-1:0] filter_q;
+  logic                                              stage1_out_valid;
+  logic                                              stage2_valid;
+  logic                                              decimated_valid;
 
   // BEAT REGISTER AND WRITE SIDE
   logic                                  beat_valid_s2;
@@ -112,8 +125,9 @@ module ctg_adc
   assign stage1_in_valid = window_s1 && ((decim_s1 == DECIM_2) || (decim_s1 == DECIM_4));
   assign stage1_in_tag   = (decim_s1 == DECIM_4);
 
+  // Stage 2 runs at half the rate of stage 1, so both share one filter. Results of stage 1
+  // that carry the tag are the input samples of stage 2.
   ctg_adc_halfband #(
-      .MULTS  (4),
       .SPACING(1)
   ) u_stage1 (
       .adc_clk(adc_clk),
@@ -124,53 +138,76 @@ module ctg_adc
       .in_tag(stage1_in_tag),
       .in_i(dc_i_s1),
       .in_q(dc_q_s1),
-      .out_valid(stage1_valid),
-      .out_first(stage1_first),
-      .out_last(stage1_last),
-      .out_tag(stage1_tag),
-      .out_i(stage1_i),
-      .out_q(stage1_q)
+      .read_valid(stage1_read_valid),
+      .read_grant(stage1_read_grant),
+      .read_first(stage1_read_first),
+      .read_last(stage1_read_last),
+      .read_tag(stage1_read_tag),
+      .read_odd(stage1_read_odd),
+      .read_center(stage1_read_center)
   );
 
-  assign stage1_out_valid = stage1_valid && !stage1_tag;
-  assign stage2_in_valid  = stage1_valid && stage1_tag;
+  assign stage2_in_valid  = filter_valid && !filter_stage2 && filter_tag;
+  assign stage1_out_valid = filter_valid && !filter_stage2 && !filter_tag;
+  assign stage2_valid     = filter_valid && filter_stage2;
+  assign decimated_valid  = stage1_out_valid || stage2_valid;
 
   ctg_adc_halfband #(
-      .MULTS  (2),
       .SPACING(2)
   ) u_stage2 (
       .adc_clk(adc_clk),
       .adc_rst_n(adc_rst_n),
       .in_valid(stage2_in_valid),
-      .in_first(stage1_first),
-      .in_last(stage1_last),
+      .in_first(filter_first),
+      .in_last(filter_last),
       .in_tag(1'b0),
-      .in_i(stage1_i),
-      .in_q(stage1_q),
-      .out_valid(stage2_valid),
-      .out_first(stage2_first),
-      .out_last(stage2_last),
-      .out_tag(stage2_tag),
-      .out_i(stage2_i),
-      .out_q(stage2_q)
+      .in_i(filter_i),
+      .in_q(filter_q),
+      .read_valid(stage2_read_valid),
+      .read_grant(stage2_read_grant),
+      .read_first(stage2_read_first),
+      .read_last(stage2_read_last),
+      .read_tag(stage2_read_tag),
+      .read_odd(stage2_read_odd),
+      .read_center(stage2_read_center)
+  );
+
+  ctg_adc_halfband_filter u_filter (
+      .adc_clk(adc_clk),
+      .adc_rst_n(adc_rst_n),
+      .stage1_valid(stage1_read_valid),
+      .stage1_grant(stage1_read_grant),
+      .stage1_first(stage1_read_first),
+      .stage1_last(stage1_read_last),
+      .stage1_tag(stage1_read_tag),
+      .stage1_odd(stage1_read_odd),
+      .stage1_center(stage1_read_center),
+      .stage2_valid(stage2_read_valid),
+      .stage2_grant(stage2_read_grant),
+      .stage2_first(stage2_read_first),
+      .stage2_last(stage2_read_last),
+      .stage2_odd(stage2_read_odd),
+      .stage2_center(stage2_read_center),
+      .out_valid(filter_valid),
+      .out_stage2(filter_stage2),
+      .out_first(filter_first),
+      .out_last(filter_last),
+      .out_tag(filter_tag),
+      .out_i(filter_i),
+      .out_q(filter_q)
   );
 
   // BEAT REGISTER
-  // The paths differ in latency by 16 ADC cycles at most, and chirp windows are at least
-  // 16 idle cycles apart, so two paths never deliver in the same cycle.
-  assign beat_load = direct_valid || stage1_out_valid || stage2_valid;
+  // The paths differ in latency by 9 ADC cycles at most, and chirp windows are at least
+  // 16 idle cycles apart, so the two paths never deliver in the same cycle.
+  assign beat_load = direct_valid || decimated_valid;
 
   always_comb begin
-    if (stage2_valid) begin
-      beat_next.first = stage2_first;
-      beat_next.last  = stage2_last;
-      beat_next.i     = stage2_i;
-      beat_next.q     = stage2_q;
-    end else if (stage1_out_valid) begin
-      beat_next.first = stage1_first;
-      beat_next.last  = stage1_last;
-      beat_next.i     = stage1_i;
-      beat_next.q     = stage1_q;
+    if (decimated_valid) begin
+      beat_next.first = filter_first;
+      beat_next.last  = filter_last;
+      beat_next.i     = filter_i;
+      beat_next.q     = filter_q;
     end else begin
       beat_next.first = first_s1;
       beat_next.last  = last_s1;

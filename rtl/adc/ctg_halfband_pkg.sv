@@ -39,4 +39,30 @@ package ctg_halfband_pkg;
     -18'sd276
   };
 
+  // Canonical signed digits of h[2p], least significant first, sign 0 for an unused digit
+  localparam int unsigned HB_PAIRS = 8;
+  localparam int unsigned HB_DIGITS = 6;
+
+  localparam int HB_DIGIT_SHIFT [HB_PAIRS][HB_DIGITS] = '{
+    '{2, 4, 8, 0, 0, 0},
+    '{0, 5, 7, 9, 0, 0},
+    '{0, 2, 4, 6, 8, 10},
+    '{0, 4, 6, 8, 11, 0},
+    '{0, 6, 8, 12, 0, 0},
+    '{0, 5, 7, 9, 11, 13},
+    '{2, 5, 7, 9, 12, 14},
+    '{0, 5, 7, 9, 13, 15}
+  };
+
+  localparam int HB_DIGIT_SIGN [HB_PAIRS][HB_DIGITS] = '{
+    '{-1, -1, -1, 0, 0, 0},
+    '{1, -1, 1, 1, 0, 0},
+    '{1, -1, -1, 1, -1, -1},
+    '{-1, 1, -1, 1, 1, 0},
+    '{1, -1, 1, -1, 0, 0},
+    '{1, -1, 1, 1, -1, 1},
+    '{-1, 1, -1, -1, 1, -1},
+    '{1, 1, -1, 1, 1, 1}
+  };
+
 endpackage

@@ -9,6 +9,10 @@ module ctg_adc_checker
     input logic       direct_valid,
     input logic       stage1_out_valid,
     input logic       stage2_valid,
+    input logic       stage1_read_valid,
+    input logic       stage1_read_grant,
+    input logic       stage2_read_valid,
+    input logic       stage2_read_grant,
     input logic       beat_valid_s2,
     input logic       beat_first,
     input logic       beat_last,
@@ -70,6 +74,18 @@ module ctg_adc_checker
   ) <= 1)
   else $error("two decimation paths delivered in one cycle");
 
+  // The stage 1 line changes in the cycle after its read request and the stage 2 line in
+  // the second cycle, so a late read would take a shifted line.
+  a_stage1_read_at_once :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    stage1_read_valid |-> stage1_read_grant)
+  else $error("stage 1 read not granted in its request cycle");
+
+  a_stage2_read_in_two :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    stage2_read_valid && !stage2_read_grant |=> stage2_read_valid && stage2_read_grant)
+  else $error("stage 2 read not granted within two cycles");
+
   a_first_opens :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     beat_valid_s2 |-> (beat_first != chirp_open_q))
@@ -96,6 +112,10 @@ bind ctg_adc ctg_adc_checker u_adc_checker (
     .direct_valid(direct_valid),
     .stage1_out_valid(stage1_out_valid),
     .stage2_valid(stage2_valid),
+    .stage1_read_valid(stage1_read_valid),
+    .stage1_read_grant(stage1_read_grant),
+    .stage2_read_valid(stage2_read_valid),
+    .stage2_read_grant(stage2_read_grant),
     .beat_valid_s2(beat_valid_s2),
     .beat_first(beat_s2.first),
     .beat_last(beat_s2.last),
