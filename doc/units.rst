@@ -163,10 +163,14 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
      - ``ctg_rd_cell_t``
      - ctg_dfft, ctg_cfar
      - valid/ready, the map in scan order. ctg_cfar takes one cell per cycle once its line buffers have room.
-   * - ``out_cfar_rd_index``, ``cfar_out_rd_entry``
+   * - ``out_cfar_rd_valid``, ``out_cfar_rd_index``, ``cfar_out_rd_entry``
      - ``LIST_INDEX_W`` bits, ``ctg_detection_t``
      - ctg_out, ctg_cfar
-     - list read port. Position n (0 to COUNT - 1, oldest first) asked in cycle c is answered in cycle c + 2 with ``cfar_out_rd_valid``. Reads are taken only between ``cfar_seq_done`` and the next ``seq_cfar_start``.
+     - list read port. Position n (0 to COUNT - 1, oldest first) asked in cycle c (``out_cfar_rd_valid`` high) is answered in cycle c + 2 with ``cfar_out_rd_valid``. Reads are taken only between ``cfar_seq_done`` and the next ``seq_cfar_start``.
+   * - ``cfar_seq_idle``, ``out_seq_idle``
+     - level
+     - ctg_cfar and ctg_out (list writer), ctg_seq
+     - the unit holds no frame work: high before ``seq_cfar_start`` or ``seq_out_start`` and after its done pulse or an abort
    * - ``out_cube_list_aw``, ``out_cube_list_w``
      - ``ctg_cube_list_aw_t``, ``ctg_cube_list_w_t``
      - ctg_out, ctg_cube
