@@ -5,6 +5,8 @@
 #include <sstream>
 #include <stdexcept>
 
+#include "backend.h"
+
 namespace ctg::model {
 
 namespace {
@@ -31,6 +33,14 @@ constexpr uint32_t kOutSrcHi = 0x2AC;
 constexpr uint32_t kOutEthertype = 0x2B0;
 constexpr uint32_t kOutPairs = 0x2B4;
 constexpr uint32_t kCubeBase = 0x2C0;  // A_MANT, A_EXP, B_MANT, B_EXP, two words each
+constexpr uint32_t kBackend = 0x300;
+constexpr uint32_t kDopplerCtrl = 0x304;
+constexpr uint32_t kCfarCtrl = 0x310;
+constexpr uint32_t kCfarRange = 0x314;
+constexpr uint32_t kCfarDoppler = 0x318;
+constexpr uint32_t kCfarScale = 0x31C;
+constexpr uint32_t kListDepth = 0x320;
+constexpr uint32_t kListBase = 0x328;  // LIST_A_BASE, LIST_B_BASE, two words each
 
 uint32_t bits(uint32_t value, unsigned high, unsigned low) {
   return (value >> low) & ((high - low + 1 == 32) ? 0xffffffffu : ((1u << (high - low + 1)) - 1));
@@ -51,6 +61,8 @@ Config::Config() {
   for (int t = 0; t < kSlots; ++t) slot[t].tx_enable = uint16_t(1u << t);
   for (auto& entry : range_window) entry = 32768;
   for (auto& entry : taper) entry = 0;
+  for (auto& entry : doppler_window) entry = 32768;
+  for (auto& entry : cfar_weight) entry = 0;
 }
 
 void Config::write_register(uint32_t address, uint32_t value) {
@@ -136,6 +148,34 @@ void Config::write_register(uint32_t address, uint32_t value) {
     } else {
       base = (base & 0xffffffffull) | (uint64_t(bits(value, 7, 0)) << 32);
     }
+  } else if (address == kBackend) {
+    backend_enable = bits(value, 0, 0);
+  } else if (address == kDopplerCtrl) {
+    doppler_window_en = bits(value, 0, 0);
+    doppler_shift = bits(value, 11, 8);
+    nci_shift = bits(value, 20, 16);
+  } else if (address == kCfarCtrl) {
+    range_mode = bits(value, 1, 0);
+    doppler_mode = bits(value, 6, 4);
+    os_rank = bits(value, 13, 8);
+  } else if (address == kCfarRange) {
+    range_guard = bits(value, 4, 0);
+    range_train = bits(value, 12, 8);
+  } else if (address == kCfarDoppler) {
+    doppler_guard = bits(value, 4, 0);
+    doppler_train = bits(value, 12, 8);
+  } else if (address == kCfarScale) {
+    range_scale = uint16_t(bits(value, 15, 0));
+    doppler_scale = uint16_t(bits(value, 31, 16));
+  } else if (address == kListDepth) {
+    list_depth = bits(value, 10, 0);
+  } else if (address >= kListBase && address < kListBase + 16) {
+    uint64_t& base = list_base[(address - kListBase) / 8];
+    if ((address - kListBase) % 8 == 0) {
+      base = (base & 0xff00000000ull) | (value & 0xffffffe0u);
+    } else {
+      base = (base & 0xffffffffull) | (uint64_t(bits(value, 7, 0)) << 32);
+    }
   } else {
     throw std::runtime_error("config: no shadow register at " + std::to_string(address));
   }
@@ -195,7 +235,27 @@ uint32_t Config::read_register(uint32_t address) const {
     const uint64_t base = cube_base(const_cast<Config&>(*this), (address - kCubeBase) / 8);
     return (address - kCubeBase) % 8 == 0 ? uint32_t(base) & 0xfffff000u : uint32_t(base >> 32) & 0xff;
   }
+  if (address == kBackend) return uint32_t(backend_enable);
+  if (address == kDopplerCtrl) return uint32_t(doppler_window_en) | (doppler_shift << 8) | (nci_shift << 16);
+  if (address == kCfarCtrl) return range_mode | (doppler_mode << 4) | (os_rank << 8);
+  if (address == kCfarRange) return range_guard | (range_train << 8);
+  if (address == kCfarDoppler) return doppler_guard | (doppler_train << 8);
+  if (address == kCfarScale) return range_scale | (uint32_t(doppler_scale) << 16);
+  if (address == kListDepth) return list_depth;
+  if (address >= kListBase && address < kListBase + 16) {
+    const uint64_t base = list_base[(address - kListBase) / 8];
+    return (address - kListBase) % 8 == 0 ? uint32_t(base) & 0xffffffe0u : uint32_t(base >> 32) & 0xff;
+  }
   throw std::runtime_error("config: no shadow register at " + std::to_string(address));
+}
+
+std::vector<std::pair<uint32_t, uint32_t>> Config::backend_register_writes() const {
+  std::vector<uint32_t> addresses = {kBackend, kDopplerCtrl, kCfarCtrl, kCfarRange, kCfarDoppler, kCfarScale,
+                                     kListDepth};
+  for (uint32_t a = kListBase; a < kListBase + 16; a += 4) addresses.push_back(a);
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  for (uint32_t a : addresses) writes.emplace_back(a, read_register(a));
+  return writes;
 }
 
 std::vector<std::pair<uint32_t, uint32_t>> Config::register_writes() const {
@@ -230,6 +290,7 @@ std::string Config::check(Build build) const {
   if (sync_timeout == 1) return "SYNC_TIMEOUT of 1";
   if (ifm_taper_len > kTaperEntries) return "TAPER_LEN above 16";
   if (build == Build::kHead && (packet_pairs < 1 || packet_pairs > 64)) return "PACKET_PAIRS outside 1 to 64";
+  if (build == Build::kFull && backend_enable) return BackendConfig::from(*this).check();
   return "";
 }
 
@@ -260,6 +321,10 @@ Config read_config(const std::string& path) {
         config.range_window[index] = value;
       } else if (table == 1 && index < kTaperEntries) {
         config.taper[index] = value;
+      } else if (table == 2 && index < kDopplerTableEntries) {
+        config.doppler_window[index] = value;
+      } else if (table == 3 && index < kWeightTableEntries) {
+        config.cfar_weight[index] = value;
       } else {
         throw std::runtime_error(where + ": no such table entry");
       }
@@ -282,6 +347,14 @@ void write_config(const std::string& path, const Config& config) {
     file << "table 0 " << index << " " << config.range_window[index] << "\n";
   for (int index = 0; index < kTaperEntries; ++index)
     file << "table 1 " << index << " " << config.taper[index] << "\n";
+  for (const auto& [address, value] : config.backend_register_writes()) {
+    std::snprintf(line, sizeof(line), "reg 0x%03x 0x%08x\n", address, value);
+    file << line;
+  }
+  for (int index = 0; index < kDopplerTableEntries; ++index)
+    file << "table 2 " << index << " " << config.doppler_window[index] << "\n";
+  for (int index = 0; index < kWeightTableEntries; ++index)
+    file << "table 3 " << index << " " << config.cfar_weight[index] << "\n";
 }
 
 }  // namespace ctg::model

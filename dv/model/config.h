@@ -16,6 +16,8 @@ constexpr int kFftMax = 1024;
 constexpr int kRangeWindowEntries = 1024;
 constexpr int kTaperEntries = 16;
 constexpr int kRecordBytes = 64;
+constexpr int kDopplerTableEntries = 256;
+constexpr int kWeightTableEntries = 32;
 
 enum class Build { kHead, kFull };
 
@@ -81,9 +83,29 @@ struct Config {
   uint64_t cube_mant[2] = {0x0000000000ull, 0x0010000000ull};
   uint64_t cube_exp[2] = {0x0008000000ull, 0x0018000000ull};
 
-  // Tables, not shadowed. The taper reads 0 after a core reset.
+  // Back end (full build)
+  bool backend_enable = false;
+  bool doppler_window_en = false;
+  unsigned doppler_shift = 5;
+  unsigned nci_shift = 10;
+  unsigned range_mode = 1;
+  unsigned doppler_mode = 1;
+  unsigned os_rank = 1;
+  unsigned range_guard = 2;
+  unsigned range_train = 8;
+  unsigned doppler_guard = 2;
+  unsigned doppler_train = 4;
+  uint16_t range_scale = 0x800;
+  uint16_t doppler_scale = 0x800;
+  unsigned list_depth = 1024;
+  uint64_t list_base[2] = {0x0020000000ull, 0x0020100000ull};
+
+  // Tables, not shadowed. The taper reads 0 after a core reset. Tables 0,
+  // 2 and 3 are not reset, and the values here are only the model's start.
   uint16_t range_window[kRangeWindowEntries];
   uint16_t taper[kTaperEntries];
+  uint16_t doppler_window[kDopplerTableEntries];
+  uint16_t cfar_weight[kWeightTableEntries];
 
   unsigned fft_size() const { return 1u << log2_fft; }
   unsigned chirps_per_slot() const { return 1u << log2_chirps; }
@@ -95,6 +117,8 @@ struct Config {
   void write_register(uint32_t address, uint32_t value);
   uint32_t read_register(uint32_t address) const;
   std::vector<std::pair<uint32_t, uint32_t>> register_writes() const;
+  // BACKEND to LIST_B_BASE, kept apart because only the full build has them
+  std::vector<std::pair<uint32_t, uint32_t>> backend_register_writes() const;
 
   // Empty when APPLY would take the set, else the first rule broken
   std::string check(Build build) const;
