@@ -136,50 +136,30 @@ with the last pair of each block. The range datapath does not use it. It is kept
 Design figures
 ~~~~~~~~~~~~~~
 
-The design sweep ran this arithmetic, with round half up at every rounding point, against NumPy float64 on the same 16-bit input. SQNR is the signal energy over the error energy summed over all N bins of Y\ :sub:`k` 2\ :sup:`E`. Tones are e\ :sup:`j(2 pi f n / N + phi)` with amplitude 32767 10\ :sup:`level/20`, rounded half up to integers, with a random phase phi. The project's own figures come from the model and the RTL.
+``make target3`` runs the RTL core at N = 1,024 on -6 dBFS tones and compares X\ :sub:`k` 2\ :sup:`e_k` of every bin with a float64 DFT of the same 16-bit input. SQNR is the signal energy over the error energy summed over all N bins. Tones are e\ :sup:`j(2 pi f n / N + phi)` with amplitude 16422 (32767 at -6 dB, rounded half up) and a random phase phi. One third are bin-centred, one third lie within 0.05 bin of a bin centre and one third are at a random frequency. The Hann rows apply a periodic Hann window (entries floor(32768 (1/2 - cos(2 pi n / N) / 2) + 1/2)) by the window step of the range datapath and compare with float64 of the windowed input.
 
-.. list-table:: N = 1,024, window at unity, 400 tones per cell, minimum / median in dB
+.. list-table:: ``make target3``, N = 1,024, -6 dBFS, 1,200 tones per window, minimum / median in dB
    :header-rows: 1
 
-   * - Level
+   * - Window
      - Bin-centred
      - Within 0.05 bin
      - Random f
-     - Format floor (minimum)
-   * - 0 dBFS
-     - 87.2 / 90.1
-     - 78.3 / 79.4
-     - 78.4 / 79.3
-     - 78.9
-   * - -6 dBFS
-     - 82.6 / 85.7
-     - 71.5 / 78.7
-     - 78.0 / 78.8
-     - 71.8
-   * - -10 dBFS
-     - 83.0 / 84.9
-     - 73.8 / 75.5
-     - 74.4 / 75.7
-     - 74.2
-   * - -20 dBFS
-     - 81.8 / 84.1
-     - 77.1 / 77.6
-     - 77.0 / 77.5
-     - 77.6
-   * - -30 dBFS
-     - 78.0 / 83.5
-     - 73.4 / 78.6
-     - 73.4 / 79.0
-     - 73.9
-   * - -40 dBFS
-     - 80.0 / 83.0
-     - 75.2 / 75.7
-     - 75.3 / 80.1
-     - 75.8
+     - All
+   * - unity
+     - 82.54 / 87.29
+     - 81.92 / 84.53
+     - 82.48 / 84.73
+     - 81.92 / 85.04
+   * - Hann
+     - 79.97 / 82.71
+     - 80.12 / 81.05
+     - 80.18 / 81.19
+     - 79.97 / 81.30
 
-The format floor is the SQNR of the exact DFT rounded half up to the output format (18-bit mantissas and the best single E), for the worst tone of the same row. A further 3,000 tones at -6 dBFS (one third bin-centred, one third within 0.05 bin, one third random) gave a minimum of 72.2 dB, a 1st percentile of 74.5 dB and a median of 78.8 dB. Gaussian noise of 300 to 7,300 rms gave 77.9 dB at minimum and 79.0 dB median. At N = 256 every cell lies between 78.4 and 90.8 dB. With a periodic Hann window (entries floor(32768 (1/2 - cos(2 pi n / N) / 2) + 1/2)) the -6 dBFS tones give 79.1 dB minimum and 79.8 dB median against float64 of the windowed 16-bit input.
+Every one of the 2,400 blocks matched the reference of this note bit for bit, so the figures are those of the specified arithmetic. The worst unity tone (f = 679.03 bins) keeps bin exponents from -5 to 8.
 
-Note that the 18-bit output format sets the floor, not the internal arithmetic. The worst tones lie within 0.05 bin of a bin centre with the peak on the I or Q axis just above a power of two, so E steps up and the peak keeps only 17 bits of magnitude. The leakage bins then all carry nearly the same fractional part, and their rounding errors add up instead of averaging. For the worst of the 3,000 tones (72.2 dB, f = 272.018 bins) the exact DFT rounded to the format gives 72.7 dB, and the error before alignment alone gives 83.2 dB. For comparison, one bit per stage after the same input normalization gives 65.5 dB minimum and 66.4 dB median on the 3,000 tones. Normalizing every stage instead of only those with M <= 64 raises the median by 0.7 dB and leaves the minimum and the 1st percentile within 0.05 dB, which does not justify the extra delay memory of about N words.
+The earlier output format aligned every bin to E with a second rounding to 18 bits. For tones within 0.05 bin of a bin centre whose peak lies just above a power of two, that rounding left the peak with 17 bits of magnitude and the leakage bins with nearly equal rounding errors, which gave 71.2 dB at minimum on the same 1,200 unity tones. Keeping e\ :sub:`k` removes that floor, and the core's own error remains.
 
 Core ports and timing
 ---------------------

@@ -46,7 +46,7 @@ Running
 Tone SQNR
 ---------
 
-The figure is the SQNR of the design's output, aligned as Y\ :sub:`k` 2\ :sup:`E`, against a direct float64 DFT of the same 16-bit input, summed over all bins. Tones have amplitude 16422 (32767 at -6 dB, rounded half up) and a random phase, and one third each are bin-centred, within 0.05 bin and at a random frequency. The Hann rows apply the periodic Hann window by the window step of :doc:`fft` and use the unwindowed hint. The target is a minimum of 72 dB.
+The figure is the SQNR of the design's output as the range datapath hands it to the cube conversion, X\ :sub:`k` 2\ :sup:`e_k` with each bin's own exponent, against a direct float64 DFT of the same 16-bit input, summed over all bins. Tones have amplitude 16422 (32767 at -6 dB, rounded half up) and a random phase, and one third each are bin-centred, within 0.05 bin and at a random frequency. The Hann rows apply the periodic Hann window by the window step of :doc:`fft` and use the unwindowed hint. The target is a minimum of 72 dB for every tone, and the case fails below it or when any block differs from the reference.
 
 .. list-table:: ``make target3``, 1,200 tones per window, minimum / median in dB
    :header-rows: 1
@@ -57,14 +57,14 @@ The figure is the SQNR of the design's output, aligned as Y\ :sub:`k` 2\ :sup:`E
      - Random f
      - All
    * - unity
-     - 81.96 / 86.17
-     - 71.18 / 78.66
-     - 74.40 / 78.74
-     - 71.18 / 78.84
+     - 82.54 / 87.29
+     - 81.92 / 84.53
+     - 82.48 / 84.73
+     - 81.92 / 85.04
    * - Hann
-     - 79.00 / 81.13
-     - 79.09 / 79.87
-     - 79.07 / 79.83
-     - 79.00 / 80.02
+     - 79.97 / 82.71
+     - 80.12 / 81.05
+     - 80.18 / 81.19
+     - 79.97 / 81.30
 
-All 2,400 blocks match the reference bit for bit, so the figures are those of the specified arithmetic. The worst unity tone (f = 480.9975, E = 8) has a format floor of 71.55 dB, which means that even the exact DFT rounded to 18-bit mantissas and one block exponent misses 72 dB for it. The 50 tones of the CI set happen to stay above 72 dB, with a minimum of 73.44 dB.
+All 2,400 blocks match the reference bit for bit. The worst unity tone is f = 679.0266 with bin exponents from -5 to 8, and the worst Hann tone is f = 2.0000. The 50 tones of the CI set (``fft10_target3``) give 82.62 dB at minimum with unity and 80.38 dB with Hann.

@@ -322,7 +322,7 @@ Figures summarize(std::vector<double> values) {
   return figures;
 }
 
-// SQNR of the design's aligned output against float64 at N = 1,024, -6 dBFS
+// SQNR of the design's output X_k 2^e_k against float64 at N = 1,024, -6 dBFS
 bool run_target3(Bench& bench, int tones) {
   constexpr unsigned kLog2Size = 10;
   constexpr unsigned kSize = 1u << kLog2Size;
@@ -369,10 +369,13 @@ bool run_target3(Bench& bench, int tones) {
     const Block& block = bench.blocks()[first + i];
     if (!block.checked) continue;
     if (block.exact) ++exact;
-    std::vector<Value> aligned(kSize);
-    for (unsigned r = 0; r < kSize; ++r)
-      aligned[reverse(r, kLog2Size)] = align(block.raw[r], block.raw_exponent[r], block.block_exponent);
-    const double sqnr = sqnr_db(block.stimulus.x, aligned, block.block_exponent);
+    std::vector<Value> bins(kSize);
+    std::vector<int> exponents(kSize);
+    for (unsigned r = 0; r < kSize; ++r) {
+      bins[reverse(r, kLog2Size)] = block.raw[r];
+      exponents[reverse(r, kLog2Size)] = block.raw_exponent[r];
+    }
+    const double sqnr = sqnr_db(block.stimulus.x, bins, exponents);
     const int window = plan[i].windowed ? 1 : 0;
     if (all[window].empty() || sqnr < *std::min_element(all[window].begin(), all[window].end()))
       worst[window] = i;
@@ -380,7 +383,8 @@ bool run_target3(Bench& bench, int tones) {
     all[window].push_back(sqnr);
   }
 
-  std::printf("Target 3: N = 1024, tone amplitude %.0f (-6 dBFS), design output Y 2^E against float64\n", amplitude);
+  std::printf("Target 3: N = 1024, tone amplitude %.0f (-6 dBFS), design output X_k 2^e_k against float64\n",
+              amplitude);
   std::printf("%-7s %-16s %6s %9s %9s\n", "window", "tones", "count", "min dB", "median dB");
   bool pass = exact == int(plan.size());
   for (int window = 0; window < 2; ++window) {
@@ -397,8 +401,9 @@ bool run_target3(Bench& bench, int tones) {
                 result.median, met ? "PASS" : "FAIL", kTarget);
     if (!all[window].empty()) {
       const Block& block = bench.blocks()[first + worst[window]];
-      std::printf("%-7s worst tone f = %.4f, E = %d, format floor of the same input %.2f dB\n", name,
-                  plan[worst[window]].frequency, block.block_exponent, format_floor_db(block.stimulus.x));
+      const auto span = std::minmax_element(block.raw_exponent.begin(), block.raw_exponent.end());
+      std::printf("%-7s worst tone f = %.4f, e_k from %d to %d, E = %d\n", name, plan[worst[window]].frequency,
+                  *span.first, *span.second, block.block_exponent);
     }
   }
   std::printf("bit-exact blocks %d of %zu\n", exact, plan.size());

@@ -216,41 +216,18 @@ std::vector<std::complex<double>> exact_dft(const std::vector<Value>& x) {
   return result;
 }
 
-double sqnr_db(const std::vector<Value>& x, const std::vector<Value>& aligned, int exponent) {
+double sqnr_db(const std::vector<Value>& x, const std::vector<Value>& bins, const std::vector<int>& exponents) {
   const auto reference = exact_dft(x);
-  const double step = std::ldexp(1.0, exponent);
   double signal = 0.0;
   double error = 0.0;
   for (size_t k = 0; k < x.size(); ++k) {
-    const std::complex<double> value(double(aligned[k].re) * step, double(aligned[k].im) * step);
+    const double step = std::ldexp(1.0, exponents[k]);
+    const std::complex<double> value(double(bins[k].re) * step, double(bins[k].im) * step);
     signal += std::norm(reference[k]);
     error += std::norm(value - reference[k]);
   }
   if (error == 0.0) return INFINITY;
   return 10.0 * std::log10(signal / error);
-}
-
-double format_floor_db(const std::vector<Value>& x) {
-  const auto reference = exact_dft(x);
-  const double top = std::ldexp(1.0, kWord - 1);
-  for (int exponent = kMinExponent; exponent < 64; ++exponent) {
-    const double step = std::ldexp(1.0, exponent);
-    double signal = 0.0;
-    double error = 0.0;
-    bool fits = true;
-    for (const auto& value : reference) {
-      const double re = std::floor(value.real() / step + 0.5);
-      const double im = std::floor(value.imag() / step + 0.5);
-      if (re >= top || re < -top || im >= top || im < -top) {
-        fits = false;
-        break;
-      }
-      signal += std::norm(value);
-      error += std::norm(std::complex<double>(re * step, im * step) - value);
-    }
-    if (fits) return error == 0.0 ? INFINITY : 10.0 * std::log10(signal / error);
-  }
-  return 0.0;
 }
 
 }  // namespace ctg::unit_fft

@@ -59,11 +59,7 @@ uint32_t hint_of(const std::vector<Value>& a);
 // Direct float64 DFT, sum over n of x[n] exp(-2 pi j n k / N)
 std::vector<std::complex<double>> exact_dft(const std::vector<Value>& x);
 
-// Energy over all bins of aligned 2^exponent against the exact DFT of x
-double sqnr_db(const std::vector<Value>& x, const std::vector<Value>& aligned, int exponent);
-
-// The exact DFT rounded half up to 18-bit mantissas with the smallest block
-// exponent that fits, the best the output format allows
-double format_floor_db(const std::vector<Value>& x);
+// Energy over all bins of bins[k] 2^exponents[k] against the exact DFT of x, in natural bin order
+double sqnr_db(const std::vector<Value>& x, const std::vector<Value>& bins, const std::vector<int>& exponents);
 
 }  // namespace ctg::unit_fft

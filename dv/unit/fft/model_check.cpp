@@ -27,7 +27,13 @@ int check_reference(Random& random) {
       const auto x = tone(size, 32767.0 * std::pow(10.0, -double(random.range(0, 40)) / 20.0),
                           random.uniform() * size, random.uniform() * 6.0);
       const Transform result = transform(x, log2_size, hint_of(x));
-      worst = std::min(worst, sqnr_db(x, result.aligned, result.exponent));
+      std::vector<Value> bins(size);
+      std::vector<int> exponents(size);
+      for (unsigned r = 0; r < size; ++r) {
+        bins[reverse(r, log2_size)] = result.raw[r];
+        exponents[reverse(r, log2_size)] = result.raw_exponent[r];
+      }
+      worst = std::min(worst, sqnr_db(x, bins, exponents));
     }
     std::printf("reference N=%u worst tone SQNR %.1f dB\n", 1u << log2_size, worst);
     if (worst < 65.0) ++failures;
@@ -72,6 +78,12 @@ int check_model(Random& random) {
                          std::to_string(seen.raw_exponent[r]);
           if (seen.aligned[r].re != expected.aligned[r].re || seen.aligned[r].im != expected.aligned[r].im)
             difference = "aligned bin " + std::to_string(r);
+          const unsigned k = reverse(unsigned(r), log2_size);
+          if (seen.bins.size() != expected.raw.size() || seen.bin_exponent.size() != expected.raw.size())
+            difference = "natural-order bins missing";
+          else if (seen.bins[k].re != expected.raw[r].re || seen.bins[k].im != expected.raw[r].im ||
+                   seen.bin_exponent[k] != expected.raw_exponent[r])
+            difference = "natural-order bin " + std::to_string(k);
         }
       }
       if (!difference.empty()) {
