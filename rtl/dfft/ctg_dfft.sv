@@ -1,0 +1,345 @@
+// Doppler unit: corner turn, Doppler FFT, in-place write-back and noncoherent integration.
+module ctg_dfft
+  import ctg_pkg::*;
+  import ctg_dfft_pkg::*;
+(
+    input  logic                                  clk,
+    // verilator lint_off SYNCASYNCNET
+    // The bound checkers read the reset in disable iff, which lint counts as a data use.
+    input  logic                                  rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  ctg_be_cfg_t                           seq_be_cfg,
+    input  ctg_be_frame_t                         seq_be_frame,
+    input  logic                                  seq_dfft_start,
+    input  logic                                  seq_be_abort,
+    output logic                                  dfft_seq_done,
+    output logic                                  dfft_seq_idle,
+    output logic                                  dfft_seq_busy,
+    input  logic                                  seq_dfft_table_req,
+    input  logic                                  seq_dfft_table_write,
+    input  logic              [WINDOW_INDEX_W-1:0] seq_dfft_table_index,
+    input  logic              [      WINDOW_W-1:0] seq_dfft_table_wdata,
+    output logic                                  dfft_seq_table_rvalid,
+    output logic              [      WINDOW_W-1:0] dfft_seq_table_rdata,
+    output logic                                  dfft_cube_rd_req_valid,
+    input  logic                                  dfft_cube_rd_req_ready,
+    output ctg_cube_rd_req_t                      dfft_cube_rd_req,
+    input  logic                                  cube_dfft_rd_beat_valid,
+    input  ctg_cube_rd_beat_t                     cube_dfft_rd_beat,
+    output logic                                  dfft_cube_wb_valid,
+    input  logic                                  dfft_cube_wb_ready,
+    output ctg_cube_wb_t                          dfft_cube_wb,
+    output logic                                  dfft_cfar_cell_valid,
+    input  logic                                  dfft_cfar_cell_ready,
+    output ctg_rd_cell_t                          dfft_cfar_cell
+);
+
+  // Settings of the frame
+  logic [   LOG2_SIZE_W-1:0] log2_chirps;
+  logic [        PAIR_W-1:0] last_pair;
+
+  // Phase control
+  logic                      running_q;
+  logic                      writeback_seen_q;
+  logic                      map_seen_q;
+  logic                      done_q;
+  logic                      idle_q;
+  logic                      units_idle;
+
+  // Between submodules
+  logic                      fetch_feed_segment_ready;
+  logic                      feed_fetch_slot_free;
+  logic                      writeback_feed_slot_free;
+  logic                      nci_feed_buffer_free;
+  logic                      ring_wr_en;
+  logic                      ring_wr_bank;
+  logic                      ring_wr_half;
+  logic [    RING_ROW_W-1:0] ring_wr_row;
+  logic [   RING_WORD_W-1:0] ring_wr_data;
+  logic                      hint_wr_en;
+  logic [   RING_SLOT_W-1:0] hint_wr_slot;
+  logic [   HINT_WORD_W-1:0] hint_wr_data;
+  logic                      ring_rd_en;
+  logic                      ring_rd_half;
+  logic [    RING_ROW_W-1:0] ring_rd_row;
+  logic [1:0][RING_WORD_W-1:0] ring_rd_data;
+  logic                      hint_rd_en;
+  logic [   RING_SLOT_W-1:0] hint_rd_slot;
+  logic [   HINT_WORD_W-1:0] hint_rd_data;
+  logic                      feed_window_valid;
+  logic [WINDOW_INDEX_W-1:0] feed_window_index_low;
+  logic [WINDOW_INDEX_W-1:0] feed_window_index_high;
+  logic [1:0][  WINDOW_W-1:0] window_feed_data;
+  logic                      table_collision;
+
+  logic                                      feed_core_valid;
+  logic                                      feed_core_first;
+  logic [                    SAMPLE_W-2:0]   feed_core_magnitude;
+  ctg_fft_pkg::ctg_fft_sample_t [1:0]        feed_core_data;
+  logic                                      core_scale_valid;
+  logic                                      core_first;
+  logic                                      core_last;
+  logic [                 LOG2_SIZE_W-1:0]   core_log2_size;
+  ctg_fft_pkg::ctg_fft_word_t [1:0]          core_scale_data;
+  logic signed [ctg_fft_pkg::SUB_EXP_W-1:0]  core_scale_exponent;
+  logic signed [ctg_fft_pkg::BLOCK_EXP_W-1:0] core_block_exponent;
+
+  logic                          scale_valid;
+  logic [1:0][Z_W-1:0]           scale_z;
+  logic [LANE_W-1:0]             scale_lane;
+  logic                          scale_bin;
+  logic [LOG2_LOOPS_MAX-2:0]     scale_index;
+  logic [STAGE_ROW_W-1:0]        scale_stage_row;
+  logic [NCI_BUFFER_W-1:0]       scale_nci_buffer;
+  logic                          scale_nci_first;
+  logic                          scale_pair_end;
+  logic                          scale_writeback_segment_done;
+
+  logic                          fetch_idle;
+  logic                          feed_busy;
+  logic                          feed_idle;
+  logic                          writeback_done;
+  logic                          writeback_idle;
+  logic                          nci_done;
+  logic                          nci_idle;
+  logic                          unused_core;
+
+  // SETTINGS
+  assign log2_chirps = seq_be_cfg.log2_chirps;
+  assign last_pair   = PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
+
+  // PHASE CONTROL
+  // The phase ends when the last write-back record and the last map cell have been taken.
+  // An abort ends it once nothing of the unit is in flight.
+  assign units_idle = fetch_idle && feed_idle && writeback_idle && nci_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q        <= 1'b0;
+      writeback_seen_q <= 1'b0;
+      map_seen_q       <= 1'b0;
+      done_q           <= 1'b0;
+      idle_q           <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      idle_q <= !running_q && !seq_dfft_start && units_idle;
+      if (seq_dfft_start) begin
+        running_q        <= 1'b1;
+        writeback_seen_q <= 1'b0;
+        map_seen_q       <= 1'b0;
+      end else if (running_q) begin
+        if (writeback_done) begin
+          writeback_seen_q <= 1'b1;
+        end
+        if (nci_done) begin
+          map_seen_q <= 1'b1;
+        end
+        if (seq_be_abort) begin
+          running_q <= !units_idle;
+        end else if ((writeback_seen_q || writeback_done) && (map_seen_q || nci_done)) begin
+          running_q <= 1'b0;
+          done_q    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dfft_seq_done = done_q;
+  assign dfft_seq_idle = idle_q;
+  assign dfft_seq_busy = running_q;
+
+  // FETCH AND RING
+  ctg_dfft_fetch u_fetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .start                   (seq_dfft_start),
+      .abort                   (seq_be_abort),
+      .buffer                  (seq_be_frame.buffer),
+      .num_slots               (seq_be_cfg.num_slots),
+      .log2_chirps             (log2_chirps),
+      .last_pair               (last_pair),
+      .dfft_cube_rd_req_valid  (dfft_cube_rd_req_valid),
+      .dfft_cube_rd_req_ready  (dfft_cube_rd_req_ready),
+      .dfft_cube_rd_req        (dfft_cube_rd_req),
+      .cube_dfft_rd_beat_valid (cube_dfft_rd_beat_valid),
+      .cube_dfft_rd_beat       (cube_dfft_rd_beat),
+      .feed_fetch_slot_free    (feed_fetch_slot_free),
+      .fetch_feed_segment_ready(fetch_feed_segment_ready),
+      .ring_wr_en              (ring_wr_en),
+      .ring_wr_bank            (ring_wr_bank),
+      .ring_wr_half            (ring_wr_half),
+      .ring_wr_row             (ring_wr_row),
+      .ring_wr_data            (ring_wr_data),
+      .hint_wr_en              (hint_wr_en),
+      .hint_wr_slot            (hint_wr_slot),
+      .hint_wr_data            (hint_wr_data),
+      .fetch_idle              (fetch_idle)
+  );
+
+  ctg_dfft_ring u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring_wr_en  (ring_wr_en),
+      .ring_wr_bank(ring_wr_bank),
+      .ring_wr_half(ring_wr_half),
+      .ring_wr_row (ring_wr_row),
+      .ring_wr_data(ring_wr_data),
+      .hint_wr_en  (hint_wr_en),
+      .hint_wr_slot(hint_wr_slot),
+      .hint_wr_data(hint_wr_data),
+      .ring_rd_en  (ring_rd_en),
+      .ring_rd_half(ring_rd_half),
+      .ring_rd_row (ring_rd_row),
+      .ring_rd_data(ring_rd_data),
+      .hint_rd_en  (hint_rd_en),
+      .hint_rd_slot(hint_rd_slot),
+      .hint_rd_data(hint_rd_data)
+  );
+
+  // WINDOW TABLE
+  ctg_dfft_window u_window (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_dfft_table_req    (seq_dfft_table_req),
+      .seq_dfft_table_write  (seq_dfft_table_write),
+      .seq_dfft_table_index  (seq_dfft_table_index),
+      .seq_dfft_table_wdata  (seq_dfft_table_wdata),
+      .dfft_seq_table_rvalid (dfft_seq_table_rvalid),
+      .dfft_seq_table_rdata  (dfft_seq_table_rdata),
+      .feed_window_valid     (feed_window_valid),
+      .feed_window_index_low (feed_window_index_low),
+      .feed_window_index_high(feed_window_index_high),
+      .window_feed_data      (window_feed_data),
+      .table_collision       (table_collision)
+  );
+
+  // FEED
+  ctg_dfft_feed u_feed (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .start                   (seq_dfft_start),
+      .abort                   (seq_be_abort),
+      .num_slots               (seq_be_cfg.num_slots),
+      .log2_chirps             (log2_chirps),
+      .last_pair               (last_pair),
+      .window_en               (seq_be_cfg.window_en),
+      .fetch_feed_segment_ready(fetch_feed_segment_ready),
+      .feed_fetch_slot_free    (feed_fetch_slot_free),
+      .writeback_feed_slot_free(writeback_feed_slot_free),
+      .nci_feed_buffer_free    (nci_feed_buffer_free),
+      .ring_rd_en              (ring_rd_en),
+      .ring_rd_half            (ring_rd_half),
+      .ring_rd_row             (ring_rd_row),
+      .ring_rd_data            (ring_rd_data),
+      .hint_rd_en              (hint_rd_en),
+      .hint_rd_slot            (hint_rd_slot),
+      .hint_rd_data            (hint_rd_data),
+      .feed_window_valid       (feed_window_valid),
+      .feed_window_index_low   (feed_window_index_low),
+      .feed_window_index_high  (feed_window_index_high),
+      .window_feed_data        (window_feed_data),
+      .feed_core_valid         (feed_core_valid),
+      .feed_core_first         (feed_core_first),
+      .feed_core_magnitude     (feed_core_magnitude),
+      .feed_core_data          (feed_core_data),
+      .feed_busy               (feed_busy),
+      .feed_idle               (feed_idle)
+  );
+
+  // FFT CORE
+  ctg_fft_core #(
+      .LOG2_MIN(LOG2_LOOPS_MIN),
+      .LOG2_MAX(LOG2_LOOPS_MAX)
+  ) u_core (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (feed_core_valid),
+      .in_first          (feed_core_first),
+      .in_log2_size      (log2_chirps),
+      .in_magnitude      (feed_core_magnitude),
+      .in_data           (feed_core_data),
+      .out_valid         (core_scale_valid),
+      .out_first         (core_first),
+      .out_last          (core_last),
+      .out_log2_size     (core_log2_size),
+      .out_data          (core_scale_data),
+      .out_exponent      (core_scale_exponent),
+      .out_block_exponent(core_block_exponent)
+  );
+
+  // The block exponent and the block flags are not needed, because the output side counts
+  // pairs and every pair carries its own exponent.
+  assign unused_core = ^{core_first, core_last, core_log2_size, core_block_exponent, feed_busy,
+                         table_collision};
+
+  // DOPPLER SCALE
+  ctg_dfft_scale u_scale (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .start                       (seq_dfft_start),
+      .num_slots                   (seq_be_cfg.num_slots),
+      .log2_chirps                 (log2_chirps),
+      .doppler_shift               (seq_be_cfg.doppler_shift),
+      .core_scale_valid            (core_scale_valid),
+      .core_scale_data             (core_scale_data),
+      .core_scale_exponent         (core_scale_exponent),
+      .scale_valid                 (scale_valid),
+      .scale_z                     (scale_z),
+      .scale_lane                  (scale_lane),
+      .scale_bin                   (scale_bin),
+      .scale_index                 (scale_index),
+      .scale_stage_row             (scale_stage_row),
+      .scale_nci_buffer            (scale_nci_buffer),
+      .scale_nci_first             (scale_nci_first),
+      .scale_pair_end              (scale_pair_end),
+      .scale_writeback_segment_done(scale_writeback_segment_done)
+  );
+
+  // WRITE-BACK
+  ctg_dfft_writeback u_writeback (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .start                       (seq_dfft_start),
+      .abort                       (seq_be_abort),
+      .buffer                      (seq_be_frame.buffer),
+      .num_slots                   (seq_be_cfg.num_slots),
+      .log2_chirps                 (log2_chirps),
+      .last_pair                   (last_pair),
+      .scale_valid                 (scale_valid),
+      .scale_z                     (scale_z),
+      .scale_lane                  (scale_lane),
+      .scale_stage_row             (scale_stage_row),
+      .scale_writeback_segment_done(scale_writeback_segment_done),
+      .writeback_feed_slot_free    (writeback_feed_slot_free),
+      .dfft_cube_wb_valid          (dfft_cube_wb_valid),
+      .dfft_cube_wb_ready          (dfft_cube_wb_ready),
+      .dfft_cube_wb                (dfft_cube_wb),
+      .writeback_done              (writeback_done),
+      .writeback_idle              (writeback_idle)
+  );
+
+  // NONCOHERENT INTEGRATION
+  ctg_dfft_nci u_nci (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (seq_dfft_start),
+      .abort               (seq_be_abort),
+      .log2_chirps         (log2_chirps),
+      .last_pair           (last_pair),
+      .nci_shift           (seq_be_cfg.nci_shift),
+      .scale_valid         (scale_valid),
+      .scale_z             (scale_z),
+      .scale_bin           (scale_bin),
+      .scale_index         (scale_index),
+      .scale_nci_buffer    (scale_nci_buffer),
+      .scale_nci_first     (scale_nci_first),
+      .scale_pair_end      (scale_pair_end),
+      .nci_feed_buffer_free(nci_feed_buffer_free),
+      .dfft_cfar_cell_valid(dfft_cfar_cell_valid),
+      .dfft_cfar_cell_ready(dfft_cfar_cell_ready),
+      .dfft_cfar_cell      (dfft_cfar_cell),
+      .nci_done            (nci_done),
+      .nci_idle            (nci_idle)
+  );
+
+endmodule

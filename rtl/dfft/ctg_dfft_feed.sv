@@ -1,0 +1,338 @@
+// FFT feed: reads each channel of a segment from the ring, decodes, windows and presents it to the core.
+module ctg_dfft_feed
+  import ctg_pkg::*;
+  import ctg_fft_pkg::ctg_fft_sample_t;
+  import ctg_dfft_pkg::*;
+(
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             start,
+    input  logic                                             abort,
+    input  logic            [     SLOT_W-1:0]                num_slots,
+    input  logic            [LOG2_SIZE_W-1:0]                log2_chirps,
+    input  logic            [     PAIR_W-1:0]                last_pair,
+    input  logic                                             window_en,
+    input  logic                                             fetch_feed_segment_ready,
+    output logic                                             feed_fetch_slot_free,
+    input  logic                                             writeback_feed_slot_free,
+    input  logic                                             nci_feed_buffer_free,
+    output logic                                             ring_rd_en,
+    output logic                                             ring_rd_half,
+    output logic            [ RING_ROW_W-1:0]                ring_rd_row,
+    input  logic            [            1:0][RING_WORD_W-1:0] ring_rd_data,
+    output logic                                             hint_rd_en,
+    output logic            [RING_SLOT_W-1:0]                hint_rd_slot,
+    input  logic            [HINT_WORD_W-1:0]                hint_rd_data,
+    output logic                                             feed_window_valid,
+    output logic            [WINDOW_INDEX_W-1:0]             feed_window_index_low,
+    output logic            [WINDOW_INDEX_W-1:0]             feed_window_index_high,
+    input  logic            [            1:0][   WINDOW_W-1:0] window_feed_data,
+    output logic                                             feed_core_valid,
+    output logic                                             feed_core_first,
+    output logic            [ SAMPLE_W-2:0]                  feed_core_magnitude,
+    output ctg_fft_sample_t [            1:0]                feed_core_data,
+    output logic                                             feed_busy,  // a segment is being read
+    output logic                                             feed_idle
+);
+
+  localparam int unsigned PAIR_INDEX_W = LOG2_LOOPS_MAX - 1;
+  localparam int unsigned PRODUCT_W = SAMPLE_W + WINDOW_W + 1;
+
+  // Position
+  logic                    active_q;
+  logic [      PAIR_W-1:0] pair_q;
+  logic [      SLOT_W-1:0] slot_q;
+  logic [   CHANNEL_W-1:0] channel_q;
+  logic [PAIR_INDEX_W-1:0] index_q;
+  logic [  RING_ROW_W-1:0] row_base_q;
+  logic [ RING_SLOT_W-1:0] hint_slot_q;
+
+  // Credits
+  logic [ RING_SLOT_W-1:0] ready_q;
+  logic [STAGE_SLOT_W-1:0] stage_credit_q;
+  logic [NCI_BUFFER_W-1:0] nci_credit_q;
+
+  logic [PAIR_INDEX_W-1:0] last_index;
+  logic [  RING_ROW_W-1:0] half_rows;
+  logic [ RING_SLOT_W-1:0] ring_slots;
+  logic                    segment_start;
+  logic                    segment_go;
+  logic                    issue;
+  logic                    channel_end;
+  logic                    segment_end;
+  logic                    run_end;
+
+  // Pipeline
+  logic [1:0]                   valid_f;
+  logic [1:0]                   first_f;
+  logic [1:0]                   segment_first_f;
+  logic [1:0][  CHANNEL_W-1:0]  channel_f;
+  logic                         valid_s3;
+  logic                         first_s3;
+  logic [1:0][    MANT_W-1:0]   in_phase_s3;
+  logic [1:0][    MANT_W-1:0]   quadrature_s3;
+  logic [1:0][    GEXP_W-1:0]   exponent_s3;
+  logic [ HINT_LEN_W-1:0]       length_s3;
+  logic [HINT_WORD_W-1:0]       hint_q;
+  logic                         valid_s4;
+  logic                         first_s4;
+  ctg_fft_sample_t [1:0]        sample_s4;
+  logic [1:0][WINDOW_W:0]       weight_s4;
+  logic [ HINT_LEN_W-1:0]       length_s4;
+  logic                         valid_s5;
+  logic                         first_s5;
+  logic [1:0][1:0][PRODUCT_W-1:0] product_s5;  // [sample][I, Q]
+  logic [ HINT_LEN_W-1:0]       length_s5;
+  logic                         valid_s6;
+  logic                         first_s6;
+  ctg_fft_sample_t [1:0]        sample_s6;
+  logic [ HINT_LEN_W-1:0]       length_s6;
+  logic [   SETTLE_W-1:0]       settle_q;
+
+  // SIZES
+  assign last_index = PAIR_INDEX_W'((1 << (log2_chirps - 1)) - 1);
+  assign half_rows  = RING_ROW_W'(1 << (log2_chirps - 1));
+  assign ring_slots = RING_SLOT_W'(RING_RECORDS >> log2_chirps);
+
+  // ISSUE
+  // A segment starts only when it is in the ring, a staging slot is free and, for the first
+  // segment of a pair, an integration buffer is free. Within a segment the channels follow
+  // without a gap, and an abort stops the feed at a block boundary because the core cannot
+  // take a partial block.
+  assign segment_start = (channel_q == '0) && (index_q == '0);
+  assign segment_go    = (ready_q != '0) && (stage_credit_q != '0) &&
+                         ((slot_q != '0) || (nci_credit_q != '0));
+  assign issue         = active_q && (segment_start ? (segment_go && !abort) :
+                                      ((index_q != '0) || !abort));
+  assign channel_end   = (index_q == last_index);
+  assign segment_end   = channel_end && (channel_q == CHANNEL_W'(CHANNELS - 1));
+  assign run_end       = segment_end && (pair_q == '0) && (slot_q == num_slots - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q    <= 1'b0;
+      pair_q      <= '0;
+      slot_q      <= '0;
+      channel_q   <= '0;
+      index_q     <= '0;
+      row_base_q  <= '0;
+      hint_slot_q <= '0;
+    end else if (start) begin
+      active_q    <= 1'b1;
+      pair_q      <= last_pair;
+      slot_q      <= '0;
+      channel_q   <= '0;
+      index_q     <= '0;
+      row_base_q  <= '0;
+      hint_slot_q <= '0;
+    end else if (issue) begin
+      index_q <= channel_end ? '0 : index_q + 1'b1;
+      if (channel_end) begin
+        channel_q <= channel_q + 1'b1;
+      end
+      if (segment_end) begin
+        row_base_q  <= (row_base_q + half_rows == RING_ROW_W'(RING_ROWS)) ? '0 : row_base_q + half_rows;
+        hint_slot_q <= (hint_slot_q == ring_slots - 1'b1) ? '0 : hint_slot_q + 1'b1;
+        if (run_end) begin
+          active_q <= 1'b0;
+        end else if (slot_q == num_slots - 1'b1) begin
+          slot_q <= '0;
+          pair_q <= pair_q - 1'b1;
+        end else begin
+          slot_q <= slot_q + 1'b1;
+        end
+      end
+    end else if (abort && (index_q == '0)) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  // CREDITS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q        <= '0;
+      stage_credit_q <= '0;
+      nci_credit_q   <= '0;
+    end else if (start) begin
+      ready_q        <= '0;
+      stage_credit_q <= STAGE_SLOT_W'(STAGE_ROWS >> log2_chirps);
+      nci_credit_q   <= NCI_BUFFER_W'(NCI_BUFFERS);
+    end else begin
+      if (fetch_feed_segment_ready != (issue && segment_start)) begin
+        ready_q <= fetch_feed_segment_ready ? ready_q + 1'b1 : ready_q - 1'b1;
+      end
+      if (writeback_feed_slot_free != (issue && segment_start)) begin
+        stage_credit_q <= writeback_feed_slot_free ? stage_credit_q + 1'b1 : stage_credit_q - 1'b1;
+      end
+      if (nci_feed_buffer_free != (issue && segment_start && (slot_q == '0))) begin
+        nci_credit_q <= nci_feed_buffer_free ? nci_credit_q + 1'b1 : nci_credit_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_fetch_slot_free <= 1'b0;
+    end else begin
+      feed_fetch_slot_free <= issue && segment_end;
+    end
+  end
+
+  // RING, HINT AND WINDOW READS
+  assign ring_rd_en             = issue;
+  assign ring_rd_half           = channel_q[CHANNEL_W-1];
+  assign ring_rd_row            = row_base_q + RING_ROW_W'(index_q);
+  assign hint_rd_en             = issue && segment_start;
+  assign hint_rd_slot           = hint_slot_q;
+  assign feed_window_valid      = issue && window_en;
+  assign feed_window_index_low  = WINDOW_INDEX_W'(index_q);
+  assign feed_window_index_high = WINDOW_INDEX_W'(index_q) | WINDOW_INDEX_W'(half_rows);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_f <= '0;
+    end else begin
+      valid_f <= {valid_f[0], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_f         <= {first_f[0], index_q == '0};
+    segment_first_f <= {segment_first_f[0], segment_start};
+    channel_f       <= {channel_f[0], channel_q};
+  end
+
+  // LANE SELECT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_f[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_f[1] && segment_first_f[1]) begin
+      hint_q <= hint_rd_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_f[1]) begin
+      logic [LANE_W-1:0]      lane;
+      logic [HINT_WORD_W-1:0] hint;
+      lane = channel_f[1][LANE_W-1:0];
+      hint = segment_first_f[1] ? hint_rd_data : hint_q;
+      for (int k = 0; k < 2; k++) begin
+        in_phase_s3[k]   <= ring_rd_data[k][16*lane+:8];
+        quadrature_s3[k] <= ring_rd_data[k][16*lane+8+:8];
+        exponent_s3[k]   <= ring_rd_data[k][BEAT_W+:GEXP_W];
+      end
+      first_s3  <= first_f[1];
+      length_s3 <= hint[HINT_LEN_W*channel_f[1]+:HINT_LEN_W];
+    end
+  end
+
+  // DECODE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      for (int k = 0; k < 2; k++) begin
+        logic [GEXP_W-1:0] shift;
+        shift             = (exponent_s3[k] > GEXP_W'(8)) ? GEXP_W'(8) : exponent_s3[k];
+        sample_s4[k].re <= $signed(SAMPLE_W'($signed(in_phase_s3[k]))) <<< shift;
+        sample_s4[k].im <= $signed(SAMPLE_W'($signed(quadrature_s3[k]))) <<< shift;
+      end
+      first_s4  <= first_s3;
+      length_s4 <= length_s3;
+    end
+  end
+
+  // Window data arrives in the decode cycle. With the window off every weight is unity,
+  // which passes the sample through the rounding exactly.
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      for (int k = 0; k < 2; k++) begin
+        if (!window_en || ({1'b0, window_feed_data[k]} > WINDOW_UNITY)) begin
+          weight_s4[k] <= WINDOW_UNITY;
+        end else begin
+          weight_s4[k] <= {1'b0, window_feed_data[k]};
+        end
+      end
+    end
+  end
+
+  // WINDOW PRODUCT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      for (int k = 0; k < 2; k++) begin
+        product_s5[k][0] <= sample_s4[k].re * $signed({1'b0, weight_s4[k]});
+        product_s5[k][1] <= sample_s4[k].im * $signed({1'b0, weight_s4[k]});
+      end
+      first_s5  <= first_s4;
+      length_s5 <= length_s4;
+    end
+  end
+
+  // ROUND
+  function automatic logic [SAMPLE_W-1:0] round_window(input logic signed [PRODUCT_W-1:0] value);
+    logic signed [PRODUCT_W-1:0] rounded;
+    rounded = (value + PRODUCT_W'(1 << 14)) >>> 15;
+    return rounded[SAMPLE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      for (int k = 0; k < 2; k++) begin
+        sample_s6[k].re <= round_window(product_s5[k][0]);
+        sample_s6[k].im <= round_window(product_s5[k][1]);
+      end
+      first_s6  <= first_s5;
+      length_s6 <= length_s5;
+    end
+  end
+
+  assign feed_core_valid     = valid_s6;
+  assign feed_core_first     = valid_s6 && first_s6;
+  assign feed_core_magnitude = (SAMPLE_W - 1)'((1 << length_s6) - 1);
+  assign feed_core_data      = sample_s6;
+
+  // SETTLING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (valid_s6) begin
+      settle_q <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign feed_busy = active_q && !segment_start;
+  assign feed_idle = !active_q && (valid_f == '0) && !valid_s3 && !valid_s4 && !valid_s5 &&
+                     !valid_s6 && (settle_q == '0);
+
+endmodule

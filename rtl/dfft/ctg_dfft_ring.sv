@@ -1,0 +1,76 @@
+// Corner-turn ring of 3,072 half-record pairs and the hint of every segment slot.
+module ctg_dfft_ring
+  import ctg_pkg::*;
+  import ctg_dfft_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      ring_wr_en,
+    input  logic                                      ring_wr_bank,
+    input  logic                                      ring_wr_half,
+    input  logic [     RING_ROW_W-1:0]                ring_wr_row,
+    input  logic [    RING_WORD_W-1:0]                ring_wr_data,
+    input  logic                                      hint_wr_en,
+    input  logic [    RING_SLOT_W-1:0]                hint_wr_slot,
+    input  logic [    HINT_WORD_W-1:0]                hint_wr_data,
+    input  logic                                      ring_rd_en,
+    input  logic                                      ring_rd_half,
+    input  logic [     RING_ROW_W-1:0]                ring_rd_row,
+    output logic [                1:0][RING_WORD_W-1:0] ring_rd_data,  // 2 cycles on, by bank
+    input  logic                                      hint_rd_en,
+    input  logic [    RING_SLOT_W-1:0]                hint_rd_slot,
+    output logic [    HINT_WORD_W-1:0]                hint_rd_data  // 2 cycles on
+);
+
+  logic [1:0][1:0][RING_WORD_W-1:0] bank_data;  // [bank][half]
+  logic [1:0]                       half_q;
+
+  // RING BANKS
+  // Bank 0 holds loops below Nc / 2 and bank 1 the rest, so records k and k + Nc / 2 of a
+  // segment are read in one cycle. Each bank is split into the two halves of a record,
+  // which are the two bins of a channel.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      ctg_ram_1r1w #(
+          .WIDTH       (RING_WORD_W),
+          .DEPTH       (RING_ROWS),
+          .READ_LATENCY(2)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (ring_wr_en && (ring_wr_bank == 1'(bank)) && (ring_wr_half == 1'(half))),
+          .wr_addr(ring_wr_row),
+          .wr_data(ring_wr_data),
+          .rd_en  (ring_rd_en && (ring_rd_half == 1'(half))),
+          .rd_addr(ring_rd_row),
+          .rd_data(bank_data[bank][half])
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q <= '0;
+    end else begin
+      half_q <= {half_q[0], ring_rd_half};
+    end
+  end
+
+  assign ring_rd_data[0] = bank_data[0][half_q[1]];
+  assign ring_rd_data[1] = bank_data[1][half_q[1]];
+
+  // HINTS
+  ctg_ram_1r1w #(
+      .WIDTH       (HINT_WORD_W),
+      .DEPTH       (RING_SLOTS_MAX),
+      .READ_LATENCY(2)
+  ) u_hint_ram (
+      .clk    (clk),
+      .wr_en  (hint_wr_en),
+      .wr_addr(hint_wr_slot),
+      .wr_data(hint_wr_data),
+      .rd_en  (hint_rd_en),
+      .rd_addr(hint_rd_slot),
+      .rd_data(hint_rd_data)
+  );
+
+endmodule

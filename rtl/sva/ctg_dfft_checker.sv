@@ -1,0 +1,143 @@
+// Checker bound to ctg_dfft.
+module ctg_dfft_checker
+  import ctg_pkg::*;
+  import ctg_dfft_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    seq_dfft_start,
+    input logic                    seq_be_abort,
+    input logic                    dfft_seq_done,
+    input logic                    dfft_seq_idle,
+    input logic                    dfft_seq_busy,
+    input logic                    dfft_cube_rd_req_valid,
+    input logic                    dfft_cube_rd_req_ready,
+    input ctg_cube_rd_req_t        dfft_cube_rd_req,
+    input logic                    cube_dfft_rd_beat_valid,
+    input logic                    dfft_cube_wb_valid,
+    input logic                    dfft_cube_wb_ready,
+    input ctg_cube_wb_t            dfft_cube_wb,
+    input logic                    dfft_cfar_cell_valid,
+    input logic                    dfft_cfar_cell_ready,
+    input ctg_rd_cell_t            dfft_cfar_cell,
+    input logic                    table_collision,
+    input logic                    fetch_idle,
+    input logic [             9:0] fetch_outstanding,
+    input logic [RING_SLOT_W-1:0]  fetch_credit,
+    input logic [RING_SLOT_W-1:0]  ring_slots,
+    input logic                    writeback_queue_valid,
+    input logic                    writeback_queue_ready,
+    input logic                    nci_queue_valid,
+    input logic                    nci_queue_ready,
+    input logic                    nci_accumulate_valid,
+    input logic [NCI_BUFFER_W-1:0] nci_accumulate_buffer,
+    input logic                    nci_drain_issue,
+    input logic [NCI_BUFFER_W-1:0] nci_drain_buffer,
+    input logic                    ring_wr_en,
+    input logic                    ring_rd_en,
+    input logic                    scale_valid,
+    input logic                    feed_core_valid
+);
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // CHANNEL RULES
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_cube_rd_req_t))
+  ) u_request_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dfft_cube_rd_req_valid),
+      .ready(dfft_cube_rd_req_ready),
+      .data (dfft_cube_rd_req)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_cube_wb_t))
+  ) u_writeback_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dfft_cube_wb_valid),
+      .ready(dfft_cube_wb_ready),
+      .data (dfft_cube_wb)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_rd_cell_t))
+  ) u_cell_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dfft_cfar_cell_valid),
+      .ready(dfft_cfar_cell_ready),
+      .data (dfft_cfar_cell)
+  );
+
+  // REQUESTS
+  a_request_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfft_cube_rd_req_valid |-> (dfft_cube_rd_req.beats != '0) &&
+                                 (dfft_cube_rd_req.beats <= SEGMENT_BEATS_W'(64)))
+  else $error("read request of no beats or more than a chunk");
+
+  a_exponent_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfft_cube_rd_req_valid && dfft_cube_rd_req.exponent_plane |->
+      (dfft_cube_rd_req.loop[4:0] == '0) && (dfft_cube_rd_req.beats == SEGMENT_BEATS_W'(1)))
+  else $error("exponent read not on a beat boundary");
+
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) cube_dfft_rd_beat_valid |-> fetch_outstanding != '0)
+  else $error("read beat with no request outstanding");
+
+  a_ring_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_busy |-> fetch_credit <= ring_slots)
+  else $error("ring slot credit above the slot count");
+
+  // QUEUES NEVER REFUSE
+  // Reads toward the write-back and map queues are issued only with room for them.
+  a_writeback_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_queue_valid |-> writeback_queue_ready)
+  else $error("write-back group lost at a full queue");
+
+  a_cell_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) nci_queue_valid |-> nci_queue_ready)
+  else $error("map cell lost at a full queue");
+
+  // INTEGRATION BUFFERS
+  a_nci_buffer_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nci_accumulate_valid && nci_drain_issue |-> nci_accumulate_buffer != nci_drain_buffer)
+  else $error("integration buffer drained while it accumulates");
+
+  // TABLE
+  a_table_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_collision)
+  else $error("table 2 read met a window read");
+
+  // PHASE
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_dfft_start |-> dfft_seq_idle && !seq_be_abort)
+  else $error("DOPPLER started while the unit was not idle");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_done |=> !dfft_seq_done)
+  else $error("done longer than one cycle");
+
+  a_done_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_done |-> !dfft_seq_idle)
+  else $error("done while idle");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfft_seq_idle |-> fetch_idle && !ring_wr_en && !ring_rd_en && !scale_valid && !feed_core_valid &&
+                        !dfft_cube_wb_valid && !dfft_cfar_cell_valid)
+  else $error("idle with work in flight");
+
+  a_busy_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_busy |-> !dfft_seq_idle)
+  else $error("busy and idle together");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
