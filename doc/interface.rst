@@ -562,7 +562,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
    * - 0x328, 0x32C
      - LIST_A_BASE
      - 0x00_2000_0000
-     - detection-list base for frames in cube buffer A, bits [4:0] read 0 (full)
+     - detection-list base for frames in cube buffer A, low word then [7:0] of the high word, bits [4:0] read 0 (full)
    * - 0x330, 0x334
      - LIST_B_BASE
      - 0x00_2010_0000
@@ -753,7 +753,7 @@ The detection list of a frame in buffer A is written at LIST_A_BASE, and of a fr
    * - 4 to 6
      - CUT power, the RD map word
    * - 7
-     - flags: [0] leading range side dropped at the map edge, [1] lagging range side dropped
+     - flags: [0] leading range side dropped at the map edge, [1] lagging range side dropped, both 0 when the range arm is off
    * - 8 to 11
      - CFAR estimate: the Doppler arm's when that arm is on, else the range arm's, else 0
    * - 12 to 31
