@@ -1,7 +1,7 @@
 Verification
 ============
 
-We check the block against one bit-true C++ transaction model written from :doc:`interface`, :doc:`datapath` and :doc:`fft`, never from the RTL. The model predicts the MMIC event schedule to the ADC cycle, every decimated and blanked sample, the range FFT output, every record and exponent byte, every stream packet of the head build and every cube write of the full build. A scene generator builds the ADC input from point targets, noise and interfering chirps. NumPy checks the model's exports against float64 spectra and against the scene's physics, so the model itself is checked by an independent implementation.
+We check the block against one bit-true C++ transaction model written from :doc:`interface`, :doc:`datapath` and :doc:`fft`, never from the RTL. The model predicts the MMIC event schedule to the ADC cycle, every decimated and blanked sample, the range FFT output, every record and exponent byte, every stream packet of the head build and every cube write of the full build. For the back end of the full build it predicts the Doppler cube, the RD map, the CFAR facts of every cell, the detection list and the list header, from :doc:`backend`. A scene generator builds the ADC input from point targets, noise and interfering chirps. NumPy checks the model's exports against float64 spectra and against the scene's physics, so the model itself is checked by an independent implementation.
 
 Everything here lives under ``dv/``:
 
@@ -138,8 +138,13 @@ The model is a C++17 library with one class per unit and a frame model on top. I
    * - ``FrameModel``
      - ``frame_model.h``
      - every product above for each chirp of a frame, plus the frame's status and hit counts
+   * - ``BackendConfig``, ``Cube``, ``Backend``
+     - ``backend.h``
+     - the back-end settings as latched with a cube buffer, the range cube read from memory or from the front end's records, and of one frame the Doppler transform of every channel, the write-back records and exponent bytes, the exact sums A and the RD words P, per-cell CFAR facts (arm sides, estimates, pass, local maximum), the detections in scan order, the kept list and overwrite count, the detection records and list header as bytes, and the write-back and list writes as memory traffic
 
 A chirp marked as overrun is carried with all samples zero, and its records, packets and writes follow from that.
+
+``Backend::frame`` takes a ``BackendConfig`` and the range cube. Its steps (``doppler``, ``cfar``, ``local_max``, ``detect``) can also be called alone, so a unit testbench can feed one channel or one map. ``apply_write_back`` applies the Doppler records to a ``CubeImage``, after which every cube byte has a write count of two. The back-end registers are kept out of ``Config::register_writes`` because only the full build has them, and ``backend_register_writes`` lists them.
 
 The harness passes the first frame start cycle and the frame number to ``TimingEngine``, because the engine starts within four ADC cycles of RUN and the exact cycle is not fixed by the specification. ``linear_time_bus`` models a ``time_ns`` that steps by 20 ns per cycle. A harness that drives another time bus passes its own function.
 
@@ -169,8 +174,10 @@ Tool and exports
      - ``CTGCUB01``, every cube write with its address
    * - ``--summary``
      - per frame: generation, buffer, timestamp, flags and the 16 hit counts
+   * - ``--backend``
+     - ``CTGBEF01``, the back end of every frame whose generation sets BACKEND.ENABLE (full build only)
 
-Every binary export is little endian and starts with its 8-byte magic. The per-chirp files then hold u32 lanes, u32 chirps and u32 N, and each chirp starts with u32 frame, chirp, loop and slot and the i64 ramp cycle. ``CTGDEC01`` and ``CTGFIN01`` continue with int16 [N][lane][I, Q]. ``CTGFFT02`` continues with int32 [lane][bin][I, Q, exponent] in natural bin order. ``CTGPKT01`` holds a u32 count, then a u32 length and the bytes of each packet. ``CTGCUB01`` holds a u32 count, then a u64 address, a u32 length and the bytes of each write.
+Every binary export is little endian and starts with its 8-byte magic. The per-chirp files then hold u32 lanes, u32 chirps and u32 N, and each chirp starts with u32 frame, chirp, loop and slot and the i64 ramp cycle. ``CTGDEC01`` and ``CTGFIN01`` continue with int16 [N][lane][I, Q]. ``CTGFFT02`` continues with int32 [lane][bin][I, Q, exponent] in natural bin order. ``CTGPKT01`` holds a u32 count, then a u32 length and the bytes of each packet. ``CTGCUB01`` holds a u32 count, then a u64 address, a u32 length and the bytes of each write. ``CTGBEF01`` holds a u32 frame count, then per frame u32 frame, buffer, R, S, Nc, detections found, detections kept and overwrite count, the 32-byte list header, int16 z [p][t][d][b][r][I, Q], the Doppler records [p][t][d] and their exponent bytes, u64 A [i][d], u32 P [i][d] and the kept detection records.
 
 Float checks
 ------------
@@ -192,13 +199,22 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
      - SQNR of the model's X\ :sub:`k` 2\ :sup:`e_k` against ``numpy.fft`` of the same input, the 18-bit fit, the exponent range and the shared exponent of bins k and k + N/2
    * - ``check_stream.py``
      - every packet header field, size and padding, or every cube write address (each written once), and every decoded record against the float64 DFT within the BFP rounding
+   * - ``check_backend.py``
+     - from the model's cube writes, float64 Doppler spectra of the decoded channels and the float RD map against the model within an error budget, the write-back records against its own BFP encoder, A and P exactly from the model's z, and its own integer CFAR, local maximum and list on the model's map against the model's list, records and header byte for byte
 
-``run_checks.py`` drives these on fixed scenes and seeds: the scene alone, a reduced frame with decimation by 2 and dither, two default frames with different dither, head build packets with a Hann window and range selection, full build cube writes with saturation, interference mitigation, and the range FFT at 1,024 points. Two cases damage one bit of a packet file and pass only when ``check_stream.py`` fails, and one passes a wrong slope to ``check_scene.py``, so the checks are shown to catch errors.
+``run_checks.py`` drives these on fixed scenes and seeds: the scene alone, a reduced frame with decimation by 2 and dither, two default frames with different dither, head build packets with a Hann window and range selection, full build cube writes with saturation, interference mitigation, the range FFT at 1,024 points, and the back end on three settings (CA arms with Hann windows, OS and GO arms with a list of three that overflows, and the chapter example below). Two cases damage one bit of a packet file and pass only when ``check_stream.py`` fails, one passes a wrong slope to ``check_scene.py`` and one a wrong Doppler scale to ``check_backend.py``, so the checks are shown to catch errors.
+
+The error budget of ``check_backend.py`` covers, per channel of Nc bins, the rounding of z to integers (1/6 per complex value), the rounding of the windowed input (Nc / 6 after the transform, times 4\ :sup:`-D`) and the core's own error at 70 dB below the channel's energy, the least the model's FFT tests allow at any size. The measured error energy of the Doppler spectra must stay within twice that budget. For the map, independent errors of variance s per channel value give A - A\ :sub:`f` a variance of 2 \|Z\|\ :sup:`2` s summed over the channels, and the measured map error must stay within four times that sum. Saturated Doppler values fail the check, so its scenes avoid them.
 
 Model tests and SQNR
 --------------------
 
-``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. ``make -C dv/unit/model test`` ran 82 C++ tests and 15 NumPy cases, all passing.
+``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. The back-end tests (``test_backend.cpp``) use hand-made maps for every CFAR mode, the range edge doubling, the Doppler wrap, the OS rank, the tie rule example of :doc:`backend` with bins Nc - 1 and 0, a plateau, and the list at M and M + 1, and they check the Doppler transform of single tones, the decoding of exponents above 8, the window and scale rounding, the saturation of the Doppler scale and of the RD word, the write-back into a memory image and the record and header bytes. ``make -C dv/unit/model test`` ran 100 C++ tests and 19 NumPy cases, all passing.
+
+The chapter example
+~~~~~~~~~~~~~~~~~~~
+
+``test_backend_chapter.cpp`` runs the 77 GHz example of the chapter "Automotive Radar", sections 20.3 and 20.9, through the scene generator, the front-end model and the back-end model. The chapter gives the carrier, the ramp rate of 1,000 GHz/s, three targets at 30 m closing at 36.1 and 22.2 m/s and opening at 5.56 m/s (Doppler shifts of 18.5, 11.4 and -2.8 kHz), and 256 chirps per frame. We chose the rest: one slot with one transmitter (S = 1, Nc = 256), decimation by 2 to 25 Msps, N = 512, a ramp of 1,100 and an idle time of 150 ADC cycles (a 25 us chirp period, so the Doppler axis spans +-20 kHz), targets at -20 dBFS, noise at -30 dBFS, Hann windows in range and Doppler, and CA arms in both directions. The expected cells come from the physics: range bin round(2 S R / c / (f\ :sub:`s` / N)) = 4, and Doppler bins round(f\ :sub:`d` T\ :sub:`c` Nc) mod Nc = 137, 183 and 18, where the scene's IF turns at f\ :sub:`d` = 2 f\ :sub:`0` v / c with v negative for a closing target. The test requires exactly these three detections and no other. ``run_checks.py`` runs the same scene through ``check_backend.py`` with the cells computed in Python.
 
 ``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase. SQNR is taken on X\ :sub:`k` 2\ :sup:`e_k`, each bin at its own exponent as the range datapath hands it to the cube conversion, with the energy summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The last column gives, for comparison, the worst tone of the row after alignment to one block exponent E, the output of the earlier revision. All figures are minimum / median in dB, from the rectangular window, as measured by ``make sweep``.
 

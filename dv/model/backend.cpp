@@ -311,6 +311,7 @@ BackendResult Backend::frame(const BackendConfig& config, const Cube& range_cube
   result.bins = bins;
   result.doppler = Cube(config);
   result.sums.assign(size_t(config.bin_count) * bins, 0);
+  result.scaled.assign(size_t(config.pairs()) * config.num_slots * bins * 64, 0);
 
   for (unsigned p = 0; p < config.pairs(); ++p) {
     for (unsigned t = 0; t < config.num_slots; ++t) {
@@ -325,6 +326,9 @@ BackendResult Backend::frame(const BackendConfig& config, const Cube& range_cube
             group.i[r] = int32_t(z.re);
             group.q[r] = int32_t(z.im);
             result.sums[size_t(2 * p + b) * bins + d] += uint64_t(z.re * z.re + z.im * z.im);
+            const size_t at = 2 * ((config.record_index(p, t, d)) * 32 + 16 * b + r);
+            result.scaled[at] = int16_t(z.re);
+            result.scaled[at + 1] = int16_t(z.im);
           }
         }
       }

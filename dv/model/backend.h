@@ -160,6 +160,9 @@ struct BackendResult {
   unsigned rows = 0;   // R
   unsigned bins = 0;   // Nc
   Cube doppler;        // records (p, t, d) and their exponent bytes
+  // z_d of every channel before compression, I and Q at
+  // 2 (((p S + t) Nc + d) 32 + 16 b + r)
+  std::vector<int16_t> scaled;
   std::vector<uint64_t> sums;   // A[i][d] at i * Nc + d, exact
   std::vector<uint32_t> map;    // P[i][d] at i * Nc + d
   std::vector<CfarCell> cells;  // at i * Nc + d

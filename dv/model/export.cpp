@@ -176,4 +176,49 @@ void ExportFile::close() {
   file_ = nullptr;
 }
 
+// BACK END
+
+BackendExport::BackendExport(const std::string& path) : path_(path) {
+  file_ = std::fopen(path.c_str(), "wb");
+  if (file_ == nullptr) throw std::runtime_error("cannot write " + path);
+  put("CTGBEF01", 8);
+  put_value<uint32_t>(0);
+}
+
+BackendExport::~BackendExport() {
+  if (file_ != nullptr) std::fclose(file_);
+}
+
+void BackendExport::put(const void* data, size_t bytes) {
+  if (bytes != 0 && std::fwrite(data, 1, bytes, file_) != bytes) throw std::runtime_error("write failed on " + path_);
+}
+
+void BackendExport::add(const BackendConfig& config, unsigned buffer, const FrameFacts& facts,
+                        const BackendResult& result) {
+  for (uint32_t value : {facts.frame, uint32_t(buffer), uint32_t(config.bin_count), uint32_t(config.num_slots),
+                         uint32_t(config.chirps()), uint32_t(result.found.size()), uint32_t(result.list.size()),
+                         result.overwritten})
+    put_value<uint32_t>(value);
+  const auto header = result.header(config, facts);
+  put(header.data(), header.size());
+  put(result.scaled.data(), result.scaled.size() * sizeof(int16_t));
+  for (const Record& record : result.doppler.records) put(record.bytes.data(), record.bytes.size());
+  for (const Record& record : result.doppler.records) put_value<uint8_t>(record.exponents);
+  put(result.sums.data(), result.sums.size() * sizeof(uint64_t));
+  put(result.map.data(), result.map.size() * sizeof(uint32_t));
+  for (const Detection& detection : result.list) {
+    const auto bytes = detection.bytes();
+    put(bytes.data(), bytes.size());
+  }
+  ++count_;
+}
+
+void BackendExport::close() {
+  if (file_ == nullptr) return;
+  std::fseek(file_, 8, SEEK_SET);
+  put_value<uint32_t>(count_);
+  if (std::fclose(file_) != 0) throw std::runtime_error("close failed on " + path_);
+  file_ = nullptr;
+}
+
 }  // namespace ctg::model

@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "../scene/scene.h"
+#include "backend.h"
 #include "frame_model.h"
 #include "timing.h"
 
@@ -31,6 +32,28 @@ void write_schedule(const std::string& path, const std::vector<FrameSchedule>& f
 // bytes.
 // CTGCUB01 (cube writes): u32 count, then per write u64 address, u32
 // length and its bytes.
+// CTGBEF01 (back end, one entry per frame): u32 frames, then per frame u32
+// frame, buffer, R, S, Nc, found, kept and overwritten, the 32-byte list
+// header, int16 z [p][t][d][b][r][I, Q], the Doppler records [p][t][d] of
+// 64 bytes, their exponent bytes [p][t][d], u64 A [i][d], u32 P [i][d], and
+// the kept detection records of 32 bytes in list order.
+class BackendExport {
+ public:
+  explicit BackendExport(const std::string& path);
+  ~BackendExport();
+  void add(const BackendConfig& config, unsigned buffer, const FrameFacts& facts, const BackendResult& result);
+  void close();
+
+ private:
+  void put(const void* data, size_t bytes);
+  template <typename T>
+  void put_value(T value) { put(&value, sizeof(value)); }
+
+  std::FILE* file_ = nullptr;
+  std::string path_;
+  uint32_t count_ = 0;
+};
+
 class ExportFile {
  public:
   enum class Kind { kDecimated, kBlanked, kFft, kPackets, kCube };

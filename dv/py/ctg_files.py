@@ -221,6 +221,8 @@ RESET_REGISTERS = {
     0x2A0: 0, 0x2A4: 0, 0x2A8: 0, 0x2AC: 0, 0x2B0: 0x88B5, 0x2B4: 16,
     0x2C0: 0x00000000, 0x2C4: 0, 0x2C8: 0x08000000, 0x2CC: 0, 0x2D0: 0x10000000, 0x2D4: 0,
     0x2D8: 0x18000000, 0x2DC: 0,
+    0x300: 0, 0x304: 0x000A0500, 0x310: 0x00000111, 0x314: 0x00000802, 0x318: 0x00000402,
+    0x31C: 0x08000800, 0x320: 1024, 0x328: 0x20000000, 0x32C: 0, 0x330: 0x20100000, 0x334: 0,
 }
 for _profile in range(4):
     RESET_REGISTERS.update({0x120 + 16 * _profile: 200, 0x124 + 16 * _profile: 1025,
@@ -237,6 +239,8 @@ class Config:
         self.registers = dict(RESET_REGISTERS)
         self.window = np.full(1024, 32768, dtype=np.int64)
         self.taper = np.zeros(16, dtype=np.int64)  # reads 0 after a core reset
+        self.doppler_window = np.full(256, 32768, dtype=np.int64)
+        self.cfar_weight = np.zeros(32, dtype=np.int64)
         with open(path) as handle:
             for text in handle:
                 words = text.split("#")[0].split()
@@ -245,8 +249,8 @@ class Config:
                 if words[0] == "reg":
                     self.registers[int(words[1], 0)] = int(words[2], 0)
                 elif words[0] == "table":
-                    table = self.window if int(words[1], 0) == 0 else self.taper
-                    table[int(words[2], 0)] = int(words[3], 0)
+                    tables = (self.window, self.taper, self.doppler_window, self.cfar_weight)
+                    tables[int(words[1], 0)][int(words[2], 0)] = int(words[3], 0)
 
     def field(self, address, high, low):
         return (self.registers[address] >> low) & ((1 << (high - low + 1)) - 1)
@@ -299,6 +303,66 @@ class Config:
     def ethertype(self):
         return self.field(0x2B0, 15, 0)
 
+    @property
+    def log2_chirps(self):
+        return self.field(0x100, 11, 8)
+
+    @property
+    def backend_enable(self):
+        return bool(self.field(0x300, 0, 0))
+
+    @property
+    def doppler_window_en(self):
+        return bool(self.field(0x304, 0, 0))
+
+    @property
+    def doppler_shift(self):
+        return self.field(0x304, 11, 8)
+
+    @property
+    def nci_shift(self):
+        return self.field(0x304, 20, 16)
+
+    @property
+    def range_mode(self):
+        return self.field(0x310, 1, 0)
+
+    @property
+    def doppler_mode(self):
+        return self.field(0x310, 6, 4)
+
+    @property
+    def os_rank(self):
+        return self.field(0x310, 13, 8)
+
+    @property
+    def range_guard(self):
+        return self.field(0x314, 4, 0)
+
+    @property
+    def range_train(self):
+        return self.field(0x314, 12, 8)
+
+    @property
+    def doppler_guard(self):
+        return self.field(0x318, 4, 0)
+
+    @property
+    def doppler_train(self):
+        return self.field(0x318, 12, 8)
+
+    @property
+    def range_scale(self):
+        return self.field(0x31C, 15, 0)
+
+    @property
+    def doppler_scale(self):
+        return self.field(0x31C, 31, 16)
+
+    @property
+    def list_depth(self):
+        return self.field(0x320, 10, 0)
+
     def cube_base(self, buffer, exponent):
         low = 0x2C0 + 16 * buffer + (8 if exponent else 0)
         return (self.registers[low] & 0xFFFFF000) | (self.field(low + 4, 7, 0) << 32)
@@ -334,3 +398,43 @@ def read_cube_writes(path):
         writes.append((address, data[offset:offset + length]))
         offset += length
     return writes
+
+
+def read_backend(path):
+    """Model export of the back end (CTGBEF01), one dictionary per frame."""
+    with open(path, "rb") as handle:
+        data = handle.read()
+    if data[:8] != b"CTGBEF01":
+        raise ValueError(f"{path}: not a back-end file")
+    (count,) = struct.unpack_from("<I", data, 8)
+    offset = 12
+    frames = []
+    for _ in range(count):
+        frame, buffer, rows, slots, bins, found, kept, overwritten = struct.unpack_from("<8I", data, offset)
+        offset += 32
+        entry = {"frame": frame, "buffer": buffer, "rows": rows, "slots": slots, "bins": bins, "found": found,
+                 "overwritten": overwritten, "header": data[offset:offset + 32]}
+        offset += 32
+        pairs = rows // 2
+        records = pairs * slots * bins
+        z = np.frombuffer(data, dtype="<i2", count=records * 64, offset=offset).astype(np.int64)
+        offset += records * 128
+        z = z.reshape(pairs, slots, bins, 2, LANES, 2)
+        entry["z"] = z[..., 0] + 1j * z[..., 1]
+        entry["z_int"] = z
+        entry["records"] = np.frombuffer(data, dtype=np.uint8, count=records * 64, offset=offset).reshape(
+            pairs, slots, bins, 64)
+        offset += records * 64
+        entry["exponents"] = np.frombuffer(data, dtype=np.uint8, count=records, offset=offset).reshape(
+            pairs, slots, bins)
+        offset += records
+        entry["sums"] = np.frombuffer(data, dtype="<u8", count=rows * bins, offset=offset).reshape(rows, bins)
+        offset += rows * bins * 8
+        entry["map"] = np.frombuffer(data, dtype="<u4", count=rows * bins, offset=offset).reshape(rows, bins)
+        offset += rows * bins * 4
+        entry["list"] = [data[offset + 32 * n:offset + 32 * n + 32] for n in range(kept)]
+        offset += 32 * kept
+        frames.append(entry)
+    if offset != len(data):
+        raise ValueError(f"{path}: {len(data) - offset} bytes left after {count} frames")
+    return frames

@@ -22,6 +22,18 @@ interferer amplitude_dbfs=-6 relative_slope_hz_per_s=4e13 crossing_cycle=600 chi
 interferer amplitude_dbfs=-12 relative_slope_hz_per_s=-2e13 crossing_cycle=300 chirps=9 lanes=0xffff
 """
 
+# Three targets at 30 m of the 77 GHz example in "Automotive Radar"
+# (chapter 20), sections 20.3 and 20.9, closing at 36.1 and 22.2 m/s and
+# opening at 5.56 m/s, with the chapter's ramp rate of 1,000 GHz/s
+CHAPTER_SCENE = """seed 2020
+carrier_hz 77e9
+slope_hz_per_s 1e12
+noise_dbfs -30
+target range_m=30 velocity_mps=-36.1 amplitude_dbfs=-20
+target range_m=30 velocity_mps=-22.2 amplitude_dbfs=-20
+target range_m=30 velocity_mps=5.56 amplitude_dbfs=-20
+"""
+
 TONE_SCENE = """seed 3
 noise_dbfs -80
 tone frequency_hz=3.1e6 level_dbfs=-6
@@ -39,6 +51,15 @@ def write_config(path, registers, window=None):
         if window is not None:
             for index, weight in enumerate(window):
                 handle.write(f"table 0 {index} {weight}\n")
+
+
+def write_tables_config(path, registers, tables):
+    with open(path, "w") as handle:
+        for address, value in registers.items():
+            handle.write(f"reg 0x{address:03x} 0x{value:08x}\n")
+        for table, values in tables.items():
+            for index, value in enumerate(values):
+                handle.write(f"table {table} {index} {value}\n")
 
 
 def hann_table(points):
@@ -256,6 +277,64 @@ def main():
             run.python("check_range_fft.py", "--config", run.path(cfg), "--input", run.path(f"sqnr_{name}.fin"),
                        "--output", run.path(f"sqnr_{name}.fft"), "--min-sqnr", floor),
         ])
+
+    # Back end: NumPy Doppler spectra and map, and an independent CFAR
+    backend = dict(reduced)
+    backend.update({0x100: frame_size(3, 4, 9, 1), 0x290: 0x81, 0x294: (160 << 16) | 32, 0x300: 1,
+                    0x304: 0x00060401, 0x310: 0x00000011, 0x314: 0x00000402, 0x318: 0x00000301,
+                    0x31C: 0x00AB0400, 0x320: 1024})
+    tables = {0: hann_table(512), 2: hann_table(16), 3: [8192] * 4 + [0] * 12 + [8192] * 4 + [0] * 12}
+    write_tables_config(run.path("backend_ca.cfg"), backend, tables)
+    noisy = run.write("backend.scene", TARGET_SCENE.replace("noise_dbfs -65", "noise_dbfs -45"))
+    run.case("model_backend_ca", [
+        run.model_tool("--config", run.path("backend_ca.cfg"), "--build", "full", "--scene", noisy, "--slope", slope,
+                       "--schedule", run.path("backend_ca.sched"), "--cube", run.path("backend_ca.cub"),
+                       "--backend", run.path("backend_ca.be")),
+        run.python("check_backend.py", "--config", run.path("backend_ca.cfg"), "--schedule",
+                   run.path("backend_ca.sched"), "--cube", run.path("backend_ca.cub"), "--backend",
+                   run.path("backend_ca.be"), "--min-detections", "3"),
+    ])
+    wrong = dict(backend)
+    wrong[0x31C] = 0x00400400
+    write_tables_config(run.path("backend_wrong.cfg"), wrong, tables)
+    run.case("model_backend_wrong_scale_is_caught", [
+        run.python("check_backend.py", "--config", run.path("backend_wrong.cfg"), "--schedule",
+                   run.path("backend_ca.sched"), "--cube", run.path("backend_ca.cub"), "--backend",
+                   run.path("backend_ca.be")),
+    ], expect_failure_of_last=True)
+
+    # OS and GO arms, no windows, a short list that overflows, buffer B
+    backend.update({0x290: 0x80, 0x304: 0x00040300, 0x310: 0x00000342, 0x314: 0x00000203, 0x318: 0x00000402,
+                    0x31C: 0x02000300, 0x320: 3})
+    tables[3] = [10923] * 3 + [0] * 13 + [10923] * 3 + [0] * 13
+    write_tables_config(run.path("backend_os.cfg"), backend, tables)
+    run.case("model_backend_os_list_overflow", [
+        run.model_tool("--config", run.path("backend_os.cfg"), "--build", "full", "--scene", noisy, "--slope", slope,
+                       "--first-frame", "7", "--schedule", run.path("backend_os.sched"),
+                       "--cube", run.path("backend_os.cub"), "--backend", run.path("backend_os.be")),
+        run.python("check_backend.py", "--config", run.path("backend_os.cfg"), "--schedule",
+                   run.path("backend_os.sched"), "--cube", run.path("backend_os.cub"), "--backend",
+                   run.path("backend_os.be"), "--min-detections", "4"),
+    ])
+
+    # The chapter example on one slot of 256 chirps at 25 Msps
+    chapter = {0x100: frame_size(1, 8, 9, 1), 0x104: 400000, 0x120: 150, 0x124: 1100, 0x128: 20, 0x12C: 10,
+               0x160: 1, 0x290: 0x81, 0x294: 32 << 16, 0x300: 1, 0x304: 0x00020801, 0x310: 0x00000011,
+               0x314: 0x00000402, 0x318: 0x00000802, 0x31C: 0x00500400, 0x320: 16}
+    write_tables_config(run.path("chapter.cfg"), chapter,
+                        {0: hann_table(512), 2: hann_table(256), 3: [8192] * 4 + [0] * 12 + [8192] * 4 + [0] * 12})
+    chapter_scene = run.write("chapter.scene", CHAPTER_SCENE)
+    light, period = 299792458.0, 1250 / 50e6
+    range_bin = math.floor(2 * 1e12 * 30 / light / (25e6 / 512) + 0.5)
+    cells = [f"{range_bin}:{math.floor(2 * 77e9 * v / light * period * 256 + 0.5) % 256}" for v in (-36.1, -22.2, 5.56)]
+    run.case("model_backend_chapter_example", [
+        run.model_tool("--config", run.path("chapter.cfg"), "--build", "full", "--scene", chapter_scene,
+                       "--schedule", run.path("chapter.sched"), "--cube", run.path("chapter.cub"),
+                       "--backend", run.path("chapter.be")),
+        run.python("check_backend.py", "--config", run.path("chapter.cfg"), "--schedule", run.path("chapter.sched"),
+                   "--cube", run.path("chapter.cub"), "--backend", run.path("chapter.be"),
+                   "--expect-detections", "3", "--expect-cells", ",".join(cells)),
+    ])
 
     print(f"{run.passed} passed, {run.failed} failed")
     return 0 if run.failed == 0 and run.passed > 0 else 1

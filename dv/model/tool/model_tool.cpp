@@ -8,6 +8,7 @@
 
 #include "../config.h"
 #include "../export.h"
+#include "../backend.h"
 #include "../frame_model.h"
 #include "../timing.h"
 
@@ -24,7 +25,8 @@ void usage() {
                "                 [--scene FILE [--slope HZ_PER_S] [--adc-rate HZ] [--seed N]\n"
                "                  [--adc-out FILE] | --samples FILE]\n"
                "                 [--schedule FILE] [--packets FILE] [--cube FILE]\n"
-               "                 [--decimated FILE] [--blanked FILE] [--fft FILE] [--summary FILE]\n");
+               "                 [--decimated FILE] [--blanked FILE] [--fft FILE] [--summary FILE]\n"
+               "                 [--backend FILE]\n");
 }
 
 // One generation, used from frame index first of the run on
@@ -125,11 +127,31 @@ int main(int argc, char** argv) {
       summary.reset(std::fopen(options["summary"].c_str(), "w"));
       if (!summary) throw std::runtime_error("cannot write " + options["summary"]);
     }
+    std::unique_ptr<BackendExport> backend;
+    if (options.count("backend")) {
+      if (build != Build::kFull) throw std::runtime_error("--backend needs --build full");
+      backend = std::make_unique<BackendExport>(options["backend"]);
+    }
     for (size_t f = 0; f < frames.size(); ++f) {
       const FrameSchedule& schedule = frames[f];
+      std::vector<std::vector<Record>> chirp_records;
       const FrameResult totals = model.frame(*frame_configs[f], schedule, pins, [&](const ChirpResult& result) {
         for (auto& file : exports) file->add(result);
+        if (backend) chirp_records.push_back(result.records);
       });
+
+      // Back end of every frame whose generation enables it
+      if (backend && frame_configs[f]->backend_enable) {
+        const BackendConfig config = BackendConfig::from(*frame_configs[f]);
+        FrameFacts facts;
+        facts.frame = totals.frame;
+        facts.timestamp = totals.timestamp;
+        facts.generation = totals.generation;
+        facts.chirp_overrun = totals.chirp_overrun;
+        facts.frame_overrun = totals.frame_overrun;
+        const BackendResult result = Backend::frame(config, cube_from_chirps(config, chirp_records));
+        backend->add(config, totals.buffer, facts, result);
+      }
       if (summary) {
         std::fprintf(summary.get(), "frame %u generation %u buffer %u timestamp %llu chirp_overrun %d frame_overrun %d ifm_hit %d hits",
                      totals.frame, unsigned(totals.generation), totals.buffer,
@@ -140,6 +162,7 @@ int main(int argc, char** argv) {
       }
     }
     for (auto& file : exports) file->close();
+    if (backend) backend->close();
   } catch (const std::exception& error) {
     std::fprintf(stderr, "ctg_model: %s\n", error.what());
     return 1;
