@@ -204,7 +204,7 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
 
 ``run_checks.py`` drives these on fixed scenes and seeds: the scene alone, a reduced frame with decimation by 2 and dither, two default frames with different dither, head build packets with a Hann window and range selection, full build cube writes with saturation, interference mitigation, the range FFT at 1,024 points, and the back end on three settings (CA arms with Hann windows, OS and GO arms with a list of three that overflows, and the chapter example below). Two cases damage one bit of a packet file and pass only when ``check_stream.py`` fails, one passes a wrong slope to ``check_scene.py`` and one a wrong Doppler scale to ``check_backend.py``, so the checks are shown to catch errors.
 
-The error budget of ``check_backend.py`` covers, per channel of Nc bins, the rounding of z to integers (1/6 per complex value), the rounding of the windowed input (Nc / 6 after the transform, times 4\ :sup:`-D`) and the core's own error at 70 dB below the channel's energy, the least the model's FFT tests allow at any size. The measured error energy of the Doppler spectra must stay within twice that budget. For the map, independent errors of variance s per channel value give A - A\ :sub:`f` a variance of 2 \|Z\|\ :sup:`2` s summed over the channels, and the measured map error must stay within four times that sum. Saturated Doppler values fail the check, so its scenes avoid them.
+The error budget of ``check_backend.py`` covers, per channel of Nc bins, the rounding of z to integers (1/6 per complex value), the rounding of the windowed input (Nc / 6 after the transform, times 4\ :sup:`-D`) and the core's own error at 70 dB below the channel's energy, the least the model's FFT tests allow at any size. The measured error energy of the Doppler spectra must stay within twice that budget. For the map, independent errors of variance s per channel value give A - A\ :sub:`f` a variance of 2 \|Z\|\ :sup:`2` s summed over the channels plus the square of the summed s, and the measured map error must stay within four times that sum. Saturated Doppler values fail the check, so its scenes avoid them.
 
 Model tests and SQNR
 --------------------
