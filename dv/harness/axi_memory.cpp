@@ -1,5 +1,6 @@
 #include "axi_memory.h"
 
+#include <algorithm>
 #include <cstring>
 
 namespace ctg::harness {
@@ -8,17 +9,33 @@ namespace {
 
 constexpr int64_t kBeatCost = 32 * 384;  // credit of one 32-byte beat
 constexpr size_t kAddressDepth = 16;
+constexpr size_t kReadDepth = 32;  // deeper than the 16 the master may have outstanding, so excess shows
+constexpr size_t kReadLimit = 16;
 constexpr size_t kBeatDepth = 64;
 
 }  // namespace
 
 // STORAGE
 
-void SparseMemory::write(uint64_t address, uint8_t value) {
+void SparseMemory::write(uint64_t address, uint8_t value, unsigned client) {
+  std::unique_ptr<Page>& page = pages_[address >> 12];
+  if (!page) page = std::make_unique<Page>();
+  const unsigned offset = unsigned(address & 0xfff);
+  page->data[offset] = value;
+  if (page->count[offset] < 0xffff) ++page->count[offset];
+  uint8_t& count = page->client_count[client % kClients][offset];
+  if (count < 0xff) ++count;
+}
+
+void SparseMemory::preset(uint64_t address, uint8_t value) {
   std::unique_ptr<Page>& page = pages_[address >> 12];
   if (!page) page = std::make_unique<Page>();
   page->data[address & 0xfff] = value;
-  if (page->count[address & 0xfff] < 0xffff) ++page->count[address & 0xfff];
+}
+
+unsigned SparseMemory::writes(uint64_t address, unsigned client) const {
+  auto it = pages_.find(address >> 12);
+  return it == pages_.end() ? 0 : it->second->client_count[client % kClients][address & 0xfff];
 }
 
 uint8_t SparseMemory::byte(uint64_t address) const {
@@ -32,7 +49,10 @@ unsigned SparseMemory::writes(uint64_t address) const {
 }
 
 void SparseMemory::clear_counts() {
-  for (auto& [number, page] : pages_) std::memset(page->count, 0, sizeof(page->count));
+  for (auto& [number, page] : pages_) {
+    std::memset(page->count, 0, sizeof(page->count));
+    std::memset(page->client_count, 0, sizeof(page->client_count));
+  }
 }
 
 void SparseMemory::for_each_written(
@@ -57,7 +77,7 @@ AxiMemory::AxiMemory(Sim& sim, Top* top) : sim_(sim), top_(top) {
 }
 
 void AxiMemory::stall_writes(int64_t core_cycles) {
-  stall_until_ = sim_.core_cycle() + core_cycles;
+  stall_until_ = std::max(stall_until_, sim_.core_cycle() + core_cycles);
   ++stalls_;
 }
 
@@ -65,9 +85,20 @@ void AxiMemory::inject_error(uint64_t first, uint64_t last, unsigned response, i
   errors_.push_back(ErrorRule{first, last, response, count});
 }
 
+void AxiMemory::inject_read_error(uint64_t first, uint64_t last, unsigned response, int count) {
+  read_errors_.push_back(ErrorRule{first, last, response, count});
+}
+
+void AxiMemory::hold_response(unsigned id, uint64_t first, uint64_t last, int64_t core_cycles) {
+  holds_.push_back(HoldRule{id, first, last, core_cycles});
+}
+
 void AxiMemory::set_reset(bool asserted) {
   in_reset_ = asserted;
-  if (!asserted) return;
+  if (!asserted) {
+    release_cycle_ = sim_.core_cycle();
+    return;
+  }
 
   // The memory controller shares core_rst_n and drops what is in flight
   addresses_.clear();
@@ -80,6 +111,7 @@ void AxiMemory::set_reset(bool asserted) {
   open_burst_ = WriteBurst{};
   aw_waiting_ = false;
   w_waiting_ = false;
+  ar_waiting_ = false;
   awready_ = wready_ = arready_ = false;
   top_->m_axi_awready = 0;
   top_->m_axi_wready = 0;
@@ -101,6 +133,9 @@ void AxiMemory::check_address(const Address& address, bool write) {
   if ((address.address & 0xfff) + bytes > 4096)
     sim_.report().error(format("axi %s: burst at 0x%llx of %llu bytes crosses 4 KB", channel,
                                (unsigned long long)address.address, (unsigned long long)bytes));
+  if (!write && (address.size != 5 || address.length > 8 || address.id != 0))
+    sim_.report().error(format("axi AR: id %u, size %u, %u beats at 0x%llx; ID 0, size 5 and at most 8 beats expected",
+                               address.id, address.size, address.length, (unsigned long long)address.address));
 }
 
 void AxiMemory::sample() {
@@ -159,8 +194,22 @@ void AxiMemory::sample() {
   ar.length = unsigned(top_->m_axi_arlen) + 1;
   ar.size = top_->m_axi_arsize;
   ar.cycle = cycle;
-  ar_fire_ = top_->m_axi_arvalid && arready_;
+  const bool arvalid = top_->m_axi_arvalid;
+  if (ar_waiting_ && (!arvalid || ar.id != ar_waiting_value_.id || ar.address != ar_waiting_value_.address ||
+                      ar.length != ar_waiting_value_.length || ar.size != ar_waiting_value_.size))
+    sim_.report().error(format("axi AR: valid or payload changed before ready (cycle %lld)", (long long)cycle));
+  if (arvalid) {
+    if (top_->m_axi_arburst != 1) sim_.report().error(format("axi AR: burst type %u, INCR expected", unsigned(top_->m_axi_arburst)));
+    if (top_->m_axi_arcache != 3) sim_.report().error(format("axi AR: arcache %u, 0011 expected", unsigned(top_->m_axi_arcache)));
+    if (top_->m_axi_arprot != 0 || top_->m_axi_arlock != 0 || top_->m_axi_arqos != 0)
+      sim_.report().error("axi AR: arprot, arlock and arqos must be zero");
+  }
+  ar_fire_ = arvalid && arready_;
+  ar_waiting_ = arvalid && !arready_;
+  ar_waiting_value_ = ar;
   ar_sampled_ = ar;
+  if (!top_->m_axi_rready && sim_.checking() && release_cycle_ >= 0 && cycle > release_cycle_ + 4)
+    sim_.report().error(format("axi R: rready low outside reset (cycle %lld)", (long long)cycle));
   r_fire_ = r_valid_ && top_->m_axi_rready;
 }
 
@@ -194,7 +243,7 @@ void AxiMemory::commit_writes() {
       if (lane < first_lane || lane >= first_lane + step)
         sim_.report().error(format("axi W: strobe on byte lane %u outside the transfer at 0x%llx size %u", lane,
                                    (unsigned long long)beat_address, address.size));
-      storage_.write(lane_base + lane, beat.data[lane]);
+      storage_.write(lane_base + lane, beat.data[lane], address.id);
       open_burst_.bytes.push_back(lane_base + lane);
       open_burst_.data.push_back(beat.data[lane]);
     }
@@ -215,10 +264,13 @@ void AxiMemory::commit_writes() {
       ++error_responses_;
       break;
     }
+    int64_t latency = response_latency_ + id_response_latency_[address.id & 15];
+    for (const HoldRule& hold : holds_)
+      if (hold.id == address.id && last_byte >= hold.first && address.address <= hold.last) latency += hold.cycles;
     open_burst_.response = response;
     open_burst_.last_data_cycle = beat.cycle;
     bursts_.push_back(open_burst_);
-    responses_.push_back(Response{address.id, response, sim_.core_cycle() + response_latency_});
+    responses_.push_back(Response{address.id, response, sim_.core_cycle() + latency, log_base_ + bursts_.size() - 1});
     addresses_.pop_front();
     beats_taken_ = 0;
   }
@@ -241,16 +293,34 @@ void AxiMemory::rise() {
     credit_ -= kBeatCost;
   }
   if (b_fire_) {
+    const size_t index = responses_.front().log_index;
+    if (index >= log_base_ && index - log_base_ < bursts_.size()) bursts_[index - log_base_].response_cycle = cycle - 1;
     responses_.pop_front();
     b_valid_ = false;
   }
   if (ar_fire_) {
     check_address(ar_sampled_, false);
+    ReadBurstLog entry;
+    entry.address = ar_sampled_.address;
+    entry.length = ar_sampled_.length;
+    entry.address_cycle = cycle - 1;
+    read_log_.push_back(entry);
     reads_.push_back(ReadBurst{ar_sampled_.id, ar_sampled_.address, ar_sampled_.length, ar_sampled_.size, 0,
-                               cycle + read_latency_});
+                               cycle + read_latency_, read_base_ + read_log_.size() - 1});
+    max_outstanding_reads_ = std::max(max_outstanding_reads_, int64_t(reads_.size()));
+    if (reads_.size() > kReadLimit)
+      sim_.report().error(format("axi AR: %zu reads outstanding, at most %zu allowed (cycle %lld)", reads_.size(),
+                                 kReadLimit, (long long)cycle));
   }
   if (r_fire_) {
     ReadBurst& burst = reads_.front();
+    ++read_beats_;
+    const size_t index = burst.log_index;
+    if (index >= read_base_ && index - read_base_ < read_log_.size()) {
+      ReadBurstLog& entry = read_log_[index - read_base_];
+      entry.response = std::max(entry.response, rresp_);
+      if (burst.sent + 1 == burst.length) entry.last_data_cycle = cycle - 1;
+    }
     if (++burst.sent == burst.length) reads_.pop_front();
     r_valid_ = false;
   }
@@ -263,7 +333,11 @@ void AxiMemory::rise() {
   top_->m_axi_bresp = b_valid_ ? responses_.front().response : 0;
 
   // Read data, in order, one beat when credit allows
-  if (!r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && take_credit()) r_valid_ = true;
+  bool r_fresh = false;
+  if (!r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && take_credit()) {
+    r_valid_ = true;
+    r_fresh = true;
+  }
   if (r_valid_) {
     const ReadBurst& burst = reads_.front();
     const uint64_t step = uint64_t(1) << burst.size;
@@ -271,8 +345,18 @@ void AxiMemory::rise() {
     const uint64_t lane_base = beat_address & ~uint64_t(31);
     for (unsigned lane = 0; lane < 32; ++lane)
       set_field(top_->m_axi_rdata, 8 * lane, 8, storage_.byte(lane_base + lane));
+    if (r_fresh) {
+      rresp_ = 0;
+      for (ErrorRule& rule : read_errors_) {
+        if (rule.remaining == 0 || lane_base + 31 < rule.first || lane_base > rule.last) continue;
+        rresp_ = rule.response;
+        --rule.remaining;
+        ++read_error_responses_;
+        break;
+      }
+    }
     top_->m_axi_rid = burst.id;
-    top_->m_axi_rresp = 0;
+    top_->m_axi_rresp = rresp_;
     top_->m_axi_rlast = burst.sent + 1 == burst.length;
   }
   top_->m_axi_rvalid = r_valid_;
@@ -282,7 +366,7 @@ void AxiMemory::rise() {
   const bool lucky = ready_percent_ >= 100 || unsigned(sim_.random()() % 100) < ready_percent_;
   awready_ = !stalled && lucky && addresses_.size() < kAddressDepth;
   wready_ = !stalled && lucky && beats_.size() < kBeatDepth && credit_ >= kBeatCost;
-  arready_ = reads_.size() < kAddressDepth;
+  arready_ = reads_.size() < kReadDepth;
   top_->m_axi_awready = awready_;
   top_->m_axi_wready = wready_;
   top_->m_axi_arready = arready_;

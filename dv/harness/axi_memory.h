@@ -20,18 +20,32 @@ struct WriteBurst {
   unsigned size = 0;    // awsize
   int64_t address_cycle = 0;
   int64_t last_data_cycle = 0;
+  int64_t response_cycle = -1;  // B handshake, -1 while outstanding
   unsigned response = 0;
   std::vector<uint8_t> data;   // bytes with their strobes, in address order
   std::vector<uint64_t> bytes; // addresses of the strobed bytes
 };
 
-// Sparse byte memory with a write count per byte. Pages are 4 KB.
+// One read burst as the memory took it
+struct ReadBurstLog {
+  uint64_t address = 0;
+  unsigned length = 0;  // beats
+  int64_t address_cycle = 0;
+  int64_t last_data_cycle = -1;
+  unsigned response = 0;  // worst response of its beats
+};
+
+// Sparse byte memory with a write count per byte, in total and per client
+// (AWID 0 to 3). Pages are 4 KB.
 class SparseMemory {
  public:
-  void write(uint64_t address, uint8_t value);
+  static constexpr unsigned kClients = 4;
+  void write(uint64_t address, uint8_t value, unsigned client = 0);
+  void preset(uint64_t address, uint8_t value);  // contents without a count
   bool written(uint64_t address) const { return writes(address) != 0; }
   uint8_t byte(uint64_t address) const;
   unsigned writes(uint64_t address) const;
+  unsigned writes(uint64_t address, unsigned client) const;
   void clear_counts();
   void for_each_written(const std::function<void(uint64_t address, uint8_t value, unsigned count)>& visit) const;
 
@@ -39,6 +53,7 @@ class SparseMemory {
   struct Page {
     uint8_t data[4096] = {};
     uint16_t count[4096] = {};
+    uint8_t client_count[kClients][4096] = {};
   };
   std::unordered_map<uint64_t, std::unique_ptr<Page>> pages_;
 };
@@ -58,12 +73,32 @@ class AxiMemory {
   void stall_writes(int64_t core_cycles);
   int64_t stalls() const { return stalls_; }
 
-  // The next count bursts that touch [first, last] get this response
+  // The next count write bursts that touch [first, last] get this response
   void inject_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
+  // The next count read beats whose 32 bytes touch [first, last] get this
+  // response; a beat index of a burst can be chosen by its address
+  void inject_read_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
+  int64_t read_error_responses() const { return read_error_responses_; }
+
+  // Extra write-response latency for bursts of one ID from now on
+  void set_id_response_latency(unsigned id, int64_t core_cycles) { id_response_latency_[id & 15] = core_cycles; }
+  // Holds the response of every write burst of one ID that touches
+  // [first, last] for this many extra cycles
+  void hold_response(unsigned id, uint64_t first, uint64_t last, int64_t core_cycles);
+
+  const std::vector<ReadBurstLog>& reads() const { return read_log_; }
+  int64_t max_outstanding_reads() const { return max_outstanding_reads_; }
+  int64_t outstanding_reads() const { return int64_t(reads_.size()); }
+  int64_t read_beats() const { return read_beats_; }
 
   SparseMemory& storage() { return storage_; }
   const std::vector<WriteBurst>& bursts() const { return bursts_; }
-  void clear_log() { bursts_.clear(); }
+  void clear_log() {
+    log_base_ += bursts_.size();
+    bursts_.clear();
+    read_base_ += read_log_.size();
+    read_log_.clear();
+  }
   int64_t outstanding_writes() const { return int64_t(addresses_.size() + responses_.size()); }
   int64_t error_responses() const { return error_responses_; }
 
@@ -87,6 +122,7 @@ class AxiMemory {
     unsigned id;
     unsigned response;
     int64_t ready_cycle;
+    size_t log_index;
   };
   struct ReadBurst {
     unsigned id;
@@ -95,6 +131,13 @@ class AxiMemory {
     unsigned size;
     unsigned sent;
     int64_t ready_cycle;
+    size_t log_index;
+  };
+  struct HoldRule {
+    unsigned id;
+    uint64_t first;
+    uint64_t last;
+    int64_t cycles;
   };
   struct ErrorRule {
     uint64_t first;
@@ -152,8 +195,21 @@ class AxiMemory {
   WriteBurst open_burst_;
 
   std::vector<ErrorRule> errors_;
+  std::vector<ErrorRule> read_errors_;
+  std::vector<HoldRule> holds_;
+  int64_t id_response_latency_[16] = {};
   std::vector<WriteBurst> bursts_;
+  size_t log_base_ = 0;
+  std::vector<ReadBurstLog> read_log_;
+  size_t read_base_ = 0;
   int64_t error_responses_ = 0;
+  int64_t read_error_responses_ = 0;
+  int64_t max_outstanding_reads_ = 0;
+  int64_t read_beats_ = 0;
+  int64_t release_cycle_ = -1;
+  bool ar_waiting_ = false;
+  Address ar_waiting_value_{};
+  unsigned rresp_ = 0;
 };
 
 }  // namespace ctg::harness

@@ -28,6 +28,14 @@ constexpr uint32_t kTableData = 0x074;
 constexpr uint32_t kIfmHits = 0x080;  // + 4 r
 constexpr uint32_t kCubeRelease = 0x0C0;
 constexpr uint32_t kCubeStatus = 0x0C4;
+constexpr uint32_t kBeStatus = 0x0C8;
+constexpr uint32_t kDopplerCycles = 0x0CC;
+constexpr uint32_t kAoaCycles = 0x0D0;
+constexpr uint32_t kListCycles = 0x0D4;
+constexpr uint32_t kLatencyCycles = 0x0D8;
+constexpr uint32_t kListFrame = 0x0DC;
+constexpr uint32_t kListCount = 0x0E0;
+constexpr uint32_t kListOverwrites = 0x0E4;
 
 // SHADOWED CONFIGURATION
 constexpr uint32_t kFrameSize = 0x100;
@@ -41,6 +49,25 @@ constexpr uint32_t kAdcCtrl = 0x220;
 constexpr uint32_t kRangeCtrl = 0x290;
 constexpr uint32_t kRangeSel = 0x294;
 constexpr uint32_t kOutPairs = 0x2B4;
+constexpr uint32_t kCubeAMant = 0x2C0;  // low word, then [7:0] of the high word
+constexpr uint32_t kCubeAExp = 0x2C8;
+constexpr uint32_t kCubeBMant = 0x2D0;
+constexpr uint32_t kCubeBExp = 0x2D8;
+constexpr uint32_t kBackend = 0x300;
+constexpr uint32_t kDopplerCtrl = 0x304;
+constexpr uint32_t kCfarCtrl = 0x310;
+constexpr uint32_t kCfarRange = 0x314;
+constexpr uint32_t kCfarDoppler = 0x318;
+constexpr uint32_t kCfarScale = 0x31C;
+constexpr uint32_t kListDepth = 0x320;
+constexpr uint32_t kListABase = 0x328;  // low word, then [7:0] of the high word
+constexpr uint32_t kListBBase = 0x330;
+
+// Tables of TABLE_ADDR[23:16]
+constexpr unsigned kTableRangeWindow = 0;
+constexpr unsigned kTableTaper = 1;
+constexpr unsigned kTableDopplerWindow = 2;
+constexpr unsigned kTableCfarWeights = 3;
 
 constexpr uint32_t profile(unsigned p, unsigned field) { return kProfile + 16 * p + 4 * field; }
 constexpr uint32_t slot(unsigned t, unsigned word) { return kSlot + 16 * t + 4 * word; }
@@ -93,6 +120,21 @@ constexpr uint32_t kFrameDropped = 1u << 12;
 constexpr uint32_t kFrameAborted = 1u << 13;
 constexpr uint32_t kFrameIfmHit = 1u << 14;
 constexpr uint32_t kFrameValid = 1u << 15;
+
+// BE_STATUS
+constexpr uint32_t kBePhaseMask = 0x3;
+constexpr uint32_t kBePhaseIdle = 0;
+constexpr uint32_t kBePhaseDoppler = 1;
+constexpr uint32_t kBePhaseAoa = 2;
+constexpr uint32_t kBePhaseList = 3;
+constexpr uint32_t kBeBufferB = 1u << 4;
+constexpr uint32_t kBeQueuedA = 1u << 8;
+constexpr uint32_t kBeQueuedB = 1u << 9;
+
+// AXI write IDs (AXI_ERR_INFO clients)
+constexpr unsigned kClientFrontEnd = 0;
+constexpr unsigned kClientDoppler = 1;
+constexpr unsigned kClientList = 2;
 
 // IDENTIFICATION
 constexpr uint32_t kIdValue = 0x43544731;

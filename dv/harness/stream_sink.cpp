@@ -1,5 +1,6 @@
 #include "stream_sink.h"
 
+#include <algorithm>
 #include <cstring>
 
 namespace ctg::harness {
@@ -59,6 +60,14 @@ void StreamSink::set_reset(bool asserted) {
     waiting_ = false;
     stalled_this_packet_ = false;
   }
+}
+
+void StreamSink::stall(int64_t core_cycles) {
+  stall_until_ = std::max(stall_until_, sim_.core_cycle() + 1 + core_cycles);
+  ++stalls_done_;
+  ready_ = false;
+  top_->m_axis_tready = 0;
+  sim_.touch();
 }
 
 void StreamSink::sample() {

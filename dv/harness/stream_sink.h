@@ -58,6 +58,9 @@ class StreamSink {
   // Hold tready low for this many cycles when the first packet of a chirp
   // is presented, once per chirp
   void set_chirp_stall(int64_t core_cycles) { chirp_stall_ = core_cycles; }
+  // Hold tready low from the next cycle on; a stall that meets one in
+  // progress extends it
+  void stall(int64_t core_cycles);
 
   std::vector<StreamPacket>& packets() { return packets_; }
   const std::vector<StreamPacket>& packets() const { return packets_; }

@@ -62,6 +62,12 @@ LONG_FULL := full_write_stall_default
 HEAD_TESTS += $(FRONTEND_HEAD_TESTS)
 FULL_TESTS += $(FRONTEND_FULL_TESTS)
 LONG_HEAD += $(FRONTEND_LONG_TESTS)
+LONG_FULL += $(FRONTEND_LONG_FULL_TESTS)
+
+# Back-end cases
+include $(ROOT)/dv/tests/backend.mk
+FULL_TESTS += $(BACKEND_FULL_TESTS)
+LONG_FULL += $(BACKEND_LONG_TESTS)
 
 # Mutants of ctg_seq run both builds, others the head build, which holds every other unit under test here
 MUTANT_UNIT ?=

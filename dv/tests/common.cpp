@@ -148,7 +148,7 @@ void write_tables(Device& device, const model::Config& config) {
 
 void program(Device& device, const model::Config& config) {
   for (const auto& [address, value] : config.register_writes()) {
-    const bool full_only = address >= 0x2C0 && address <= 0x2DC;
+    const bool full_only = (address >= 0x2C0 && address <= 0x2DC) || (address >= 0x300 && address <= 0x334);
     const bool head_only = address >= 0x2A0 && address <= 0x2B4;
     if ((full_only && !harness::kFullBuild) || (head_only && harness::kFullBuild)) continue;
     device.host.write(address, value);
@@ -371,7 +371,7 @@ void compare_stream(TestContext& ctx, Device& device, const Expected& expected, 
       want.push_back(&packet);
       sum = checksum(packet.bytes, sum);
     }
-    want_sums[ChirpKey{chirp.status.frame, chirp.status.loop, chirp.status.slot}] = sum;
+    want_sums[ChirpKey{chirp.status.frame, chirp.status.loop, chirp.status.slot, chirp.status.timestamp}] = sum;
   }
 
   // Packet by packet
@@ -402,7 +402,7 @@ void compare_stream(TestContext& ctx, Device& device, const Expected& expected, 
   std::map<ChirpKey, uint64_t> seen_sums;
   for (size_t k = first_packet; k < seen.size(); ++k) {
     const PacketHeader header = seen[k].header();
-    const ChirpKey key{header.frame, header.loop, header.slot};
+    const ChirpKey key{header.frame, header.loop, header.slot, header.timestamp};
     auto it = seen_sums.find(key);
     seen_sums[key] = checksum(seen[k].bytes, it == seen_sums.end() ? checksum({}) : it->second);
   }
@@ -437,6 +437,216 @@ std::map<uint32_t, uint8_t> stream_generations(TestContext& ctx, Device& device)
   (void)device;
 #endif
   return generations;
+}
+
+void hann_window(model::Config& config, unsigned points) {
+  for (unsigned k = 0; k < unsigned(model::kRangeWindowEntries); ++k) {
+    if (k < points) {
+      const double value = 32768.0 * (0.5 - 0.5 * std::cos(2.0 * M_PI * k / points));
+      config.range_window[k] = uint16_t(std::floor(value + 0.5));
+    } else {
+      config.range_window[k] = 32768;
+    }
+  }
+}
+
+#if !defined(CTG_BUILD_FULL)
+
+void check_clean(TestContext& ctx, Device& device) {
+  namespace reg = harness::reg;
+  const uint32_t errors = device.host.read(reg::kErrStatus);
+  const uint32_t watched = (1u << reg::err::kChirpOverrun) | (1u << reg::err::kFifoOverflow) |
+                           (1u << reg::err::kFrameAborted) | (1u << reg::err::kConfigRefused);
+  ctx.check((errors & watched) == 0, format("ERR_STATUS 0x%03x", errors));
+  for (const harness::StreamPacket& packet : device.stream.packets())
+    if (packet.header().flags & harness::PacketHeader::kChirpOverrun) {
+      ctx.check(false, "a packet carries CHIRP_OVERRUN: " + packet.header().describe());
+      break;
+    }
+}
+
+void stream_run(TestContext& ctx, Bench& bench, const model::Config& config, const scene::Scene& scene,
+                unsigned frames) {
+  namespace reg = harness::reg;
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_source(std::make_shared<harness::SceneSource>(scene, config));
+  model::Config run = config;
+  run.frame_limit = frames;
+  program(dut, run);
+  apply(dut);
+  wait_frame_starts(dut, 1, 1000);
+  const auto expected = master_frames(run, frame_starts(dut)[0], 0, frames, 1, time_bus(dut));
+  wait_adc_cycle(sim, expected.back().last_end + 8);
+  const FrameReport report = wait_frame_report(dut, frames - 1, 40 * int64_t(config.fft_size()) * 16 + 400000);
+  check_schedule(ctx, dut, expected, expected.front().start - 1, expected.back().last_end + 8, "MMIC event schedule");
+
+  model::FrameModel frame_model(model::Build::kHead);
+  const Expected want = model_frames(frame_model, run, expected, dut);
+  compare_stream(ctx, dut, want, 0);
+
+  // Frame report and interference hit counts of the last frame
+  const model::FrameResult& last = want.frames.back();
+  ctx.check(report.generation() == 1 && report.has(reg::kFrameIfmHit) == last.ifm_hit &&
+                report.has(reg::kFrameChirpOverrun) == last.chirp_overrun,
+            format("FRAME_STATUS 0x%04x, model IFM_HIT %d", report.status, last.ifm_hit));
+  for (int lane = 0; lane < model::kLanes; ++lane) {
+    const uint32_t hits = dut.host.read(reg::kIfmHits + 4 * lane) & 0xffff;
+    ctx.check(hits == last.ifm_hits[lane], format("IFM_HITS[%d] %u, model %u", lane, hits, last.ifm_hits[lane]));
+  }
+}
+
+#else
+
+void compare_cube(TestContext& ctx, Device& device, const Expected& expected, bool nothing_else) {
+  const harness::SparseMemory& memory = device.memory.storage();
+  model::CubeImage image;
+  size_t chirps_matched = 0;
+  int printed = 0;
+  size_t wrong = 0;
+  size_t counted = 0;
+  for (const model::ChirpResult& chirp : expected.chirps) {
+    uint64_t want = checksum({});
+    uint64_t seen = checksum({});
+    for (const model::CubeWrite& write : chirp.writes) {
+      image.apply(write);
+      std::vector<uint8_t> bytes;
+      for (size_t b = 0; b < write.data.size(); ++b) {
+        const uint64_t address = write.address + b;
+        const unsigned count = memory.writes(address);
+        const uint8_t value = memory.byte(address);
+        bytes.push_back(value);
+        if (count != 1) ++counted;
+        if (count != 1 || value != write.data[b]) {
+          ++wrong;
+          if (printed++ < 10)
+            ctx.note(format("byte 0x%010llx (frame %u loop %u slot %u): written %u times, 0x%02x, model 0x%02x",
+                            (unsigned long long)address, chirp.status.frame, chirp.status.loop, chirp.status.slot,
+                            count, value, write.data[b]));
+        }
+      }
+      want = checksum(write.data, want);
+      seen = checksum(bytes, seen);
+    }
+    chirps_matched += want == seen;
+  }
+  ctx.note(format("cube: %zu model bytes, %zu differ or not written once (%zu with a count other than 1); "
+                  "per-chirp checksums %zu of %zu match",
+                  image.size(), wrong, counted, chirps_matched, expected.chirps.size()));
+  ctx.check(wrong == 0, "cube bytes differ from the model");
+  ctx.check(chirps_matched == expected.chirps.size(), "per-chirp checksums differ");
+  if (!nothing_else) return;
+  size_t extra = 0;
+  memory.for_each_written([&](uint64_t address, uint8_t, unsigned) {
+    if (!image.has(address) && extra++ < 5)
+      ctx.note(format("byte 0x%010llx written outside the model's cube", (unsigned long long)address));
+  });
+  ctx.check(extra == 0, format("%zu bytes written outside the model's cube", extra));
+}
+
+void check_bursts(TestContext& ctx, Device& device) {
+  size_t bad = 0;
+  for (const harness::WriteBurst& burst : device.memory.bursts()) {
+    const bool record = burst.size == 5 && burst.length == 2 && burst.bytes.size() == 64 && (burst.address % 64) == 0;
+    const bool exponent = burst.size == 0 && burst.length == 1 && burst.bytes.size() == 1 &&
+                          burst.bytes[0] == burst.address;
+    const bool list = burst.size == 5 && burst.length <= 8 && burst.bytes.size() == 32u * burst.length &&
+                      (burst.address % 32) == 0;
+    if ((record || exponent) && burst.id <= 1) continue;
+    if (list && burst.id == 2) continue;
+    if (bad++ < 5)
+      ctx.note(format("write burst at 0x%010llx: id %u size %u beats %u bytes %zu", (unsigned long long)burst.address,
+                      burst.id, burst.size, burst.length, burst.bytes.size()));
+  }
+  ctx.check(bad == 0, format("%zu front-end write bursts of an unexpected shape", bad));
+}
+
+FullRun full_frames(Bench& bench, const model::Config& config, const scene::Scene& scene, unsigned frames,
+                    uint32_t first_frame, uint32_t ctrl_extra, const std::function<void(Device&)>& before_apply) {
+  namespace reg = harness::reg;
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  auto source = std::make_shared<harness::SceneSource>(scene, config);
+  dut.adc.set_source(source);
+  model::Config run = config;
+  run.frame_limit = frames;
+  program(dut, run);
+  if (before_apply) before_apply(dut);
+  const size_t before = frame_starts(dut).size();
+  harness::AxilHandle commit = dut.host.post_write(reg::kCtrl, reg::kRun | reg::kApply | ctrl_extra);
+  dut.host.wait(commit);
+  wait_frame_starts(dut, before + 1, 1000);
+  FullRun result;
+  result.generation = uint8_t(dut.host.read(reg::kGeneration) & 0xff);
+  result.frames = master_frames(run, frame_starts(dut)[before], first_frame, frames, result.generation, time_bus(dut));
+  wait_adc_cycle(sim, result.frames.back().last_end + 8);
+  model::FrameModel frame_model(model::Build::kFull);
+  result.expected = model_frames(frame_model, run, result.frames, dut);
+  return result;
+}
+
+#endif
+
+// WRITE STALLS
+
+ChirpStallPlan::ChirpStallPlan(Device& device, const model::Config& config, int64_t core_cycles,
+                               std::function<void(int64_t)> stall)
+    : device_(device), config_(config), length_(core_cycles), stall_(std::move(stall)) {
+  device.mmic.on_cycle([this](int64_t cycle, const model::MmicOutputs& value) {
+    if (value.ramp_start) ramp(cycle);
+  });
+}
+
+void ChirpStallPlan::ramp(int64_t cycle) {
+  Sim& sim = device_.sim();
+  const unsigned per_frame = config_.chirps_per_frame();
+  const uint32_t frame = uint32_t(chirps_ / per_frame);
+  const unsigned chirp = unsigned(chirps_ % per_frame);
+  const unsigned slot = chirp % config_.num_slots;
+  const unsigned next_slot = (chirp + 1) % config_.num_slots;
+  const unsigned dither = config_.dither_en ? model::TimingEngine::dither(config_.dither_seed, frame) : 0;
+  const int64_t period = int64_t(config_.profile_of_slot(slot).ramp_len) +
+                         config_.profile_of_slot(next_slot).idle + dither;
+
+  const int64_t ramp_tick = sim.adc_edge(cycle);
+  const int64_t period_ticks = period * Sim::kAdcPeriod;
+  const int64_t length_ticks = length_ * Sim::kCorePeriod;
+  int64_t start;
+  if (join_after_tick_ >= 0) {
+    start = std::max(ramp_tick, join_after_tick_) + Sim::kCorePeriod * int64_t(1 + sim.random()() % 64);
+    join_after_tick_ = -1;
+    ++joined_;
+  } else if (chirps_ % 4 == 0) {
+    start = ramp_tick + period_ticks - Sim::kAdcPeriod * int64_t(1 + sim.random()() % 16);
+    join_after_tick_ = start + length_ticks;
+  } else {
+    start = ramp_tick + int64_t(sim.random()() % uint64_t(period_ticks));
+  }
+  start = std::max(start, sim.now() + 1);
+  ++chirps_;
+  ++planned_;
+  intervals_.push_back({start, start + length_ticks});
+  const int64_t length = length_;
+  auto stall = stall_;
+  sim.at(start, [stall, length] { stall(length); });
+}
+
+int64_t ChirpStallPlan::longest_ticks() const {
+  std::vector<std::pair<int64_t, int64_t>> sorted = intervals_;
+  std::sort(sorted.begin(), sorted.end());
+  int64_t longest = 0;
+  int64_t first = -1;
+  int64_t last = -1;
+  for (const auto& [start, end] : sorted) {
+    if (first < 0 || start > last + Sim::kCorePeriod * 64) {
+      first = start;
+      last = end;
+    } else {
+      last = std::max(last, end);
+    }
+    longest = std::max(longest, last - first);
+  }
+  return longest;
 }
 
 // SCENES

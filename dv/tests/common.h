@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <random>
 #include <string>
@@ -147,14 +148,18 @@ int classify_frame(Device& device, const std::vector<model::Config>& candidates,
 
 // FRONT END RESULTS
 
+// Frame numbers restart after an ADC-domain reset, so a key that must tell
+// runs apart carries the chirp timestamp as well
 struct ChirpKey {
   uint32_t frame;
   uint32_t loop;
   uint32_t slot;
+  uint64_t timestamp = 0;
   bool operator<(const ChirpKey& other) const {
     if (frame != other.frame) return frame < other.frame;
     if (loop != other.loop) return loop < other.loop;
-    return slot < other.slot;
+    if (slot != other.slot) return slot < other.slot;
+    return timestamp < other.timestamp;
   }
 };
 
@@ -177,6 +182,72 @@ void compare_stream(TestContext& ctx, Device& device, const Expected& expected, 
 // Generation of each frame as the stream headers give it, checking that a
 // frame carries one generation only
 std::map<uint32_t, uint8_t> stream_generations(TestContext& ctx, Device& device);
+
+// Runs frames of one configuration with a scene from frame 0 of a new run
+// and compares the schedule, the stream and the last frame's report with
+// the model (head build)
+void stream_run(TestContext& ctx, Bench& bench, const model::Config& config, const scene::Scene& scene,
+                unsigned frames);
+
+// No CHIRP_OVERRUN, FIFO_OVERFLOW, FRAME_ABORTED or CONFIG_REFUSED, and no
+// packet flagged CHIRP_OVERRUN (head build)
+void check_clean(TestContext& ctx, Device& device);
+
+// Periodic Hann over n points in the Q15 window format, unity elsewhere
+void hann_window(model::Config& config, unsigned points);
+
+// CUBE IN MEMORY (full build)
+
+// Model bytes of the chirps against the memory: every byte equal and
+// written exactly once since the counts were last cleared, per-chirp
+// checksums, and optionally nothing written elsewhere
+void compare_cube(TestContext& ctx, Device& device, const Expected& expected, bool nothing_else);
+
+// Cube writes (IDs 0 and 1) as records of two 32-byte beats or single
+// strobed exponent bytes, list writes (ID 2) as whole 32-byte beats
+void check_bursts(TestContext& ctx, Device& device);
+
+struct FullRun {
+  std::vector<model::FrameSchedule> frames;
+  Expected expected;
+  uint8_t generation = 0;
+};
+
+// Programs and runs frames of a configuration with a scene until the last
+// chirp has ended, and returns the model's front-end results. Anything else
+// programmed after the front-end registers and before APPLY.
+FullRun full_frames(Bench& bench, const model::Config& config, const scene::Scene& scene, unsigned frames,
+                    uint32_t first_frame, uint32_t ctrl_extra = 0,
+                    const std::function<void(Device&)>& before_apply = {});
+
+// WRITE STALLS
+
+// A stall of a fixed length at a random point of every chirp period, seen
+// from the ramp starts on the MMIC outputs of a run that starts at frame 0.
+// Every fourth chirp places its stall at the end of its period and the next
+// chirp places its own a few cycles after that one ends, so the two nearly
+// join into twice the length.
+class ChirpStallPlan {
+ public:
+  ChirpStallPlan(Device& device, const model::Config& config, int64_t core_cycles,
+                 std::function<void(int64_t core_cycles)> stall);
+  int64_t planned() const { return planned_; }
+  int64_t joined_pairs() const { return joined_; }
+  int64_t longest_ticks() const;  // longest union of overlapping or touching stalls
+
+ private:
+  void ramp(int64_t cycle);
+
+  Device& device_;
+  model::Config config_;
+  int64_t length_;
+  std::function<void(int64_t)> stall_;
+  uint64_t chirps_ = 0;
+  int64_t planned_ = 0;
+  int64_t joined_ = 0;
+  int64_t join_after_tick_ = -1;  // the next chirp's stall starts after this tick
+  std::vector<std::pair<int64_t, int64_t>> intervals_;
+};
 
 // SCENES
 

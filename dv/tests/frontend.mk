@@ -9,12 +9,19 @@ FRONTEND_HEAD_TESTS := \
 	frontend_reset_core_in_fft \
 	frontend_range_window_table \
 	size_switch_large_small_large \
-	size_switch_small_large_twice
+	size_switch_small_large_twice \
+	stream_stall_random_reduced
 
 FRONTEND_FULL_TESTS := \
-	frontend_full_decim2_cube
+	frontend_full_decim2_cube \
+	full_write_stall_random \
+	full_drop_pending_frame_restart
 
-# Longer variants, head build
+# Longer variants
 FRONTEND_LONG_TESTS := \
 	frontend_decimation_counts_long \
-	frontend_chirp_overrun_long
+	frontend_chirp_overrun_long \
+	target2_stream_stall_random
+
+FRONTEND_LONG_FULL_TESTS := \
+	full_write_stall_random_default

@@ -13,68 +13,6 @@ namespace {
 
 namespace reg = harness::reg;
 
-// Periodic Hann over n points in the Q15 window format, unity elsewhere
-void hann_window(model::Config& config, unsigned points) {
-  for (unsigned k = 0; k < unsigned(model::kRangeWindowEntries); ++k) {
-    if (k < points) {
-      const double value = 32768.0 * (0.5 - 0.5 * std::cos(2.0 * M_PI * k / points));
-      config.range_window[k] = uint16_t(std::floor(value + 0.5));
-    } else {
-      config.range_window[k] = 32768;
-    }
-  }
-}
-
-// Checks the error reports of a run that should have none
-void check_clean(TestContext& ctx, Device& device) {
-  const uint32_t errors = device.host.read(reg::kErrStatus);
-  const uint32_t watched = (1u << reg::err::kChirpOverrun) | (1u << reg::err::kFifoOverflow) |
-                           (1u << reg::err::kFrameAborted) | (1u << reg::err::kConfigRefused);
-  ctx.check((errors & watched) == 0, format("ERR_STATUS 0x%03x", errors));
-  for (const harness::StreamPacket& packet : device.stream.packets())
-    if (packet.header().flags & harness::PacketHeader::kChirpOverrun) {
-      ctx.check(false, "a packet carries CHIRP_OVERRUN: " + packet.header().describe());
-      break;
-    }
-}
-
-// Runs frames of one configuration with a scene and compares the stream
-// with the model
-void stream_run(TestContext& ctx, Bench& bench, const model::Config& config, const scene::Scene& scene,
-                unsigned frames) {
-  Device& dut = bench.dut();
-  Sim& sim = bench.sim;
-  dut.adc.set_source(std::make_shared<harness::SceneSource>(scene, config));
-  model::Config run = config;
-  run.frame_limit = frames;
-  program(dut, run);
-  apply(dut);
-  wait_frame_starts(dut, 1, 1000);
-  const auto expected = master_frames(run, frame_starts(dut)[0], 0, frames, 1, time_bus(dut));
-  wait_adc_cycle(sim, expected.back().last_end + 8);
-  const FrameReport report = wait_frame_report(dut, frames - 1, 40 * int64_t(config.fft_size()) * 16 + 400000);
-  check_schedule(ctx, dut, expected, expected.front().start - 1, expected.back().last_end + 8, "MMIC event schedule");
-
-  model::FrameModel frame_model(model::Build::kHead);
-  const Expected want = model_frames(frame_model, run, expected, dut);
-  compare_stream(ctx, dut, want, 0);
-
-  // Frame report and interference hit counts of the last frame
-  const model::FrameResult& last = want.frames.back();
-  ctx.check(report.generation() == 1 && report.has(reg::kFrameIfmHit) == last.ifm_hit &&
-                report.has(reg::kFrameChirpOverrun) == last.chirp_overrun,
-            format("FRAME_STATUS 0x%04x, model IFM_HIT %d", report.status, last.ifm_hit));
-  for (int lane = 0; lane < model::kLanes; ++lane) {
-    const uint32_t hits = dut.host.read(reg::kIfmHits + 4 * lane) & 0xffff;
-    ctx.check(hits == last.ifm_hits[lane],
-              format("IFM_HITS[%d] %u, model %u", lane, hits, last.ifm_hits[lane]));
-  }
-}
-
-}  // namespace
-
-namespace {
-
 void random_scene_run(TestContext& ctx, uint64_t seed) {
   Bench bench(seed);
   std::mt19937_64& random = bench.sim.random();

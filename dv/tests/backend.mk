@@ -1,0 +1,35 @@
+BACKEND_FULL_TESTS := \
+	backend_registers_and_tables \
+	backend_size_s1_nc256 \
+	backend_size_s12_nc16 \
+	backend_size_n1024 \
+	backend_cfar_arm_modes \
+	backend_cfar_os_ranks \
+	backend_cfar_limits \
+	backend_list_fill_at_m \
+	backend_doppler_wrap_and_edges \
+	backend_list_record_slverr \
+	backend_core_reset_mid_list \
+	backend_adc_reset_mid_list \
+	backend_abort_mid_doppler \
+	backend_dr1_last_write_back_stall \
+	backend_dr7_back_to_back_pairs \
+	backend_dr8_strong_target_hann
+
+# Default-frame and chapter-example runs
+BACKEND_LONG_TESTS := \
+	backend_size_default \
+	backend_chapter_example
+
+# RD-map monitor, bound into ctg_cfar once the full build carries that unit
+RD_MONITOR_SV := $(ROOT)/dv/harness/ctg_rd_cell_monitor.sv
+RD_MONITOR_F := $(BUILD)/full_monitor.f
+RD_MONITOR_BASE_F := $(FULL_SVA_F)
+ifneq ($(shell grep -s 'ctg_cfar\.sv' $(FULL_F)),)
+$(RD_MONITOR_F): $(RD_MONITOR_SV) $(wildcard $(RD_MONITOR_BASE_F))
+	@mkdir -p $(dir $@)
+	printf '%s\n' $(if $(wildcard $(RD_MONITOR_BASE_F)),'-f $(RD_MONITOR_BASE_F)') '$(RD_MONITOR_SV)' > $@
+$(FULL_BIN): $(RD_MONITOR_F)
+$(FULL_BIN): FULL_SVA_F := $(RD_MONITOR_F)
+$(FULL_BIN): VERILATOR_FLAGS += -CFLAGS -DCTG_RD_MONITOR
+endif
