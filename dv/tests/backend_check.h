@@ -1,0 +1,77 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "backend.h"
+#include "common.h"
+
+#if defined(CTG_BUILD_FULL)
+
+#include "detection_list.h"
+#include "rd_monitor.h"
+
+namespace ctg::tests {
+
+// REGISTER PROCEDURES
+
+// Back-end shadow registers (BACKEND to LIST_B_BASE) of a configuration
+void program_backend(Device& device, const model::BackendConfig& config);
+// Tables 2 (Doppler window) and 3 (CFAR range weights); SLVERR is a failure
+void write_backend_tables(Device& device, const model::BackendConfig& config);
+// TABLE_DATA write response for one table word at an index
+unsigned table_write_response(Device& device, unsigned table, unsigned index, uint16_t value);
+
+// Back-end part of a front-end configuration with the given fields, list
+// bases and cube bases taken from the configuration
+model::BackendConfig backend_of(const model::Config& config);
+
+// Mean weights over both sides of Tr cells, 65536 / (2 Tr) rounded
+void mean_weights(model::BackendConfig& config);
+// Periodic Hann over Nc entries, unity beyond
+void doppler_hann(model::BackendConfig& config);
+
+// EXPECTED RESULTS
+
+struct BackendFrame {
+  uint32_t frame = 0;
+  unsigned buffer = 0;
+  model::FrameFacts facts;
+  model::BackendResult result;
+  std::vector<model::CubeWrite> write_back;
+  std::vector<model::CubeWrite> list;
+  uint64_t list_base = 0;
+};
+
+// The model's back end of one frame, from the front-end model's chirps
+BackendFrame backend_frame(const model::BackendConfig& config, const Expected& front, uint32_t frame,
+                           bool bad = false);
+
+// WAITS
+
+// Polls IRQ_STATUS.DETECTIONS until the list of the frame is reported
+// (LIST_FRAME), clearing DETECTIONS on the way, and returns LIST_COUNT
+uint32_t wait_list(Device& device, uint32_t frame, int64_t max_core_cycles);
+// Polls BE_STATUS until the back end is idle with nothing queued
+void wait_backend_idle(Device& device, int64_t max_core_cycles);
+
+// CHECKS
+
+// Every byte of the frame's cube written once by the front end and once by
+// the write-back, equal to the model's Doppler cube
+void compare_write_back(TestContext& ctx, Device& device, const BackendFrame& expected);
+// RD cells at the CFAR input against the model's map in scan order, from
+// cell first of the monitor's log
+size_t compare_rd_map(TestContext& ctx, const BackendFrame& expected, size_t first = 0);
+// Header and records in memory equal to the model, each written once by
+// client 2, and LIST_* registers
+void compare_list(TestContext& ctx, Device& device, const BackendFrame& expected, bool registers = true);
+// Memory order of one frame's back end: reads of a segment before its
+// write-back, list writes after every write-back response, the header after
+// every record response
+void check_backend_order(TestContext& ctx, Device& device, const BackendFrame& expected,
+                         const model::BackendConfig& config);
+
+}  // namespace ctg::tests
+
+#endif
