@@ -26,9 +26,13 @@ Both resets are asserted at time zero as an edge, so asynchronous resets act bef
    * - ``AdcDriver``
      - drives ``time_ns`` (start value plus 20 ns per ADC cycle), ``sync_in`` and the 16 lanes from a source: a tone from the scene generator's tone mode, or targets, noise and interferers generated per chirp at each ramp start seen on the outputs
    * - ``StreamSink``
-     - ``m_axis`` sink with random ``tready`` gaps and a stall of a chosen length when the first packet of each chirp is presented, packet parsing and AXI4-Stream checks
+     - ``m_axis`` sink with random ``tready`` gaps, a stall of a chosen length when the first packet of each chirp is presented or at any chosen time (a stall that meets one in progress extends it), packet parsing and AXI4-Stream checks
    * - ``AxiMemory``
-     - ``m_axi`` slave of the full build: sparse 4 KB pages with a write count per byte, 8 GB/s shared by reads and writes, 150 ns read latency, write stalls, SLVERR and DECERR injection, AXI4 burst checks, and everything in flight dropped on a core reset
+     - ``m_axi`` slave of the full build: sparse 4 KB pages with a write count per byte in total and per write ID, 8 GB/s shared by reads and writes (20.8 bytes per core cycle), 150 ns read latency with data in request order, write stalls, write responses held per ID or address range, SLVERR and DECERR on write bursts and on read beats, a log of every burst with its address, data and response cycles, and everything in flight dropped on a core reset
+   * - AXI checks
+     - INCR bursts, the fixed cache, protection, lock and QoS values, no 4 KB crossing, stable payloads until ready, ``wlast`` and strobes inside the transfer; reads with ID 0, ``arsize`` 5, at most eight beats and at most 16 outstanding (the memory accepts up to 32, so an excess shows), ``rready`` high outside reset
+   * - ``RdMonitor``
+     - ``dv/harness/ctg_rd_cell_monitor.sv``, bound into ``ctg_cfar`` by port name, hands every cell transferred on ``dfft_cfar_cell`` to C++ through DPI. It is compiled into the full build only while ``rtl/full.f`` lists ``ctg_cfar.sv``, and a test that needs it fails when it is absent.
 
 Every test is a named function in one binary per build. A test passes when it ends without a failure and without a failed check. The cycle watchdog (50 million core cycles by default) and every wait with a time-out end a hung test as a failure.
 
@@ -137,9 +141,68 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
    * - ``full_adc_reset_mid_frame``
      - full build, ADC reset in mid-frame
      - FRAME_ABORTED and ABORTED in FRAME_STATUS, both buffers free afterwards, whole frames written once after a fresh APPLY
+   * - ``stream_stall_random_reduced``
+     - 16 chirps of default size, a 20 us ``tready`` stall at a random point of every chirp period, every fourth chirp's stall at the end of its period and the next one a few cycles after it ends (``target2_stream_stall_random`` over the default frame)
+     - every packet equal to the model, one stall per chirp, joined stalls of about 40 us, no CHIRP_OVERRUN or FIFO_OVERFLOW
+   * - ``full_write_stall_random``
+     - full build, the same stall plan on the write channels (``full_write_stall_random_default`` over the default frame)
+     - every cube byte written once and equal to the model, no error raised
+   * - ``full_drop_pending_frame_restart``
+     - full build, CUBE_HOLD over frames 0 and 1, frame 2 dropped, an ADC reset in the middle of frame 2, CUBE_HOLD cleared, then APPLY and frames 0 to 3 of a new run
+     - only the first frame 2 dropped, every frame of the new run written once and equal to the model, frame 2 included
    * - ``full_core_reset_bursts``
      - full build, core reset while write responses are held back and bursts are outstanding
      - first access in the third cycle, inactive outputs, and whole frames written once after a fresh APPLY
+
+Back-end cases
+--------------
+
+The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is compared with the model in three places: every record and exponent byte of the write-back, which must also be the second write of that byte after exactly one by the front end (write IDs 0 and 1); every cell of the RD map as it enters ctg_cfar, in scan order with its row, bin and flags; and the list header and records in memory, each byte written once by the list client (ID 2), with LIST_FRAME, LIST_COUNT and LIST_OVERWRITES. The memory log then gives the order checks: no mantissa segment read after its write-back began, every mantissa beat read, no list write issued before the last write-back response of the frame, and the header issued after the last record response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``backend_registers_and_tables``
+     - reset values, ten invalid back-end settings at APPLY, tables 2 and 3 idle and during DOPPLER
+     - reset values, CONFIG_REFUSED and no generation, SLVERR past the last entry and during DOPPLER with INDEX unmoved
+   * - ``backend_size_s1_nc256``, ``_s12_nc16``, ``_n1024``
+     - random scene, one frame at S = 1 with Nc = 256, S = 12 with Nc = 16 (both N = 128) and N = R = 1,024, random range selection, Doppler window, DOPPLER_SHIFT and NCI_SHIFT (``backend_size_default`` at the default frame)
+     - write-back, RD map, list and order as above
+   * - ``backend_cfar_arm_modes``, ``backend_cfar_os_ranks``, ``backend_cfar_limits``
+     - one frame per setting: CA, GO and SO on each arm alone and together, OS with k from 1 to 24, Gr + Tr and Gd + Td at 16, random weights, M of 1, 2, 7 and 1,024, random scales
+     - as above, record for record
+   * - ``backend_chapter_example``
+     - the 77 GHz example of the reference chapter (see below), one slot of 256 chirps
+     - exactly three detections at the range and Doppler bins computed from the physics, and the list equal to the model
+   * - ``backend_list_fill_at_m``
+     - a still scene without noise, run with M = 1,024, then M = n (the detections found) and M = n - 1
+     - the list full at M without LIST_OVERFLOW, then the farthest entry dropped, one overwrite in the header and LIST_OVERFLOW counted once
+   * - ``backend_doppler_wrap_and_edges``
+     - two strong targets at Doppler bins Nc - 1 and 0 of one row with NCI_SHIFT 0, a target half a bin below bin 0, targets on the first and last rows
+     - both cells saturated in the model, one detection at bin 0 and none at Nc - 1, the dropped-side flags on the edge rows
+   * - ``backend_list_record_slverr``
+     - SLVERR on the last record write of the second frame, its response held 4,000 cycles
+     - header issued after that response with BAD set, the DETECTIONS interrupt after the header's response, AXI_ERR_INFO naming the list client
+   * - ``backend_core_reset_mid_list``, ``backend_adc_reset_mid_list``
+     - each reset alone in the LIST phase with list responses held back, an access in the first cycle after the release
+     - core reset: the access taken in the third cycle, BE_STATUS and CUBE_STATUS 0, then a fresh run equal to the model. ADC reset: the list of the frame in the back end written whole and equal to the model
+   * - ``backend_abort_mid_doppler``
+     - ABORT a few thousand cycles into DOPPLER
+     - nothing outstanding when CTRL.ABORT clears, no traffic after it, no header and no DETECTIONS, both buffers free, then a fresh run equal to the model
+   * - ``backend_dr1_last_write_back_stall``
+     - one target in bin pair 0, M = 1, every write-back response of pair 0 held for 20 us
+     - the order checks above, and DOPPLER_CYCLES longer than the hold
+   * - ``backend_dr7_back_to_back_pairs``
+     - S = 1, Nc = 256, R = 40, Gr = 4 and Tr = 12
+     - as above
+   * - ``backend_dr8_strong_target_hann``
+     - a target at -1 dBFS, Nc = 64, Hann Doppler window, DOPPLER_SHIFT 0
+     - as above, and the target detected in the model
+
+The chapter example takes from "Automotive Radar", section 20.3, the three targets at 30 m with Doppler shifts of 18.5, 11.4 and -2.8 kHz and the ramp of 500 MHz in 0.5 ms, and from section 20.9 the 51.2 us of sampling per pulse, the 5 us gap and the 256 pulses. Our choices are one slot, N = 1,024 complex samples at 25 Msps (D = 2) and Hann windows on both axes. The range bin is the nearest to (beat + Doppler shift) / (25 MHz / 1,024), because the Doppler shift lies in each chirp's spectrum as well, and the Doppler bin is the nearest to the phase step per chirp period times 256, modulo 256.
 
 Targets
 -------
@@ -172,6 +235,10 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations; FRAME_TIME equals ``time_ns`` at the first ramp (88 s)
    * - ``target2_stream_stall``, seed 1
      - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s)
+   * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, on the range datapath before the change of its output rounding (commit b464bd4), where model and RTL agreed
+     - all pass; 16 stalls per run with 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes)
+   * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
+     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 88 s and 100 s
    * - ``full_write_stall_default``, seed 1
      - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s)
    * - ``apply_at_boundary_sweep_full``, seed 1
