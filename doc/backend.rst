@@ -1,7 +1,7 @@
 Back end
 ========
 
-The back end of the full build turns one range cube in memory into a detection list. ctg_dfft fetches the cube segment by segment, transforms every channel over the loops, writes the Doppler cube back in place and sums the channel powers into the range-Doppler (RD) map. ctg_cfar tests every cell of the map as it arrives and keeps the detections in an M-deep list. ctg_out writes the list and its header to memory. ctg_aoa, which fills the angle fields, is not built in this release. What is seen at the ports and registers is in :doc:`interface`, and the FFT arithmetic in :doc:`fft`.
+The back end of the full build turns one range cube in memory into a detection list. ctg_dfft fetches the cube segment by segment, transforms every channel over the loops, writes the Doppler cube back in place and sums the channel powers into the range-Doppler (RD) map. ctg_cfar tests every cell of the map as it arrives and keeps the detections in an M-deep list. ctg_aoa estimates the azimuth and elevation of every detection in the list, and ctg_out writes the list and its header to memory. What is seen at the ports and registers is in :doc:`interface`, and the FFT arithmetic in :doc:`fft`.
 
 We use these names: S slots, Nc = 2\ :sup:`LOG2_CHIRPS` loops, R = BIN_COUNT range bins and bin pairs p = 0 to R/2 - 1. Map row i (0 to R - 1) is range bin FIRST_BIN + i. sat\ :sub:`w`, rnd and mag are those of :doc:`fft`.
 
@@ -83,6 +83,33 @@ List
 ~~~~
 
 Detections enter an M-deep list in scan order. While fewer than M are held each one is appended. Once M are held, each new one overwrites the oldest, which is the farthest, and the overwrite count rises by one. The list then holds the last min(n, M) detections of the n found, oldest first, and COUNT is min(n, M). LIST_OVERFLOW is raised once for a frame whose overwrite count is not zero.
+
+Angle estimation
+----------------
+
+With AOA_CTRL.ENABLE set, ctg_aoa takes the detections in list order. A detection at map row i = 2p + b and Doppler bin d has one sample per virtual channel v = 16 t + r: receiver r of bin 2p + b in the Doppler record (p, t, d), decoded as in the Doppler transform (mantissa times 2 to the power of its exponent, an exponent above 8 taken as 8). For each channel, with C\ :sub:`v` from table 4 and STEP\ :sub:`t` from table 7:
+
+::
+
+    c_v = sat16(rnd(x_v * C_v, 14))                  # exact complex product, then rounding
+    ds  = d            if d <  Nc / 2
+          d - Nc       otherwise
+    q_t = ((ds * STEP_t) mod 2^16) >> 6              # phase in 1/1,024 turns
+    z_v = sat16(rnd(c_v * twiddle(q_t, 1024), 16))
+
+where twiddle(q, 1024) is the factor exp(-2 pi j q / 1024) from the FFT's quarter-wave table T (:doc:`fft`, Twiddle table), by the same quadrant rule, with a fourth quadrant added: for q = 768 + r (r from 0 to 255), wr = T(256 - r) and wi = T(r). The phase step of slot t is the phase a target of Doppler bin 1 gains from slot 0 to slot t, so software programs STEP\ :sub:`t` = round(65536 t / (Nc S)) for evenly spaced slots.
+
+For every steering vector a = 0 to AZ_COUNT x EL_COUNT - 1, with W\ :sub:`a,v` from tables 5 and 6:
+
+::
+
+    y_a = sum over v = 0 .. 16 S - 1 of W_a,v * z_v      # exact complex sum
+    u_a = sat16(rnd(y_a, BEAM_SHIFT))                     # I and Q, BEAM_SHIFT 0 to 31
+    B_a = Re u_a ^ 2 + Im u_a ^ 2                         # below 2^31
+
+The peak is the a with the largest B\ :sub:`a`, the smallest such a when several are equal. Its azimuth index is a mod AZ_COUNT and its elevation index a div AZ_COUNT, so vector a sits at azimuth az and elevation el with a = el AZ_COUNT + az. The record carries az, el, B of the peak, and the powers B >> 8 of the vectors at (az - 1, el), (az + 1, el), (az, el - 1) and (az, el + 1), a neighbour outside the grid giving 0.
+
+The MACs take 32 channels a cycle, so each detection costs ceil(16 S / 32) cycles per steering vector. The fetch runs ahead across detections with up to 16 reads outstanding, so the 2 S reads of a detection are hidden behind the MACs of the one before.
 
 Phases and memory ordering
 --------------------------

@@ -250,6 +250,7 @@ APPLY is refused unless all of the following hold:
 * SYNC_TIMEOUT is 0 or at least 2.
 * TAPER_LEN <= 16.
 * Head build: 1 <= PACKET_PAIRS <= 64.
+* Full build with BACKEND.ENABLE and AOA_CTRL.ENABLE set: AZ_COUNT >= 1, EL_COUNT >= 1 and AZ_COUNT x EL_COUNT <= 512.
 * Full build with BACKEND.ENABLE set: DOPPLER_SHIFT <= LOG2_CHIRPS + 1, 1 <= M <= 1,024, RANGE_MODE off or Tr >= 1 with Gr + Tr <= 16 and BIN_COUNT >= 2 (Gr + Tr) + 1, DOPPLER_MODE 0 to 4 and, when not off, Td >= 1 with Gd + Td <= 16 and 2 (Gd + Td) + 1 <= Nc, and in OS mode 1 <= OS_RANK <= 2 Td.
 
 Abort
@@ -389,7 +390,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - AOA_CYCLES
      - RO
      - 0
-     - core cycles of its AOA phase, 0 in this release (full)
+     - core cycles of its AOA phase (full)
    * - 0x0D4
      - LIST_CYCLES
      - RO
@@ -567,6 +568,14 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - LIST_B_BASE
      - 0x00_2010_0000
      - detection-list base for frames in cube buffer B (full)
+   * - 0x340
+     - AOA_CTRL
+     - 0x00001700
+     - [0] ENABLE: angles are estimated in the AOA phase, [12:8] BEAM_SHIFT (full)
+   * - 0x344
+     - AOA_GRID
+     - 0x00080020
+     - [9:0] AZ_COUNT, [25:16] EL_COUNT, with AZ_COUNT x EL_COUNT steering vectors (full)
 
 STATUS.RUNNING is set while the engine sees RUN and holds a generation, running a frame or waiting for its next start (a slave waiting for sync included). STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
 
@@ -647,6 +656,24 @@ Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TA
      - CFAR range weights, [15:0] unsigned with 16 fraction bits, entry j - 1 for lagging position j and 16 + j - 1 for leading position j (see :doc:`backend`), not reset (full)
      - 32
      - the back end is in its DOPPLER phase
+   * - 4
+     - channel calibration, entry v for virtual channel v = 16 t + r, [15:0] I and [31:16] Q, signed with 14 fraction bits, not reset (full)
+     - 192
+     - the back end is in its AOA phase
+   * - 5
+     - steering vectors 0 to 255, entry 192 a + v, [15:0] I and [31:16] Q, signed with 15 fraction bits, not reset (full)
+     - 49,152
+     - the back end is in its AOA phase
+   * - 6
+     - steering vectors 256 to 511, entry 192 (a - 256) + v, as table 5 (full)
+     - 49,152
+     - the back end is in its AOA phase
+   * - 7
+     - TDM phase step of slot t, [15:0] unsigned in turns with 16 fraction bits, not reset (full)
+     - 12
+     - the back end is in its AOA phase
+
+Tables 0 to 3 and 7 hold 16-bit words: a write takes TABLE_DATA bits [15:0] and a read returns them in [15:0]. Tables 4 to 6 hold 32-bit words and take every bit.
 
 An INDEX beyond the table's entries or an unknown TABLE gets SLVERR.
 
@@ -731,8 +758,8 @@ With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is qu
      - reads every segment (p, t) of both planes, bin pairs p = R/2 - 1 down to 0 and slots t = 0 to S - 1 within a pair; writes every record (p, t, d) and its exponent byte back in place (client 1)
      - CFAR has tested the last cell of the map and every write-back response has returned
    * - AOA
-     - none in this release (the phase lasts one cycle)
-     - at once
+     - with AOA_CTRL.ENABLE set, for each detection in list order and each slot t, one 32-byte beat of record (p, t, d) (the half that holds the detection's bin) and the exponent-plane beat that holds its exponent byte (angle fetch). With ENABLE clear, none.
+     - every detection has its angle fields (with ENABLE clear, at once, and the fields stay zero)
    * - LIST
      - writes the detection records, then the list header (client 2)
      - the header's write response returns, which raises DETECTIONS
@@ -756,8 +783,22 @@ The detection list of a frame in buffer A is written at LIST_A_BASE, and of a fr
      - flags: [0] leading range side dropped at the map edge, [1] lagging range side dropped, both 0 when the range arm is off
    * - 8 to 11
      - CFAR estimate: the Doppler arm's when that arm is on, else the range arm's, else 0
-   * - 12 to 31
-     - angle fields (azimuth and elevation index, peak beam power, four neighbour powers), zero in this release
+   * - 12, 13
+     - azimuth index of the peak beam
+   * - 14, 15
+     - elevation index of the peak beam
+   * - 16 to 19
+     - peak beam power
+   * - 20 to 22
+     - power of the azimuth neighbour az - 1, shifted right by 8
+   * - 23 to 25
+     - power of the azimuth neighbour az + 1, shifted right by 8
+   * - 26 to 28
+     - power of the elevation neighbour el - 1, shifted right by 8
+   * - 29 to 31
+     - power of the elevation neighbour el + 1, shifted right by 8
+
+Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is in :doc:`backend`.
 
 .. list-table:: List header
    :header-rows: 1
@@ -792,5 +833,5 @@ BAD is set when any write response or read beat of the frame, in the front end o
 CTRL.ABORT in a back-end phase stops new reads and writes, waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. No list header is written, DETECTIONS is not raised, and their buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued.
 
 * The list header of frame n is written before any record of a later frame, because the back end takes one frame at a time.
-* A table 2 or 3 access while the back end is in DOPPLER is refused with SLVERR. Between frames it is accepted, and the next DOPPLER phase uses the new values.
+* A table 4 to 7 access while the back end is in AOA is refused with SLVERR, and so is a table 2 or 3 access while it is in DOPPLER. Between frames it is accepted, and the next DOPPLER phase uses the new values.
 * A BACKEND.ENABLE change applies from the first frame of the generation that carries it.

@@ -171,6 +171,26 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
      - level
      - ctg_cfar and ctg_out (list writer), ctg_seq
      - the unit holds no frame work: high before ``seq_cfar_start`` or ``seq_out_start`` and after its done pulse or an abort
+   * - ``seq_aoa_start``, ``aoa_seq_done``, ``aoa_seq_idle``
+     - pulse, pulse, level
+     - ctg_seq, ctg_aoa
+     - start of AOA after DOPPLER ended, and its end: every detection of the list has its angle fields. With AOA_CTRL.ENABLE clear ctg_aoa answers the start in the next cycle and its angle fields read zero.
+   * - ``aoa_cfar_rd_valid``, ``aoa_cfar_rd_index``
+     - ``LIST_INDEX_W`` bits
+     - ctg_aoa, ctg_cfar
+     - the list read port of ctg_cfar is shared: ctg_aoa reads it during AOA and ctg_out during LIST, which never overlap. The full top ORs the strobes, selects the index of the strobing unit, and sends ``cfar_out_rd_valid`` and ``cfar_out_rd_entry`` to both.
+   * - ``aoa_cube_rd_req``, ``cube_aoa_rd_beat``
+     - ``ctg_cube_rd_req_t``, ``ctg_cube_rd_beat_t``
+     - ctg_aoa, ctg_cube
+     - read client 3 (angle fetch), with the rules of the Doppler fetch. Read clients never run in the same phase.
+   * - ``out_aoa_rd_valid``, ``out_aoa_rd_index``, ``aoa_out_rd_valid``, ``aoa_out_rd_angle``
+     - ``LIST_INDEX_W`` bits, ``ctg_angle_t``
+     - ctg_out, ctg_aoa
+     - angle fields of list position n, asked in cycle c and answered in cycle c + 2, taken during LIST only
+   * - ``seq_aoa_table_*``, ``aoa_seq_busy``
+     - as for tables 0 and 1
+     - ctg_seq, ctg_aoa (tables 4 to 7)
+     - busy for the whole AOA phase
    * - ``out_cube_list_aw``, ``out_cube_list_w``
      - ``ctg_cube_list_aw_t``, ``ctg_cube_list_w_t``
      - ctg_out, ctg_cube

@@ -99,7 +99,11 @@ package ctg_pkg;
     TABLE_RANGE_WINDOW   = 8'd0,
     TABLE_IFM_TAPER      = 8'd1,
     TABLE_DOPPLER_WINDOW = 8'd2,
-    TABLE_CFAR_WEIGHT    = 8'd3
+    TABLE_CFAR_WEIGHT    = 8'd3,
+    TABLE_CALIBRATION    = 8'd4,
+    TABLE_STEERING_LOW   = 8'd5,
+    TABLE_STEERING_HIGH  = 8'd6,
+    TABLE_PHASE_STEP     = 8'd7
   } ctg_table_e;
 
   // CONFIGURATION PARTS
@@ -308,6 +312,25 @@ package ctg_pkg;
     logic [LIST_COUNT_W-1:0] list_depth;     // M, 1 to 1,024
     logic [AXI_ADDR_W-1:0]   list_base;      // of the frame's cube buffer
   } ctg_be_cfg_t;
+
+  // Angle settings, latched with the rest of the back-end part
+  typedef struct packed {
+    logic       enable;
+    logic [4:0] beam_shift;
+    logic [9:0] az_count;
+    logic [9:0] el_count;
+  } ctg_aoa_cfg_t;
+
+  // Angle fields of one detection, bytes 12 to 31 of its record
+  typedef struct packed {
+    logic [23:0] power_el_up;
+    logic [23:0] power_el_down;
+    logic [23:0] power_az_right;
+    logic [23:0] power_az_left;
+    logic [31:0] peak_power;
+    logic [15:0] elevation;
+    logic [15:0] azimuth;
+  } ctg_angle_t;
 
   // Frame facts the back end carries into the list header
   typedef struct packed {

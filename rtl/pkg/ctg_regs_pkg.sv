@@ -78,6 +78,8 @@ package ctg_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_LIST_DEPTH    = 12'h320;
   localparam logic [REG_ADDR_W-1:0] REG_LIST_A_BASE   = 12'h328;  // low word, high word
   localparam logic [REG_ADDR_W-1:0] REG_LIST_B_BASE   = 12'h330;
+  localparam logic [REG_ADDR_W-1:0] REG_AOA_CTRL      = 12'h340;
+  localparam logic [REG_ADDR_W-1:0] REG_AOA_GRID      = 12'h344;
 
   // BLOCK STRIDES
   localparam int unsigned PROFILE_STRIDE = 16;
@@ -141,5 +143,7 @@ package ctg_regs_pkg;
   localparam logic [31:0] RESET_LIST_DEPTH = 32'd1024;
   localparam logic [39:0] RESET_LIST_A_BASE = 40'h00_2000_0000;
   localparam logic [39:0] RESET_LIST_B_BASE = 40'h00_2010_0000;
+  localparam logic [31:0] RESET_AOA_CTRL = 32'h0000_1700;
+  localparam logic [31:0] RESET_AOA_GRID = 32'h0008_0020;
 
 endpackage
