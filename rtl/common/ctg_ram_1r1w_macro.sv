@@ -100,7 +100,6 @@ module ctg_ram_1r1w_macro #(
   // Columns past the last word of a row are never read.
   logic [      BANKS-1:0][PADDED_W-1:0] bank_rd_data;
   // verilator lint_on UNUSEDSIGNAL
-  logic [   ROW_BITS-1:0]               rd_row_data;
   logic [      WIDTH-1:0]               tile_rd_data;
 
   // ADDRESS SPLIT
@@ -177,52 +176,70 @@ module ctg_ram_1r1w_macro #(
 
   // BANK AND WORD SELECT
   // The bank and word of the last read are kept, so the output holds until the next read
-  // like the macro output does.
-  if (BANKS == 1) begin : g_one_bank
-    assign rd_row_data = bank_rd_data[0][ROW_BITS-1:0];
-  end else begin : g_banks
-    logic [BANK_W-1:0] read_bank_q;
+  // like the macro output does. Each group of SELECT_BITS output bits has its own copy of
+  // them, kept apart in synthesis, because one copy would drive hundreds of mux inputs.
+  localparam int unsigned SELECT_BITS = 8;
+  localparam int unsigned SELECT_COPIES = ceil_div(WIDTH, SELECT_BITS);
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        read_bank_q <= rd_bank;
+  logic [FOLD-1:0][WIDTH-1:0] rd_row_words;
+
+  for (genvar f = 0; f < FOLD; f++) begin : g_row_word
+    if (BANKS == 1) begin : g_one_bank
+      assign rd_row_words[f] = bank_rd_data[0][f*WIDTH+:WIDTH];
+    end else begin : g_banks
+      logic [BANKS-1:0][WIDTH-1:0] bank_words;
+
+      for (genvar b = 0; b < BANKS; b++) begin : g_bank_word
+        assign bank_words[b] = bank_rd_data[b][f*WIDTH+:WIDTH];
+      end
+
+      for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
+        localparam int unsigned LOW = c * SELECT_BITS;
+        localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
+
+        logic [BANK_W-1:0] read_bank_q;
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          if (rd_en) begin
+            read_bank_q <= rd_bank;
+          end
+        end
+
+        assign rd_row_words[f][LOW+:BITS] = bank_words[read_bank_q][LOW+:BITS];
       end
     end
-
-    assign rd_row_data = bank_rd_data[read_bank_q][ROW_BITS-1:0];
   end
 
   if (FOLD == 1) begin : g_whole_word
-    assign tile_rd_data = rd_row_data;
+    assign tile_rd_data = rd_row_words[0];
   end else begin : g_folded_word
-    logic [SLOT_W-1:0]            read_slot_q;
-    logic [  FOLD-1:0][WIDTH-1:0] rd_row_words;
+    for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
+      localparam int unsigned LOW = c * SELECT_BITS;
+      localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        read_slot_q <= rd_addr_full[SLOT_W-1:0];
+      logic [SLOT_W-1:0] read_slot_q;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          read_slot_q <= rd_addr_full[SLOT_W-1:0];
+        end
       end
-    end
 
-    assign rd_row_words = rd_row_data;
-    assign tile_rd_data = rd_row_words[read_slot_q];
+      assign tile_rd_data[LOW+:BITS] = rd_row_words[read_slot_q][LOW+:BITS];
+    end
   end
 
   // OUTPUT STAGE
+  // The tile output holds between reads, so the register loads every cycle.
   if (READ_LATENCY == 1) begin : g_macro_out
     assign rd_data = tile_rd_data;
   end else if (READ_LATENCY == 2) begin : g_registered_out
-    logic             read_q;
     logic [WIDTH-1:0] rd_data_q;
 
     always_ff @(posedge clk) begin
-      read_q <= rd_en;
-    end
-
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        rd_data_q <= tile_rd_data;
-      end
+      rd_data_q <= tile_rd_data;
     end
 
     assign rd_data = rd_data_q;

@@ -46,9 +46,7 @@ module ctg_rfft
   // INPUT SIDE
   logic                                 release_valid;
   logic                                 release_half;
-  logic                                 buffer_write_valid;
-  logic                                 buffer_write_half;
-  logic            [SAMPLE_INDEX_W-1:0] buffer_write_index;
+  ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] buffer_write_request;
   ctg_beat_t                            buffer_write_beat;
   ctg_rfft_hint_t                       hint;
   logic                                 entry_valid;
@@ -66,9 +64,7 @@ module ctg_rfft
       .ifm_rfft_beat            (ifm_rfft_beat),
       .engine_write_release     (release_valid),
       .engine_write_release_half(release_half),
-      .write_buffer_valid       (buffer_write_valid),
-      .write_buffer_half        (buffer_write_half),
-      .write_buffer_index       (buffer_write_index),
+      .write_buffer_request     (buffer_write_request),
       .write_buffer_beat        (buffer_write_beat),
       .write_engine_hint        (hint),
       .write_engine_entry_valid (entry_valid),
@@ -89,9 +85,7 @@ module ctg_rfft
   ctg_rfft_buffer u_buffer (
       .core_clk       (core_clk),
       .core_rst_n     (core_rst_n),
-      .write_valid    (buffer_write_valid),
-      .write_half     (buffer_write_half),
-      .write_index    (buffer_write_index),
+      .write_request  (buffer_write_request),
       .write_beat     (buffer_write_beat),
       .read_valid     (buffer_read_valid),
       .read_half      (buffer_read_half),
@@ -233,7 +227,6 @@ module ctg_rfft
       .core_reorder_log2_size     (core_out_log2_size),
       .core_reorder_data          (core_out_data),
       .core_reorder_exponent      (core_out_exponent),
-      .core_reorder_block_exponent(core_out_block_exponent),
       .engine_job_valid           (job_valid),
       .engine_job                 (job),
       .job_engine_room            (job_room),
@@ -291,5 +284,10 @@ module ctg_rfft
   logic unused_status;
 
   assign unused_status = ^{entry_overflow, table_collision, lane_overwrite, done_in_ready};
+
+  // The block exponent serves the Doppler FFT and the checkers, not the range datapath
+  logic unused_block_exponent;
+
+  assign unused_block_exponent = ^core_out_block_exponent;
 
 endmodule

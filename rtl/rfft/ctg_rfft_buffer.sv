@@ -1,13 +1,11 @@
-// Chirp ping-pong buffer, banked by lane and by the parity of the sample index.
+// Chirp ping-pong buffer, banked by lane pair and by the parity of the sample index.
 module ctg_rfft_buffer
   import ctg_pkg::*;
   import ctg_rfft_pkg::*;
 (
     input logic core_clk,
     input logic core_rst_n,
-    input logic write_valid,
-    input logic write_half,
-    input logic [SAMPLE_INDEX_W-1:0] write_index,
+    input ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] write_request,
     input ctg_beat_t write_beat,
     input logic read_valid,
     input logic read_half,
@@ -18,63 +16,103 @@ module ctg_rfft_buffer
 );
 
   // Sample n sits in bank parity(n) at row n / 2. Samples n and n + N/2 differ in one bit,
-  // so they always sit in different banks and one cycle reads both.
+  // so they always sit in different banks and one cycle reads both. A RAM word holds one
+  // sample of two lanes, so a beat writes whole words and needs no write mask.
   localparam int unsigned ROW_W = SAMPLE_INDEX_W;  // half bit and n / 2
-  localparam int unsigned WORD_W = 2 * SAMPLE_W;
+  localparam int unsigned LANE_BITS = 2 * SAMPLE_W;
+  localparam int unsigned WORD_W = 2 * LANE_BITS;
   localparam int unsigned LANE_W = $clog2(NUM_RX);
+  localparam int unsigned GROUP_W = $clog2(BUFFER_GROUPS);
 
-  logic                                        write_parity;
-  logic [ ROW_W-1:0]                           write_row;
-  logic                                        read_parity;
-  logic [ ROW_W-1:0]                           low_row;
-  logic [ ROW_W-1:0]                           high_row;
-  logic [       1:0]                           parity_q;
-  logic [       1:0][LANE_W-1:0]               lane_q;
-  logic [NUM_RX-1:0][       1:0][  WORD_W-1:0] bank_data;
-  logic [       1:0][       1:0][SAMPLE_W-1:0] read_data_q;
+  logic                                                                  read_parity;
+  logic [        1:0][  ROW_W-1:0]                                       bank_row;
+  logic                                                                  parity_q;
+  logic [ LANE_W-1:0]                                                    lane_q;
+  logic [BUFFER_GROUPS-1:0][      1:0][           1:0][LANE_BITS-1:0]    bank_data;  // [group][bank][lane]
+  logic [BUFFER_GROUPS-1:0][      1:0][           1:0][            1:0]  pick_q;  // [group][bank][lane][sample]
+  logic [        1:0][LANE_BITS-1:0]                                     picked;
+  logic [        1:0][LANE_BITS-1:0]                                     read_data_q;
 
   // The chirp flags and bit 0 of n + N/2, which equals bit 0 of n, are not needed here
-  logic                                        unused_bits;
+  logic                                                                  unused_bits;
 
-  assign unused_bits  = ^{write_beat.first, write_beat.last, read_index_high[0]};
+  assign unused_bits = ^{write_beat.first, write_beat.last, read_index_high[0]};
 
-  assign write_parity = ^write_index;
-  assign write_row    = {write_half, write_index[SAMPLE_INDEX_W-1:1]};
-  assign read_parity  = ^read_index_low;
-  assign low_row      = {read_half, read_index_low[SAMPLE_INDEX_W-1:1]};
-  assign high_row     = {read_half, read_index_high[SAMPLE_INDEX_W-1:1]};
+  // READ ROWS
+  // Bank parity(n) reads sample n and the other bank reads sample n + N/2
+  assign read_parity = ^read_index_low;
+  assign bank_row[0] = read_parity ? {read_half, read_index_high[SAMPLE_INDEX_W-1:1]}
+      : {read_half, read_index_low[SAMPLE_INDEX_W-1:1]};
+  assign bank_row[1] = read_parity ? {read_half, read_index_low[SAMPLE_INDEX_W-1:1]}
+      : {read_half, read_index_high[SAMPLE_INDEX_W-1:1]};
 
   // BANKS
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_group
+    logic             write_parity;
+    logic [ROW_W-1:0] write_row;
+    logic             group_read;
+
+    assign write_parity = ^write_request[group].index;
+    assign write_row = {write_request[group].half, write_request[group].index[SAMPLE_INDEX_W-1:1]};
+    assign group_read = read_valid && (read_lane[LANE_W-1:1] == GROUP_W'(group));
+
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic bank_read;
-
-      assign bank_read = read_valid && (read_lane == LANE_W'(lane));
-
       ctg_ram_1r1w #(
           .WIDTH       (WORD_W),
           .DEPTH       (2 * FFT_N_MAX / 2),
           .READ_LATENCY(2)
       ) u_ram (
           .clk    (core_clk),
-          .wr_en  (write_valid && (write_parity == 1'(bank))),
+          .wr_en  (write_request[group].valid && (write_parity == 1'(bank))),
           .wr_addr(write_row),
-          .wr_data({write_beat.i[lane], write_beat.q[lane]}),
-          .rd_en  (bank_read),
-          .rd_addr((read_parity == 1'(bank)) ? low_row : high_row),
-          .rd_data(bank_data[lane][bank])
+          .wr_data({
+            write_beat.i[2*group+1],
+            write_beat.q[2*group+1],
+            write_beat.i[2*group],
+            write_beat.q[2*group]
+          }),
+          .rd_en  (group_read),
+          .rd_addr(bank_row[bank]),
+          .rd_data(bank_data[group][bank])
       );
     end
   end
 
   // LANE SELECT
+  // A one-hot pick per lane, bank and sample, each gating one lane word, keeps the select of
+  // 32 lane words to a fanout of 32.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       parity_q <= '0;
       lane_q   <= '0;
+      pick_q   <= '0;
     end else begin
-      parity_q <= {parity_q[0], read_parity};
-      lane_q   <= {lane_q[0], read_lane};
+      parity_q <= read_parity;
+      lane_q   <= read_lane;
+      for (int unsigned group = 0; group < BUFFER_GROUPS; group++) begin
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          for (int unsigned lane = 0; lane < 2; lane++) begin
+            for (int unsigned sample = 0; sample < 2; sample++) begin
+              pick_q[group][bank][lane][sample] <= (lane_q == LANE_W'(2 * group + lane))
+                  && ((1'(bank) ^ parity_q) == 1'(sample));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    picked = '0;
+    for (int unsigned group = 0; group < BUFFER_GROUPS; group++) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          for (int unsigned sample = 0; sample < 2; sample++) begin
+            picked[sample] = picked[sample]
+                | (bank_data[group][bank][lane] & {LANE_BITS{pick_q[group][bank][lane][sample]}});
+          end
+        end
+      end
     end
   end
 
@@ -82,8 +120,7 @@ module ctg_rfft_buffer
     if (!core_rst_n) begin
       read_data_q <= '0;
     end else begin
-      read_data_q[0] <= bank_data[lane_q[1]][parity_q[1]];
-      read_data_q[1] <= bank_data[lane_q[1]][!parity_q[1]];
+      read_data_q <= picked;
     end
   end
 

@@ -13,6 +13,15 @@ package ctg_rfft_pkg;
   localparam int unsigned LOG2_SIZE_W = 4;
   localparam int unsigned ENTRY_DEPTH = 8;
   localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned BUFFER_GROUPS = NUM_RX / 2;  // chirp buffer RAMs, two lanes a word
+  localparam int unsigned TRANSPOSE_GROUPS = NUM_RX / 4;  // copies of the transpose controls
+
+  // A sample write into the chirp buffer, one copy per lane pair
+  typedef struct packed {
+    logic                      valid;
+    logic                      half;
+    logic [SAMPLE_INDEX_W-1:0] index;
+  } ctg_rfft_buffer_write_t;
 
   // A chirp as the input side leaves it in the buffer
   typedef struct packed {

@@ -3,7 +3,6 @@ module ctg_rfft_reorder
   import ctg_pkg::*;
   import ctg_fft_pkg::WORD_W;
   import ctg_fft_pkg::SUB_EXP_W;
-  import ctg_fft_pkg::BLOCK_EXP_W;
   import ctg_fft_pkg::ctg_fft_word_t;
   import ctg_rfft_pkg::*;
 (
@@ -15,7 +14,6 @@ module ctg_rfft_reorder
     input logic [LOG2_SIZE_W-1:0] core_reorder_log2_size,
     input ctg_fft_word_t [1:0] core_reorder_data,
     input logic signed [SUB_EXP_W-1:0] core_reorder_exponent,
-    input logic signed [BLOCK_EXP_W-1:0] core_reorder_block_exponent,
     input logic engine_job_valid,
     input ctg_rfft_job_t engine_job,
     output logic job_engine_room,
@@ -36,7 +34,7 @@ module ctg_rfft_reorder
   localparam int unsigned ADDR_W = ROW_W + 1;  // lane half and row
   localparam int unsigned ENTRY_W = 2 * WORD_W + SUB_EXP_W;
   localparam int unsigned JOB_W = $bits(ctg_rfft_job_t);
-  localparam int unsigned CONVERT_LATENCY = 5;
+  localparam int unsigned CONVERT_LATENCY = 3;
   localparam int unsigned READ_LATENCY = 2;
   localparam int unsigned PIPE_LATENCY = READ_LATENCY + CONVERT_LATENCY;
 
@@ -46,7 +44,6 @@ module ctg_rfft_reorder
     logic [LANE_W-1:0]             lane;
     logic [BIN_W-2:0]              pair;
     logic                          done;
-    logic signed [BLOCK_EXP_W-1:0] block_exponent;
     logic [3:0]                    range_shift;
   } write_tag_t;
 
@@ -59,7 +56,6 @@ module ctg_rfft_reorder
   logic                             write_parity;
   logic                             write_lane_q;
   logic        [               1:0] lane_full_q;
-  logic signed [   BLOCK_EXP_W-1:0] block_exponent_q[2];
 
   assign pair_count = core_reorder_first ? '0 : pair_count_q;
 
@@ -79,12 +75,9 @@ module ctg_rfft_reorder
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      write_lane_q        <= 1'b0;
-      block_exponent_q[0] <= '0;
-      block_exponent_q[1] <= '0;
+      write_lane_q <= 1'b0;
     end else if (core_reorder_valid && core_reorder_last) begin
-      write_lane_q                   <= !write_lane_q;
-      block_exponent_q[write_lane_q] <= core_reorder_block_exponent;
+      write_lane_q <= !write_lane_q;
     end
   end
 
@@ -216,7 +209,6 @@ module ctg_rfft_reorder
     tag_in.lane           = lane_q;
     tag_in.pair           = read_pair_q;
     tag_in.done           = chirp_done;
-    tag_in.block_exponent = block_exponent_q[read_lane_q];
     tag_in.range_shift    = job.range_shift;
   end
 
@@ -262,7 +254,6 @@ module ctg_rfft_reorder
         .in_valid         (tag_q[READ_LATENCY-1].valid),
         .in_word          (word),
         .in_exponent      (exponent),
-        .in_block_exponent(tag_q[READ_LATENCY-1].block_exponent),
         .in_range_shift   (tag_q[READ_LATENCY-1].range_shift),
         .out_sample       (converted[slot])
     );

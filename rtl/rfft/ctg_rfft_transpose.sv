@@ -26,7 +26,10 @@ module ctg_rfft_transpose
 );
 
   localparam int unsigned LANE_W = $clog2(NUM_RX);
-  localparam int unsigned WORD_W = 2 * SAMPLE_W;
+  localparam int unsigned LANE_BITS = 2 * SAMPLE_W;
+  localparam int unsigned WORD_W = 2 * LANE_BITS;  // bins 2p and 2p + 1 of one lane
+  localparam int unsigned GROUP_LANES = NUM_RX / TRANSPOSE_GROUPS;
+  localparam int unsigned GROUP_W = $clog2(TRANSPOSE_GROUPS);
   localparam int unsigned ADDR_W = BIN_W;  // half and pair
   localparam int unsigned JOB_W = $bits(ctg_rfft_job_t);
   localparam int unsigned BIN_STRUCT_W = $bits(ctg_bin_t);
@@ -39,6 +42,21 @@ module ctg_rfft_transpose
     READ_STATUS = 2'd1,
     READ_BINS   = 2'd2
   } read_state_e;
+
+  // One write into a group of lanes
+  typedef struct packed {
+    logic [GROUP_LANES-1:0] enable;
+    logic                   half;
+    logic [PAIR_W-1:0]      pair;
+    logic [WORD_W-1:0]      data;
+  } group_write_t;
+
+  // The read address of a group of lanes
+  typedef struct packed {
+    logic              enable;
+    logic              half;
+    logic [BIN_W-1:0]  bin;
+  } group_read_t;
 
   typedef struct packed {
     logic valid;
@@ -62,7 +80,10 @@ module ctg_rfft_transpose
   logic          [             1:0]                  inflight_q;
   logic          [ OUT_LEVEL_W-1:0]                  out_level;
   logic                                              out_in_ready;
-  logic          [      NUM_RX-1:0][1:0][WORD_W-1:0] bank_data;
+  logic          [      NUM_RX-1:0][1:0][LANE_BITS-1:0] bank_data;  // [lane][odd bin]
+  logic          [      NUM_RX-1:0][1:0]                pick_q;  // [lane][odd bin]
+  group_write_t  [TRANSPOSE_GROUPS-1:0]                 write_q;
+  group_read_t   [TRANSPOSE_GROUPS-1:0]                 read_q;
   ctg_bin_t                                          bin_in;
   logic          [BIN_STRUCT_W-1:0]                  out_data;
   logic                                              unused_job_level;
@@ -84,23 +105,65 @@ module ctg_rfft_transpose
 
   assign transpose_engine_free = ~owned_q;
 
-  // BANKS
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
-    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      ctg_ram_1r1w #(
-          .WIDTH       (WORD_W),
-          .DEPTH       (1 << ADDR_W),
-          .READ_LATENCY(READ_LATENCY)
-      ) u_ram (
-          .clk    (core_clk),
-          .wr_en  (reorder_transpose_valid && (reorder_transpose_lane == LANE_W'(lane))),
-          .wr_addr({reorder_transpose_half, reorder_transpose_pair}),
-          .wr_data(reorder_transpose_data[bank]),
-          .rd_en  (issue && !job.zero && (bin_q[0] == 1'(bank))),
-          .rd_addr({job.half, bin_q[BIN_W-1:1]}),
-          .rd_data(bank_data[lane][bank])
-      );
+  // WRITE COPIES
+  // Each group of lanes has its own registered copy of the write, so no flop drives the
+  // macros of more than one group. The keep stops synthesis from merging the copies.
+  for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_write
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        write_q[group] <= '0;
+      end else begin
+        for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
+          write_q[group].enable[lane] <= reorder_transpose_valid
+              && (reorder_transpose_lane == LANE_W'(group * GROUP_LANES + lane));
+        end
+        if (reorder_transpose_valid
+            && (reorder_transpose_lane[LANE_W-1-:GROUP_W] == GROUP_W'(group))) begin
+          write_q[group].half <= reorder_transpose_half;
+          write_q[group].pair <= reorder_transpose_pair;
+          write_q[group].data <= reorder_transpose_data;
+        end
+      end
     end
+  end
+
+  // READ COPIES
+  // The bin counter and the read enable are kept once per group for the same reason.
+  for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_read
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        read_q[group] <= '0;
+      end else if (state_q == READ_STATUS) begin
+        read_q[group].enable <= rfft_bfp_chirp_ready && !job.zero;
+        read_q[group].half   <= job.half;
+        read_q[group].bin    <= '0;
+      end else if (issue) begin
+        read_q[group].enable <= !issue_last;
+        read_q[group].bin    <= read_q[group].bin + 1'b1;
+      end
+    end
+  end
+
+  // BANKS
+  // A word holds bins 2p and 2p + 1 of one lane, so every write fills a whole word.
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+    localparam int unsigned GROUP = lane / GROUP_LANES;
+
+    ctg_ram_1r1w #(
+        .WIDTH       (WORD_W),
+        .DEPTH       (1 << ADDR_W),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_ram (
+        .clk    (core_clk),
+        .wr_en  (write_q[GROUP].enable[lane%GROUP_LANES]),
+        .wr_addr({write_q[GROUP].half, write_q[GROUP].pair}),
+        .wr_data(write_q[GROUP].data),
+        .rd_en  (read_q[GROUP].enable),
+        .rd_addr({read_q[GROUP].half, read_q[GROUP].bin[BIN_W-1:1]}),
+        .rd_data(bank_data[lane])
+    );
   end
 
   // CHIRPS READY FOR OUTPUT
@@ -196,14 +259,26 @@ module ctg_rfft_transpose
   end
 
   // OUTPUT
+  // One pick per lane and half word, each gating one lane word. The copies are kept apart.
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_pick
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        pick_q[lane] <= '0;
+      end else begin
+        pick_q[lane][1] <= !tag_q[READ_LATENCY-2].zero && tag_q[READ_LATENCY-2].odd;
+        pick_q[lane][0] <= !tag_q[READ_LATENCY-2].zero && !tag_q[READ_LATENCY-2].odd;
+      end
+    end
+  end
+
   always_comb begin
     bin_in       = '0;
     bin_in.first = tag_q[READ_LATENCY-1].first;
     bin_in.last  = tag_q[READ_LATENCY-1].last;
     for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
-      if (!tag_q[READ_LATENCY-1].zero) begin
-        {bin_in.i[lane], bin_in.q[lane]} = bank_data[lane][tag_q[READ_LATENCY-1].odd];
-      end
+      {bin_in.i[lane], bin_in.q[lane]} = (bank_data[lane][1] & {LANE_BITS{pick_q[lane][1]}})
+          | (bank_data[lane][0] & {LANE_BITS{pick_q[lane][0]}});
     end
   end
 
@@ -228,8 +303,14 @@ module ctg_rfft_transpose
   assign transpose_idle = (state_q == READ_IDLE) && !job_valid && (owned_q == '0)
       && (inflight_q == '0) && (out_level == '0);
 
-  logic unused_out_ready;
+  // The bin parity of the read copies picks the half word later, from the tag
+  logic [TRANSPOSE_GROUPS-1:0] unused_parity;
+  logic                        unused_out_ready;
 
-  assign unused_out_ready = out_in_ready;
+  for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_unused
+    assign unused_parity[group] = read_q[group].bin[0];
+  end
+
+  assign unused_out_ready = ^{out_in_ready, unused_parity};
 
 endmodule

@@ -11,9 +11,7 @@ module ctg_rfft_write
     input ctg_beat_t ifm_rfft_beat,
     input logic engine_write_release,  // a half was read
     input logic engine_write_release_half,
-    output logic write_buffer_valid,
-    output logic write_buffer_half,
-    output logic [SAMPLE_INDEX_W-1:0] write_buffer_index,
+    output ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] write_buffer_request,
     output ctg_beat_t write_buffer_beat,
     output ctg_rfft_hint_t write_engine_hint,
     output logic write_engine_entry_valid,
@@ -170,23 +168,28 @@ module ctg_rfft_write
   assign write_beat  = (start && start_half_free)
       || (fill_beat && has_half_q && (count_q < BEAT_COUNT_W'(FFT_N_MAX)));
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      write_buffer_valid <= 1'b0;
-    end else begin
-      write_buffer_valid <= write_beat;
+  // One copy of the address and enable per lane pair, each driving the macros of one RAM pair.
+  // The keep stops synthesis from merging the copies back into one flop.
+  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_request
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        write_buffer_request[group] <= '0;
+      end else begin
+        write_buffer_request[group].valid <= write_beat;
+        if (write_beat) begin
+          write_buffer_request[group].half  <= write_half;
+          write_buffer_request[group].index <= write_index;
+        end
+      end
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      write_buffer_half  <= 1'b0;
-      write_buffer_index <= '0;
-      write_buffer_beat  <= '0;
+      write_buffer_beat <= '0;
     end else if (write_beat) begin
-      write_buffer_half  <= write_half;
-      write_buffer_index <= write_index;
-      write_buffer_beat  <= ifm_rfft_beat;
+      write_buffer_beat <= ifm_rfft_beat;
     end
   end
 
