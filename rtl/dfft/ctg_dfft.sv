@@ -45,6 +45,8 @@ module ctg_dfft
   logic                      done_q;
   logic                      idle_q;
   logic                      units_idle;
+  logic                      halted_q;
+  logic                      stop;
 
   // Between submodules
   logic                      fetch_feed_segment_ready;
@@ -103,10 +105,28 @@ module ctg_dfft
   logic                          nci_done;
   logic                          nci_idle;
   logic                          unused_core;
+  logic                          unused_settings;
 
   // SETTINGS
   assign log2_chirps = seq_be_cfg.log2_chirps;
   assign last_pair   = PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
+
+  // The CFAR and list settings and the frame facts belong to other units.
+  assign unused_settings = ^{seq_be_cfg, seq_be_frame};
+
+  // STOP
+  // Work dropped by an abort stays dropped after the abort level falls, until the next start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b0;
+    end else if (seq_dfft_start) begin
+      halted_q <= 1'b0;
+    end else if (seq_be_abort) begin
+      halted_q <= 1'b1;
+    end
+  end
+
+  assign stop = seq_be_abort || halted_q;
 
   // PHASE CONTROL
   // The phase ends when the last write-back record and the last map cell have been taken.
@@ -134,7 +154,7 @@ module ctg_dfft
         if (nci_done) begin
           map_seen_q <= 1'b1;
         end
-        if (seq_be_abort) begin
+        if (stop) begin
           running_q <= !units_idle;
         end else if ((writeback_seen_q || writeback_done) && (map_seen_q || nci_done)) begin
           running_q <= 1'b0;
@@ -153,7 +173,7 @@ module ctg_dfft
       .clk                     (clk),
       .rst_n                   (rst_n),
       .start                   (seq_dfft_start),
-      .abort                   (seq_be_abort),
+      .abort                   (stop),
       .buffer                  (seq_be_frame.buffer),
       .num_slots               (seq_be_cfg.num_slots),
       .log2_chirps             (log2_chirps),
@@ -218,7 +238,7 @@ module ctg_dfft
       .clk                     (clk),
       .rst_n                   (rst_n),
       .start                   (seq_dfft_start),
-      .abort                   (seq_be_abort),
+      .abort                   (stop),
       .num_slots               (seq_be_cfg.num_slots),
       .log2_chirps             (log2_chirps),
       .last_pair               (last_pair),
@@ -300,7 +320,7 @@ module ctg_dfft
       .clk                         (clk),
       .rst_n                       (rst_n),
       .start                       (seq_dfft_start),
-      .abort                       (seq_be_abort),
+      .abort                       (stop),
       .buffer                      (seq_be_frame.buffer),
       .num_slots                   (seq_be_cfg.num_slots),
       .log2_chirps                 (log2_chirps),
@@ -323,7 +343,7 @@ module ctg_dfft
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (seq_dfft_start),
-      .abort               (seq_be_abort),
+      .abort               (stop),
       .log2_chirps         (log2_chirps),
       .last_pair           (last_pair),
       .nci_shift           (seq_be_cfg.nci_shift),

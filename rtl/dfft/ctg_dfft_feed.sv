@@ -291,9 +291,7 @@ module ctg_dfft_feed
 
   // ROUND
   function automatic logic [SAMPLE_W-1:0] round_window(input logic signed [PRODUCT_W-1:0] value);
-    logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (value + PRODUCT_W'(1 << 14)) >>> 15;
-    return rounded[SAMPLE_W-1:0];
+    return SAMPLE_W'((value + PRODUCT_W'(1 << 14)) >>> 15);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -73,6 +73,7 @@ module ctg_dfft_fetch
   logic                     receive_segment_end;
   logic [ LOG2_LOOPS_MAX-1:0] receive_record;
   logic [CHUNK_BEATS_W-1:0] mantissa_beat;
+  logic                     unused_beat;
 
   logic                     beat_valid_r1;
   logic                     beat_exponent_r1;
@@ -255,6 +256,10 @@ module ctg_dfft_fetch
       end
     end
   end
+
+  // An error beat arrives with zero data, which the ring takes like any other beat. The
+  // top bit of the mantissa beat count is only reached past a chunk.
+  assign unused_beat = ^{cube_dfft_rd_beat.error, mantissa_beat[CHUNK_BEATS_W-1]};
 
   // BEAT STAGE
   always_ff @(posedge clk or negedge rst_n) begin

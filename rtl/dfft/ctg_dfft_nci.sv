@@ -73,9 +73,15 @@ module ctg_dfft_nci
   logic                              cell_valid_q;
   ctg_rd_cell_t                      cell_q;
   logic                              queue_in_ready;
+  logic                              queue_out_valid;
+  logic                              queue_out_ready;
   logic [CELL_W-1:0]                 queue_out_data;
+  logic                              out_valid_q;
+  ctg_rd_cell_t                      out_cell_q;
+  logic                              out_load;
   logic [QUEUE_LEVEL_W-1:0]          queue_level;
   logic                              done_q;
+  logic                              unused_flags;
 
   // ACCUMULATION
   // Row b of a pair sits in rows b Nc/2 onward of both banks, bank 1 holding bins from
@@ -270,13 +276,37 @@ module ctg_dfft_nci
       .in_valid (cell_valid_q),
       .in_ready (queue_in_ready),
       .in_data  (cell_q),
-      .out_valid(dfft_cfar_cell_valid),
-      .out_ready(dfft_cfar_cell_ready),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_out_ready),
       .out_data (queue_out_data),
       .level    (queue_level)
   );
 
-  assign dfft_cfar_cell = queue_out_data;
+  // OUTPUT REGISTER
+  // During an abort queued cells are dropped, and only a cell already presented stays
+  // until it is taken.
+  assign out_load        = !out_valid_q || dfft_cfar_cell_ready;
+  assign queue_out_ready = out_load || abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= queue_out_valid && !abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load && queue_out_valid) begin
+      out_cell_q <= queue_out_data;
+    end
+  end
+
+  assign dfft_cfar_cell_valid = out_valid_q;
+  assign dfft_cfar_cell       = out_cell_q;
+
+  // Drain reads are issued only with room in the queue, which the checker asserts.
+  assign unused_flags = ^{queue_in_ready, tag_n3.first};
 
   // COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin
@@ -289,6 +319,7 @@ module ctg_dfft_nci
 
   assign nci_done = done_q;
   assign nci_idle = (drain_valid_q == '0) && !shift_valid_q && !cell_valid_q && (queue_level == '0) &&
+                    !out_valid_q &&
                     !valid_n1 && !valid_n2 && !valid_n3 && !pair_done_q;
 
 endmodule

@@ -104,13 +104,13 @@ module ctg_dfft_scale
 
   // Pair i of a block holds bins rev(2i) and rev(2i) + Nc/2.
   always_comb begin
-    logic [LOG2_LOOPS_MAX-1:0] bin;
-    bin            = reverse_bins({index_q, 1'b0}, log2_chirps);
+    logic [PAIR_INDEX_W-1:0] bin;
+    bin            = PAIR_INDEX_W'(reverse_bins({index_q, 1'b0}, log2_chirps));
     tag.lane       = channel_q[LANE_W-1:0];
     tag.bin        = channel_q[CHANNEL_W-1];
-    tag.index      = bin[PAIR_INDEX_W-1:0];
+    tag.index      = bin;
     tag.stage_row  = stage_base_q + (STAGE_ROW_W'(channel_q[CHANNEL_W-1]) << (log2_chirps - 1)) +
-                     STAGE_ROW_W'(bin[PAIR_INDEX_W-1:0]);
+                     STAGE_ROW_W'(bin);
     tag.nci_buffer = nci_buffer_q;
     tag.nci_first  = (slot_q == '0) && (channel_q[LANE_W-1:0] == '0);
     tag.segment_end = segment_end;

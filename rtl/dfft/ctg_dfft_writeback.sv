@@ -60,6 +60,7 @@ module ctg_dfft_writeback
   logic                                   encoder_take;
   logic                                   encoder_put;
   logic                                   encoder_out_tag;
+  logic                                   unused_handshake;
 
   // Records
   logic                                   odd_q;
@@ -164,6 +165,10 @@ module ctg_dfft_writeback
       .out_data (queue_out_data),
       .level    (queue_level)
   );
+
+  // Reads are issued only with room in the queue, which the checker asserts, and every
+  // group carries the same tag.
+  assign unused_handshake = ^{queue_in_ready, encoder_out_tag};
 
   // ENCODER
   always_comb begin

@@ -23,19 +23,20 @@ VFLAGS := --cc --exe --build --build-jobs 4 --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17 -I$(MODEL)"
 RUN_FLAGS := +verilator+rand+reset+2
 
-# Each test is name:arguments. The budget cases run outside CI.
+# Each test is name:arguments
 TESTS := \
 	small:+test=small+seed=1 \
+	small_seed2:+test=small+seed=11 \
 	wide:+test=wide+seed=2 \
 	middle:+test=middle+seed=3 \
 	saturate:+test=saturate+seed=4 \
 	errors:+test=errors+seed=5 \
-	abort:+test=abort+seed=6
-BUDGET_TESTS := \
+	middle_seed2:+test=middle+seed=13 \
+	abort:+test=abort+seed=6 \
 	budget:+test=budget+seed=7 \
 	budget_default:+test=budget_default+seed=8
 
-.PHONY: mutant-test test budget build lint clean
+.PHONY: mutant-test test build lint elab clean
 
 define run_suite
 	@passed=0; failed=0; \
@@ -56,10 +57,6 @@ endef
 test:
 	@-$(MAKE) --no-print-directory build
 	$(call run_suite,$(TESTS))
-
-budget:
-	@-$(MAKE) --no-print-directory build
-	$(call run_suite,$(BUDGET_TESTS))
 
 build: $(BUILD)/run
 
@@ -85,3 +82,16 @@ clean:
 
 # The mutant runs use the whole unit set
 mutant-test: test
+
+# Yosys elaboration of the unit alone, with the checks of the project's elab target
+elab:
+	@mkdir -p $(BUILD)/elab
+	@printf '%s\n' "read_slang --top ctg_dfft $(RTL_SV)" "hierarchy -check -top ctg_dfft" "proc" \
+	  'select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr' "flatten" "opt_clean" "check -assert" \
+	  "tee -o $(BUILD)/elab/ctg_dfft_stat.txt stat" > $(BUILD)/elab/ctg_dfft.ys
+	@cd $(ROOT) && yosys -q -l $(BUILD)/elab/ctg_dfft.log -s $(BUILD)/elab/ctg_dfft.ys > /dev/null 2>&1 || \
+	  { echo "elab ctg_dfft: FAILED, see $(BUILD)/elab/ctg_dfft.log"; \
+	    grep -E "Warning|ERROR|Error" $(BUILD)/elab/ctg_dfft.log | head -30; exit 1; }
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab/ctg_dfft.log || \
+	  { echo "elab ctg_dfft: check summary missing"; exit 1; }
+	@echo "elab ctg_dfft: no latch, loop, undriven or multiply driven net"

@@ -50,7 +50,10 @@ module ctg_dfft_tb
     output logic [    DBIN_W-1:0] cell_dbin,
     output logic                  cell_row_first,
     output logic                  cell_row_last,
-    output logic                  cell_map_last
+    output logic                  cell_map_last,
+    output logic                  feed_issue,
+    output logic                  feed_wait_ring,
+    output logic                  feed_wait_other
 );
 
   ctg_be_cfg_t       cfg;
@@ -124,5 +127,12 @@ module ctg_dfft_tb
   assign cell_row_first     = map_cell.row_first;
   assign cell_row_last      = map_cell.row_last;
   assign cell_map_last      = map_cell.map_last;
+
+  // Feed waits at a segment start, read through the hierarchy for the throughput report
+  assign feed_issue         = u_dfft.u_feed.issue;
+  assign feed_wait_ring     = u_dfft.u_feed.active_q && u_dfft.u_feed.segment_start &&
+                              (u_dfft.u_feed.ready_q == '0);
+  assign feed_wait_other    = u_dfft.u_feed.active_q && u_dfft.u_feed.segment_start &&
+                              !u_dfft.u_feed.segment_go && !feed_wait_ring;
 
 endmodule

@@ -79,6 +79,9 @@ struct Cube {
 struct Expected {
   std::map<std::tuple<int, int, int>, ctg::model::Record> records;  // (p, t, d)
   std::vector<uint32_t> map;  // scan order
+  int saturated_samples = 0;  // z at a 16-bit limit
+  int saturated_cells = 0;    // map words at 2^24 - 1
+  int clamped_exponents = 0;  // exponents above 8 read
 };
 
 // REFERENCE
@@ -115,7 +118,9 @@ Expected reference(const Cube& cube, const std::vector<uint16_t>& window) {
           uint64_t hint = 0;
           for (int k = 0; k < nc; ++k) {
             const int record = segment * nc + k;
-            const int exponent = std::min((cube.exp[record] >> (4 * b)) & 15, 8);
+            const int raw_exponent = (cube.exp[record] >> (4 * b)) & 15;
+            const int exponent = std::min(raw_exponent, 8);
+            if (r == 0 && raw_exponent > 8) ++out.clamped_exponents;
             const int8_t mi = int8_t(cube.mant[record * kRecordBytes + 32 * b + 2 * r]);
             const int8_t mq = int8_t(cube.mant[record * kRecordBytes + 32 * b + 2 * r + 1]);
             u[k] = {int64_t(mi) * (1 << exponent), int64_t(mq) * (1 << exponent)};
@@ -128,6 +133,8 @@ Expected reference(const Cube& cube, const std::vector<uint16_t>& window) {
             const int d = int(StreamingFft::reverse(unsigned(sub), unsigned(set.log2_chirps)));
             const int64_t zi = doppler_scale(result.raw[sub].re, result.raw_exponent[sub], set.doppler_shift);
             const int64_t zq = doppler_scale(result.raw[sub].im, result.raw_exponent[sub], set.doppler_shift);
+            for (int64_t value : {zi, zq})
+              if (value == 32767 || value == -32768) ++out.saturated_samples;
             Group& group = b == 0 ? even[d] : odd[d];
             group.i[r] = int32_t(zi);
             group.q[r] = int32_t(zq);
@@ -140,7 +147,9 @@ Expected reference(const Cube& cube, const std::vector<uint16_t>& window) {
   }
   for (int row = set.bins - 1; row >= 0; --row) {
     for (int d = 0; d < nc; ++d) {
-      out.map.push_back(uint32_t(std::min<uint64_t>(sums[row][d] >> set.nci_shift, (1u << 24) - 1)));
+      const uint64_t word = sums[row][d] >> set.nci_shift;
+      if (word >= (1u << 24) - 1) ++out.saturated_cells;
+      out.map.push_back(uint32_t(std::min<uint64_t>(word, (1u << 24) - 1)));
     }
   }
   return out;
@@ -231,6 +240,8 @@ class Bench {
   struct Outcome {
     bool done = false;
     uint64_t cycles = 0;
+    uint64_t ring_waits = 0;   // feed waiting for the ring after the first segment
+    uint64_t other_waits = 0;  // feed waiting for a staging slot or an integration buffer
     std::map<std::tuple<int, int, int>, ctg::model::Record> records;
     std::vector<Cell> cells;
   };
@@ -258,6 +269,11 @@ class Bench {
     int beat_in_request = 0;
     int dones = 0;
     bool aborting = false;
+    uint64_t abort_cycle = 0;
+    bool request_held = false;  // presented and not taken in the cycle before
+    bool record_held = false;
+    bool cell_held = false;
+    bool feed_started = false;
     const int nc = cube.chirps();
 
     Outcome outcome;
@@ -269,7 +285,15 @@ class Bench {
       const uint64_t now = cycle_ - start_cycle;
       if (abort_after != 0 && now == abort_after) {
         aborting = true;
+        abort_cycle = now;
         top_->be_abort = 1;
+      }
+      // The outputs seen in the abort's own cycle were set before the unit saw it.
+      if (aborting && now > abort_cycle) {
+        if (top_->req_valid && !request_held) fail("read request presented %" PRIu64 " cycles into the abort", now - abort_cycle);
+        if (top_->wb_valid && !record_held) fail("record presented %" PRIu64 " cycles into the abort", now - abort_cycle);
+        if (top_->cell_valid && !cell_held) fail("cell presented %" PRIu64 " cycles into the abort", now - abort_cycle);
+        if (top_->done) fail("done during the abort");
       }
       if (aborting && top_->idle && requests.empty()) break;
 
@@ -355,6 +379,9 @@ class Bench {
         outcome.cells.push_back(cell);
       }
 
+      if (feed_started) outcome.ring_waits += top_->feed_wait_ring;
+      feed_started = feed_started || top_->feed_issue;
+      outcome.other_waits += top_->feed_wait_other;
       if (top_->done) {
         ++dones;
         if (!outcome.done) outcome.cycles = now;
@@ -364,6 +391,9 @@ class Bench {
           fail("done with %zu records and %zu cells", outcome.records.size(), outcome.cells.size());
       }
       if (outcome.done && top_->idle) break;
+      request_held = top_->req_valid && !top_->req_ready;
+      record_held = top_->wb_valid && !top_->wb_ready;
+      cell_held = top_->cell_valid && !top_->cell_ready;
       tick();
     }
     top_->be_abort = 0;
@@ -548,6 +578,10 @@ int main(int argc, char** argv) {
     s = sizes(1, 8, 4);
     steps.push_back({s, random_traffic, 800, false});
     steps.push_back({s, random_traffic, 0, false});
+    s = sizes(12, 4, 8);
+    steps.push_back({s, random_traffic, 40, false});
+    steps.push_back({s, random_traffic, 12000, false});
+    steps.push_back({s, random_traffic, 0, false});
   } else if (test == "budget") {
     steps.push_back({sizes(1, 8, 64), open_traffic, 0, true});
     steps.push_back({sizes(12, 4, 64), open_traffic, 0, true});
@@ -574,7 +608,11 @@ int main(int argc, char** argv) {
     const int before = failures;
     // Error beats zero the cube as the unit sees it, so the reference runs afterwards.
     const Bench::Outcome outcome = bench.run(cube, step.traffic, step.abort_after, limit);
-    if (step.abort_after == 0) compare(reference(cube, window), outcome, s);
+    Expected expected;
+    if (step.abort_after == 0) {
+      expected = reference(cube, window);
+      compare(expected, outcome, s);
+    }
     std::printf("phase %d: S=%d Nc=%d R=%d window=%d shift=%d nci=%d abort=%" PRIu64 ": %s",
                 phase, s.slots, 1 << s.log2_chirps, s.bins, int(s.window), s.doppler_shift, s.nci_shift,
                 step.abort_after, failures == before ? "ok" : "FAILED");
@@ -582,7 +620,14 @@ int main(int argc, char** argv) {
       const double bound = 1.05 * double(ideal) + double(kFillAllowance);
       std::printf(", %" PRIu64 " cycles, FFT minimum %" PRIu64 ", ratio %.4f, bound %.0f", outcome.cycles, ideal,
                   double(outcome.cycles) / double(ideal), bound);
+      std::printf(", feed waits %" PRIu64 " for the ring, %" PRIu64 " for staging or integration", outcome.ring_waits,
+                  outcome.other_waits);
       if (step.budget && double(outcome.cycles) > bound) fail("DOPPLER took %" PRIu64 " cycles, bound %.0f", outcome.cycles, bound);
+      if (step.budget && outcome.ring_waits != 0) fail("the fetch starved the FFT for %" PRIu64 " cycles", outcome.ring_waits);
+    }
+    if (step.abort_after == 0) {
+      std::printf(", saturated z %d, saturated cells %d, exponents above 8 %d", expected.saturated_samples,
+                  expected.saturated_cells, expected.clamped_exponents);
     }
     std::printf("\n");
     ++phase;
