@@ -1,0 +1,280 @@
+ctg_dfft
+========
+
+ctg_dfft runs the DOPPLER phase of the full build. It fetches the range cube of a frame segment by segment into a corner-turn ring, transforms every channel over the loops with the shared streaming FFT core, writes the Doppler cube back in place through ctg_cube and sums the channel powers into the rows of the range-Doppler map, which it hands to ctg_cfar. The arithmetic is defined in :doc:`../backend` and :doc:`../fft`. This note covers the organization, the flow, the timing and the ports.
+
+A segment (p, t) is the Nc records of bin pair p and slot t, 32 channels of Nc loops. The fetch asks ctg_cube for segments in the order of the phase, bin pairs from p = R/2 - 1 down to 0 and slots from t = 0, and writes the returned beats into free slots of the ring. The feed takes the segments from the ring in the same order and presents each channel to the FFT core as Nc/2 pairs (x[n], x[n + Nc/2]), channel after channel with no gap. The output side counts the results as they leave the core, scales them to 16 bits, writes them into the write-back staging and adds their powers into the map rows. The write-back reads a finished segment back by Doppler bin, recompresses it per group of 16 receivers and sends records to ctg_cube. The drain sends each finished pair of map rows to ctg_cfar.
+
+Ports
+-----
+
+Every port is in the ``clk`` domain. Pulses last one cycle.
+
+.. list-table:: Clock, reset, settings and phase
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and active-low asynchronous reset
+   * - ``seq_be_cfg``, ``seq_be_frame``
+     - in
+     - ``ctg_be_cfg_t``, ``ctg_be_frame_t``
+     - settings of the frame (NUM_SLOTS, LOG2_CHIRPS, BIN_COUNT, WINDOW_EN, DOPPLER_SHIFT, NCI_SHIFT) and its cube buffer, stable for the phase
+   * - ``seq_dfft_start``
+     - in
+     - 1, pulse
+     - start of DOPPLER, only while ``dfft_seq_idle`` is high
+   * - ``seq_be_abort``
+     - in
+     - 1
+     - abort level (see Abort)
+   * - ``dfft_seq_done``
+     - out
+     - 1, pulse
+     - the last map cell and the last write-back record have been taken
+   * - ``dfft_seq_busy``
+     - out
+     - 1
+     - high from the cycle after the start, low from the cycle of done or, after an abort, once the unit is empty
+   * - ``dfft_seq_idle``
+     - out
+     - 1
+     - no phase runs and nothing of the unit is in flight, registered
+
+.. list-table:: Memory side, to and from ctg_cube
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``dfft_cube_rd_req_valid``, ``dfft_cube_rd_req_ready``
+     - out, in
+     - 1
+     - read request handshake, request from a flop
+   * - ``dfft_cube_rd_req``
+     - out
+     - ``ctg_cube_rd_req_t``
+     - one exponent beat (``beats`` = 1) or the 64 mantissa beats of 32 records (32 beats of 16 records at Nc = 16)
+   * - ``cube_dfft_rd_beat_valid``
+     - in
+     - 1
+     - a beat is returned, taken in every cycle
+   * - ``cube_dfft_rd_beat``
+     - in
+     - ``ctg_cube_rd_beat_t``
+     - beats in request order. An error beat carries zero data and is used as such.
+   * - ``dfft_cube_wb_valid``, ``dfft_cube_wb_ready``
+     - out, in
+     - 1
+     - write-back handshake, record from a flop
+   * - ``dfft_cube_wb``
+     - out
+     - ``ctg_cube_wb_t``
+     - record (p, t, d) and its exponent byte, records of a segment in order of d
+
+.. list-table:: Map output and window table
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``dfft_cfar_cell_valid``, ``dfft_cfar_cell_ready``
+     - out, in
+     - 1
+     - cell handshake, cell from a flop
+   * - ``dfft_cfar_cell``
+     - out
+     - ``ctg_rd_cell_t``
+     - the map in scan order, rows 2p + 1 then 2p from p = R/2 - 1, bins 0 to Nc - 1, with the row and map flags
+   * - ``seq_dfft_table_req``
+     - in
+     - 1, pulse
+     - access to table 2
+   * - ``seq_dfft_table_write``
+     - in
+     - 1
+     - 1 for a write, valid with the request
+   * - ``seq_dfft_table_index``, ``seq_dfft_table_wdata``
+     - in
+     - 8, 16
+     - entry and write data
+   * - ``dfft_seq_table_rvalid``, ``dfft_seq_table_rdata``
+     - out
+     - 1 pulse, 16
+     - read data, exactly 3 cycles after a read request
+
+Corner-turn ring
+----------------
+
+The ring holds 3,072 records of 64 bytes with the exponent nibble of each half, and is used whole as 3,072 / Nc segment slots (12 at Nc = 256, 192 at Nc = 16). Record k of a segment in slot s sits in bank k[L-1] at row s Nc/2 + (k mod Nc/2), so records k and k + Nc/2 are in different banks and one cycle reads both. Each bank is split into the two 32-byte halves of a record, which are the two bins of the pair, and a channel of bin b reads only half b. The word of a half carries its 4-bit exponent next to the 256 data bits, so the feed decodes a sample from one word.
+
+The fetch asks for a chunk of 32 records as its exponent beat followed by its mantissa beats. The exponent beat is kept in a register and gives each mantissa beat that follows its nibble, so the exponent plane needs no storage of its own. At Nc = 16 one exponent beat holds two segments, and a read must start on a beat boundary. The request for an odd segment then names the segment before it with loop 0, and the fetch takes the upper 16 bytes. That beat is read once for each of the two segments, and only the bytes of the asking segment are used.
+
+While the mantissa beats of a segment arrive, the fetch keeps, for each of its 32 channels, the largest len(mag) of the decoded samples. Because the exponent is known per beat, len(mag(m 2\ :sup:`e`)) follows from the mantissa alone. The 32 lengths go into the hint RAM at the segment's slot when its last beat arrives, and the feed presents 2\ :sup:`len` - 1 to the core, which has the same length as the OR of the magnitudes and therefore gives the same input shift.
+
+A slot is given to a segment when its first request is issued and is returned when the feed has issued its last read of the segment. The fetch issues requests as long as a slot is free, so the look-ahead is every slot but the one being read, 11 segments at Nc = 256 and 191 at Nc = 16, and it runs across bin pairs. A request is issued only for a slot that is already held, so every beat has room before it is asked for.
+
+Feed and core
+-------------
+
+The feed starts a segment when all of it is in the ring, a write-back staging slot is free and, for slot t = 0, an integration buffer is free. It then runs the 32 channels, bin 2p for receivers 0 to 15 and then bin 2p + 1, each as Nc/2 pairs in consecutive cycles. Segments follow without a gap when these conditions hold. The core has no flush, so an abort stops the feed at the next block boundary.
+
+.. list-table:: Feed pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - ring read of rows n in both banks, hint read at a segment start, window reads of entries n and n + Nc/2
+   * - 2
+     - registered ring words, window data one cycle later
+   * - 3
+     - receiver select, 16-bit I and Q and the nibble of each sample
+   * - 4
+     - decode, m 2\ :sup:`min(e, 8)`
+   * - 5
+     - window products, u w with w = min(DWIN, 32768), or 32768 with WINDOW_EN clear
+   * - 6
+     - rnd(u w, 15), presented to the core
+
+With the window off every weight is 32768, which returns the sample unchanged, so both settings share the pipeline. The window table keeps two copies of 256 entries so both reads happen in one cycle, and a write goes to both. ``dfft_seq_busy`` rises in the cycle after the start, and the first window read comes dozens of cycles later, because the whole first segment must be in the ring. A table request that ctg_seq issues in the cycle after busy rose is therefore served before the first window read.
+
+The core is built with LOG2_MIN = 4 and LOG2_MAX = 8, and every block leaves it 255 cycles after its first pair. The output side knows the order of the blocks, so it counts pairs, channels, slots and pairs of bins itself and needs no tag through the core.
+
+Output side
+-----------
+
+Result pair i of a channel holds bins d = rev(2i) and d + Nc/2. The Doppler scale takes three cycles: the input register, s = e - DOPPLER_SHIFT with the shift, then the rounding and sat\ :sub:`16`. A left shift is clamped at 16 and a right shift at 18, which changes no result. The scaled pair is written into the staging and enters the integration in the same cycle.
+
+The write-back staging has one RAM per receiver and half of the Doppler axis, 512 words of 16-bit I and Q each, used as 512 / Nc segment slots. Bin d of channel (b, r) sits in the RAM of receiver r and half d[L-1], at row s Nc + b Nc/2 + (d mod Nc/2). A core pair writes two RAMs, and the write-back reads one group, bin b of record d of all 16 receivers, from one row of 16 RAMs. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. A staging slot is free again when its last group has been read.
+
+The integration squares I and Q in one cycle, adds them in the next and adds the power to the row word in the third, A = 0 + power for the first channel of a row (t = 0, r = 0) and A + power otherwise. Each buffer holds the two rows of a pair in two banks by d[L-1], so a core pair updates both banks in one cycle. A bin of a row is updated again Nc/2 cycles later at the earliest (8 at Nc = 16), after the previous write, so the read-modify-write needs no bypass. There are three buffers. When the last channel of slot S - 1 has been added, the pair is handed to the drain, which reads row 2p + 1 and then row 2p, shifts each word by NCI_SHIFT, clamps it to 24 bits and queues the cell. The buffer is free again when its last word has been read. Accumulation and drain always use different buffers, so each RAM has one reader at a time.
+
+Abort
+-----
+
+While ``seq_be_abort`` is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the output registers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request is outstanding, the core has drained (a counter of 511 cycles after its last input) and every queue is empty.
+
+Throughput
+----------
+
+A segment takes 32 Nc/2 = 16 Nc cycles of the feed, so the phase takes at least R S 16 Nc / 2 cycles. The feed waits only at a segment start, and none of the three conditions holds it up when memory returns a beat per cycle:
+
+* The ring. A segment is 2 Nc mantissa beats and Nc/32 exponent beats (33 beats at Nc = 16), one eighth of its 16 Nc cycles of FFT. With at least 11 segments of look-ahead the memory latency is hidden by 11 x 16 Nc cycles of work, 45,056 cycles at Nc = 256. At S = 1 and Nc = 256 the fetch runs ahead across the bin pairs, so the pair boundary costs nothing.
+* The staging. A slot is reused 512 / Nc segments later, 8,192 cycles of FFT. It is freed 16 Nc + 255 + 2 Nc + about 10 cycles after its segment started, at most 4,873 cycles at Nc = 256.
+* The integration buffers. A buffer is reused three pairs later, after 48 Nc S cycles. It is freed 16 Nc S + 255 + 2 Nc + about 20 cycles after its pair started, which fits when 32 Nc S >= 2 Nc + 275. The tightest case, S = 1 and Nc = 16, has 512 cycles against 307. Two buffers would leave only 16 Nc S - 255 cycles for the drain, one cycle at S = 1 and Nc = 16, and stall the feed for every pair at that size.
+
+The fixed fill is the fetch of the first segment (58 cycles of memory latency in the testbench and 2 Nc beats), the feed pipeline and the core (261 cycles), and the drain of the last pair and the write-back of the last segment (2 Nc each, in parallel), about 2 x 2 Nc + 350 cycles.
+
+.. list-table:: DOPPLER cycles in the unit testbench, 58 cycles of memory latency, no back-pressure
+   :header-rows: 1
+
+   * - S
+     - Nc
+     - R
+     - R S 16 Nc / 2
+     - Measured
+     - Ratio
+     - 1.05 x minimum + 4,096
+   * - 1
+     - 256
+     - 64
+     - 131,072
+     - 132,440
+     - 1.0104
+     - 141,722
+   * - 12
+     - 16
+     - 64
+     - 98,304
+     - 98,705
+     - 1.0041
+     - 107,315
+   * - 12
+     - 64
+     - 512 (default)
+     - 3,145,728
+     - 3,146,322
+     - 1.0002
+     - 3,307,110
+   * - 1
+     - 16
+     - 64
+     - 8,192
+     - 8,593
+     - 1.0490
+     - 12,698
+   * - 12
+     - 256
+     - 4
+     - 98,304
+     - 99,672
+     - 1.0139
+     - 107,315
+
+Every run above took the minimum plus a fill of 401 to 1,368 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite, and their results are compared bit for bit like every other case.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Organization
+     - Size
+   * - corner-turn ring
+     - 2 banks (loop below or from Nc/2) x 2 halves (bins 2p and 2p + 1), 1,536 x 260 bits each
+     - 1,597,440 bits
+   * - segment hints
+     - 192 slots x 32 channels x 4 bits
+     - 24,576 bits
+   * - Doppler window
+     - 2 copies, 256 x 16 bits
+     - 8,192 bits
+   * - write-back staging
+     - 16 receivers x 2 halves of the Doppler axis, 512 x 32 bits each
+     - 524,288 bits
+   * - integration buffers
+     - 3 buffers x 2 banks, 256 x 39 bits each
+     - 59,904 bits
+   * - queues
+     - 8 groups of 512 bits, 8 cells of 45 bits
+     - 4,456 bits
+   * - FFT core delay lines
+     - see :doc:`../fft`
+     -
+
+Every RAM goes through ``ctg_ram_1r1w`` with a registered output (READ_LATENCY 2), so arrays over 4,096 bits are tiled onto ASAP7 macros. No synthesis of the unit has been run. The ring's read row and the staging's read row each drive every macro of their tiling, which is the kind of fan-out that failed timing in the range FFT, so the address registers may need to be duplicated per macro group.
+
+Verification
+------------
+
+The unit suite (``dv/unit/dfft``, ``make test``) runs the unit with its bound checker and those of the FFT core, the FIFOs and the RAMs. A memory model returns beats in request order from 58 cycles after each request, and random ready levels stall requests, write-back records and cells. Each case fills a random cube in block-floating-point form (some groups quiet, about 3 % of exponents above 8), loads table 2 through the port and reads six entries back, and compares every record and every map cell bit for bit with a reference built from the arithmetic of :doc:`../backend`. The reference links the bit-true core model of ``dv/model`` for the transform and the block-floating-point encoder of the model for the records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sizes and settings
+   * - ``small``, ``small_seed2``
+     - S = 12, Nc = 16, R = 8, window off with both shifts 0, then window on with DOPPLER_SHIFT = 5 (LOG2_CHIRPS + 1)
+   * - ``wide``
+     - S = 1, Nc = 256, R = 4, window off with shift 0, then window on with DOPPLER_SHIFT = 9 (LOG2_CHIRPS + 1) and NCI_SHIFT = 12
+   * - ``middle``, ``middle_seed2``
+     - S = 3, Nc = 64, R = 6 with the window, S = 5, Nc = 32 and S = 2, Nc = 128 with NCI_SHIFT = 20
+   * - ``saturate``
+     - loud input at shift 0, saturating z and the map words
+   * - ``errors``
+     - 12 error beats on mantissa beats and, at Nc of 32 or more, on exponent beats
+   * - ``abort``
+     - aborts 40, 800, 3,000 and 12,000 cycles into a phase, each followed by a clean phase that is compared in full. The testbench checks that nothing new is presented after the abort.
+   * - ``budget``, ``budget_default``
+     - the throughput cases above
