@@ -7,6 +7,7 @@ rtl/fft/ctg_fft_pkg.sv
 rtl/fft/ctg_fft_twiddle_pkg.sv
 rtl/rfft/ctg_rfft_pkg.sv
 rtl/cube/ctg_cube_pkg.sv
+rtl/dfft/ctg_dfft_pkg.sv
 rtl/common/ctg_ram_sp_macro.sv
 rtl/common/ctg_ram_1r1w_macro.sv
 rtl/common/ctg_ram_sp.sv
@@ -54,6 +55,9 @@ rtl/bfp/ctg_bfp_decoder.sv
 rtl/bfp/ctg_bfp.sv
 rtl/cube/ctg_cube_fe_in.sv
 rtl/cube/ctg_cube_issue.sv
+rtl/cube/ctg_cube_wb_in.sv
+rtl/cube/ctg_cube_read.sv
+rtl/cube/ctg_cube_write_arb.sv
 rtl/cube/ctg_cube.sv
 rtl/seq/ctg_seq_axil.sv
 rtl/seq/ctg_seq_regmap.sv
@@ -64,6 +68,15 @@ rtl/seq/ctg_seq_events.sv
 rtl/seq/ctg_seq_frames.sv
 rtl/seq/ctg_seq_table.sv
 rtl/seq/ctg_seq_cube.sv
+rtl/seq/ctg_seq_backend.sv
 rtl/seq/ctg_seq.sv
+rtl/dfft/ctg_dfft_fetch.sv
+rtl/dfft/ctg_dfft_ring.sv
+rtl/dfft/ctg_dfft_window.sv
+rtl/dfft/ctg_dfft_feed.sv
+rtl/dfft/ctg_dfft_scale.sv
+rtl/dfft/ctg_dfft_writeback.sv
+rtl/dfft/ctg_dfft_nci.sv
+rtl/dfft/ctg_dfft.sv
 rtl/top/ctg_rsp_front.sv
 rtl/top/ctg_rsp_full.sv

@@ -14,3 +14,5 @@ rtl/sva/ctg_bfp_checker.sv
 rtl/sva/ctg_seq_checker.sv
 rtl/sva/ctg_cube_checker.sv
 rtl/sva/ctg_cube_bind.sv
+rtl/sva/ctg_dfft_checker.sv
+rtl/sva/ctg_dfft_bind.sv
