@@ -55,9 +55,6 @@ rtl/bfp/ctg_bfp_decoder.sv
 rtl/bfp/ctg_bfp.sv
 rtl/cube/ctg_cube_fe_in.sv
 rtl/cube/ctg_cube_issue.sv
-rtl/cube/ctg_cube_wb_in.sv
-rtl/cube/ctg_cube_read.sv
-rtl/cube/ctg_cube_write_arb.sv
 rtl/cube/ctg_cube.sv
 rtl/seq/ctg_seq_axil.sv
 rtl/seq/ctg_seq_regmap.sv
@@ -68,7 +65,6 @@ rtl/seq/ctg_seq_events.sv
 rtl/seq/ctg_seq_frames.sv
 rtl/seq/ctg_seq_table.sv
 rtl/seq/ctg_seq_cube.sv
-rtl/seq/ctg_seq_backend.sv
 rtl/seq/ctg_seq.sv
 rtl/dfft/ctg_dfft_fetch.sv
 rtl/dfft/ctg_dfft_ring.sv
