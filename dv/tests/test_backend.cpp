@@ -100,6 +100,21 @@ double bin_velocity(double cycles_per_loop, int64_t loop_cycles) {
   return doppler * scene::kLightSpeed / (2.0 * scene::kCarrierHz);
 }
 
+int64_t loop_cycles(const model::Config& config);
+
+// A target whose beat plus Doppler shift falls on the centre of a range bin
+// and whose phase steps by cycles_per_loop from loop to loop
+scene::Target centred_target(const model::Config& config, const scene::Scene& scene, double bin,
+                             double cycles_per_loop, double dbfs) {
+  const double doppler = cycles_per_loop * 50.0e6 / double(loop_cycles(config));
+  const double bin_hz = 50.0e6 / config.decimation() / config.fft_size();
+  scene::Target target;
+  target.range_m = row_range(config, scene, bin - doppler / bin_hz);
+  target.velocity_mps = bin_velocity(cycles_per_loop, loop_cycles(config));
+  target.amplitude_dbfs = dbfs;
+  return target;
+}
+
 int64_t loop_cycles(const model::Config& config) {
   int64_t cycles = 0;
   for (unsigned t = 0; t < config.num_slots; ++t)
@@ -321,7 +336,8 @@ CTG_TEST(backend_chapter_example) {
 
 namespace {
 
-// A static scene without noise or dither gives the same map every frame
+// Still targets without noise or dither give the same samples in every
+// chirp of every frame, so every frame has the same map
 scene::Scene still_scene(std::mt19937_64& random, const model::Config& config, int targets) {
   scene::Scene scene;
   scene.seed = random();
@@ -329,7 +345,6 @@ scene::Scene still_scene(std::mt19937_64& random, const model::Config& config, i
   for (int k = 0; k < targets; ++k) {
     scene::Target target;
     target.range_m = row_range(config, scene, 3.0 + 7.3 * k);
-    target.velocity_mps = bin_velocity(0.11 + 0.23 * k, loop_cycles(config));
     target.amplitude_dbfs = -14.0 - 3.0 * k;
     target.azimuth_deg = 7.0 * k;
     scene.targets.push_back(target);
@@ -400,20 +415,15 @@ CTG_TEST(backend_doppler_wrap_and_edges) {
   config.slot[0].tx_enable = 1;
   const unsigned rows = config.bin_count;
   const unsigned chirps = config.chirps_per_slot();
-  const int64_t loop = loop_cycles(config);
 
   scene::Scene scene;
   scene.seed = random();
   scene.slope_hz_per_s = 30.0e12;
   auto add = [&](double bin, double cycles_per_loop, double dbfs) {
-    scene::Target target;
-    target.range_m = row_range(config, scene, bin);
-    target.velocity_mps = bin_velocity(cycles_per_loop, loop);
-    target.amplitude_dbfs = dbfs;
-    scene.targets.push_back(target);
+    scene.targets.push_back(centred_target(config, scene, bin, cycles_per_loop, dbfs));
   };
   const unsigned middle = 16;
-  add(config.first_bin + middle, double(chirps - 1) / chirps, -12.0);
+  add(config.first_bin + middle, -1.0 / chirps, -12.0);
   add(config.first_bin + middle, 0.0, -12.0);
   add(config.first_bin + 8, -0.5 / chirps, -20.0);
   add(config.first_bin, 5.0 / chirps, -20.0);
@@ -512,7 +522,9 @@ CTG_TEST(backend_list_record_slverr) {
     write_backend_tables(device, backend);
   });
   bench.sim.run_until([&] { return !irq.rises().empty(); }, frame_budget(config), "the DETECTIONS interrupt");
-  BackendFrame expected = backend_frame(backend, run.expected, 1, true);
+  ctx.check(dut.memory.error_responses() == 1, format("%lld SLVERR responses given, one expected",
+                                                     (long long)dut.memory.error_responses()));
+  BackendFrame expected = backend_frame(backend, run.expected, 1, dut.memory.error_responses() > 0);
   compare_write_back(ctx, dut, expected);
   compare_rd_map(ctx, expected, 0);
   compare_list(ctx, dut, expected, true);
@@ -695,21 +707,18 @@ CTG_TEST(backend_dr1_last_write_back_stall) {
   dut.adc.set_time_start(random() >> 4);
   model::Config config = backend_front(random, 4, 4, 7, 64);
   scene::Scene scene = quiet_scene(random);
-  scene::Target target;
-  target.range_m = row_range(config, scene, 1.0);
-  target.velocity_mps = bin_velocity(0.25, loop_cycles(config));
-  target.amplitude_dbfs = -10.0;
-  scene.targets.push_back(target);
+  scene.targets.push_back(centred_target(config, scene, 1.0, 0.25, -10.0));
   model::BackendConfig backend = backend_of(config);
   backend.list_depth = 1;
+  // The hold is longer than the whole phase would take without it
+  const int64_t hold = 2 * int64_t(config.bin_count) * config.num_slots * 16 * config.chirps_per_slot() / 2;
   const uint64_t pair_bytes = uint64_t(config.num_slots) * config.chirps_per_slot() * 64;
-  dut.memory.hold_response(reg::kClientDoppler, backend.cube_mant[0], backend.cube_mant[0] + pair_bytes - 1,
-                           kChirpStall);
+  dut.memory.hold_response(reg::kClientDoppler, backend.cube_mant[0], backend.cube_mant[0] + pair_bytes - 1, hold);
   run_backend(ctx, bench, config, backend, scene, 1, 0);
   const uint32_t doppler = dut.host.read(reg::kDopplerCycles);
   ctx.note(format("DOPPLER_CYCLES %u with the last pair's write-back responses held for %lld cycles", doppler,
-                  (long long)kChirpStall));
-  ctx.check(int64_t(doppler) > kChirpStall, "DOPPLER ended before the held write-back responses");
+                  (long long)hold));
+  ctx.check(int64_t(doppler) > hold, "DOPPLER ended before the held write-back responses");
 }
 
 // DR7: Nc = 256 with Gr + Tr = 16 and one slot, so bin pairs follow back to
@@ -739,11 +748,7 @@ CTG_TEST(backend_dr8_strong_target_hann) {
   dut.adc.set_time_start(random() >> 4);
   model::Config config = backend_front(random, 2, 6, 7, 64);
   scene::Scene scene = quiet_scene(random);
-  scene::Target target;
-  target.range_m = row_range(config, scene, 20.0);
-  target.velocity_mps = bin_velocity(0.1, loop_cycles(config));
-  target.amplitude_dbfs = -1.0;
-  scene.targets.push_back(target);
+  scene.targets.push_back(centred_target(config, scene, 20.0, 0.1, -1.0));
   model::BackendConfig backend = backend_of(config);
   backend.window_en = true;
   doppler_hann(backend);
@@ -779,7 +784,7 @@ CTG_TEST(backend_registers_and_tables) {
   }
 
   // Invalid settings with BACKEND.ENABLE set are refused at APPLY
-  model::Config config = backend_front(random, 2, 4, 7, 64);
+  model::Config config = backend_front(random, 2, 4, 7, 32);
   struct Refusal {
     const char* rule;
     uint32_t address;
@@ -791,7 +796,7 @@ CTG_TEST(backend_registers_and_tables) {
       {"DOPPLER_SHIFT above LOG2_CHIRPS + 1", reg::kDopplerCtrl, (6u << 8) | (10u << 16)},
       {"Gr + Tr = 17", reg::kCfarRange, 9 | (8u << 8)},
       {"range arm with Tr = 0", reg::kCfarRange, 2},
-      {"BIN_COUNT below 2 (Gr + Tr) + 1", reg::kCfarRange, 16 | (16u << 8)},
+      {"BIN_COUNT below 2 (Gr + Tr) + 1", reg::kCfarRange, 8 | (8u << 8)},
       {"2 (Gd + Td) + 1 above Nc", reg::kCfarDoppler, 4 | (4u << 8)},
       {"Doppler mode 5", reg::kCfarCtrl, 1 | (5u << 4) | (1u << 8)},
       {"OS rank above 2 Td", reg::kCfarCtrl, 1 | (4u << 4) | (9u << 8)},
