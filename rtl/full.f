@@ -8,6 +8,7 @@ rtl/fft/ctg_fft_twiddle_pkg.sv
 rtl/rfft/ctg_rfft_pkg.sv
 rtl/cube/ctg_cube_pkg.sv
 rtl/dfft/ctg_dfft_pkg.sv
+rtl/cfar/ctg_cfar_pkg.sv
 rtl/common/ctg_ram_sp_macro.sv
 rtl/common/ctg_ram_1r1w_macro.sv
 rtl/common/ctg_ram_sp.sv
@@ -74,5 +75,14 @@ rtl/dfft/ctg_dfft_scale.sv
 rtl/dfft/ctg_dfft_writeback.sv
 rtl/dfft/ctg_dfft_nci.sv
 rtl/dfft/ctg_dfft.sv
+rtl/cfar/ctg_cfar_adder_tree.sv
+rtl/cfar/ctg_cfar_lines.sv
+rtl/cfar/ctg_cfar_range.sv
+rtl/cfar/ctg_cfar_sorter.sv
+rtl/cfar/ctg_cfar_doppler.sv
+rtl/cfar/ctg_cfar_peak.sv
+rtl/cfar/ctg_cfar_list.sv
+rtl/cfar/ctg_cfar.sv
+rtl/out/ctg_out_list.sv
 rtl/top/ctg_rsp_front.sv
 rtl/top/ctg_rsp_full.sv

@@ -16,3 +16,8 @@ rtl/sva/ctg_cube_checker.sv
 rtl/sva/ctg_cube_bind.sv
 rtl/sva/ctg_dfft_checker.sv
 rtl/sva/ctg_dfft_bind.sv
+rtl/sva/ctg_cfar_checker.sv
+rtl/sva/ctg_cfar_sorter_checker.sv
+rtl/sva/ctg_cfar_bind.sv
+rtl/sva/ctg_out_list_checker.sv
+rtl/sva/ctg_out_list_bind.sv

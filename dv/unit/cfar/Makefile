@@ -1,0 +1,105 @@
+# Unit tests of ctg_cfar and the detection-list writer.
+
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit_cfar
+BUILD := $(abspath $(BUILD))
+
+VERILATOR ?= verilator
+RTL ?= $(ROOT)/rtl
+MODEL := $(ROOT)/dv/model
+RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/cfar/ctg_cfar_pkg.sv $(wildcard $(RTL)/common/*.sv) \
+	$(RTL)/cfar/ctg_cfar_adder_tree.sv $(RTL)/cfar/ctg_cfar_lines.sv $(RTL)/cfar/ctg_cfar_range.sv \
+	$(RTL)/cfar/ctg_cfar_sorter.sv $(RTL)/cfar/ctg_cfar_doppler.sv $(RTL)/cfar/ctg_cfar_peak.sv \
+	$(RTL)/cfar/ctg_cfar_list.sv $(RTL)/cfar/ctg_cfar.sv $(RTL)/out/ctg_out_list.sv
+CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
+	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
+	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_cfar_checker.sv $(RTL)/sva/ctg_cfar_sorter_checker.sv \
+	$(RTL)/sva/ctg_out_list_checker.sv $(RTL)/sva/ctg_common_bind.sv $(RTL)/sva/ctg_cfar_bind.sv $(RTL)/sva/ctg_out_list_bind.sv
+MODEL_CPP := $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp $(MODEL)/fft.cpp \
+	$(MODEL)/output.cpp
+
+VFLAGS := --cc --exe --build --build-jobs 2 --no-timing --assert \
+	--x-assign unique --x-initial unique -O2 -CFLAGS -O2 -CFLAGS -I$(MODEL)
+RUN_FLAGS := +verilator+rand+reset+2
+
+# Each test is name:arguments
+TESTS := \
+	ca_ca:+test=ca_ca+seed=1 \
+	go_so:+test=go_so+seed=2 \
+	so_go:+test=so_go+seed=3 \
+	os_ranks:+test=os_ranks+seed=4 \
+	os_range_go:+test=os_range_go+seed=5 \
+	limits:+test=limits+seed=6 \
+	limits_ca:+test=limits_ca+seed=7 \
+	small_doppler:+test=small_doppler+seed=8 \
+	widest_nc16:+test=widest_nc16+seed=9 \
+	min_rows:+test=min_rows+seed=10 \
+	min_rows_off:+test=min_rows_off+seed=11 \
+	edges:+test=edges+seed=12 \
+	edges_off:+test=edges_off+seed=13 \
+	range_only:+test=range_only+seed=14 \
+	list_one:+test=list_one+seed=15 \
+	list_exact:+test=list_exact+seed=16 \
+	list_over:+test=list_over+seed=17 \
+	list_full:+test=list_full+seed=18 \
+	abort:+test=abort+seed=19 \
+	bad_header:+test=bad_header+seed=20 \
+	throughput:+test=throughput+seed=21
+
+# Outside CI: a longer map at default Doppler size
+LONG_TESTS := \
+	throughput_long:+test=throughput_long+seed=31
+
+.PHONY: test long build lint clean mutant-test
+
+test: build
+	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
+
+long: build
+	@$(MAKE) --no-print-directory run-set SET="$(LONG_TESTS)"
+
+run-set:
+	@passed=0; failed=0; \
+	for entry in $(SET); do \
+	  name=$${entry%%:*}; args=$${entry#*:}; \
+	  if $(BUILD)/run $(RUN_FLAGS) +verilator+seed+$$(( $${#name} + 41 )) \
+	       $$(echo "$$args" | sed 's/+/ +/g') > $(BUILD)/$$name.log 2>&1; then \
+	    passed=$$((passed + 1)); tail -n 2 $(BUILD)/$$name.log; echo "PASS cfar_$$name"; \
+	  else \
+	    failed=$$((failed + 1)); tail -n 20 $(BUILD)/$$name.log; echo "FAIL cfar_$$name"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+build: $(BUILD)/run
+
+$(BUILD)/run: ctg_cfar_test.cpp ctg_cfar_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_cfar_tb \
+	  $(RTL_SV) $(CHECKER_SV) ctg_cfar_tb.sv $(abspath ctg_cfar_test.cpp) $(MODEL_CPP) \
+	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+# Constants of the shared package that these units do not use are waived there.
+OUT_SV := $(RTL)/pkg/ctg_pkg.sv $(wildcard $(RTL)/common/*.sv) $(RTL)/out/ctg_out_list.sv
+OUT_CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
+	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
+	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_out_list_checker.sv \
+	$(RTL)/sva/ctg_common_bind.sv $(RTL)/sva/ctg_out_list_bind.sv
+
+lint:
+	@mkdir -p $(BUILD)
+	@printf '`verilator_config\nlint_off -rule UNUSEDPARAM -file "*/ctg_pkg.sv"\n' > $(BUILD)/lint.vlt
+	$(VERILATOR) --lint-only -Wall $(BUILD)/lint.vlt $(RTL_SV) --top-module ctg_cfar
+	$(VERILATOR) --lint-only -Wall --assert $(BUILD)/lint.vlt $(RTL_SV) $(CHECKER_SV) --top-module ctg_cfar
+	slang --quiet $(RTL_SV) $(CHECKER_SV) --top ctg_cfar
+	$(VERILATOR) --lint-only -Wall $(BUILD)/lint.vlt $(OUT_SV) --top-module ctg_out_list
+	$(VERILATOR) --lint-only -Wall --assert $(BUILD)/lint.vlt $(OUT_SV) $(OUT_CHECKER_SV) \
+	  --top-module ctg_out_list
+	slang --quiet $(OUT_SV) $(OUT_CHECKER_SV) --top ctg_out_list
+
+clean:
+	rm -rf $(BUILD)
+
+# The mutant runs use the whole unit set
+mutant-test: test

@@ -1,0 +1,296 @@
+// Range arm: the weight table, one weighted tap per line-buffer row and the arm test.
+module ctg_cfar_range
+  import ctg_pkg::*;
+  import ctg_cfar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TABLE 3
+    input  logic                        seq_cfar_table_req,
+    input  logic                        seq_cfar_table_write,
+    input  logic [  WEIGHT_INDEX_W-1:0] seq_cfar_table_index,
+    input  logic [   CFAR_WEIGHT_W-1:0] seq_cfar_table_wdata,
+    output logic                        cfar_seq_table_rvalid,
+    output logic [   CFAR_WEIGHT_W-1:0] cfar_seq_table_rdata,
+
+    // TAP RING
+    input  logic                        ring_load,      // a frame starts
+    input  logic [      CFAR_WIN_W-1:0] range_guard,
+    input  logic [      CFAR_WIN_W-1:0] range_train,
+    output logic                        ring_ready,
+
+    // TEST PIPELINE
+    input  ctg_cfar_frame_t                       frame,
+    input  logic                                  rotate_valid,  // stage 1
+    input  logic                                  column_valid,  // stage 2
+    input  logic           [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
+    input  ctg_cfar_step_t                        sum_step,      // stage 9
+    input  logic           [        RD_W-1:0]     test_power,    // stage 11
+    output logic           [  CFAR_EST_W-1:0]     range_estimate,  // stage 10
+    output logic                                  range_pass       // stage 12
+);
+
+  localparam int unsigned RING_STEPS = LINE_SLOTS;
+  localparam int unsigned RING_COUNT_W = 6;
+
+  typedef enum logic [1:0] {
+    RING_IDLE  = 2'd0,
+    RING_WAIT  = 2'd1,
+    RING_READ  = 2'd2,
+    RING_READY = 2'd3
+  } ring_state_e;
+
+  ring_state_e                                           ring_state_q;
+  logic          [          RING_COUNT_W-1:0]            ring_count_q;
+  logic          [                       1:0]            ring_fill_q;
+  logic          [                       1:0][1:0]       ring_side_q;
+  logic          [                       2:0]            table_read_q;
+  logic          [         CFAR_WEIGHT_W-1:0]            table_rdata_q;
+  logic          [         CFAR_WEIGHT_W-1:0]            weight_rdata;
+  logic                                                  ring_read;
+  logic          [        WEIGHT_INDEX_W-1:0]            ring_index;
+  logic          [                       1:0]            ring_side;
+  logic          [            CFAR_WIN_W-1:0]            ring_distance;
+  logic          [            CFAR_WIN_W-1:0]            ring_position;
+  logic                                                  ring_in_arm;
+  logic                                                  table_read;
+  logic          [        WEIGHT_INDEX_W-1:0]            weight_raddr;
+  ctg_cfar_tap_t [            LINE_SLOTS-1:0]            ring_q;
+  ctg_cfar_tap_t                                         ring_entry;
+
+  logic          [            LINE_SLOTS-1:0][TAP_PRODUCT_W-1:0] product_q;
+  logic          [            LINE_SLOTS-1:0]            product_lead_q;
+  logic          [            LINE_SLOTS-1:0]            product_lag_q;
+  logic                                                  product_valid_q;
+  logic          [            LINE_SLOTS-1:0][ARM_SUM_W-1:0] lead_terms;
+  logic          [            LINE_SLOTS-1:0][ARM_SUM_W-1:0] lag_terms;
+  logic          [             ARM_SUM_W-1:0]            lead_sum;
+  logic          [             ARM_SUM_W-1:0]            lag_sum;
+  logic          [                SIDE_W-1:0]            lead_side;
+  logic          [                SIDE_W-1:0]            lag_side;
+  logic          [                SIDE_W-1:0]            lead_kept;
+  logic          [                SIDE_W-1:0]            lag_kept;
+  logic          [            CFAR_EST_W-1:0]            estimate;
+  logic          [            CFAR_EST_W-1:0]            estimate_q;
+  logic                                                  estimate_valid_q;
+  logic          [        TEST_PRODUCT_W-1:0]            threshold_q;
+  logic                                                  threshold_valid_q;
+  logic                                                  pass_q;
+
+  // WEIGHT TABLE
+  assign table_read   = seq_cfar_table_req && !seq_cfar_table_write;
+  assign weight_raddr = ring_read ? ring_index : seq_cfar_table_index;
+
+  ctg_ram_1r1w #(
+      .WIDTH       (CFAR_WEIGHT_W),
+      .DEPTH       (WEIGHT_ENTRIES),
+      .READ_LATENCY(2)
+  ) u_weights (
+      .clk    (clk),
+      .wr_en  (seq_cfar_table_req && seq_cfar_table_write),
+      .wr_addr(seq_cfar_table_index),
+      .wr_data(seq_cfar_table_wdata),
+      .rd_en  (ring_read || table_read),
+      .rd_addr(weight_raddr),
+      .rd_data(weight_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_read_q <= '0;
+    end else begin
+      table_read_q <= {table_read_q[1:0], table_read};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_rdata_q <= '0;
+    end else if (table_read_q[1]) begin
+      table_rdata_q <= weight_rdata;
+    end
+  end
+
+  assign cfar_seq_table_rvalid = table_read_q[2];
+  assign cfar_seq_table_rdata  = table_rdata_q;
+
+  // RING LOAD
+  // The ring is filled through its shift path with the taps of row offsets 1 to 16,
+  // -16 to -1 and 0, so slot s ends at offset -s as the first row period needs. The
+  // reads wait two cycles after the start, past a table access already on its way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_state_q <= RING_IDLE;
+      ring_count_q <= '0;
+    end else if (ring_load) begin
+      ring_state_q <= RING_WAIT;
+      ring_count_q <= '0;
+    end else begin
+      case (ring_state_q)
+        RING_WAIT: begin
+          ring_count_q <= ring_count_q + 1'b1;
+          if (ring_count_q == RING_COUNT_W'(1)) begin
+            ring_state_q <= RING_READ;
+            ring_count_q <= '0;
+          end
+        end
+        RING_READ: begin
+          ring_count_q <= ring_count_q + 1'b1;
+          if (ring_count_q == RING_COUNT_W'(RING_STEPS + 1)) begin
+            ring_state_q <= RING_READY;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign ring_read = ring_state_q == RING_READ && ring_count_q < RING_COUNT_W'(RING_STEPS);
+  assign ring_ready = ring_state_q == RING_READY;
+
+  // Offset 1 to 16 on the lead side, then 16 down to 0 on the lag side
+  assign ring_side[0] = ring_count_q < RING_COUNT_W'(REACH_MAX);
+  assign ring_side[1] = !ring_side[0] && ring_count_q < RING_COUNT_W'(RING_STEPS - 1);
+  assign ring_distance = ring_side[0] ? CFAR_WIN_W'(ring_count_q + 1'b1)
+                                      : CFAR_WIN_W'(RING_COUNT_W'(2 * REACH_MAX) - ring_count_q);
+  assign ring_position = ring_distance - range_guard - 1'b1;
+  assign ring_in_arm = ring_distance > range_guard && ring_distance - range_guard <= range_train;
+  assign ring_index = ring_side[0] ? WEIGHT_INDEX_W'(LEAD_WEIGHT_BASE) + WEIGHT_INDEX_W'(ring_position)
+                                   : WEIGHT_INDEX_W'(ring_position);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_fill_q <= '0;
+      ring_side_q <= '0;
+    end else begin
+      ring_fill_q <= {ring_fill_q[0], ring_read};
+      ring_side_q <= {ring_side_q[0], ring_in_arm ? ring_side : 2'b00};
+    end
+  end
+
+  assign ring_entry.weight = ring_side_q[1] != '0 ? weight_rdata : '0;
+  assign ring_entry.lead   = ring_side_q[1][0];
+  assign ring_entry.lag    = ring_side_q[1][1];
+
+  // TAP RING
+  // Each row period moves every tap one slot on, following the row under test.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= '0;
+    end else if (ring_fill_q[1]) begin
+      ring_q <= {ring_q[LINE_SLOTS-2:0], ring_entry};
+    end else if (rotate_valid) begin
+      ring_q <= {ring_q[LINE_SLOTS-2:0], ring_q[LINE_SLOTS-1]};
+    end
+  end
+
+  // TAP PRODUCTS
+  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_tap
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        product_q[s]      <= '0;
+        product_lead_q[s] <= 1'b0;
+        product_lag_q[s]  <= 1'b0;
+      end else if (column_valid) begin
+        product_q[s]      <= TAP_PRODUCT_W'(slot_power[s]) * TAP_PRODUCT_W'(ring_q[s].weight);
+        product_lead_q[s] <= ring_q[s].lead;
+        product_lag_q[s]  <= ring_q[s].lag;
+      end
+    end
+
+    assign lead_terms[s] = product_lead_q[s] ? ARM_SUM_W'(product_q[s]) : '0;
+    assign lag_terms[s]  = product_lag_q[s] ? ARM_SUM_W'(product_q[s]) : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid_q <= 1'b0;
+    end else begin
+      product_valid_q <= column_valid;
+    end
+  end
+
+  // SIDE SUMS
+  ctg_cfar_adder_tree #(
+      .INPUTS(LINE_SLOTS),
+      .WIDTH (ARM_SUM_W)
+  ) u_lead_tree (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(product_valid_q),
+      .in_terms(lead_terms),
+      .out_sum (lead_sum)
+  );
+
+  ctg_cfar_adder_tree #(
+      .INPUTS(LINE_SLOTS),
+      .WIDTH (ARM_SUM_W)
+  ) u_lag_tree (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(product_valid_q),
+      .in_terms(lag_terms),
+      .out_sum (lag_sum)
+  );
+
+  // EDGE RULE AND MODE
+  assign lead_side = SIDE_W'(lead_sum >> CFAR_WEIGHT_W);
+  assign lag_side  = SIDE_W'(lag_sum >> CFAR_WEIGHT_W);
+  assign lead_kept = sum_step.lead_dropped ? lag_side : lead_side;
+  assign lag_kept  = sum_step.lag_dropped ? lead_side : lag_side;
+
+  always_comb begin
+    case (frame.range_mode)
+      ARM_GO:  estimate = CFAR_EST_W'((lead_kept > lag_kept) ? lead_kept : lag_kept);
+      ARM_SO:  estimate = CFAR_EST_W'((lead_kept < lag_kept) ? lead_kept : lag_kept);
+      default: estimate = CFAR_EST_W'(lead_kept) + CFAR_EST_W'(lag_kept);
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_q       <= '0;
+      estimate_valid_q <= 1'b0;
+    end else begin
+      estimate_valid_q <= sum_step.valid;
+      if (sum_step.valid) begin
+        estimate_q <= estimate;
+      end
+    end
+  end
+
+  assign range_estimate = estimate_q;
+
+  // ARM TEST
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_q       <= '0;
+      threshold_valid_q <= 1'b0;
+    end else begin
+      threshold_valid_q <= estimate_valid_q;
+      if (estimate_valid_q) begin
+        threshold_q <= TEST_PRODUCT_W'(estimate_q) * TEST_PRODUCT_W'(frame.range_scale);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q <= 1'b0;
+    end else if (threshold_valid_q) begin
+      pass_q <= TEST_PRODUCT_W'({test_power, 8'h00}) > threshold_q;
+    end
+  end
+
+  assign range_pass = pass_q;
+
+  // Fields of the shared step and settings that this arm does not use
+  logic unused_frame;
+  logic unused_sum_step;
+
+  assign unused_frame = ^frame;
+  assign unused_sum_step = ^sum_step;
+
+endmodule
