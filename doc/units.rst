@@ -146,7 +146,7 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
    * - ``seq_be_abort``
      - level
      - ctg_seq, back-end units
-     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight.
+     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight. A request, record or cell already presented when the abort begins is held until it is taken, as the valid/ready rule requires, so its receiver keeps taking transfers during the abort.
    * - ``dfft_cube_rd_req``
      - ``ctg_cube_rd_req_t``
      - ctg_dfft, ctg_cube
