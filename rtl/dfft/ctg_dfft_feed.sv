@@ -45,6 +45,8 @@ module ctg_dfft_feed
   logic [   CHANNEL_W-1:0] channel_q;
   logic [PAIR_INDEX_W-1:0] index_q;
   logic [  RING_ROW_W-1:0] row_base_q;
+  logic [  RING_ROW_W-1:0] row_q;  // row_base_q + index_q, kept in a flop for the RAM address
+  logic [  RING_ROW_W-1:0] row_base_next;
   logic [ RING_SLOT_W-1:0] hint_slot_q;
 
   // Credits
@@ -107,6 +109,7 @@ module ctg_dfft_feed
   assign channel_end   = (index_q == last_index);
   assign segment_end   = channel_end && (channel_q == CHANNEL_W'(CHANNELS - 1));
   assign run_end       = segment_end && (pair_q == '0) && (slot_q == num_slots - 1'b1);
+  assign row_base_next = (row_base_q + half_rows == RING_ROW_W'(RING_ROWS)) ? '0 : row_base_q + half_rows;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,6 +119,7 @@ module ctg_dfft_feed
       channel_q   <= '0;
       index_q     <= '0;
       row_base_q  <= '0;
+      row_q       <= '0;
       hint_slot_q <= '0;
     end else if (start) begin
       active_q    <= 1'b1;
@@ -124,14 +128,18 @@ module ctg_dfft_feed
       channel_q   <= '0;
       index_q     <= '0;
       row_base_q  <= '0;
+      row_q       <= '0;
       hint_slot_q <= '0;
     end else if (issue) begin
       index_q <= channel_end ? '0 : index_q + 1'b1;
-      if (channel_end) begin
+      if (!channel_end) begin
+        row_q <= row_q + 1'b1;
+      end else begin
+        row_q     <= segment_end ? row_base_next : row_base_q;
         channel_q <= channel_q + 1'b1;
       end
       if (segment_end) begin
-        row_base_q  <= (row_base_q + half_rows == RING_ROW_W'(RING_ROWS)) ? '0 : row_base_q + half_rows;
+        row_base_q  <= row_base_next;
         hint_slot_q <= (hint_slot_q == ring_slots - 1'b1) ? '0 : hint_slot_q + 1'b1;
         if (run_end) begin
           active_q <= 1'b0;
@@ -181,7 +189,7 @@ module ctg_dfft_feed
   // RING, HINT AND WINDOW READS
   assign ring_rd_en             = issue;
   assign ring_rd_half           = channel_q[CHANNEL_W-1];
-  assign ring_rd_row            = row_base_q + RING_ROW_W'(index_q);
+  assign ring_rd_row            = row_q;
   assign hint_rd_en             = issue && segment_start;
   assign hint_rd_slot           = hint_slot_q;
   assign feed_window_valid      = issue && window_en;

@@ -33,6 +33,7 @@ TESTS := \
 	errors:+test=errors+seed=5 \
 	middle_seed2:+test=middle+seed=13 \
 	abort:+test=abort+seed=6 \
+	stall:+test=stall+seed=9 \
 	budget:+test=budget+seed=7 \
 	budget_default:+test=budget_default+seed=8
 

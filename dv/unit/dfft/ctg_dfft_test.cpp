@@ -582,6 +582,13 @@ int main(int argc, char** argv) {
     steps.push_back({s, random_traffic, 40, false});
     steps.push_back({s, random_traffic, 12000, false});
     steps.push_back({s, random_traffic, 0, false});
+  } else if (test == "stall") {
+    // Slow map and write-back consumers hold the feed on integration buffers and staging slots
+    Traffic slow_cells{1.0, 1.0, 1.0, 0.02, 0};
+    Traffic slow_records{1.0, 1.0, 0.02, 1.0, 0};
+    steps.push_back({sizes(1, 4, 16), slow_cells, 0, false});
+    steps.push_back({sizes(4, 8, 2), slow_records, 0, false});
+    steps.push_back({sizes(12, 4, 10), slow_records, 0, false});
   } else if (test == "budget") {
     steps.push_back({sizes(1, 8, 64), open_traffic, 0, true});
     steps.push_back({sizes(12, 4, 64), open_traffic, 0, true});
