@@ -276,5 +276,7 @@ The unit suite (``dv/unit/dfft``, ``make test``) runs the unit with its bound ch
      - 12 error beats on mantissa beats and, at Nc of 32 or more, on exponent beats
    * - ``abort``
      - aborts 40, 800, 3,000 and 12,000 cycles into a phase, each followed by a clean phase that is compared in full. The testbench checks that nothing new is presented after the abort.
+   * - ``stall``
+     - map cells or records taken in 2 % of cycles, at S = 1 and Nc = 16, S = 4 and Nc = 256, and S = 12 and Nc = 16, so the feed waits for integration buffers and staging slots
    * - ``budget``, ``budget_default``
      - the throughput cases above
