@@ -3,113 +3,113 @@ module ctg_dfft
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                  clk,
+    input  logic                                   clk,
     // verilator lint_off SYNCASYNCNET
     // The bound checkers read the reset in disable iff, which lint counts as a data use.
-    input  logic                                  rst_n,
+    input  logic                                   rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  ctg_be_cfg_t                           seq_be_cfg,
-    input  ctg_be_frame_t                         seq_be_frame,
-    input  logic                                  seq_dfft_start,
-    input  logic                                  seq_be_abort,
-    output logic                                  dfft_seq_done,
-    output logic                                  dfft_seq_idle,
-    output logic                                  dfft_seq_busy,
-    input  logic                                  seq_dfft_table_req,
-    input  logic                                  seq_dfft_table_write,
+    input  ctg_be_cfg_t                            seq_be_cfg,
+    input  ctg_be_frame_t                          seq_be_frame,
+    input  logic                                   seq_dfft_start,
+    input  logic                                   seq_be_abort,
+    output logic                                   dfft_seq_done,
+    output logic                                   dfft_seq_idle,
+    output logic                                   dfft_seq_busy,
+    input  logic                                   seq_dfft_table_req,
+    input  logic                                   seq_dfft_table_write,
     input  logic              [WINDOW_INDEX_W-1:0] seq_dfft_table_index,
     input  logic              [      WINDOW_W-1:0] seq_dfft_table_wdata,
-    output logic                                  dfft_seq_table_rvalid,
+    output logic                                   dfft_seq_table_rvalid,
     output logic              [      WINDOW_W-1:0] dfft_seq_table_rdata,
-    output logic                                  dfft_cube_rd_req_valid,
-    input  logic                                  dfft_cube_rd_req_ready,
-    output ctg_cube_rd_req_t                      dfft_cube_rd_req,
-    input  logic                                  cube_dfft_rd_beat_valid,
-    input  ctg_cube_rd_beat_t                     cube_dfft_rd_beat,
-    output logic                                  dfft_cube_wb_valid,
-    input  logic                                  dfft_cube_wb_ready,
-    output ctg_cube_wb_t                          dfft_cube_wb,
-    output logic                                  dfft_cfar_cell_valid,
-    input  logic                                  dfft_cfar_cell_ready,
-    output ctg_rd_cell_t                          dfft_cfar_cell
+    output logic                                   dfft_cube_rd_req_valid,
+    input  logic                                   dfft_cube_rd_req_ready,
+    output ctg_cube_rd_req_t                       dfft_cube_rd_req,
+    input  logic                                   cube_dfft_rd_beat_valid,
+    input  ctg_cube_rd_beat_t                      cube_dfft_rd_beat,
+    output logic                                   dfft_cube_wb_valid,
+    input  logic                                   dfft_cube_wb_ready,
+    output ctg_cube_wb_t                           dfft_cube_wb,
+    output logic                                   dfft_cfar_cell_valid,
+    input  logic                                   dfft_cfar_cell_ready,
+    output ctg_rd_cell_t                           dfft_cfar_cell
 );
 
   // Settings of the frame
-  logic [   LOG2_SIZE_W-1:0] log2_chirps;
-  logic [        PAIR_W-1:0] last_pair;
+  logic [LOG2_SIZE_W-1:0] log2_chirps;
+  logic [PAIR_W-1:0] last_pair;
 
   // Phase control
-  logic                      running_q;
-  logic                      writeback_seen_q;
-  logic                      map_seen_q;
-  logic                      done_q;
-  logic                      idle_q;
-  logic                      units_idle;
-  logic                      halted_q;
-  logic                      stop;
+  logic running_q;
+  logic writeback_seen_q;
+  logic map_seen_q;
+  logic done_q;
+  logic idle_q;
+  logic units_idle;
+  logic halted_q;
+  logic stop;
 
   // Between submodules
-  logic                      fetch_feed_segment_ready;
-  logic                      feed_fetch_slot_free;
-  logic                      writeback_feed_slot_free;
-  logic                      nci_feed_buffer_free;
-  logic                      ring_wr_en;
-  logic                      ring_wr_bank;
-  logic                      ring_wr_half;
-  logic [    RING_ROW_W-1:0] ring_wr_row;
-  logic [   RING_WORD_W-1:0] ring_wr_data;
-  logic                      hint_wr_en;
-  logic [   RING_SLOT_W-1:0] hint_wr_slot;
-  logic [   HINT_WORD_W-1:0] hint_wr_data;
-  logic                      ring_rd_en;
-  logic                      ring_rd_half;
-  logic [    RING_ROW_W-1:0] ring_rd_row;
+  logic fetch_feed_segment_ready;
+  logic feed_fetch_slot_free;
+  logic writeback_feed_slot_free;
+  logic nci_feed_buffer_free;
+  logic ring_wr_en;
+  logic ring_wr_bank;
+  logic ring_wr_half;
+  logic [RING_ROW_W-1:0] ring_wr_row;
+  logic [RING_WORD_W-1:0] ring_wr_data;
+  logic hint_wr_en;
+  logic [RING_SLOT_W-1:0] hint_wr_slot;
+  logic [HINT_WORD_W-1:0] hint_wr_data;
+  logic ring_rd_en;
+  logic ring_rd_half;
+  logic [RING_ROW_W-1:0] ring_rd_row;
   logic [1:0][RING_WORD_W-1:0] ring_rd_data;
-  logic                      hint_rd_en;
-  logic [   RING_SLOT_W-1:0] hint_rd_slot;
-  logic [   HINT_WORD_W-1:0] hint_rd_data;
-  logic                      feed_window_valid;
+  logic hint_rd_en;
+  logic [RING_SLOT_W-1:0] hint_rd_slot;
+  logic [HINT_WORD_W-1:0] hint_rd_data;
+  logic feed_window_valid;
   logic [WINDOW_INDEX_W-1:0] feed_window_index_low;
   logic [WINDOW_INDEX_W-1:0] feed_window_index_high;
-  logic [1:0][  WINDOW_W-1:0] window_feed_data;
-  logic                      table_collision;
+  logic [1:0][WINDOW_W-1:0] window_feed_data;
+  logic table_collision;
 
-  logic                                      feed_core_valid;
-  logic                                      feed_core_first;
-  logic [                    SAMPLE_W-2:0]   feed_core_magnitude;
-  ctg_fft_pkg::ctg_fft_sample_t [1:0]        feed_core_data;
-  logic                                      core_scale_valid;
-  logic                                      core_first;
-  logic                                      core_last;
-  logic [                 LOG2_SIZE_W-1:0]   core_log2_size;
-  ctg_fft_pkg::ctg_fft_word_t [1:0]          core_scale_data;
-  logic signed [ctg_fft_pkg::SUB_EXP_W-1:0]  core_scale_exponent;
+  logic feed_core_valid;
+  logic feed_core_first;
+  logic [SAMPLE_W-2:0] feed_core_magnitude;
+  ctg_fft_pkg::ctg_fft_sample_t [1:0] feed_core_data;
+  logic core_scale_valid;
+  logic core_first;
+  logic core_last;
+  logic [LOG2_SIZE_W-1:0] core_log2_size;
+  ctg_fft_pkg::ctg_fft_word_t [1:0] core_scale_data;
+  logic signed [ctg_fft_pkg::SUB_EXP_W-1:0] core_scale_exponent;
   logic signed [ctg_fft_pkg::BLOCK_EXP_W-1:0] core_block_exponent;
 
-  logic                          scale_valid;
-  logic [1:0][Z_W-1:0]           scale_z;
-  logic [LANE_W-1:0]             scale_lane;
-  logic                          scale_bin;
-  logic [LOG2_LOOPS_MAX-2:0]     scale_index;
-  logic [STAGE_ROW_W-1:0]        scale_stage_row;
-  logic [NCI_BUFFER_W-1:0]       scale_nci_buffer;
-  logic                          scale_nci_first;
-  logic                          scale_pair_end;
-  logic                          scale_writeback_segment_done;
+  logic scale_valid;
+  logic [1:0][Z_W-1:0] scale_z;
+  logic [LANE_W-1:0] scale_lane;
+  logic scale_bin;
+  logic [LOG2_LOOPS_MAX-2:0] scale_index;
+  logic [STAGE_ROW_W-1:0] scale_stage_row;
+  logic [NCI_BUFFER_W-1:0] scale_nci_buffer;
+  logic scale_nci_first;
+  logic scale_pair_end;
+  logic scale_writeback_segment_done;
 
-  logic                          fetch_idle;
-  logic                          feed_busy;
-  logic                          feed_idle;
-  logic                          writeback_done;
-  logic                          writeback_idle;
-  logic                          nci_done;
-  logic                          nci_idle;
-  logic                          unused_core;
-  logic                          unused_settings;
+  logic fetch_idle;
+  logic feed_busy;
+  logic feed_idle;
+  logic writeback_done;
+  logic writeback_idle;
+  logic nci_done;
+  logic nci_idle;
+  logic unused_core;
+  logic unused_settings;
 
   // SETTINGS
   assign log2_chirps = seq_be_cfg.log2_chirps;
-  assign last_pair   = PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
+  assign last_pair = PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
 
   // The CFAR and list settings and the frame facts belong to other units.
   assign unused_settings = ^{seq_be_cfg, seq_be_frame};

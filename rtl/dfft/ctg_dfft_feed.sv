@@ -4,96 +4,96 @@ module ctg_dfft_feed
   import ctg_fft_pkg::ctg_fft_sample_t;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             start,
-    input  logic                                             abort,
-    input  logic            [     SLOT_W-1:0]                num_slots,
-    input  logic            [LOG2_SIZE_W-1:0]                log2_chirps,
-    input  logic            [     PAIR_W-1:0]                last_pair,
-    input  logic                                             window_en,
-    input  logic                                             fetch_feed_segment_ready,
-    output logic                                             feed_fetch_slot_free,
-    input  logic                                             writeback_feed_slot_free,
-    input  logic                                             nci_feed_buffer_free,
-    output logic                                             ring_rd_en,
-    output logic                                             ring_rd_half,
-    output logic            [ RING_ROW_W-1:0]                ring_rd_row,
-    input  logic            [            1:0][RING_WORD_W-1:0] ring_rd_data,
-    output logic                                             hint_rd_en,
-    output logic            [RING_SLOT_W-1:0]                hint_rd_slot,
-    input  logic            [HINT_WORD_W-1:0]                hint_rd_data,
-    output logic                                             feed_window_valid,
-    output logic            [WINDOW_INDEX_W-1:0]             feed_window_index_low,
-    output logic            [WINDOW_INDEX_W-1:0]             feed_window_index_high,
-    input  logic            [            1:0][   WINDOW_W-1:0] window_feed_data,
-    output logic                                             feed_core_valid,
-    output logic                                             feed_core_first,
-    output logic            [ SAMPLE_W-2:0]                  feed_core_magnitude,
-    output ctg_fft_sample_t [            1:0]                feed_core_data,
-    output logic                                             feed_busy,  // a segment is being read
-    output logic                                             feed_idle
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic abort,
+    input logic [SLOT_W-1:0] num_slots,
+    input logic [LOG2_SIZE_W-1:0] log2_chirps,
+    input logic [PAIR_W-1:0] last_pair,
+    input logic window_en,
+    input logic fetch_feed_segment_ready,
+    output logic feed_fetch_slot_free,
+    input logic writeback_feed_slot_free,
+    input logic nci_feed_buffer_free,
+    output logic ring_rd_en,
+    output logic ring_rd_half,
+    output logic [RING_ROW_W-1:0] ring_rd_row,
+    input logic [1:0][RING_WORD_W-1:0] ring_rd_data,
+    output logic hint_rd_en,
+    output logic [RING_SLOT_W-1:0] hint_rd_slot,
+    input logic [HINT_WORD_W-1:0] hint_rd_data,
+    output logic feed_window_valid,
+    output logic [WINDOW_INDEX_W-1:0] feed_window_index_low,
+    output logic [WINDOW_INDEX_W-1:0] feed_window_index_high,
+    input logic [1:0][WINDOW_W-1:0] window_feed_data,
+    output logic feed_core_valid,
+    output logic feed_core_first,
+    output logic [SAMPLE_W-2:0] feed_core_magnitude,
+    output ctg_fft_sample_t [1:0] feed_core_data,
+    output logic feed_busy,  // a segment is being read
+    output logic feed_idle
 );
 
   localparam int unsigned PAIR_INDEX_W = LOG2_LOOPS_MAX - 1;
   localparam int unsigned PRODUCT_W = SAMPLE_W + WINDOW_W + 1;
 
   // Position
-  logic                    active_q;
-  logic [      PAIR_W-1:0] pair_q;
-  logic [      SLOT_W-1:0] slot_q;
-  logic [   CHANNEL_W-1:0] channel_q;
+  logic active_q;
+  logic [PAIR_W-1:0] pair_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic [CHANNEL_W-1:0] channel_q;
   logic [PAIR_INDEX_W-1:0] index_q;
-  logic [  RING_ROW_W-1:0] row_base_q;
-  logic [  RING_ROW_W-1:0] row_q;  // row_base_q + index_q, kept in a flop for the RAM address
-  logic [  RING_ROW_W-1:0] row_base_next;
-  logic [ RING_SLOT_W-1:0] hint_slot_q;
+  logic [RING_ROW_W-1:0] row_base_q;
+  logic [RING_ROW_W-1:0] row_q;  // row_base_q + index_q, kept in a flop for the RAM address
+  logic [RING_ROW_W-1:0] row_base_next;
+  logic [RING_SLOT_W-1:0] hint_slot_q;
 
   // Credits
-  logic [ RING_SLOT_W-1:0] ready_q;
+  logic [RING_SLOT_W-1:0] ready_q;
   logic [STAGE_SLOT_W-1:0] stage_credit_q;
   logic [NCI_BUFFER_W-1:0] nci_credit_q;
 
   logic [PAIR_INDEX_W-1:0] last_index;
-  logic [  RING_ROW_W-1:0] half_rows;
-  logic [ RING_SLOT_W-1:0] ring_slots;
-  logic                    segment_start;
-  logic                    segment_go;
-  logic                    issue;
-  logic                    channel_end;
-  logic                    segment_end;
-  logic                    run_end;
+  logic [RING_ROW_W-1:0] half_rows;
+  logic [RING_SLOT_W-1:0] ring_slots;
+  logic segment_start;
+  logic segment_go;
+  logic issue;
+  logic channel_end;
+  logic segment_end;
+  logic run_end;
 
   // Pipeline
-  logic [1:0]                   valid_f;
-  logic [1:0]                   first_f;
-  logic [1:0]                   segment_first_f;
-  logic [1:0][  CHANNEL_W-1:0]  channel_f;
-  logic                         valid_s3;
-  logic                         first_s3;
-  logic [1:0][    MANT_W-1:0]   in_phase_s3;
-  logic [1:0][    MANT_W-1:0]   quadrature_s3;
-  logic [1:0][    GEXP_W-1:0]   exponent_s3;
-  logic [ HINT_LEN_W-1:0]       length_s3;
-  logic [HINT_WORD_W-1:0]       hint_q;
-  logic                         valid_s4;
-  logic                         first_s4;
-  ctg_fft_sample_t [1:0]        sample_s4;
-  logic [1:0][WINDOW_W:0]       weight_s4;
-  logic [ HINT_LEN_W-1:0]       length_s4;
-  logic                         valid_s5;
-  logic                         first_s5;
+  logic [1:0] valid_f;
+  logic [1:0] first_f;
+  logic [1:0] segment_first_f;
+  logic [1:0][CHANNEL_W-1:0] channel_f;
+  logic valid_s3;
+  logic first_s3;
+  logic [1:0][MANT_W-1:0] in_phase_s3;
+  logic [1:0][MANT_W-1:0] quadrature_s3;
+  logic [1:0][GEXP_W-1:0] exponent_s3;
+  logic [HINT_LEN_W-1:0] length_s3;
+  logic [HINT_WORD_W-1:0] hint_q;
+  logic valid_s4;
+  logic first_s4;
+  ctg_fft_sample_t [1:0] sample_s4;
+  logic [1:0][WINDOW_W:0] weight_s4;
+  logic [HINT_LEN_W-1:0] length_s4;
+  logic valid_s5;
+  logic first_s5;
   logic [1:0][1:0][PRODUCT_W-1:0] product_s5;  // [sample][I, Q]
-  logic [ HINT_LEN_W-1:0]       length_s5;
-  logic                         valid_s6;
-  logic                         first_s6;
-  ctg_fft_sample_t [1:0]        sample_s6;
-  logic [ HINT_LEN_W-1:0]       length_s6;
-  logic [   SETTLE_W-1:0]       settle_q;
+  logic [HINT_LEN_W-1:0] length_s5;
+  logic valid_s6;
+  logic first_s6;
+  ctg_fft_sample_t [1:0] sample_s6;
+  logic [HINT_LEN_W-1:0] length_s6;
+  logic [SETTLE_W-1:0] settle_q;
 
   // SIZES
   assign last_index = PAIR_INDEX_W'((1 << (log2_chirps - 1)) - 1);
-  assign half_rows  = RING_ROW_W'(1 << (log2_chirps - 1));
+  assign half_rows = RING_ROW_W'(1 << (log2_chirps - 1));
   assign ring_slots = RING_SLOT_W'(RING_RECORDS >> log2_chirps);
 
   // ISSUE
@@ -104,11 +104,10 @@ module ctg_dfft_feed
   assign segment_start = (channel_q == '0) && (index_q == '0);
   assign segment_go    = (ready_q != '0) && (stage_credit_q != '0) &&
                          ((slot_q != '0) || (nci_credit_q != '0));
-  assign issue         = active_q && (segment_start ? (segment_go && !abort) :
-                                      ((index_q != '0) || !abort));
-  assign channel_end   = (index_q == last_index);
-  assign segment_end   = channel_end && (channel_q == CHANNEL_W'(CHANNELS - 1));
-  assign run_end       = segment_end && (pair_q == '0) && (slot_q == num_slots - 1'b1);
+  assign issue = active_q && (segment_start ? (segment_go && !abort) : ((index_q != '0) || !abort));
+  assign channel_end = (index_q == last_index);
+  assign segment_end = channel_end && (channel_q == CHANNEL_W'(CHANNELS - 1));
+  assign run_end = segment_end && (pair_q == '0) && (slot_q == num_slots - 1'b1);
   assign row_base_next = (row_base_q + half_rows == RING_ROW_W'(RING_ROWS)) ? '0 : row_base_q + half_rows;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -227,7 +226,7 @@ module ctg_dfft_feed
 
   always_ff @(posedge clk) begin
     if (valid_f[1]) begin
-      logic [LANE_W-1:0]      lane;
+      logic [     LANE_W-1:0] lane;
       logic [HINT_WORD_W-1:0] hint;
       lane = channel_f[1][LANE_W-1:0];
       hint = segment_first_f[1] ? hint_rd_data : hint_q;
@@ -254,7 +253,7 @@ module ctg_dfft_feed
     if (valid_s3) begin
       for (int k = 0; k < 2; k++) begin
         logic [GEXP_W-1:0] shift;
-        shift             = (exponent_s3[k] > GEXP_W'(8)) ? GEXP_W'(8) : exponent_s3[k];
+        shift = (exponent_s3[k] > GEXP_W'(8)) ? GEXP_W'(8) : exponent_s3[k];
         sample_s4[k].re <= $signed(SAMPLE_W'($signed(in_phase_s3[k]))) <<< shift;
         sample_s4[k].im <= $signed(SAMPLE_W'($signed(quadrature_s3[k]))) <<< shift;
       end

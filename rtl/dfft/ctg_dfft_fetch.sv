@@ -3,30 +3,30 @@ module ctg_dfft_fetch
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    start,
-    input  logic                                    abort,
-    input  logic                                    buffer,
-    input  logic             [          SLOT_W-1:0] num_slots,
-    input  logic             [     LOG2_SIZE_W-1:0] log2_chirps,
-    input  logic             [          PAIR_W-1:0] last_pair,
-    output logic                                    dfft_cube_rd_req_valid,
-    input  logic                                    dfft_cube_rd_req_ready,
-    output ctg_cube_rd_req_t                        dfft_cube_rd_req,
-    input  logic                                    cube_dfft_rd_beat_valid,
-    input  ctg_cube_rd_beat_t                       cube_dfft_rd_beat,
-    input  logic                                    feed_fetch_slot_free,
-    output logic                                    fetch_feed_segment_ready,
-    output logic                                    ring_wr_en,
-    output logic                                    ring_wr_bank,
-    output logic                                    ring_wr_half,
-    output logic             [      RING_ROW_W-1:0] ring_wr_row,
-    output logic             [     RING_WORD_W-1:0] ring_wr_data,
-    output logic                                    hint_wr_en,
-    output logic             [     RING_SLOT_W-1:0] hint_wr_slot,
-    output logic             [     HINT_WORD_W-1:0] hint_wr_data,
-    output logic                                    fetch_idle
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                start,
+    input  logic                                abort,
+    input  logic                                buffer,
+    input  logic              [     SLOT_W-1:0] num_slots,
+    input  logic              [LOG2_SIZE_W-1:0] log2_chirps,
+    input  logic              [     PAIR_W-1:0] last_pair,
+    output logic                                dfft_cube_rd_req_valid,
+    input  logic                                dfft_cube_rd_req_ready,
+    output ctg_cube_rd_req_t                    dfft_cube_rd_req,
+    input  logic                                cube_dfft_rd_beat_valid,
+    input  ctg_cube_rd_beat_t                   cube_dfft_rd_beat,
+    input  logic                                feed_fetch_slot_free,
+    output logic                                fetch_feed_segment_ready,
+    output logic                                ring_wr_en,
+    output logic                                ring_wr_bank,
+    output logic                                ring_wr_half,
+    output logic              [ RING_ROW_W-1:0] ring_wr_row,
+    output logic              [RING_WORD_W-1:0] ring_wr_data,
+    output logic                                hint_wr_en,
+    output logic              [RING_SLOT_W-1:0] hint_wr_slot,
+    output logic              [HINT_WORD_W-1:0] hint_wr_data,
+    output logic                                fetch_idle
 );
 
   localparam int unsigned OUTSTANDING_W = 10;
@@ -36,79 +36,79 @@ module ctg_dfft_fetch
   typedef logic [1:0][NUM_RX-1:0][HINT_LEN_W-1:0] hint_acc_t;
 
   // Sizes of the run
-  logic                     small_segment;  // Nc = 16, one exponent beat holds two segments
-  logic [      CHUNK_W-1:0] last_chunk;
+  logic small_segment;  // Nc = 16, one exponent beat holds two segments
+  logic [CHUNK_W-1:0] last_chunk;
   logic [CHUNK_BEATS_W-1:0] chunk_beats;
-  logic [   RING_ROW_W-1:0] half_rows;
-  logic [  RING_SLOT_W-1:0] ring_slots;
+  logic [RING_ROW_W-1:0] half_rows;
+  logic [RING_SLOT_W-1:0] ring_slots;
 
   // Issue side
-  logic                     issue_active_q;
-  logic [       PAIR_W-1:0] issue_pair_q;
-  logic [       SLOT_W-1:0] issue_slot_q;
-  logic [      CHUNK_W-1:0] issue_chunk_q;
-  logic                     issue_exponent_q;  // next request is the exponent beat of a chunk
-  logic [  RING_SLOT_W-1:0] credit_q;
-  logic                     request_valid_q;
-  ctg_cube_rd_req_t         request_q;
+  logic issue_active_q;
+  logic [PAIR_W-1:0] issue_pair_q;
+  logic [SLOT_W-1:0] issue_slot_q;
+  logic [CHUNK_W-1:0] issue_chunk_q;
+  logic issue_exponent_q;  // next request is the exponent beat of a chunk
+  logic [RING_SLOT_W-1:0] credit_q;
+  logic request_valid_q;
+  ctg_cube_rd_req_t request_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
 
-  logic                     need_slot;
-  logic                     request_load;
-  logic                     request_issue;
-  logic                     request_take;
-  logic                     segment_last_chunk;
-  logic                     run_last_segment;
-  logic                     previous_odd;
-  ctg_cube_rd_req_t         request_next;
+  logic need_slot;
+  logic request_load;
+  logic request_issue;
+  logic request_take;
+  logic segment_last_chunk;
+  logic run_last_segment;
+  logic previous_odd;
+  ctg_cube_rd_req_t request_next;
 
   // Receive side
-  logic [   RING_ROW_W-1:0] receive_row_base_q;
-  logic [  RING_SLOT_W-1:0] receive_hint_slot_q;
-  logic [      CHUNK_W-1:0] receive_chunk_q;
+  logic [RING_ROW_W-1:0] receive_row_base_q;
+  logic [RING_SLOT_W-1:0] receive_hint_slot_q;
+  logic [CHUNK_W-1:0] receive_chunk_q;
   logic [CHUNK_BEATS_W-1:0] receive_beat_q;
-  logic [       SLOT_W-1:0] receive_slot_q;
-  logic                     receive_pair_odd_q;
-  logic                     receive_parity;
-  logic                     receive_segment_end;
-  logic [ LOG2_LOOPS_MAX-1:0] receive_record;
+  logic [SLOT_W-1:0] receive_slot_q;
+  logic receive_pair_odd_q;
+  logic receive_parity;
+  logic receive_segment_end;
+  logic [LOG2_LOOPS_MAX-1:0] receive_record;
   logic [CHUNK_BEATS_W-1:0] mantissa_beat;
-  logic                     unused_beat;
+  logic unused_beat;
 
-  logic                     beat_valid_r1;
-  logic                     beat_exponent_r1;
-  logic                     beat_half_r1;
-  logic                     beat_bank_r1;
-  logic                     beat_first_r1;  // record 0 of the segment
-  logic                     beat_segment_end_r1;
-  logic [   RING_ROW_W-1:0] beat_row_r1;
-  logic [              4:0] beat_byte_r1;
-  logic [  RING_SLOT_W-1:0] beat_hint_slot_r1;
-  logic [       BEAT_W-1:0] beat_data_r1;
+  logic beat_valid_r1;
+  logic beat_exponent_r1;
+  logic beat_half_r1;
+  logic beat_bank_r1;
+  logic beat_first_r1;  // record 0 of the segment
+  logic beat_segment_end_r1;
+  logic [RING_ROW_W-1:0] beat_row_r1;
+  logic [4:0] beat_byte_r1;
+  logic [RING_SLOT_W-1:0] beat_hint_slot_r1;
+  logic [BEAT_W-1:0] beat_data_r1;
 
-  logic [       BEAT_W-1:0] exponent_bytes_q;
-  logic [       GEXP_W-1:0] beat_exponent;
-  hint_acc_t                hint_acc_q;
-  logic                     hint_write_r2;
-  logic [  RING_SLOT_W-1:0] hint_slot_r2;
+  logic [BEAT_W-1:0] exponent_bytes_q;
+  logic [GEXP_W-1:0] beat_exponent;
+  hint_acc_t hint_acc_q;
+  logic hint_write_r2;
+  logic [RING_SLOT_W-1:0] hint_slot_r2;
 
   // SIZES
   assign small_segment = (log2_chirps == LOG2_SIZE_W'(LOG2_LOOPS_MIN));
-  assign last_chunk    = small_segment ? '0 : CHUNK_W'((1 << (log2_chirps - 5)) - 1);
-  assign chunk_beats   = small_segment ? CHUNK_BEATS_W'(32) : CHUNK_BEATS_W'(64);
-  assign half_rows     = RING_ROW_W'(1 << (log2_chirps - 1));
-  assign ring_slots    = RING_SLOT_W'(RING_RECORDS >> log2_chirps);
+  assign last_chunk = small_segment ? '0 : CHUNK_W'((1 << (log2_chirps - 5)) - 1);
+  assign chunk_beats = small_segment ? CHUNK_BEATS_W'(32) : CHUNK_BEATS_W'(64);
+  assign half_rows = RING_ROW_W'(1 << (log2_chirps - 1));
+  assign ring_slots = RING_SLOT_W'(RING_RECORDS >> log2_chirps);
 
   // REQUESTS
   // Each chunk of 32 records is asked for as its exponent beat, then its 64 mantissa
   // beats, so one exponent register covers the mantissa beats that follow it.
-  assign need_slot          = issue_exponent_q && (issue_chunk_q == '0);
+  assign need_slot = issue_exponent_q && (issue_chunk_q == '0);
   assign segment_last_chunk = (issue_chunk_q == last_chunk);
-  assign run_last_segment   = (issue_pair_q == '0) && (issue_slot_q == num_slots - 1'b1);
-  assign request_load       = !request_valid_q || dfft_cube_rd_req_ready;
+  assign run_last_segment = (issue_pair_q == '0) && (issue_slot_q == num_slots - 1'b1);
+  assign request_load = !request_valid_q || dfft_cube_rd_req_ready;
   assign request_issue      = request_load && issue_active_q && !abort &&
                               (!need_slot || (credit_q != '0));
-  assign request_take       = request_valid_q && dfft_cube_rd_req_ready;
+  assign request_take = request_valid_q && dfft_cube_rd_req_ready;
 
   // At Nc = 16 an odd segment's exponent bytes sit in the upper half of the beat that
   // starts with the segment before it, and a read must start on a beat boundary.
@@ -213,9 +213,9 @@ module ctg_dfft_fetch
 
   // RECEIVE POSITION
   // Beats return in request order, so the receive side follows the issue order on its own.
-  assign mantissa_beat       = receive_beat_q - 1'b1;
-  assign receive_record      = LOG2_LOOPS_MAX'({receive_chunk_q, mantissa_beat[5:1]});
-  assign receive_parity      = (receive_pair_odd_q && num_slots[0]) ^ receive_slot_q[0];
+  assign mantissa_beat = receive_beat_q - 1'b1;
+  assign receive_record = LOG2_LOOPS_MAX'({receive_chunk_q, mantissa_beat[5:1]});
+  assign receive_parity = (receive_pair_odd_q && num_slots[0]) ^ receive_slot_q[0];
   assign receive_segment_end = (receive_chunk_q == last_chunk) && (receive_beat_q == chunk_beats);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,7 +241,7 @@ module ctg_dfft_fetch
         if (receive_chunk_q != last_chunk) begin
           receive_chunk_q <= receive_chunk_q + 1'b1;
         end else begin
-          receive_chunk_q     <= '0;
+          receive_chunk_q <= '0;
           receive_row_base_q  <= (receive_row_base_q + half_rows == RING_ROW_W'(RING_ROWS)) ?
                                  '0 : receive_row_base_q + half_rows;
           receive_hint_slot_q <= (receive_hint_slot_q == ring_slots - 1'b1) ?
@@ -272,17 +272,16 @@ module ctg_dfft_fetch
 
   always_ff @(posedge clk) begin
     if (cube_dfft_rd_beat_valid) begin
-      beat_exponent_r1    <= (receive_beat_q == '0);
-      beat_half_r1        <= mantissa_beat[0];
-      beat_bank_r1        <= receive_record[log2_chirps-1];
-      beat_first_r1       <= (receive_record == '0);
+      beat_exponent_r1 <= (receive_beat_q == '0);
+      beat_half_r1 <= mantissa_beat[0];
+      beat_bank_r1 <= receive_record[log2_chirps-1];
+      beat_first_r1 <= (receive_record == '0);
       beat_segment_end_r1 <= receive_segment_end;
       beat_row_r1         <= receive_row_base_q +
                              RING_ROW_W'(receive_record & LOG2_LOOPS_MAX'(half_rows - 1'b1));
-      beat_byte_r1        <= small_segment ? {receive_parity, receive_record[3:0]} :
-                                             receive_record[4:0];
-      beat_hint_slot_r1   <= receive_hint_slot_q;
-      beat_data_r1        <= cube_dfft_rd_beat.data;
+      beat_byte_r1 <= small_segment ? {receive_parity, receive_record[3:0]} : receive_record[4:0];
+      beat_hint_slot_r1 <= receive_hint_slot_q;
+      beat_data_r1 <= cube_dfft_rd_beat.data;
     end
   end
 
@@ -317,9 +316,9 @@ module ctg_dfft_fetch
     logic [GEXP_W-1:0] shift;
     magnitude = (in_phase[MANT_W-1] ? ~in_phase[MANT_W-2:0] : in_phase[MANT_W-2:0]) |
                 (quadrature[MANT_W-1] ? ~quadrature[MANT_W-2:0] : quadrature[MANT_W-2:0]);
-    negative  = in_phase[MANT_W-1] || quadrature[MANT_W-1];
-    shift     = (exponent > GEXP_W'(8)) ? GEXP_W'(8) : exponent;
-    length    = '0;
+    negative = in_phase[MANT_W-1] || quadrature[MANT_W-1];
+    shift = (exponent > GEXP_W'(8)) ? GEXP_W'(8) : exponent;
+    length = '0;
     for (int i = 0; i < MANT_W - 1; i++) begin
       if (magnitude[i]) begin
         length = 4'(i + 1);

@@ -3,26 +3,26 @@ module ctg_dfft_nci
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         start,
-    input  logic                                         abort,
-    input  logic         [     LOG2_SIZE_W-1:0]          log2_chirps,
-    input  logic         [          PAIR_W-1:0]          last_pair,
-    input  logic         [                 4:0]          nci_shift,
-    input  logic                                         scale_valid,
-    input  logic         [                1:0][Z_W-1:0]  scale_z,
-    input  logic                                         scale_bin,
-    input  logic         [  LOG2_LOOPS_MAX-2:0]          scale_index,
-    input  logic         [    NCI_BUFFER_W-1:0]          scale_nci_buffer,
-    input  logic                                         scale_nci_first,
-    input  logic                                         scale_pair_end,
-    output logic                                         nci_feed_buffer_free,
-    output logic                                         dfft_cfar_cell_valid,
-    input  logic                                         dfft_cfar_cell_ready,
-    output ctg_rd_cell_t                                 dfft_cfar_cell,
-    output logic                                         nci_done,  // the last cell was taken
-    output logic                                         nci_idle
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic abort,
+    input logic [LOG2_SIZE_W-1:0] log2_chirps,
+    input logic [PAIR_W-1:0] last_pair,
+    input logic [4:0] nci_shift,
+    input logic scale_valid,
+    input logic [1:0][Z_W-1:0] scale_z,
+    input logic scale_bin,
+    input logic [LOG2_LOOPS_MAX-2:0] scale_index,
+    input logic [NCI_BUFFER_W-1:0] scale_nci_buffer,
+    input logic scale_nci_first,
+    input logic scale_pair_end,
+    output logic nci_feed_buffer_free,
+    output logic dfft_cfar_cell_valid,
+    input logic dfft_cfar_cell_ready,
+    output ctg_rd_cell_t dfft_cfar_cell,
+    output logic nci_done,  // the last cell was taken
+    output logic nci_idle
 );
 
   localparam int unsigned SQUARE_W = 2 * SAMPLE_W;
@@ -38,59 +38,59 @@ module ctg_dfft_nci
   } ctg_nci_tag_t;
 
   // Accumulation
-  ctg_nci_tag_t                      tag_n0;
-  logic                              valid_n1;
-  ctg_nci_tag_t                      tag_n1;
-  logic [1:0][1:0][SQUARE_W-1:0]     square_n1;  // [bin][I, Q]
-  logic                              valid_n2;
-  ctg_nci_tag_t                      tag_n2;
-  logic [1:0][POWER_W-1:0]           power_n2;
-  logic                              valid_n3;
-  ctg_nci_tag_t                      tag_n3;
-  logic [1:0][NCI_W-1:0]             sum_n3;
-  logic                              pair_done_q;
-  logic [NCI_BUFFERS-1:0][1:0][NCI_W-1:0] buffer_data;  // [buffer][bank]
-  logic [1:0][NCI_W-1:0]             accumulate_data;
+  ctg_nci_tag_t                                                      tag_n0;
+  logic                                                              valid_n1;
+  ctg_nci_tag_t                                                      tag_n1;
+  logic         [               1:0][             1:0][SQUARE_W-1:0] square_n1;  // [bin][I, Q]
+  logic                                                              valid_n2;
+  ctg_nci_tag_t                                                      tag_n2;
+  logic         [               1:0][     POWER_W-1:0]               power_n2;
+  logic                                                              valid_n3;
+  ctg_nci_tag_t                                                      tag_n3;
+  logic         [               1:0][       NCI_W-1:0]               sum_n3;
+  logic                                                              pair_done_q;
+  logic         [   NCI_BUFFERS-1:0][             1:0][   NCI_W-1:0] buffer_data;  // [buffer][bank]
+  logic         [               1:0][       NCI_W-1:0]               accumulate_data;
 
   // Drain
-  logic [NCI_BUFFER_W-1:0]           pending_q;
-  logic [NCI_BUFFER_W-1:0]           drain_buffer_q;
-  logic [PAIR_W-1:0]                 drain_pair_q;
-  logic                              drain_bin_q;
-  logic [LOG2_LOOPS_MAX-1:0]         drain_loop_q;
-  logic [LOG2_LOOPS_MAX-1:0]         last_loop;
-  logic                              drain_issue;
-  logic                              drain_pair_end;
-  logic [NCI_ROW_W-1:0]              drain_row;
-  logic                              drain_bank;
-  logic [1:0]                        drain_valid_q;
-  ctg_rd_cell_t [1:0]                drain_cell_q;
-  logic [1:0][NCI_BUFFER_W-1:0]      drain_buffer_pipe_q;
-  logic [1:0]                        drain_bank_q;
-  logic                              shift_valid_q;
-  ctg_rd_cell_t                      shift_cell_q;
-  logic [NCI_W-1:0]                  shift_sum_q;
-  logic                              cell_valid_q;
-  ctg_rd_cell_t                      cell_q;
-  logic                              queue_in_ready;
-  logic                              queue_out_valid;
-  logic                              queue_out_ready;
-  logic [CELL_W-1:0]                 queue_out_data;
-  logic                              out_valid_q;
-  ctg_rd_cell_t                      out_cell_q;
-  logic                              out_load;
-  logic [QUEUE_LEVEL_W-1:0]          queue_level;
-  logic                              done_q;
-  logic                              unused_flags;
+  logic         [  NCI_BUFFER_W-1:0]                                 pending_q;
+  logic         [  NCI_BUFFER_W-1:0]                                 drain_buffer_q;
+  logic         [        PAIR_W-1:0]                                 drain_pair_q;
+  logic                                                              drain_bin_q;
+  logic         [LOG2_LOOPS_MAX-1:0]                                 drain_loop_q;
+  logic         [LOG2_LOOPS_MAX-1:0]                                 last_loop;
+  logic                                                              drain_issue;
+  logic                                                              drain_pair_end;
+  logic         [     NCI_ROW_W-1:0]                                 drain_row;
+  logic                                                              drain_bank;
+  logic         [               1:0]                                 drain_valid_q;
+  ctg_rd_cell_t [               1:0]                                 drain_cell_q;
+  logic         [               1:0][NCI_BUFFER_W-1:0]               drain_buffer_pipe_q;
+  logic         [               1:0]                                 drain_bank_q;
+  logic                                                              shift_valid_q;
+  ctg_rd_cell_t                                                      shift_cell_q;
+  logic         [         NCI_W-1:0]                                 shift_sum_q;
+  logic                                                              cell_valid_q;
+  ctg_rd_cell_t                                                      cell_q;
+  logic                                                              queue_in_ready;
+  logic                                                              queue_out_valid;
+  logic                                                              queue_out_ready;
+  logic         [        CELL_W-1:0]                                 queue_out_data;
+  logic                                                              out_valid_q;
+  ctg_rd_cell_t                                                      out_cell_q;
+  logic                                                              out_load;
+  logic         [ QUEUE_LEVEL_W-1:0]                                 queue_level;
+  logic                                                              done_q;
+  logic                                                              unused_flags;
 
   // ACCUMULATION
   // Row b of a pair sits in rows b Nc/2 onward of both banks, bank 1 holding bins from
   // Nc/2. A bin is updated again Nc/2 cycles later at the earliest, 8 at Nc = 16, which is
   // after the write three cycles on, so the read-modify-write needs no bypass.
-  assign tag_n0.buffer   = scale_nci_buffer;
+  assign tag_n0.buffer = scale_nci_buffer;
   assign tag_n0.row      = NCI_ROW_W'(({scale_bin, 7'd0} >> (LOG2_SIZE_W'(LOG2_LOOPS_MAX) - log2_chirps)) |
                                       NCI_ROW_W'(scale_index));
-  assign tag_n0.first    = scale_nci_first;
+  assign tag_n0.first = scale_nci_first;
   assign tag_n0.pair_end = scale_pair_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,8 +110,8 @@ module ctg_dfft_nci
       for (int k = 0; k < 2; k++) begin
         logic signed [SAMPLE_W-1:0] in_phase;
         logic signed [SAMPLE_W-1:0] quadrature;
-        in_phase        = scale_z[k][SAMPLE_W+:SAMPLE_W];
-        quadrature      = scale_z[k][0+:SAMPLE_W];
+        in_phase   = scale_z[k][SAMPLE_W+:SAMPLE_W];
+        quadrature = scale_z[k][0+:SAMPLE_W];
         square_n1[k][0] <= SQUARE_W'(in_phase * in_phase);
         square_n1[k][1] <= SQUARE_W'(quadrature * quadrature);
       end
@@ -158,7 +158,7 @@ module ctg_dfft_nci
       assign accumulate_read = scale_valid && (scale_nci_buffer == NCI_BUFFER_W'(buffer));
       assign drain_read      = drain_issue && (drain_buffer_q == NCI_BUFFER_W'(buffer)) &&
                                (drain_bank == 1'(bank));
-      assign read_row        = accumulate_read ? tag_n0.row : drain_row;
+      assign read_row = accumulate_read ? tag_n0.row : drain_row;
 
       ctg_ram_1r1w #(
           .WIDTH       (NCI_W),
@@ -178,8 +178,8 @@ module ctg_dfft_nci
 
   // DRAIN
   // Rows leave from the longest range inward, row 2p + 1 before row 2p, bins from 0.
-  assign last_loop      = LOG2_LOOPS_MAX'((1 << log2_chirps) - 1);
-  assign drain_bank     = drain_loop_q[log2_chirps-1];
+  assign last_loop = LOG2_LOOPS_MAX'((1 << log2_chirps) - 1);
+  assign drain_bank = drain_loop_q[log2_chirps-1];
   assign drain_row      = NCI_ROW_W'(({drain_bin_q, 7'd0} >> (LOG2_SIZE_W'(LOG2_LOOPS_MAX) - log2_chirps)) |
                                      NCI_ROW_W'(drain_loop_q & (last_loop >> 1)));
   assign drain_pair_end = !drain_bin_q && (drain_loop_q == last_loop);
@@ -210,7 +210,7 @@ module ctg_dfft_nci
           drain_bin_q <= !drain_bin_q;
         end
         if (drain_pair_end) begin
-          drain_pair_q   <= drain_pair_q - 1'b1;
+          drain_pair_q <= drain_pair_q - 1'b1;
           drain_buffer_q <= (drain_buffer_q == NCI_BUFFER_W'(NCI_BUFFERS - 1)) ?
                             '0 : drain_buffer_q + 1'b1;
         end
@@ -260,7 +260,7 @@ module ctg_dfft_nci
 
   always_ff @(posedge clk) begin
     if (shift_valid_q) begin
-      cell_q       <= shift_cell_q;
+      cell_q <= shift_cell_q;
       cell_q.power <= (shift_sum_q > NCI_W'((1 << RD_W) - 1)) ? RD_W'((1 << RD_W) - 1) :
                       shift_sum_q[RD_W-1:0];
     end
@@ -306,7 +306,7 @@ module ctg_dfft_nci
   assign dfft_cfar_cell       = out_cell_q;
 
   // Drain reads are issued only with room in the queue, which the checker asserts.
-  assign unused_flags = ^{queue_in_ready, tag_n3.first};
+  assign unused_flags         = ^{queue_in_ready, tag_n3.first};
 
   // COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin

@@ -52,8 +52,8 @@ package ctg_dfft_pkg;
 
   // HELPERS
 
-  function automatic logic [LOG2_LOOPS_MAX-1:0] reverse_bins(input logic [LOG2_LOOPS_MAX-1:0] value,
-                                                             input logic [LOG2_SIZE_W-1:0] log2_size);
+  function automatic logic [LOG2_LOOPS_MAX-1:0] reverse_bins(
+      input logic [LOG2_LOOPS_MAX-1:0] value, input logic [LOG2_SIZE_W-1:0] log2_size);
     logic [LOG2_LOOPS_MAX-1:0] reversed;
     for (int i = 0; i < LOG2_LOOPS_MAX; i++) begin
       reversed[i] = value[LOG2_LOOPS_MAX-1-i];

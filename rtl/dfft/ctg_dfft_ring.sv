@@ -3,23 +3,23 @@ module ctg_dfft_ring
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      ring_wr_en,
-    input  logic                                      ring_wr_bank,
-    input  logic                                      ring_wr_half,
-    input  logic [     RING_ROW_W-1:0]                ring_wr_row,
-    input  logic [    RING_WORD_W-1:0]                ring_wr_data,
-    input  logic                                      hint_wr_en,
-    input  logic [    RING_SLOT_W-1:0]                hint_wr_slot,
-    input  logic [    HINT_WORD_W-1:0]                hint_wr_data,
-    input  logic                                      ring_rd_en,
-    input  logic                                      ring_rd_half,
-    input  logic [     RING_ROW_W-1:0]                ring_rd_row,
-    output logic [                1:0][RING_WORD_W-1:0] ring_rd_data,  // 2 cycles on, by bank
-    input  logic                                      hint_rd_en,
-    input  logic [    RING_SLOT_W-1:0]                hint_rd_slot,
-    output logic [    HINT_WORD_W-1:0]                hint_rd_data  // 2 cycles on
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    ring_wr_en,
+    input  logic                                    ring_wr_bank,
+    input  logic                                    ring_wr_half,
+    input  logic [ RING_ROW_W-1:0]                  ring_wr_row,
+    input  logic [RING_WORD_W-1:0]                  ring_wr_data,
+    input  logic                                    hint_wr_en,
+    input  logic [RING_SLOT_W-1:0]                  hint_wr_slot,
+    input  logic [HINT_WORD_W-1:0]                  hint_wr_data,
+    input  logic                                    ring_rd_en,
+    input  logic                                    ring_rd_half,
+    input  logic [ RING_ROW_W-1:0]                  ring_rd_row,
+    output logic [            1:0][RING_WORD_W-1:0] ring_rd_data,  // 2 cycles on, by bank
+    input  logic                                    hint_rd_en,
+    input  logic [RING_SLOT_W-1:0]                  hint_rd_slot,
+    output logic [HINT_WORD_W-1:0]                  hint_rd_data   // 2 cycles on
 );
 
   logic [1:0][1:0][RING_WORD_W-1:0] bank_data;  // [bank][half]

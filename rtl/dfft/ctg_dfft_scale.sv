@@ -4,25 +4,25 @@ module ctg_dfft_scale
   import ctg_fft_pkg::ctg_fft_word_t;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           start,
-    input  logic          [                 SLOT_W-1:0]    num_slots,
-    input  logic          [            LOG2_SIZE_W-1:0]    log2_chirps,
-    input  logic          [                        3:0]    doppler_shift,
-    input  logic                                           core_scale_valid,
-    input  ctg_fft_word_t [                        1:0]    core_scale_data,
-    input  logic signed   [ctg_fft_pkg::SUB_EXP_W-1:0]     core_scale_exponent,
-    output logic                                           scale_valid,
-    output logic          [                1:0][Z_W-1:0]   scale_z,  // bins d and d + Nc/2
-    output logic          [                 LANE_W-1:0]    scale_lane,
-    output logic                                           scale_bin,  // bin 2p + 1 of the pair
-    output logic          [         LOG2_LOOPS_MAX-2:0]    scale_index,  // d mod Nc/2
-    output logic          [            STAGE_ROW_W-1:0]    scale_stage_row,
-    output logic          [           NCI_BUFFER_W-1:0]    scale_nci_buffer,
-    output logic                                           scale_nci_first,  // first sum of the row
-    output logic                                           scale_pair_end,  // last result of the pair
-    output logic                                           scale_writeback_segment_done
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [SLOT_W-1:0] num_slots,
+    input logic [LOG2_SIZE_W-1:0] log2_chirps,
+    input logic [3:0] doppler_shift,
+    input logic core_scale_valid,
+    input ctg_fft_word_t [1:0] core_scale_data,
+    input logic signed [ctg_fft_pkg::SUB_EXP_W-1:0] core_scale_exponent,
+    output logic scale_valid,
+    output logic [1:0][Z_W-1:0] scale_z,  // bins d and d + Nc/2
+    output logic [LANE_W-1:0] scale_lane,
+    output logic scale_bin,  // bin 2p + 1 of the pair
+    output logic [LOG2_LOOPS_MAX-2:0] scale_index,  // d mod Nc/2
+    output logic [STAGE_ROW_W-1:0] scale_stage_row,
+    output logic [NCI_BUFFER_W-1:0] scale_nci_buffer,
+    output logic scale_nci_first,  // first sum of the row
+    output logic scale_pair_end,  // last result of the pair
+    output logic scale_writeback_segment_done
 );
 
   localparam int unsigned PAIR_INDEX_W = LOG2_LOOPS_MAX - 1;
@@ -42,29 +42,29 @@ module ctg_dfft_scale
   } ctg_dfft_tag_t;
 
   // Position
-  logic [PAIR_INDEX_W-1:0] index_q;
-  logic [   CHANNEL_W-1:0] channel_q;
-  logic [      SLOT_W-1:0] slot_q;
-  logic [ STAGE_ROW_W-1:0] stage_base_q;
-  logic [NCI_BUFFER_W-1:0] nci_buffer_q;
-  logic [PAIR_INDEX_W-1:0] last_index;
-  logic                    channel_end;
-  logic                    segment_end;
-  ctg_dfft_tag_t           tag;
+  logic          [          PAIR_INDEX_W-1:0]                      index_q;
+  logic          [             CHANNEL_W-1:0]                      channel_q;
+  logic          [                SLOT_W-1:0]                      slot_q;
+  logic          [           STAGE_ROW_W-1:0]                      stage_base_q;
+  logic          [          NCI_BUFFER_W-1:0]                      nci_buffer_q;
+  logic          [          PAIR_INDEX_W-1:0]                      last_index;
+  logic                                                            channel_end;
+  logic                                                            segment_end;
+  ctg_dfft_tag_t                                                   tag;
 
   // Pipeline
-  logic                                       valid_o1;
-  ctg_fft_word_t [1:0]                        word_o1;
-  logic signed   [ctg_fft_pkg::SUB_EXP_W-1:0] exponent_o1;
-  ctg_dfft_tag_t                              tag_o1;
-  logic                                       valid_o2;
-  logic                                       right_o2;
-  logic          [1:0][1:0][WIDE_W-1:0]       wide_o2;  // [bin][I, Q]
-  ctg_dfft_tag_t                              tag_o2;
-  logic                                       valid_o3;
-  logic          [1:0][Z_W-1:0]               z_o3;
-  ctg_dfft_tag_t                              tag_o3;
-  logic                                       segment_done_q;
+  logic                                                            valid_o1;
+  ctg_fft_word_t [                       1:0]                      word_o1;
+  logic signed   [ctg_fft_pkg::SUB_EXP_W-1:0]                      exponent_o1;
+  ctg_dfft_tag_t                                                   tag_o1;
+  logic                                                            valid_o2;
+  logic                                                            right_o2;
+  logic          [                       1:0][    1:0][WIDE_W-1:0] wide_o2;  // [bin][I, Q]
+  ctg_dfft_tag_t                                                   tag_o2;
+  logic                                                            valid_o3;
+  logic          [                       1:0][Z_W-1:0]             z_o3;
+  ctg_dfft_tag_t                                                   tag_o3;
+  logic                                                            segment_done_q;
 
   // POSITION
   // Results leave the core in input order, so the output side counts them on its own.
@@ -93,7 +93,7 @@ module ctg_dfft_scale
       if (segment_end) begin
         stage_base_q <= stage_base_q + STAGE_ROW_W'(1 << log2_chirps);
         if (slot_q == num_slots - 1'b1) begin
-          slot_q       <= '0;
+          slot_q <= '0;
           nci_buffer_q <= (nci_buffer_q == NCI_BUFFER_W'(NCI_BUFFERS - 1)) ? '0 : nci_buffer_q + 1'b1;
         end else begin
           slot_q <= slot_q + 1'b1;
@@ -105,16 +105,16 @@ module ctg_dfft_scale
   // Pair i of a block holds bins rev(2i) and rev(2i) + Nc/2.
   always_comb begin
     logic [PAIR_INDEX_W-1:0] bin;
-    bin            = PAIR_INDEX_W'(reverse_bins({index_q, 1'b0}, log2_chirps));
-    tag.lane       = channel_q[LANE_W-1:0];
-    tag.bin        = channel_q[CHANNEL_W-1];
-    tag.index      = bin;
+    bin = PAIR_INDEX_W'(reverse_bins({index_q, 1'b0}, log2_chirps));
+    tag.lane = channel_q[LANE_W-1:0];
+    tag.bin = channel_q[CHANNEL_W-1];
+    tag.index = bin;
     tag.stage_row  = stage_base_q + (STAGE_ROW_W'(channel_q[CHANNEL_W-1]) << (log2_chirps - 1)) +
                      STAGE_ROW_W'(bin);
     tag.nci_buffer = nci_buffer_q;
-    tag.nci_first  = (slot_q == '0) && (channel_q[LANE_W-1:0] == '0);
+    tag.nci_first = (slot_q == '0) && (channel_q[LANE_W-1:0] == '0);
     tag.segment_end = segment_end;
-    tag.pair_end   = segment_end && (slot_q == num_slots - 1'b1);
+    tag.pair_end = segment_end && (slot_q == num_slots - 1'b1);
   end
 
   // INPUT STAGE

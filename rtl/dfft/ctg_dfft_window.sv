@@ -3,19 +3,19 @@ module ctg_dfft_window
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     seq_dfft_table_req,
-    input  logic                                     seq_dfft_table_write,
-    input  logic [WINDOW_INDEX_W-1:0]                seq_dfft_table_index,
-    input  logic [      WINDOW_W-1:0]                seq_dfft_table_wdata,
-    output logic                                     dfft_seq_table_rvalid,
-    output logic [      WINDOW_W-1:0]                dfft_seq_table_rdata,
-    input  logic                                     feed_window_valid,
-    input  logic [WINDOW_INDEX_W-1:0]                feed_window_index_low,
-    input  logic [WINDOW_INDEX_W-1:0]                feed_window_index_high,
-    output logic [               1:0][WINDOW_W-1:0] window_feed_data,  // 3 cycles on
-    output logic                                     table_collision  // for the bound checker
+    input logic clk,
+    input logic rst_n,
+    input logic seq_dfft_table_req,
+    input logic seq_dfft_table_write,
+    input logic [WINDOW_INDEX_W-1:0] seq_dfft_table_index,
+    input logic [WINDOW_W-1:0] seq_dfft_table_wdata,
+    output logic dfft_seq_table_rvalid,
+    output logic [WINDOW_W-1:0] dfft_seq_table_rdata,
+    input logic feed_window_valid,
+    input logic [WINDOW_INDEX_W-1:0] feed_window_index_low,
+    input logic [WINDOW_INDEX_W-1:0] feed_window_index_high,
+    output logic [1:0][WINDOW_W-1:0] window_feed_data,  // 3 cycles on
+    output logic table_collision  // for the bound checker
 );
 
   logic                                    table_write;

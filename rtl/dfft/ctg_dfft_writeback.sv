@@ -3,25 +3,25 @@ module ctg_dfft_writeback
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    start,
-    input  logic                                    abort,
-    input  logic                                    buffer,
-    input  logic         [          SLOT_W-1:0]     num_slots,
-    input  logic         [     LOG2_SIZE_W-1:0]     log2_chirps,
-    input  logic         [          PAIR_W-1:0]     last_pair,
-    input  logic                                    scale_valid,
-    input  logic         [               1:0][Z_W-1:0] scale_z,
-    input  logic         [          LANE_W-1:0]     scale_lane,
-    input  logic         [     STAGE_ROW_W-1:0]     scale_stage_row,
-    input  logic                                    scale_writeback_segment_done,
-    output logic                                    writeback_feed_slot_free,
-    output logic                                    dfft_cube_wb_valid,
-    input  logic                                    dfft_cube_wb_ready,
-    output ctg_cube_wb_t                            dfft_cube_wb,
-    output logic                                    writeback_done,  // the last record was taken
-    output logic                                    writeback_idle
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic abort,
+    input logic buffer,
+    input logic [SLOT_W-1:0] num_slots,
+    input logic [LOG2_SIZE_W-1:0] log2_chirps,
+    input logic [PAIR_W-1:0] last_pair,
+    input logic scale_valid,
+    input logic [1:0][Z_W-1:0] scale_z,
+    input logic [LANE_W-1:0] scale_lane,
+    input logic [STAGE_ROW_W-1:0] scale_stage_row,
+    input logic scale_writeback_segment_done,
+    output logic writeback_feed_slot_free,
+    output logic dfft_cube_wb_valid,
+    input logic dfft_cube_wb_ready,
+    output ctg_cube_wb_t dfft_cube_wb,
+    output logic writeback_done,  // the last record was taken
+    output logic writeback_idle
 );
 
   localparam int unsigned GROUP_W = NUM_RX * Z_W;
@@ -30,50 +30,50 @@ module ctg_dfft_writeback
   localparam int unsigned GROUP_BYTES = 2 * NUM_RX;
 
   // Read side
-  logic [ STAGE_SLOT_W-1:0]               pending_q;
-  logic [  STAGE_ROW_W-1:0]               read_base_q;
-  logic [LOG2_LOOPS_MAX-1:0]              read_loop_q;
-  logic                                   read_bin_q;
-  logic [               1:0]              read_valid_q;
-  logic [               1:0]              read_bank_q;
-  logic [LOG2_LOOPS_MAX-1:0]              last_loop;
-  logic [  STAGE_ROW_W-1:0]               read_row;
-  logic                                   read_bank;
-  logic                                   read_issue;
-  logic                                   read_segment_end;
-  logic [1:0][NUM_RX-1:0][Z_W-1:0]        stage_data;  // [bank][lane]
-  logic [      GROUP_W-1:0]               group_data;
+  logic         [      STAGE_SLOT_W-1:0]                        pending_q;
+  logic         [       STAGE_ROW_W-1:0]                        read_base_q;
+  logic         [    LOG2_LOOPS_MAX-1:0]                        read_loop_q;
+  logic                                                         read_bin_q;
+  logic         [                   1:0]                        read_valid_q;
+  logic         [                   1:0]                        read_bank_q;
+  logic         [    LOG2_LOOPS_MAX-1:0]                        last_loop;
+  logic         [       STAGE_ROW_W-1:0]                        read_row;
+  logic                                                         read_bank;
+  logic                                                         read_issue;
+  logic                                                         read_segment_end;
+  logic         [                   1:0][  NUM_RX-1:0][Z_W-1:0] stage_data;  // [bank][lane]
+  logic         [           GROUP_W-1:0]                        group_data;
 
   // Queue and encoder
-  logic                                   queue_in_ready;
-  logic                                   queue_out_valid;
-  logic                                   queue_out_ready;
-  logic [      GROUP_W-1:0]               queue_out_data;
-  logic [QUEUE_LEVEL_W-1:0]               queue_level;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0]        encoder_in_phase;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0]        encoder_quadrature;
-  logic                                   encoder_out_valid;
-  logic                                   encoder_out_ready;
-  logic [GROUP_BYTES-1:0][MANT_W-1:0]     encoder_mantissa;
-  logic [       GEXP_W-1:0]               encoder_exponent;
-  logic [               1:0]              encoder_count_q;
-  logic                                   encoder_take;
-  logic                                   encoder_put;
-  logic                                   encoder_out_tag;
-  logic                                   unused_handshake;
+  logic                                                         queue_in_ready;
+  logic                                                         queue_out_valid;
+  logic                                                         queue_out_ready;
+  logic         [           GROUP_W-1:0]                        queue_out_data;
+  logic         [     QUEUE_LEVEL_W-1:0]                        queue_level;
+  logic         [            NUM_RX-1:0][SAMPLE_W-1:0]          encoder_in_phase;
+  logic         [            NUM_RX-1:0][SAMPLE_W-1:0]          encoder_quadrature;
+  logic                                                         encoder_out_valid;
+  logic                                                         encoder_out_ready;
+  logic         [       GROUP_BYTES-1:0][  MANT_W-1:0]          encoder_mantissa;
+  logic         [            GEXP_W-1:0]                        encoder_exponent;
+  logic         [                   1:0]                        encoder_count_q;
+  logic                                                         encoder_take;
+  logic                                                         encoder_put;
+  logic                                                         encoder_out_tag;
+  logic                                                         unused_handshake;
 
   // Records
-  logic                                   odd_q;
-  logic [     GROUP_BYTES*MANT_W-1:0]     even_mantissa_q;
-  logic [       GEXP_W-1:0]               even_exponent_q;
-  logic                                   record_valid_q;
-  ctg_cube_wb_t                           record_q;
-  logic                                   record_load;
-  logic [       PAIR_W-1:0]               record_pair_q;
-  logic [       SLOT_W-1:0]               record_slot_q;
-  logic [LOG2_LOOPS_MAX-1:0]              record_loop_q;
-  logic                                   record_last_q;
-  logic                                   done_q;
+  logic                                                         odd_q;
+  logic         [GROUP_BYTES*MANT_W-1:0]                        even_mantissa_q;
+  logic         [            GEXP_W-1:0]                        even_exponent_q;
+  logic                                                         record_valid_q;
+  ctg_cube_wb_t                                                 record_q;
+  logic                                                         record_load;
+  logic         [            PAIR_W-1:0]                        record_pair_q;
+  logic         [            SLOT_W-1:0]                        record_slot_q;
+  logic         [    LOG2_LOOPS_MAX-1:0]                        record_loop_q;
+  logic                                                         record_last_q;
+  logic                                                         done_q;
 
   // STAGING
   // Per lane and per half of the Doppler axis, so a core pair (d, d + Nc/2) writes two
@@ -99,8 +99,8 @@ module ctg_dfft_writeback
   // GROUP READS
   // Group (d, b) is read for b = 0 then 1, d from 0. A read is issued only when the queue
   // has room for it and for every read still in flight.
-  assign last_loop        = LOG2_LOOPS_MAX'((1 << log2_chirps) - 1);
-  assign read_bank        = read_loop_q[log2_chirps-1];
+  assign last_loop = LOG2_LOOPS_MAX'((1 << log2_chirps) - 1);
+  assign read_bank = read_loop_q[log2_chirps-1];
   assign read_row         = read_base_q + (STAGE_ROW_W'(read_bin_q) << (log2_chirps - 1)) +
                             STAGE_ROW_W'(LOG2_LOOPS_MAX'(read_loop_q & (last_loop >> 1'b1)));
   assign read_segment_end = read_bin_q && (read_loop_q == last_loop);

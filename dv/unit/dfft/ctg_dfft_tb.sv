@@ -30,7 +30,7 @@ module ctg_dfft_tb
     output logic [    SLOT_W-1:0] req_slot,
     output logic [    LOOP_W-1:0] req_loop,
     output logic                  req_half,
-    output logic [          9:0] req_beats,
+    output logic [           9:0] req_beats,
     input  logic                  beat_valid,
     input  logic                  beat_last,
     input  logic                  beat_error,
@@ -108,28 +108,28 @@ module ctg_dfft_tb
       .dfft_cfar_cell         (map_cell)
   );
 
-  assign req_buffer         = request.buffer;
+  assign req_buffer = request.buffer;
   assign req_exponent_plane = request.exponent_plane;
-  assign req_pair           = request.pair;
-  assign req_slot           = request.slot;
-  assign req_loop           = request.loop;
-  assign req_half           = request.half;
-  assign req_beats          = request.beats;
-  assign wb_buffer          = record.buffer;
-  assign wb_pair            = record.pair;
-  assign wb_slot            = record.slot;
-  assign wb_loop            = record.loop;
-  assign wb_exponents       = record.exponents;
-  assign wb_data            = record.data;
-  assign cell_power         = map_cell.power;
-  assign cell_row           = map_cell.row;
-  assign cell_dbin          = map_cell.dbin;
-  assign cell_row_first     = map_cell.row_first;
-  assign cell_row_last      = map_cell.row_last;
-  assign cell_map_last      = map_cell.map_last;
+  assign req_pair = request.pair;
+  assign req_slot = request.slot;
+  assign req_loop = request.loop;
+  assign req_half = request.half;
+  assign req_beats = request.beats;
+  assign wb_buffer = record.buffer;
+  assign wb_pair = record.pair;
+  assign wb_slot = record.slot;
+  assign wb_loop = record.loop;
+  assign wb_exponents = record.exponents;
+  assign wb_data = record.data;
+  assign cell_power = map_cell.power;
+  assign cell_row = map_cell.row;
+  assign cell_dbin = map_cell.dbin;
+  assign cell_row_first = map_cell.row_first;
+  assign cell_row_last = map_cell.row_last;
+  assign cell_map_last = map_cell.map_last;
 
   // Feed waits at a segment start, read through the hierarchy for the throughput report
-  assign feed_issue         = u_dfft.u_feed.issue;
+  assign feed_issue = u_dfft.u_feed.issue;
   assign feed_wait_ring     = u_dfft.u_feed.active_q && u_dfft.u_feed.segment_start &&
                               (u_dfft.u_feed.ready_q == '0);
   assign feed_wait_other    = u_dfft.u_feed.active_q && u_dfft.u_feed.segment_start &&
