@@ -63,16 +63,24 @@ BackendRun run_backend(TestContext& ctx, Bench& bench, const model::Config& conf
     program_backend(device, backend);
     write_backend_tables(device, backend);
   });
+  for (unsigned k = 0; k < frames; ++k) {
+    result.frames.push_back(backend_frame(backend, result.run.expected, first_frame + k));
+    const model::BackendResult& model = result.frames.back().result;
+    std::string listed;
+    for (size_t n = 0; n < std::min<size_t>(model.list.size(), 6); ++n)
+      listed += format(" (%u, %u)", model.list[n].range_bin, model.list[n].doppler_bin);
+    ctx.note(format("model, frame %u: %zu detections, %zu listed, %u overwritten, first in the list:%s",
+                    first_frame + k, model.found.size(), model.list.size(), model.overwritten, listed.c_str()));
+  }
   size_t cell = 0;
   for (unsigned k = 0; k < frames; ++k) {
     const uint32_t frame = first_frame + k;
     wait_list(dut, frame, frame_budget(config));
-    BackendFrame expected = backend_frame(backend, result.run.expected, frame);
+    const BackendFrame& expected = result.frames[k];
     compare_write_back(ctx, dut, expected);
     cell = compare_rd_map(ctx, expected, cell);
     compare_list(ctx, dut, expected, k + 1 == frames);
     if (order) check_backend_order(ctx, dut, expected, backend);
-    result.frames.push_back(std::move(expected));
   }
   return result;
 }
@@ -425,7 +433,7 @@ CTG_TEST(backend_doppler_wrap_and_edges) {
   const unsigned middle = 16;
   add(config.first_bin + middle, -1.0 / chirps, -12.0);
   add(config.first_bin + middle, 0.0, -12.0);
-  add(config.first_bin + 8, -0.5 / chirps, -20.0);
+  add(config.first_bin + 8, -0.5 / chirps, -40.0);
   add(config.first_bin, 5.0 / chirps, -20.0);
   add(config.first_bin + rows - 1, 11.0 / chirps, -20.0);
 
@@ -433,8 +441,12 @@ CTG_TEST(backend_doppler_wrap_and_edges) {
   backend.range_guard = 1;
   backend.range_train = 4;
   mean_weights(backend);
-  backend.nci_shift = 0;
+  // Saturation needs A >> NCI_SHIFT at 2^24 or more, while the Doppler arm
+  // sees the BFP error floor about 48 dB below the strong pair; NCI_SHIFT 8
+  // keeps both pair cells saturated and that floor well under the scale
+  backend.nci_shift = 8;
   backend.doppler_shift = 0;
+  backend.doppler_scale = 0x400;
 
   const BackendRun run = run_backend(ctx, bench, config, backend, scene, 1, 0);
   const model::BackendResult& result = run.frames[0].result;
@@ -445,6 +457,7 @@ CTG_TEST(backend_doppler_wrap_and_edges) {
                    result.power(row, chirps - 1), result.power(row, 0)));
   unsigned at_zero = 0;
   unsigned at_last = 0;
+  unsigned straddle = 0;
   bool first_row = false;
   bool last_row = false;
   const harness::DetectionList list = harness::read_list(dut.memory.storage(), backend.list_base[0],
@@ -452,12 +465,14 @@ CTG_TEST(backend_doppler_wrap_and_edges) {
   for (const harness::ListRecord& record : list.records) {
     if (record.range_bin == config.first_bin + row && record.doppler_bin == 0) ++at_zero;
     if (record.range_bin == config.first_bin + row && record.doppler_bin == chirps - 1) ++at_last;
+    straddle += record.range_bin == config.first_bin + 8 && (record.doppler_bin == 0 || record.doppler_bin == chirps - 1);
     first_row |= record.range_bin == config.first_bin && (record.flags & 2);
     last_row |= record.range_bin == config.first_bin + rows - 1 && (record.flags & 1);
   }
   ctx.check(at_zero == 1 && at_last == 0,
             format("row %u: %u detections at bin 0 and %u at bin %u; one at bin 0 only expected", row, at_zero,
                    at_last, chirps - 1));
+  ctx.check(straddle == 1, format("%u detections of the target straddling the wrap, one expected", straddle));
   ctx.check(first_row && last_row, format("detections with the dropped side flag: first row %d, last row %d",
                                           first_row, last_row));
 }
