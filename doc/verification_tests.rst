@@ -181,8 +181,8 @@ The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is 
      - a still scene without noise, run with M = 1,024, then M = n (the detections found) and M = n - 1
      - the list full at M without LIST_OVERFLOW, then the farthest entry dropped, one overwrite in the header and LIST_OVERFLOW counted once
    * - ``backend_doppler_wrap_and_edges``
-     - two strong targets at Doppler bins Nc - 1 and 0 of one row with NCI_SHIFT 0, a target half a bin below bin 0, targets on the first and last rows
-     - both cells saturated in the model, one detection at bin 0 and none at Nc - 1, the dropped-side flags on the edge rows
+     - two strong targets at Doppler bins Nc - 1 and 0 of one row with NCI_SHIFT 8, so that both cells saturate while the BFP error floor stays under the Doppler arm's threshold, a weak target half a bin below bin 0, targets on the first and last rows
+     - both cells saturated in the model, one detection at bin 0 and none at Nc - 1, one detection of the straddling target at bin Nc - 1 or 0, the dropped-side flags on the edge rows
    * - ``backend_list_record_slverr``
      - SLVERR on the last record write of the second frame, its response held 4,000 cycles
      - header issued after that response with BAD set, the DETECTIONS interrupt after the header's response, AXI_ERR_INFO naming the list client
@@ -199,8 +199,8 @@ The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is 
      - S = 1, Nc = 256, R = 40, Gr = 4 and Tr = 12
      - as above
    * - ``backend_dr8_strong_target_hann``
-     - a target at -1 dBFS, Nc = 64, Hann Doppler window, DOPPLER_SHIFT 0
-     - as above, and the target detected in the model
+     - a target at -1 dBFS, Nc = 64, Hann Doppler window, DOPPLER_SHIFT = LOG2_CHIRPS + 1
+     - as above, and the target listed by the model at its range bin and Doppler bin 6 (0.1 cycle per loop). With DOPPLER_SHIFT 0 the model's peak clips and the detections move to bins 32 and 45, which is the failure DR8 describes.
 
 The chapter example takes from "Automotive Radar", section 20.3, the three targets at 30 m with Doppler shifts of 18.5, 11.4 and -2.8 kHz and the ramp of 500 MHz in 0.5 ms, and from section 20.9 the 51.2 us of sampling per pulse, the 5 us gap and the 256 pulses. Our choices are one slot, N = 1,024 complex samples at 25 Msps (D = 2) and Hann windows on both axes. The range bin is the nearest to (beat + Doppler shift) / (25 MHz / 1,024), because the Doppler shift lies in each chirp's spectrum as well, and the Doppler bin is the nearest to the phase step per chirp period times 256, modulo 256.
 

@@ -754,7 +754,8 @@ CTG_TEST(backend_dr7_back_to_back_pairs) {
   run_backend(ctx, bench, config, backend, random_scene(random, config, false), 1, 0);
 }
 
-// DR8: a strong target through a Hann Doppler window at Nc = 64
+// DR8: a strong target through a Hann Doppler window at Nc = 64, with the
+// Doppler shift that keeps its peak out of saturation
 CTG_TEST(backend_dr8_strong_target_hann) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -767,9 +768,12 @@ CTG_TEST(backend_dr8_strong_target_hann) {
   model::BackendConfig backend = backend_of(config);
   backend.window_en = true;
   doppler_hann(backend);
-  backend.doppler_shift = 0;
+  backend.doppler_shift = config.log2_chirps + 1;
   const BackendRun run = run_backend(ctx, bench, config, backend, scene, 1, 0);
-  ctx.check(!run.frames[0].result.list.empty(), "model: the strong target is not detected");
+  bool found = false;
+  for (const model::Detection& detection : run.frames[0].result.list)
+    found |= detection.range_bin == 20 && detection.doppler_bin == 6;
+  ctx.check(found, "model: the strong target is not listed at range bin 20 and Doppler bin 6 (0.1 x 64 = 6.4)");
 }
 
 // REGISTERS AND TABLES
