@@ -75,14 +75,14 @@ With both arms off every cell passes. The estimate reported with a detection is 
 Local maximum
 ~~~~~~~~~~~~~
 
-A cell that passes is a detection only when it is a local maximum of its 3 x 3 neighbourhood, rows i - 1 to i + 1 and bins (d - 1) mod Nc to (d + 1) mod Nc, where rows outside 0 to R - 1 are left out. Equal values are broken by scan order, so a plateau of equal cells yields exactly one detection. A neighbour earlier in scan order (a larger row, or the same row and a smaller bin index) must be strictly smaller than the cell, and a later one smaller or equal. Across the Doppler wrap the order follows the bin indices, so bin Nc - 1 comes after bin 0 of the same row.
+A cell that passes is a detection only when it is a local maximum of its 3 x 3 neighbourhood, rows i - 1 to i + 1 and bins (d - 1) mod Nc to (d + 1) mod Nc, where rows outside 0 to R - 1 are left out. Equal values are broken by scan order, so two equal neighbours never both pass. The 3 x 3 rule alone defines the result, and a plateau wider than one neighbourhood can still yield more than one detection. A neighbour earlier in scan order (a larger row, or the same row and a smaller bin index) must be strictly smaller than the cell, and a later one smaller or equal. Across the Doppler wrap the order follows the bin indices, so bin Nc - 1 comes after bin 0 of the same row.
 
 Example: two saturated cells at Doppler bins Nc - 1 and 0 of one row. Bin 0 is earlier, so bin 0 needs bin Nc - 1 to be smaller or equal, which holds, and bin Nc - 1 needs bin 0 to be strictly smaller, which fails. One detection is reported, at bin 0.
 
 List
 ~~~~
 
-Detections enter an M-deep list in scan order. While fewer than M are held each one is appended. Once M are held, each new one overwrites the oldest, which is the farthest, and the overwrite count rises by one. The list then holds the last min(n, M) detections of the n found, oldest first, and COUNT is min(n, M). LIST_OVERFLOW is raised once for a frame whose overwrite count is not zero.
+Detections enter an M-deep list in scan order. While fewer than M are held each one is appended. Once M are held, each new one overwrites the oldest, which is the farthest, and the overwrite count rises by one. The list then holds the last min(n, M) detections of the n found, oldest first, and COUNT is min(n, M). LIST_OVERFLOW is raised once for a frame whose overwrite count is not zero, in the cycle DETECTIONS is raised. A frame whose back end is discarded raises neither.
 
 Angle estimation
 ----------------
@@ -121,4 +121,4 @@ The list header is built and written only after ctg_cube reports that the detect
 Throughput
 ----------
 
-The Doppler FFT runs two samples per cycle, so a segment of 32 channels takes 16 Nc cycles and the DOPPLER phase at least R S 16 Nc / 2 cycles (3,145,728 at the default sizes). The phase must take at most 1.05 times that plus a fixed fill of a few thousand cycles at every size of the run-time range. The corner-turn ring holds 3,072 records, used whole as 3,072 / Nc segment slots, and the fetch runs ahead across bin-pair boundaries, so at least 11 segments of look-ahead hide the memory latency at every size, including S = 1 with Nc = 256. CFAR tests one cell per cycle and takes a finished row pair in at least 2 Nc cycles, against the 16 Nc S cycles that the next pair takes in the FFT, and the NCI rows are double-buffered so the next pair accumulates while CFAR drains the last.
+The Doppler FFT runs two samples per cycle, so a segment of 32 channels takes 16 Nc cycles and the DOPPLER phase at least R S 16 Nc / 2 cycles (3,145,728 at the default sizes). The phase must take at most 1.05 R S 16 Nc / 2 + (Gr + Tr + 4) Nc + 4,096 cycles at every size of the run-time range, the middle term being the CFAR tail after the last row (Gr + Tr = 0 with the range arm off). The corner-turn ring holds 3,072 records, used whole as 3,072 / Nc segment slots, and the fetch runs ahead across bin-pair boundaries, so at least 11 segments of look-ahead hide the memory latency at every size, including S = 1 with Nc = 256. CFAR tests one cell per cycle and takes a finished row pair in at least 2 Nc cycles, against the 16 Nc S cycles that the next pair takes in the FFT, and the NCI rows are double-buffered so the next pair accumulates while CFAR drains the last.

@@ -285,7 +285,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - CTRL
      - RW
      - 0
-     - [0] RUN, [1] APPLY (write 1), [2] ABORT (write 1), [3] CUBE_HOLD (full)
+     - [0] RUN, [1] APPLY (write 1), [2] ABORT (write 1), [3] CUBE_HOLD (full), [4] BACKEND_PAUSE (full)
    * - 0x00C
      - STATUS
      - RO
@@ -320,7 +320,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - AXI_ERR_INFO
      - RO
      - 0
-     - [1:0] client, [3:2] response, of the first AXI error after AXI_ERROR was last clear (full)
+     - [1:0] client, [3:2] response, of the first AXI error after AXI_ERROR was last clear, the write error when a write and a read error come in the same cycle (full)
    * - 0x050
      - FRAME_STATUS
      - RO
@@ -583,9 +583,9 @@ Collisions on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A W1C write and an event that sets the same status bit in the same cycle leave the bit set.
-* A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1.
+* A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1. Two events of one error in the same cycle (a write error and a read error of the full build) count two, and leave it at 2 when they meet a write.
 * APPLY written while a commit is pending or an abort is in progress is queued. ABORT and APPLY in one write perform the abort and then take the APPLY.
-* A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done. A CUBE_RELEASE in the cycle a frame ends acts on the hold as it stood before that cycle.
+* A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done (after its back end ended, when the back end runs). CUBE_RELEASE and CUBE_HOLD act only on that software hold, never on a buffer that the front end is writing or that the back end holds or has queued. A CUBE_RELEASE in the cycle a frame or its back end ends acts on the hold as it stood before that cycle.
 * A write to ERR_COUNT with at least one strobe set clears it. TABLE_DATA writes bits [15:0] whatever the strobes.
 * The register port performs one access at a time in arrival order, so a shadow write and an APPLY are ordered by their write responses.
 
@@ -764,7 +764,7 @@ With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is qu
      - writes the detection records, then the list header (client 2)
      - the header's write response returns, which raises DETECTIONS
 
-The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of a segment is issued after any write-back of that segment. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
+Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read that delivers a byte of the cube to the back end is issued after the write-back of that byte. An exponent-plane beat can also carry bytes of a segment already written back, which the requester does not use. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
 
 The detection list of a frame in buffer A is written at LIST_A_BASE, and of a frame in buffer B at LIST_B_BASE. Record n (n = 0 to COUNT - 1) is written at BASE + 32 + 32 n, and the header at BASE as one 32-byte beat after every record's write response has returned. Records may be written in any order and in INCR bursts of up to eight beats that never cross a 4 KB boundary. The records are the kept detections in scan order (see :doc:`backend`), farthest first. Bytes are little-endian.
 
@@ -830,8 +830,12 @@ Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is i
 
 BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The buffer of the frame is released when DETECTIONS is raised (or held further by CUBE_HOLD). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
 
-CTRL.ABORT in a back-end phase stops new reads and writes, waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. No list header is written, DETECTIONS is not raised, and their buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued.
+CTRL.ABORT in a back-end phase stops new reads and writes, waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame that becomes done while the abort is in progress is not queued. DETECTIONS is not raised and the LIST_* and *_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
+
+CTRL.BACKEND_PAUSE (not shadowed) keeps queued frames out of DOPPLER while it is set. The frame in progress completes, and BE_STATUS.PHASE then reads 0. Software that changes tables 2 to 7 while frames are flowing sets BACKEND_PAUSE, waits for PHASE 0, writes the tables and clears it, because a table serves every frame whose phase starts after the write and the gap between two frames' phases can be too short for a table load. Frames done while the pause is set stay queued with their buffers held, so a long pause drops frames.
 
 * The list header of frame n is written before any record of a later frame, because the back end takes one frame at a time.
+* A frame that is dropped ends at its start as dropped. An ADC-domain reset or ABORT later in that frame's time raises no FRAME_ABORTED for it.
+* The cube addresses of a buffer (bases, S and Nc) stay those of the frame that took it until the buffer is released. A dropped frame never changes them.
 * A table 4 to 7 access while the back end is in AOA is refused with SLVERR, and so is a table 2 or 3 access while it is in DOPPLER. Between frames it is accepted, and the next DOPPLER phase uses the new values.
 * A BACKEND.ENABLE change applies from the first frame of the generation that carries it.

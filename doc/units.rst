@@ -122,15 +122,15 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
    * - ``seq_be_cfg``, ``seq_be_frame``
      - ``ctg_be_cfg_t``, ``ctg_be_frame_t``
      - ctg_seq, back-end units
-     - stable while any phase of the frame runs
+     - stable while any phase of the frame runs, except ``seq_be_frame.bad``, a sticky level that rises in the cycle after an error of the frame is reported. ctg_out takes it for the header no earlier than two cycles after ``cube_seq_write_idle[2]`` rises behind the last record.
    * - ``seq_dfft_start``, ``seq_cfar_start``
      - pulse
      - ctg_seq, ctg_dfft and ctg_cfar
      - the same cycle, at the start of DOPPLER. ctg_cfar clears its list and counts.
-   * - ``dfft_seq_done``
-     - pulse
+   * - ``dfft_seq_done``, ``dfft_seq_idle``
+     - pulse, level
      - ctg_dfft, ctg_seq
-     - the last RD cell has been sent and every write-back record and exponent byte has been accepted by ctg_cube
+     - the last RD cell has been sent and every write-back record and exponent byte has been accepted by ctg_cube. ``dfft_seq_idle`` is high while the unit holds no frame work and nothing of it is in flight in the FFT core.
    * - ``cfar_seq_done``
      - pulse, with ``cfar_out_count`` and ``cfar_out_overwrites``
      - ctg_cfar, ctg_seq and ctg_out
@@ -146,7 +146,7 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
    * - ``seq_be_abort``
      - level
      - ctg_seq, back-end units
-     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight. A request, record or cell already presented when the abort begins is held until it is taken, as the valid/ready rule requires, so its receiver keeps taking transfers during the abort.
+     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight. A receiver keeps accepting what a sender presents while the abort lasts and discards it (ctg_cube read requests, write-back records and list writes, ctg_cfar cells), so no valid is left waiting. A request, record or cell already presented when the abort begins is held until it is taken, as the valid/ready rule requires, so its receiver keeps taking transfers during the abort.
    * - ``dfft_cube_rd_req``
      - ``ctg_cube_rd_req_t``
      - ctg_dfft, ctg_cube
@@ -198,7 +198,11 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
    * - ``cube_seq_write_idle[c]``
      - level per client
      - ctg_cube, ctg_seq and ctg_out
-     - client c has no write burst outstanding (accepted and not yet answered)
+     - client c has nothing queued in ctg_cube and no burst issued without its response. It falls in the cycle after the client's handshake. Each client has at most 64 bursts accepted and not yet answered, and ctg_cube stops taking its requests at that count.
+   * - ``cube_seq_axi_error``, ``cube_seq_axi_read_error``
+     - pulse each, with client and response
+     - ctg_cube, ctg_seq
+     - a write response and a read beat with SLVERR or DECERR, reported on separate ports so both count in one cycle. A write error is reported no later than the cycle in which its client's ``cube_seq_write_idle`` rises, and ctg_seq sets ``seq_be_frame.bad`` in the next cycle.
    * - ``cube_seq_read_idle``
      - level
      - ctg_cube, ctg_seq
