@@ -146,7 +146,7 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
    * - ``seq_be_abort``
      - level
      - ctg_seq, back-end units
-     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight. A receiver keeps accepting what a sender presents while the abort lasts and discards it (ctg_cube read requests, write-back records and list writes, ctg_cfar cells), so no valid is left waiting. A request, record or cell already presented when the abort begins is held until it is taken, as the valid/ready rule requires, so its receiver keeps taking transfers during the abort.
+     - CTRL.ABORT in progress. Units stop issuing requests, drop their work, keep taking read data and write responses, and raise ``*_seq_idle`` when nothing of theirs is in flight. A receiver keeps accepting what a sender presents while the abort lasts and discards it (ctg_cube read requests, write-back records and list writes, ctg_cfar cells), so a request, record or cell already presented when the abort begins is taken, as the valid/ready rule requires, and no valid is left waiting.
    * - ``dfft_cube_rd_req``
      - ``ctg_cube_rd_req_t``
      - ctg_dfft, ctg_cube
