@@ -160,7 +160,7 @@ The integration squares I and Q in one cycle, adds them in the next and adds the
 Abort
 -----
 
-While ``seq_be_abort`` is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the output registers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request is outstanding, the core has drained (a counter of 511 cycles after its last input) and every queue is empty.
+While ``seq_be_abort`` is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the output registers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request is outstanding, no block is left in the core (a count of blocks in and out) and every queue is empty.
 
 Throughput
 ----------

@@ -45,6 +45,10 @@ module ctg_dfft
   logic done_q;
   logic idle_q;
   logic units_idle;
+  logic [CORE_BLOCKS_W-1:0] core_blocks_q;
+  logic core_block_in;
+  logic core_block_out;
+  logic scale_idle;
   logic halted_q;
   logic stop;
 
@@ -98,7 +102,6 @@ module ctg_dfft
   logic scale_writeback_segment_done;
 
   logic fetch_idle;
-  logic feed_busy;
   logic feed_idle;
   logic writeback_done;
   logic writeback_idle;
@@ -131,7 +134,8 @@ module ctg_dfft
   // PHASE CONTROL
   // The phase ends when the last write-back record and the last map cell have been taken.
   // An abort ends it once nothing of the unit is in flight.
-  assign units_idle = fetch_idle && feed_idle && writeback_idle && nci_idle;
+  assign units_idle = fetch_idle && feed_idle && (core_blocks_q == '0) && scale_idle &&
+                      writeback_idle && nci_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,7 +266,6 @@ module ctg_dfft
       .feed_core_first         (feed_core_first),
       .feed_core_magnitude     (feed_core_magnitude),
       .feed_core_data          (feed_core_data),
-      .feed_busy               (feed_busy),
       .feed_idle               (feed_idle)
   );
 
@@ -289,8 +292,19 @@ module ctg_dfft
 
   // The block exponent and the block flags are not needed, because the output side counts
   // pairs and every pair carries its own exponent.
-  assign unused_core = ^{core_first, core_last, core_log2_size, core_block_exponent, feed_busy,
-                         table_collision};
+  assign unused_core = ^{core_first, core_log2_size, core_block_exponent, table_collision};
+
+  // Blocks in the core, so an aborted phase is idle only once the core is empty
+  assign core_block_in = feed_core_valid && feed_core_first;
+  assign core_block_out = core_scale_valid && core_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_blocks_q <= '0;
+    end else if (core_block_in != core_block_out) begin
+      core_blocks_q <= core_block_in ? core_blocks_q + 1'b1 : core_blocks_q - 1'b1;
+    end
+  end
 
   // DOPPLER SCALE
   ctg_dfft_scale u_scale (
@@ -312,7 +326,8 @@ module ctg_dfft
       .scale_nci_buffer            (scale_nci_buffer),
       .scale_nci_first             (scale_nci_first),
       .scale_pair_end              (scale_pair_end),
-      .scale_writeback_segment_done(scale_writeback_segment_done)
+      .scale_writeback_segment_done(scale_writeback_segment_done),
+      .scale_idle                  (scale_idle)
   );
 
   // WRITE-BACK

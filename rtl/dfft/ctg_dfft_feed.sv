@@ -31,7 +31,6 @@ module ctg_dfft_feed
     output logic feed_core_first,
     output logic [SAMPLE_W-2:0] feed_core_magnitude,
     output ctg_fft_sample_t [1:0] feed_core_data,
-    output logic feed_busy,  // a segment is being read
     output logic feed_idle
 );
 
@@ -89,7 +88,6 @@ module ctg_dfft_feed
   logic first_s6;
   ctg_fft_sample_t [1:0] sample_s6;
   logic [HINT_LEN_W-1:0] length_s6;
-  logic [SETTLE_W-1:0] settle_q;
 
   // SIZES
   assign last_index = PAIR_INDEX_W'((1 << (log2_chirps - 1)) - 1);
@@ -320,24 +318,12 @@ module ctg_dfft_feed
     end
   end
 
-  assign feed_core_valid     = valid_s6;
-  assign feed_core_first     = valid_s6 && first_s6;
+  assign feed_core_valid = valid_s6;
+  assign feed_core_first = valid_s6 && first_s6;
   assign feed_core_magnitude = (SAMPLE_W - 1)'((1 << length_s6) - 1);
-  assign feed_core_data      = sample_s6;
+  assign feed_core_data = sample_s6;
 
-  // SETTLING
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_q <= '0;
-    end else if (valid_s6) begin
-      settle_q <= SETTLE_W'(SETTLE_CYCLES);
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 1'b1;
-    end
-  end
-
-  assign feed_busy = active_q && !segment_start;
   assign feed_idle = !active_q && (valid_f == '0) && !valid_s3 && !valid_s4 && !valid_s5 &&
-                     !valid_s6 && (settle_q == '0);
+                     !valid_s6;
 
 endmodule

@@ -45,10 +45,8 @@ package ctg_dfft_pkg;
   localparam int unsigned WINDOW_INDEX_W = LOG2_LOOPS_MAX;
   localparam logic [WINDOW_W:0] WINDOW_UNITY = 17'd32768;
 
-  // Cycles after the last core input before every result has left the output side: the
-  // core's 255 cycles of latency, 128 pairs of a block and the scale and integration stages
-  localparam int unsigned SETTLE_CYCLES = 511;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  // Blocks inside the core: 255 cycles of latency hold at most 32 blocks of 8 pairs
+  localparam int unsigned CORE_BLOCKS_W = 6;
 
   // HELPERS
 

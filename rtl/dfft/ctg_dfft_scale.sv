@@ -22,7 +22,8 @@ module ctg_dfft_scale
     output logic [NCI_BUFFER_W-1:0] scale_nci_buffer,
     output logic scale_nci_first,  // first sum of the row
     output logic scale_pair_end,  // last result of the pair
-    output logic scale_writeback_segment_done
+    output logic scale_writeback_segment_done,
+    output logic scale_idle
 );
 
   localparam int unsigned PAIR_INDEX_W = LOG2_LOOPS_MAX - 1;
@@ -221,5 +222,6 @@ module ctg_dfft_scale
   assign scale_nci_first              = tag_o3.nci_first;
   assign scale_pair_end               = valid_o3 && tag_o3.pair_end;
   assign scale_writeback_segment_done = segment_done_q;
+  assign scale_idle                   = !valid_o1 && !valid_o2 && !valid_o3 && !segment_done_q;
 
 endmodule

@@ -34,5 +34,7 @@ bind ctg_dfft ctg_dfft_checker u_dfft_checker (
     .ring_wr_en(ring_wr_en),
     .ring_rd_en(ring_rd_en),
     .scale_valid(scale_valid),
-    .feed_core_valid(feed_core_valid)
+    .feed_core_valid(feed_core_valid),
+    .core_block_out(core_block_out),
+    .core_blocks(core_blocks_q)
 );

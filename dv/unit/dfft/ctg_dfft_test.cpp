@@ -390,7 +390,10 @@ class Bench {
             outcome.cells.size() != size_t(set.bins * nc))
           fail("done with %zu records and %zu cells", outcome.records.size(), outcome.cells.size());
       }
-      if (outcome.done && top_->idle) break;
+      if (outcome.done && top_->idle) {
+        if (now > outcome.cycles + 2) fail("idle %" PRIu64 " cycles after done", now - outcome.cycles);
+        break;
+      }
       request_held = top_->req_valid && !top_->req_ready;
       record_held = top_->wb_valid && !top_->wb_ready;
       cell_held = top_->cell_valid && !top_->cell_ready;
