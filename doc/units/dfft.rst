@@ -269,7 +269,7 @@ The unit suite (``dv/unit/dfft``, ``make test``) runs the unit with its bound ch
    * - ``wide``
      - S = 1, Nc = 256, R = 4, window off with shift 0, then window on with DOPPLER_SHIFT = 9 (LOG2_CHIRPS + 1) and NCI_SHIFT = 12
    * - ``middle``, ``middle_seed2``
-     - S = 3, Nc = 64, R = 6 with the window, S = 5, Nc = 32 and S = 2, Nc = 128 with NCI_SHIFT = 20
+     - S = 3, Nc = 64, R = 6 with the window, S = 5, Nc = 32, S = 2, Nc = 128 with NCI_SHIFT = 20, and S = 5, Nc = 16, where the shared exponent beat of an odd segment falls in the bin pair before
    * - ``saturate``
      - loud input at shift 0, saturating z and the map words
    * - ``errors``

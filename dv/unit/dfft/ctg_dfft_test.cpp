@@ -559,6 +559,10 @@ int main(int argc, char** argv) {
     s.window = true;
     s.nci_shift = 20;
     steps.push_back({s, random_traffic, 0, false});
+    // An odd slot count at Nc = 16 moves the shared exponent beat across bin pairs
+    s = sizes(5, 4, 6);
+    s.doppler_shift = 3;
+    steps.push_back({s, random_traffic, 0, false});
   } else if (test == "saturate") {
     // Shift 0 with loud input saturates z and the map words
     Settings s = sizes(4, 5, 4);
