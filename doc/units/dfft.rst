@@ -1,7 +1,7 @@
 ctg_dfft
 ========
 
-ctg_dfft runs the DOPPLER phase of the full build. It fetches the range cube of a frame segment by segment into a corner-turn ring, transforms every channel over the loops with the shared streaming FFT core, writes the Doppler cube back in place through ctg_cube and sums the channel powers into the rows of the range-Doppler map, which it hands to ctg_cfar. The arithmetic is defined in :doc:`../backend` and :doc:`../fft`. This note covers the organization, the flow, the timing and the ports.
+ctg_dfft runs the DOPPLER phase of the full build. It fetches the range cube of a frame segment by segment into a corner-turn ring, transforms every channel over the loops with the shared streaming FFT core, writes the Doppler cube back in place through ctg_cube and sums the channel powers into the rows of the range-Doppler map, which it hands to ctg_cfar. The arithmetic is defined in :doc:`../backend` and :doc:`../fft`.
 
 A segment (p, t) is the Nc records of bin pair p and slot t, 32 channels of Nc loops. The fetch asks ctg_cube for segments in the order of the phase, bin pairs from p = R/2 - 1 down to 0 and slots from t = 0, and writes the returned beats into free slots of the ring. The feed takes the segments from the ring in the same order and presents each channel to the FFT core as Nc/2 pairs (x[n], x[n + Nc/2]), channel after channel with no gap. The output side counts the results as they leave the core, scales them to 16 bits, writes them into the write-back staging and adds their powers into the map rows. The write-back reads a finished segment back by Doppler bin, recompresses it per group of 16 receivers and sends records to ctg_cube. The drain sends each finished pair of map rows to ctg_cfar.
 
@@ -117,7 +117,7 @@ The ring holds 3,072 records of 64 bytes with the exponent nibble of each half, 
 
 The fetch asks for a chunk of 32 records as its exponent beat followed by its mantissa beats. The exponent beat is kept in a register and gives each mantissa beat that follows its nibble, so the exponent plane needs no storage of its own. At Nc = 16 one exponent beat holds two segments, and a read must start on a beat boundary. The request for an odd segment then names the segment before it with loop 0, and the fetch takes the upper 16 bytes. That beat is read once for each of the two segments, and only the bytes of the asking segment are used.
 
-While the mantissa beats of a segment arrive, the fetch keeps, for each of its 32 channels, the largest len(mag) of the decoded samples. Because the exponent is known per beat, len(mag(m 2\ :sup:`e`)) follows from the mantissa alone. The 32 lengths go into the hint RAM at the segment's slot when its last beat arrives, and the feed presents 2\ :sup:`len` - 1 to the core, which has the same length as the OR of the magnitudes and therefore gives the same input shift.
+While the mantissa beats of a segment arrive, the fetch keeps, for each of its 32 channels, the largest len(mag) of the decoded samples. The length needs no decoded sample, because len(mag(m 2\ :sup:`e`)) is len(mag(m)) + e for mag(m) > 0, e for m = -1 and 0 for m = 0. The 32 lengths go into the hint RAM at the segment's slot when its last beat arrives, and the feed presents 2\ :sup:`len` - 1 to the core, which has the same length as the OR of the magnitudes and therefore gives the same input shift.
 
 A slot is given to a segment when its first request is issued and is returned when the feed has issued its last read of the segment. The fetch issues requests as long as a slot is free, so the look-ahead is every slot but the one being read, 11 segments at Nc = 256 and 191 at Nc = 16, and it runs across bin pairs. A request is issued only for a slot that is already held, so every beat has room before it is asked for.
 
@@ -169,7 +169,7 @@ A segment takes 32 Nc/2 = 16 Nc cycles of the feed, so the phase takes at least 
 
 * The ring. A segment is 2 Nc mantissa beats and Nc/32 exponent beats (33 beats at Nc = 16), one eighth of its 16 Nc cycles of FFT. With at least 11 segments of look-ahead the memory latency is hidden by 11 x 16 Nc cycles of work, 45,056 cycles at Nc = 256. At S = 1 and Nc = 256 the fetch runs ahead across the bin pairs, so the pair boundary costs nothing.
 * The staging. A slot is reused 512 / Nc segments later, 8,192 cycles of FFT. It is freed 16 Nc + 255 + 2 Nc + about 10 cycles after its segment started, at most 4,873 cycles at Nc = 256.
-* The integration buffers. A buffer is reused three pairs later, after 48 Nc S cycles. It is freed 16 Nc S + 255 + 2 Nc + about 20 cycles after its pair started, which fits when 32 Nc S >= 2 Nc + 275. The tightest case, S = 1 and Nc = 16, has 512 cycles against 307. Two buffers would leave only 16 Nc S - 255 cycles for the drain, one cycle at S = 1 and Nc = 16, and stall the feed for every pair at that size.
+* The integration buffers. A buffer is reused three pairs later, after 48 Nc S cycles. It is freed 16 Nc S + 255 + 2 Nc + about 20 cycles after its pair started, which fits when 32 Nc S >= 2 Nc + 275. The tightest case, S = 1 and Nc = 16, has 512 cycles against 307. Two buffers would need 16 Nc S >= 2 Nc + 275, which fails at S = 1 and Nc = 16 (256 cycles against 307) and would stall the feed at every pair of that size.
 
 The fixed fill is the fetch of the first segment (58 cycles of memory latency in the testbench and 2 Nc beats), the feed pipeline and the core (261 cycles), and the drain of the last pair and the write-back of the last segment (2 Nc each, in parallel), about 2 x 2 Nc + 350 cycles.
 
