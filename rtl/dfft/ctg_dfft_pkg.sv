@@ -17,7 +17,7 @@ package ctg_dfft_pkg;
   localparam int unsigned RING_RECORDS = 3072;
   localparam int unsigned RING_ROWS = RING_RECORDS / 2;
   localparam int unsigned RING_ROW_W = $clog2(RING_ROWS);
-  localparam int unsigned RING_SLOTS_MAX = RING_RECORDS / LOOPS_MAX * 16;  // 192 at Nc = 16
+  localparam int unsigned RING_SLOTS_MAX = RING_RECORDS >> LOG2_LOOPS_MIN;  // 192 at Nc = 16
   localparam int unsigned RING_SLOT_W = $clog2(RING_SLOTS_MAX + 1);
   localparam int unsigned BEAT_W = AXI_DATA_W;
   localparam int unsigned RING_WORD_W = BEAT_W + GEXP_W;  // one half record and its exponent

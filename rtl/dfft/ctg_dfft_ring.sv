@@ -1,4 +1,4 @@
-// Corner-turn ring of 3,072 half-record pairs and the hint of every segment slot.
+// Corner-turn ring of 3,072 records and the hint of every segment slot.
 module ctg_dfft_ring
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
@@ -28,7 +28,7 @@ module ctg_dfft_ring
   // RING BANKS
   // Bank 0 holds loops below Nc / 2 and bank 1 the rest, so records k and k + Nc / 2 of a
   // segment are read in one cycle. Each bank is split into the two halves of a record,
-  // which are the two bins of a channel.
+  // which hold bins 2p and 2p + 1.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar half = 0; half < 2; half++) begin : g_half
       ctg_ram_1r1w #(
