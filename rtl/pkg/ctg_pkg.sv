@@ -290,6 +290,14 @@ package ctg_pkg;
     PHASE_LIST    = 2'd3
   } ctg_phase_e;
 
+  // Angle settings, latched with the rest of the back-end part
+  typedef struct packed {
+    logic       enable;
+    logic [4:0] beam_shift;
+    logic [9:0] az_count;
+    logic [9:0] el_count;
+  } ctg_aoa_cfg_t;
+
   // Back-end part of a bank, latched with each cube buffer
   typedef struct packed {
     logic                    enable;
@@ -311,15 +319,8 @@ package ctg_pkg;
     logic [CFAR_SCALE_W-1:0] doppler_scale;
     logic [LIST_COUNT_W-1:0] list_depth;     // M, 1 to 1,024
     logic [AXI_ADDR_W-1:0]   list_base;      // of the frame's cube buffer
+    ctg_aoa_cfg_t            aoa;
   } ctg_be_cfg_t;
-
-  // Angle settings, latched with the rest of the back-end part
-  typedef struct packed {
-    logic       enable;
-    logic [4:0] beam_shift;
-    logic [9:0] az_count;
-    logic [9:0] el_count;
-  } ctg_aoa_cfg_t;
 
   // Angle fields of one detection, bytes 12 to 31 of its record
   typedef struct packed {
