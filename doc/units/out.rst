@@ -1,7 +1,7 @@
 ctg_out
 =======
 
-In the head build ctg_out turns the records of each chirp into the stream packets of :doc:`../interface` (Stream packets) and sends them on the 128-bit AXI4-Stream port. Each packet is built whole in a 32 KB packet buffer and only then streamed, so ``m_axis_tvalid`` stays high from the first beat of a packet to its ``tlast`` beat. The detection-list writer of the full build is not part of this release.
+In the head build ctg_out turns the records of each chirp into the stream packets of :doc:`../interface` (Stream packets) and sends them on the 128-bit AXI4-Stream port. Each packet is built whole in a 32 KB packet buffer and only then streamed, so ``m_axis_tvalid`` stays high from the first beat of a packet to its ``tlast`` beat. The detection-list writer of the full build, ``ctg_out_list``, is described under Detection-list writer.
 
 .. list-table::
    :header-rows: 1
@@ -171,3 +171,84 @@ Assertions
 * records arrive inside a chirp, with pair indices from 0 and the last flag on pair BIN_COUNT / 2 - 1, and the bank settings are valid;
 * the buffer never holds more than 2,048 beats and the prefetch FIFO never refuses a beat;
 * done and drop never coincide, and at idle every chirp taken has been reported.
+
+Detection-list writer
+---------------------
+
+In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept detections of ctg_cfar as 32-byte records, then the list header, both in the formats of :doc:`../interface` (Back end, Detection record and List header). Writes go to ctg_cube as client 2. The module has its own file in ``rtl/out/`` and shares no logic with the stream packetizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and active-low asynchronous reset
+   * - ``seq_be_cfg``, ``seq_be_frame``
+     - in
+     - ``ctg_be_cfg_t``, ``ctg_be_frame_t``
+     - list base, FIRST_BIN, BIN_COUNT, NUM_SLOTS, LOG2_CHIRPS, and the frame facts of the header. BAD is read from ``seq_be_frame`` when the header is formed.
+   * - ``seq_out_start``
+     - in
+     - 1, pulse
+     - start of LIST, only while ``out_seq_idle`` is high
+   * - ``seq_be_abort``
+     - in
+     - 1
+     - abort level
+   * - ``out_seq_done``
+     - out
+     - 1, pulse
+     - the header's write response has returned (DETECTIONS)
+   * - ``out_seq_idle``
+     - out
+     - 1
+     - no list in progress and no burst waiting for its beats
+   * - ``cfar_out_count``, ``cfar_out_overwrites``
+     - in
+     - 11, 19
+     - COUNT and the overwrite count, taken at the start
+   * - ``out_cfar_rd_valid``, ``out_cfar_rd_index``, ``cfar_out_rd_valid``, ``cfar_out_rd_entry``
+     - out, out, in, in
+     - 1, 10, 1, ``ctg_detection_t``
+     - list read port of ctg_cfar, answered two cycles after the read
+   * - ``out_cube_list_aw_valid``, ``out_cube_list_aw_ready``, ``out_cube_list_aw``
+     - out, in, out
+     - 1, 1, ``ctg_cube_list_aw_t``
+     - burst address and length
+   * - ``out_cube_list_w_valid``, ``out_cube_list_w_ready``, ``out_cube_list_w``
+     - out, in, out
+     - 1, 1, ``ctg_cube_list_w_t``
+     - burst beats
+   * - ``cube_seq_write_idle``
+     - in
+     - 4
+     - per-client idle levels of ctg_cube. Bit 2 (the list client) is used.
+
+Records
+~~~~~~~
+
+At ``seq_out_start`` the writer latches COUNT, the overwrite count, the list base and FIRST_BIN. Record n goes to BASE + 32 + 32 n. Bursts take up to eight records and end at a 4 KB page boundary, so a burst has min(8, records left, beats left in the page) beats. An address runs at most two bursts ahead of the beats, and the beats of a burst are sent only after its address has been taken.
+
+Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. A read is issued only while the FIFO and the reads in flight leave room for its answer, because an answer cannot be held. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags and the estimate, with bytes 12 to 31 zero.
+
+Header
+~~~~~~
+
+ctg_cube counts a burst outstanding from the moment it takes the address until its response. After the last record address has been taken, the writer waits until it has seen ``cube_seq_write_idle[2]`` low at least once and then high, so an idle level that has not yet counted the last bursts cannot end the wait. With COUNT = 0 it waits only for the level to be high. ctg_seq marks the frame BAD a few cycles after an error response, so the header is formed only after the level has been high for four cycles, and BAD then covers every record response. The header is written at BASE as one beat after its address has been taken. ``out_seq_done`` follows when the level has gone low and high again after the header address, which is the header's own response.
+
+Abort
+~~~~~
+
+While ``seq_be_abort`` is high no new burst address is issued. A burst address already presented is held until it is taken, because the channel may not withdraw it, and every burst whose address was taken gets all its beats, so ctg_cube is never left waiting for data. The writer then returns to idle without a header, and ``out_seq_done`` is not raised. An abort after the header address was taken completes the header beat and returns to idle without ``out_seq_done``.
+
+Assertions of the writer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ctg_out_list_checker`` is bound to ctg_out_list in ``rtl/sva/ctg_out_list_checker.sv``. It checks the valid/ready rules on both write channels, bursts on 32-byte beats that never cross 4 KB, no beat before its burst address is taken, no open burst while idle, list reads only while a list is in progress, and done and start only in their states.
+
+The unit testbench of ctg_cfar (``dv/unit/cfar``) runs the writer against a write sink with random address and data readiness and random response latency. It compares every record and the header with ``Backend::list_writes`` of the back-end model, checks that the header address comes only after every record response, and in one case answers a record burst with SLVERR, sets BAD two cycles later as ctg_seq would and expects BAD in the header.

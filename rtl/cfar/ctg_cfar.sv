@@ -389,7 +389,8 @@ module ctg_cfar
     end else begin
       done_q <= !seq_be_abort && step_q[STAGE_LIST].valid && step_q[STAGE_LIST].final_step;
       busy_q <= seq_be_abort ? 1'b0 : seq_cfar_start ? 1'b1 : done_q ? 1'b0 : busy_q;
-      if (seq_cfar_start || seq_be_abort) begin
+      // An abort in LIST leaves the list readable, so the writer can finish its bursts.
+      if (seq_cfar_start) begin
         reads_open_q <= 1'b0;
       end else if (done_q) begin
         reads_open_q <= 1'b1;

@@ -43,14 +43,17 @@ TESTS := \
 	list_over:+test=list_over+seed=17 \
 	list_full:+test=list_full+seed=18 \
 	abort:+test=abort+seed=19 \
+	abort_flush:+test=abort_flush+seed=23 \
+	abort_list:+test=abort_list+seed=24 \
 	bad_header:+test=bad_header+seed=20 \
-	throughput:+test=throughput+seed=21
+	throughput:+test=throughput+seed=21 \
+	throughput_default:+test=throughput_default+seed=22
 
-# Outside CI: a longer map at default Doppler size
+# Outside CI: the largest map, R = 1,024 by Nc = 256
 LONG_TESTS := \
 	throughput_long:+test=throughput_long+seed=31
 
-.PHONY: test long build lint clean mutant-test
+.PHONY: test long build lint elab clean mutant-test
 
 test: build
 	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
@@ -97,6 +100,21 @@ lint:
 	$(VERILATOR) --lint-only -Wall --assert $(BUILD)/lint.vlt $(OUT_SV) $(OUT_CHECKER_SV) \
 	  --top-module ctg_out_list
 	slang --quiet $(OUT_SV) $(OUT_CHECKER_SV) --top ctg_out_list
+
+# Yosys on each unit alone, with the checks of the project elaboration
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in ctg_cfar ctg_out_list; do \
+	  files="$(RTL_SV)"; [ $$top = ctg_out_list ] && files="$(OUT_SV)"; \
+	  printf '%s\n' "read_slang --top $$top $$files" "hierarchy -check -top $$top" "proc" \
+	    "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" "flatten" "opt_clean" \
+	    "check -assert" "tee -o $(BUILD)/elab/$$top.stat stat" > $(BUILD)/elab/$$top.ys; \
+	  if ! yosys -q -l $(BUILD)/elab/$$top.log -s $(BUILD)/elab/$$top.ys > /dev/null 2>&1; then \
+	    echo "elab $$top: FAILED, see $(BUILD)/elab/$$top.log"; exit 1; fi; \
+	  grep -q "Found and reported 0 problems" $(BUILD)/elab/$$top.log \
+	    || { echo "elab $$top: check summary missing"; exit 1; }; \
+	  echo "elab $$top: no latch, loop, undriven or multiply driven net"; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -56,7 +56,9 @@ struct Case {
   double gap_rate = 0.3;  // chance of a valid gap before a cell
   double ready_rate = 0.7;  // write sink readiness
   int frames = 1;
-  bool abort_first = false;  // abort a frame mid-map before the checked frames
+  bool abort_first = false;  // abort a frame before the checked frames
+  bool abort_in_flush = false;  // that abort after the last cell, else with cells still coming
+  bool abort_list = false;  // abort the writer of that frame instead, mid-records
   bool record_error = false;  // one record burst answered with SLVERR
   bool throughput = false;
 };
@@ -91,8 +93,10 @@ class Bench {
   std::vector<uint32_t> make_map(const BackendConfig& config);
   void set_config(const BackendConfig& config, const FrameFacts& facts);
   bool run_map(const BackendConfig& config, const std::vector<uint32_t>& map, bool abort_midway);
+  void abort_now();
   void check_list_port(const BackendResult& result);
-  void run_writer(const BackendConfig& config, const BackendResult& result, const FrameFacts& facts);
+  void run_writer(const BackendConfig& config, const BackendResult& result, const FrameFacts& facts,
+                  bool abort_midway = false);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   uint32_t below(uint32_t n) { return std::uniform_int_distribution<uint32_t>(0, n - 1)(rng_); }
 
@@ -273,13 +277,29 @@ void Bench::set_config(const BackendConfig& config, const FrameFacts& facts) {
   top_->frame_frame_overrun = facts.frame_overrun;
 }
 
+// Abort with the unit busy, then check that it goes idle
+void Bench::abort_now() {
+  top_->cell_valid = 0;
+  top_->seq_be_abort = 1;
+  for (int n = 0; n < 8; ++n) {
+    top_->eval();
+    tick();
+  }
+  top_->seq_be_abort = 0;
+  top_->eval();
+  tick();
+  if (!top_->cfar_seq_idle || top_->cfar_seq_busy) fail("not idle after an abort");
+}
+
 // Cells in scan order with random gaps; returns false on a time-out
 bool Bench::run_map(const BackendConfig& config, const std::vector<uint32_t>& map, bool abort_midway) {
   const unsigned rows = config.bin_count;
   const unsigned bins = config.chirps();
   const size_t cells = map.size();
   const double gap = spec_.throughput ? 0.0 : spec_.gap_rate;
-  const size_t abort_at = abort_midway ? cells / 2 + below(unsigned(cells / 4)) : cells + 1;
+  const size_t abort_at =
+      !abort_midway ? cells + 1 : spec_.abort_in_flush ? cells : cells / 2 + below(unsigned(cells / 4));
+  uint64_t abort_wait = spec_.abort_in_flush ? 1 + below(unsigned(bins * 2)) : 0;
 
   top_->seq_cfar_start = 1;
   top_->eval();
@@ -293,18 +313,8 @@ bool Bench::run_map(const BackendConfig& config, const std::vector<uint32_t>& ma
   bool offered = false;
   const uint64_t limit = cycle_ + kFrameTimeout;
   while (cycle_ < limit) {
-    if (next == abort_at) {
-      // Abort with cells still coming, then check that the unit goes idle
-      top_->cell_valid = 0;
-      top_->seq_be_abort = 1;
-      for (int n = 0; n < 8; ++n) {
-        top_->eval();
-        tick();
-      }
-      top_->seq_be_abort = 0;
-      top_->eval();
-      tick();
-      if (!top_->cfar_seq_idle || top_->cfar_seq_busy) fail("not idle after an abort");
+    if (next == abort_at && abort_wait-- == 0) {
+      abort_now();
       for (int n = 0; n < 40; ++n) {
         tick();
         if (top_->cfar_seq_done) fail("done after an abort");
@@ -402,7 +412,8 @@ void Bench::check_list_port(const BackendResult& result) {
 }
 
 // Writer against a write sink that plays ctg_cube's client 2
-void Bench::run_writer(const BackendConfig& config, const BackendResult& result, const FrameFacts& facts) {
+void Bench::run_writer(const BackendConfig& config, const BackendResult& result, const FrameFacts& facts,
+                       bool abort_midway) {
   std::map<uint64_t, std::vector<uint8_t>> memory;
   std::deque<Burst> bursts;  // addressed, data not complete
   std::deque<Response> responses;
@@ -411,6 +422,7 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
   bool header_addressed = false, header_answered = false, done_seen = false;
   uint64_t bad_at = ~0ull;
   bool frame_bad = facts.bad;
+  uint64_t abort_from = ~0ull, abort_until = ~0ull;
 
   top_->seq_out_start = 1;
   top_->eval();
@@ -420,6 +432,11 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
   const uint64_t limit = cycle_ + 200000;
   uint64_t after_done = 0;
   while (cycle_ < limit) {
+    // An abort held until the writer is idle, once the first burst is addressed
+    if (abort_midway && abort_from == ~0ull && record_bursts > 0) abort_from = cycle_ + below(20);
+    top_->seq_be_abort = cycle_ >= abort_from && cycle_ < abort_until;
+    if (top_->seq_be_abort && top_->out_seq_idle && abort_until == ~0ull) abort_until = cycle_ + 4;
+    if (abort_midway && abort_until != ~0ull && cycle_ > abort_until + 100 && responses.empty()) break;
     // ctg_seq marks the frame bad two cycles after the error response
     if (cycle_ >= bad_at) frame_bad = true;
     top_->frame_bad = frame_bad;
@@ -478,6 +495,16 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
       done_seen = true;
     }
     if (done_seen && ++after_done > 4) break;
+  }
+  top_->seq_be_abort = 0;
+  if (abort_midway) {
+    top_->eval();
+    if (done_seen) fail("DETECTIONS after an abort");
+    if (!top_->out_seq_idle) fail("writer not idle after an abort");
+    if (!bursts.empty()) fail("%zu addressed bursts left without their beats", bursts.size());
+    if (header_addressed) fail("header written after an abort");
+    if (abort_until == ~0ull) fail("abort never reached the writer");
+    return;
   }
   if (!done_seen) fail("writer never finished");
   if (!top_->out_seq_idle) fail("writer not idle after done");
@@ -539,8 +566,14 @@ int Bench::run() {
   if (spec_.abort_first) {
     config.os_rank = spec_.os_ranks.front();
     set_config(config, facts);
-    const auto map = make_map(config);
-    run_map(config, map, true);
+    BackendResult result;
+    result.map = make_map(config);
+    Backend::detect(config, result);
+    run_map(config, result.map, !spec_.abort_list);
+    if (spec_.abort_list) {
+      check_list_port(result);
+      run_writer(config, result, facts, true);
+    }
   }
 
   size_t detections = 0;
@@ -642,13 +675,22 @@ Case make_case(const std::string& name) {
     c.range_scale = 0, c.doppler_scale = 0, c.gap_rate = 0.05, c.ready_rate = 0.9;
   } else if (name == "abort") {
     c.rows = 24, c.log2_chirps = 5, c.abort_first = true;
+  } else if (name == "abort_flush") {
+    c.rows = 24, c.log2_chirps = 4, c.abort_first = true, c.abort_in_flush = true;
+  } else if (name == "abort_list") {
+    c.rows = 32, c.log2_chirps = 5, c.abort_first = true, c.abort_list = true, c.scene = Scene::kPoints;
+    c.points = 60, c.range_guard = 1, c.range_train = 3, c.range_scale = 0, c.doppler_scale = 0;
   } else if (name == "bad_header") {
     c.rows = 16, c.log2_chirps = 4, c.range_guard = 1, c.range_train = 3, c.scene = Scene::kPoints, c.points = 40, c.list_depth = 64;
     c.range_scale = 0, c.doppler_scale = 0, c.record_error = true;
   } else if (name == "throughput") {
     c.rows = 64, c.log2_chirps = 6, c.throughput = true;
+  } else if (name == "throughput_default") {
+    // Register reset values: R = 512, Nc = 64, CA on both arms
+    c.rows = 512, c.log2_chirps = 6, c.throughput = true;
   } else if (name == "throughput_long") {
-    c.rows = 512, c.log2_chirps = 6, c.throughput = true, c.range_guard = 4, c.range_train = 12;
+    c.rows = 1024, c.log2_chirps = 8, c.throughput = true, c.range_guard = 4, c.range_train = 12;
+    c.doppler_guard = 4, c.doppler_train = 12, c.doppler_mode = kCfarOs, c.os_ranks = {20};
   } else {
     c.name.clear();
   }

@@ -1,0 +1,216 @@
+ctg_cfar
+========
+
+ctg_cfar tests every cell of the range-Doppler map as it arrives from ctg_dfft and keeps the detections in an M-deep list, which the detection-list writer of ctg_out reads once the map is done. The arithmetic (range and Doppler arms, test, local maximum, list) is defined in :doc:`../backend`. This note covers the organization, the pipeline and the ports.
+
+The map arrives in scan order, rows from R - 1 down to 0 and each row as bins 0 to Nc - 1. A row can be tested only when every row of its window has arrived, so the test trails the input by L + 1 rows, where L = max(Gr + Tr, 2) with the range arm on and L = 2 with it off. The two-row floor keeps rows i - 1 and i - 2 whole when the local maximum looks across the Doppler wrap. The last L + 1 rows are tested after the last cell has arrived, at one cell per cycle with no input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``ctg_cfar``
+     - unit top: frame settings, step counters, pipeline alignment, decision, status
+   * - ``ctg_cfar_lines``
+     - 33 line-buffer rows, one RAM each, read as a whole column every step
+   * - ``ctg_cfar_range``
+     - table 3, the tap ring, one weighted tap per row slot, side sums, edge rule, mode and arm test
+   * - ``ctg_cfar_adder_tree``
+     - pipelined two-input adder tree, one level per stage
+   * - ``ctg_cfar_doppler``
+     - the row under test in four RAM copies, running side sums, the OS window and arm test
+   * - ``ctg_cfar_sorter``
+     - sorted OS window (two cells out and two in per step) and the next row's window
+   * - ``ctg_cfar_peak``
+     - local-maximum test over three columns with the Doppler wrap and the tie rule
+   * - ``ctg_cfar_list``
+     - M-deep circular list, counts and the read port
+
+Ports
+-----
+
+Every port is in the ``clk`` domain. Pulses last one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and active-low asynchronous reset
+   * - ``seq_be_cfg``
+     - in
+     - ``ctg_be_cfg_t``
+     - settings of the frame (LOG2_CHIRPS, BIN_COUNT, CFAR_*, LIST_DEPTH), stable from ``seq_cfar_start`` to the end of LIST
+   * - ``seq_cfar_start``
+     - in
+     - 1, pulse
+     - start of DOPPLER. The list and its counts are cleared.
+   * - ``seq_be_abort``
+     - in
+     - 1
+     - abort level (see Abort)
+   * - ``cfar_seq_done``
+     - out
+     - 1, pulse
+     - the last cell is tested and the list is final
+   * - ``cfar_seq_busy``
+     - out
+     - 1
+     - from the cycle after ``seq_cfar_start`` to the cycle after ``cfar_seq_done`` or an abort
+   * - ``cfar_seq_idle``
+     - out
+     - 1
+     - no frame work is held
+   * - ``seq_cfar_table_req``, ``seq_cfar_table_write``
+     - in
+     - 1
+     - table 3 access, one cycle, only while ``cfar_seq_busy`` was low in the cycle before
+   * - ``seq_cfar_table_index``, ``seq_cfar_table_wdata``
+     - in
+     - 5, 16
+     - entry and write data
+   * - ``cfar_seq_table_rvalid``, ``cfar_seq_table_rdata``
+     - out
+     - 1, 16
+     - read data, three cycles after the request
+   * - ``dfft_cfar_cell_valid``, ``dfft_cfar_cell_ready``
+     - in, out
+     - 1
+     - cell handshake. Ready is high from the end of the tap-ring load (about 40 cycles after the start) to the last cell, and throughout an abort.
+   * - ``dfft_cfar_cell``
+     - in
+     - ``ctg_rd_cell_t``
+     - the map word. The position fields go to the checker only, because the unit counts its own steps.
+   * - ``cfar_out_count``, ``cfar_out_overwrites``
+     - out
+     - 11, 19
+     - COUNT = min(n, M) and the overwrite count, stable from ``cfar_seq_done`` to the next start
+   * - ``out_cfar_rd_valid``, ``out_cfar_rd_index``
+     - in
+     - 1, 10
+     - list read, position n from the oldest entry
+   * - ``cfar_out_rd_valid``, ``cfar_out_rd_entry``
+     - out
+     - 1, ``ctg_detection_t``
+     - answer two cycles after the read. Reads count only between ``cfar_seq_done`` and the next start.
+
+Steps and row periods
+---------------------
+
+The unit advances in steps. A step is a cell taken from ctg_dfft, or a flush step after the last cell. Step c of row period p (c = 0 to Nc - 1) writes input row R - 1 - p at bin c and reads bin c of every stored row, while the row under test is i = R + L - p. The frame has (R + L + 1) Nc + 1 steps. The extra step decides the last cell.
+
+Each step reads a column and tests the cell at the same bin, but the local maximum needs bin c + 1, so the decision on a cell is taken by the next step. The cell at bin Nc - 1 is decided by step 0 of the next period, which takes its right-hand neighbours (bin 0) from a copy of the period's first column.
+
+Line buffers
+~~~~~~~~~~~~
+
+There are 33 row slots (2 x 16 + 1), each a ``ctg_ram_1r1w`` of 256 words of 24 bits with a registered output. Row r sits in slot (R - 1 - r + L + 1) mod 33, so the row under test is in slot p mod 33 and row i + k in slot (p - k) mod 33. With L = 16 the incoming row overwrites row i + 16 bin by bin in the same cycle that the column read takes the old word, which is what the RAM returns for a read and a write of one address. Rows outside the map are never used: the range arm drops a side that reaches past the map, and the local maximum leaves out rows i + 1 above R - 1 and i - 1 below 0.
+
+Four rows are taken out of each column with 33-to-1 multiplexers: i + 1, i, i - 1 and i - 2. Row i - 1 also fills the Doppler buffer for the next period.
+
+Range arm
+~~~~~~~~~
+
+Every slot has a tap of weight, lead flag and lag flag, and every column word is multiplied by its slot's weight in one stage. Slots on the lead side and on the lag side feed two 33-input adder trees of six stages. The taps form a ring that moves one slot per row period with the row under test. The ring is loaded at each start through its shift path in 33 cycles, from table 3 and Gr and Tr, for offsets 1 to 16, -16 to -1 and 0, so the weights follow the table at the start of the frame. The edge rule, the >> 16 and the mode take one stage, the multiply by RANGE_SCALE the next, and the comparison with P x 256 the third.
+
+Doppler arm
+~~~~~~~~~~~
+
+The Doppler buffer holds the row under test and the next row, in four ``ctg_ram_1r1w`` copies of 512 words of 24 bits. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
+
+In CA, GO and SO modes the two side sums run on. The sums of cell 0 are formed while the row enters the buffer in the period before, from the bins Gd + 1 to Gd + Td and Nc - Gd - Td to Nc - Gd - 1, and are loaded at step 0. Every later step adds the change of each side (one subtraction in the stage before and one addition in the loop).
+
+In OS mode the 2 Td cells of the arm are kept sorted in 32 places, with empty places marked by a top bit and sorted to the end. Each step removes the two leaving values and inserts the two entering ones in one cycle. The first copy of each leaving value is found from the thermometer of comparisons against the current window (an equal second value takes the place after the first), the kept values close up by zero, one or two places, and the entering values, ordered beforehand, are merged in by their own thermometers. The window of cell 0 is built by insertion while the row enters the buffer and is loaded at step 0. The estimate is place OS_RANK - 1 of the window.
+
+Local maximum and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ctg_cfar_peak`` keeps the two previous columns and the period's first column and applies the tie rule of :doc:`../backend` (Local maximum). Across a period boundary the column of bin Nc - 1 was taken with the row one higher, so its rows are used shifted by one. The decision stage joins the arm results of a cell with the local maximum that the next step brings and writes a detection into the list.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - step, line-buffer read and write
+   * - 1
+     - tap ring moves at the first step of a period
+   * - 2
+     - column registered by the RAM wrapper, tap multiplies, Doppler addresses
+   * - 3
+     - four rows of the column, Doppler buffer write and reads, local maximum
+   * - 4 to 9
+     - adder trees
+   * - 5, 6
+     - Doppler cells, then the sorted pairs and side changes
+   * - 6
+     - Doppler sums and OS window
+   * - 7, 8
+     - Doppler estimate, then its multiply by DOPPLER_SCALE
+   * - 9, 10
+     - Doppler comparison. Range edge rule and mode.
+   * - 11, 12
+     - range multiply, then comparison
+   * - 12
+     - decision of the cell before
+   * - 13
+     - list write
+
+``cfar_seq_done`` rises 14 cycles after the final step. From the first cell to ``cfar_seq_done``, a map takes R Nc + (L + 1) Nc + 14 cycles when ctg_dfft sends one cell per cycle. The unit testbench measured 4,814 cycles for R = 64, Nc = 64 with L = 10, 33,486 cycles for R = 512, Nc = 64 with L = 10, and 266,510 cycles for R = 1,024, Nc = 256 with L = 16, each with the input taken at one cell per cycle without a stall.
+
+List
+----
+
+Detections enter a ``ctg_ram_1r1w`` of 1,024 entries in scan order. The write slot wraps at M. While fewer than M are held the count rises, and after that every write replaces the oldest entry and the overwrite count rises. The oldest entry is slot 0 until the list wraps and then the next slot to be written. The read port forms slot = oldest + n and oldest + n - M side by side and takes the second when it is not negative, so position n is read in the cycle it is asked.
+
+The detection record reports the estimate of the Doppler arm when it is on, else that of the range arm, else 0. The edge flags are set only with the range arm on.
+
+Abort
+-----
+
+While ``seq_be_abort`` is high the unit drops its frame. Every pipeline stage is emptied, the state returns to idle, no list write or done pulse follows, and the cell port takes and drops every cell it is offered. ``cfar_seq_idle`` is high from the cycle after the abort starts. An abort after ``cfar_seq_done`` leaves the list readable until the next start, so the list writer can complete the bursts whose addresses ctg_cube has already taken.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+   * - line buffers
+     - 33 RAMs of 256 x 24 bits (202,752 bits)
+   * - Doppler buffer
+     - 4 RAMs of 512 x 24 bits (49,152 bits)
+   * - list
+     - 1 RAM of 1,024 x 73 bits (74,752 bits)
+   * - table 3
+     - 32 x 16 bits (512 bits, flops)
+   * - OS windows
+     - 2 x 32 x 25 bits (flops)
+
+Assertions
+----------
+
+``ctg_cfar_checker`` is bound to ctg_cfar and ``ctg_cfar_sorter_checker`` to the OS window, in ``rtl/sva/``. They check:
+
+* the valid/ready rules of the cell port, and ready in every cycle from the first cell of the map to the last;
+* every cell taken at the row and bin of the scan order, with its first, last and map-last flags;
+* no table request in the cycle after busy, busy after each start, done only inside a frame and starts only outside one, idle only with no step in flight;
+* line-buffer slots within the 33 slots, COUNT never above M, and list reads only between done and the next start;
+* both OS windows sorted at every cycle.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/cfar`` drives random maps through the cell port with random valid gaps and compares the list, read through the list port in a random order, and the bytes the list writer writes, with the back-end model (``Backend::detect`` and ``Backend::list_writes``). ``make -C dv/unit/cfar test`` runs 24 cases in a few seconds: every mode of each arm, OS with several ranks, Gr + Tr = 16 at the smallest R, Gd + Td = 16 at Nc = 64, small and widest arms at Nc = 16, R at its smallest with the range arm on and off, targets across the Doppler wrap, two saturated cells at bins Nc - 1 and 0, range edges, plateaus, M = 1, M reached exactly, M + 1, M = 1,024 with 1,500 detections, aborts while cells arrive, in the flush and in the list writer, an SLVERR record response and the throughput at R = 64 and at the default size. ``make -C dv/unit/cfar long`` runs the largest map, R = 1,024 by Nc = 256.
