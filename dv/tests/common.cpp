@@ -148,7 +148,7 @@ void write_tables(Device& device, const model::Config& config) {
 
 void program(Device& device, const model::Config& config) {
   for (const auto& [address, value] : config.register_writes()) {
-    const bool full_only = (address >= 0x2C0 && address <= 0x2DC) || (address >= 0x300 && address <= 0x334);
+    const bool full_only = (address >= 0x2C0 && address <= 0x2DC) || (address >= 0x300 && address <= 0x3FC);
     const bool head_only = address >= 0x2A0 && address <= 0x2B4;
     if ((full_only && !harness::kFullBuild) || (head_only && harness::kFullBuild)) continue;
     device.host.write(address, value);
