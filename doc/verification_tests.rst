@@ -186,6 +186,9 @@ The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is 
    * - ``backend_list_record_slverr``
      - SLVERR on the last record write of the second frame, its response held 4,000 cycles
      - header issued after that response with BAD set, the DETECTIONS interrupt after the header's response, AXI_ERR_INFO naming the list client
+   * - ``backend_read_decerr``
+     - DECERR on one read beat of the first segment
+     - the phase and the list complete, BAD in the header, AXI_ERR_INFO naming the Doppler client with DECERR, the buffer released. The beat's data is not specified at the ports, so the write-back and the map are not compared.
    * - ``backend_core_reset_mid_list``, ``backend_adc_reset_mid_list``
      - each reset alone in the LIST phase with list responses held back, an access in the first cycle after the release
      - core reset: the access taken in the third cycle, BE_STATUS and CUBE_STATUS 0, then a fresh run equal to the model. ADC reset: the list of the frame in the back end written whole and equal to the model

@@ -9,6 +9,7 @@ BACKEND_FULL_TESTS := \
 	backend_list_fill_at_m \
 	backend_doppler_wrap_and_edges \
 	backend_list_record_slverr \
+	backend_read_decerr \
 	backend_core_reset_mid_list \
 	backend_adc_reset_mid_list \
 	backend_abort_mid_doppler \

@@ -558,6 +558,41 @@ CTG_TEST(backend_list_record_slverr) {
   ctx.check(info == ((reg::kSlverr << 2) | reg::kClientList), format("AXI_ERR_INFO 0x%x, list client SLVERR expected", info));
 }
 
+// DECERR on one read beat of the first segment: the phase completes, the
+// frame is marked BAD in its header and AXI_ERR_INFO names the Doppler
+// client. The data of that beat is not specified at the ports, so the
+// write-back and the map are not compared here.
+CTG_TEST(backend_read_decerr) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  model::Config config = backend_front(random, 2, 4, 7, 64);
+  model::BackendConfig backend = backend_of(config);
+  const uint64_t first = backend.record_address(0, backend.pairs() - 1, 0, 0);
+  dut.memory.inject_read_error(first, first + 31, reg::kDecerr);
+  dut.memory.storage().clear_counts();
+  dut.memory.clear_log();
+  harness::RdMonitor::instance().clear();
+  full_frames(bench, config, random_scene(random, config, false), 1, 0, 0, [&](Device& device) {
+    program_backend(device, backend);
+    write_backend_tables(device, backend);
+  });
+  const uint32_t count = wait_list(dut, 0, frame_budget(config));
+  const harness::DetectionList list = harness::read_list(dut.memory.storage(), backend.list_base[0], count);
+  ctx.check(dut.memory.read_error_responses() == 1, "the memory did not give the DECERR beat");
+  ctx.check((list.header.status & harness::ListHeader::kBad) != 0, "header without BAD: " + list.header.describe());
+  const uint32_t info = dut.host.read(reg::kAxiErrInfo);
+  ctx.check(err_status(dut, reg::err::kAxiError) && info == ((reg::kDecerr << 2) | reg::kClientDoppler),
+            format("AXI_ERROR %d, AXI_ERR_INFO 0x%x; Doppler client DECERR expected", err_status(dut, reg::err::kAxiError),
+                   info));
+  const FrameReport report = read_frame_report(dut);
+  ctx.note(format("FRAME_STATUS 0x%04x after the back end", report.status));
+  wait_backend_idle(dut, 100000);
+  ctx.check(dut.host.read(reg::kCubeStatus) == 0, "cube buffer still held after the list");
+}
+
 // RESETS AND ABORT IN THE BACK END
 
 namespace {
