@@ -42,6 +42,7 @@ TESTS := \
 	list_exact:+test=list_exact+seed=16 \
 	list_over:+test=list_over+seed=17 \
 	list_full:+test=list_full+seed=18 \
+	list_empty:+test=list_empty+seed=25 \
 	abort:+test=abort+seed=19 \
 	abort_flush:+test=abort_flush+seed=23 \
 	abort_list:+test=abort_list+seed=24 \
@@ -53,13 +54,20 @@ TESTS := \
 LONG_TESTS := \
 	throughput_long:+test=throughput_long+seed=31
 
-.PHONY: test long build lint elab clean mutant-test
+.PHONY: test long seeds build lint elab clean mutant-test
 
 test: build
 	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
 
 long: build
 	@$(MAKE) --no-print-directory run-set SET="$(LONG_TESTS)"
+
+# Outside CI: every CI case again on SEEDS further seeds
+SEEDS ?= 40
+seeds: build
+	@$(MAKE) --no-print-directory run-set \
+	  SET="$$(for s in $$(seq 101 $$((100 + $(SEEDS)))); do for e in $(TESTS); do \
+	    n=$${e%%:*}; printf "%s " "$$n-$$s:+test=$$n+seed=$$s"; done; done)"
 
 run-set:
 	@passed=0; failed=0; \

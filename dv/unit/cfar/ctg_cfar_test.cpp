@@ -61,6 +61,7 @@ struct Case {
   bool abort_list = false;  // abort the writer of that frame instead, mid-records
   bool record_error = false;  // one record burst answered with SLVERR
   bool throughput = false;
+  bool expect_wrap_pair = false;  // kEdges: the saturated pair must pass in at least one frame
 };
 
 struct Burst {
@@ -106,6 +107,9 @@ class Bench {
   uint64_t cycle_ = 0;
   int errors_ = 0;
   std::array<uint16_t, 32> weights_{};
+  unsigned wrap_pair_row_ = 0;  // kEdges: row of the two saturated cells at bins Nc - 1 and 0
+  int wrap_pair_found_ = 0;     // frames where that pair gave its detection at bin 0
+  int edge_rows_found_ = 0;     // frames with detections on both the first and the last row
 };
 
 void Bench::fail(const char* format, ...) {
@@ -238,6 +242,7 @@ std::vector<uint32_t> Bench::make_map(const BackendConfig& config) {
     const unsigned rs = (rw + rows / 2) % rows;
     put(rs, last, kPowerMax);
     put(rs, 0, kPowerMax);
+    wrap_pair_row_ = rs;
     // Range edges
     put(0, below(bins), uint64_t(level * 800));
     put(rows - 1, below(bins), uint64_t(level * 800));
@@ -591,6 +596,19 @@ int Bench::run() {
       result.map = make_map(config);
       Backend::detect(config, result);
       detections += result.found.size();
+      if (spec_.scene == Scene::kEdges) {
+        // Bin 0 comes first in scan order, so bin Nc - 1 can never be reported beside it
+        const auto& at_zero = result.cell(wrap_pair_row_, 0);
+        const auto& at_last = result.cell(wrap_pair_row_, config.chirps() - 1);
+        if (at_last.detection && at_zero.power == at_last.power) fail("model reports bin Nc - 1 of the saturated pair");
+        if (at_zero.detection) ++wrap_pair_found_;
+        bool near = false, far = false;
+        for (const auto& found : result.found) {
+          near |= found.row == 0;
+          far |= found.row == config.bin_count - 1;
+        }
+        if (near && far) ++edge_rows_found_;
+      }
       if (!run_map(config, result.map, false)) return errors_;
       check_list_port(result);
       run_writer(config, result, facts);
@@ -600,7 +618,15 @@ int Bench::run() {
       if (errors_) return errors_;
     }
   }
-  if (spec_.scene == Scene::kPoints && detections == 0) fail("no detections to check");
+  if (spec_.scene == Scene::kPoints && spec_.points > 0 && detections == 0) fail("no detections to check");
+  if (spec_.scene == Scene::kPoints && spec_.points == 0 && detections != 0) fail("detections on an empty map");
+  if (spec_.scene == Scene::kEdges) {
+    std::printf("saturated pair across the wrap detected at bin 0 in %d of %d frames\n", wrap_pair_found_,
+                spec_.frames * int(spec_.os_ranks.size()));
+    std::printf("detections on both range edges in %d frames\n", edge_rows_found_);
+    if (spec_.expect_wrap_pair && wrap_pair_found_ == 0) fail("the saturated pair never gave a detection");
+    if (spec_.expect_wrap_pair && edge_rows_found_ == 0) fail("no frame with detections on both range edges");
+  }
   return errors_;
 }
 
@@ -654,10 +680,10 @@ Case make_case(const std::string& name) {
     c.rows = 2, c.log2_chirps = 4, c.range_mode = kCfarOff, c.doppler_guard = 1, c.doppler_train = 2, c.frames = 3;
   } else if (name == "edges") {
     c.rows = 32, c.log2_chirps = 5, c.range_mode = kCfarCa, c.doppler_mode = kCfarCa, c.scene = Scene::kEdges;
-    c.range_scale = 0x0100, c.doppler_scale = 0x0100, c.frames = 3, c.first_bin = 100;
+    c.range_scale = 0x0100, c.doppler_scale = 0x0100, c.frames = 3, c.first_bin = 100, c.expect_wrap_pair = true;
   } else if (name == "edges_off") {
     c.rows = 16, c.log2_chirps = 4, c.range_mode = kCfarOff, c.doppler_mode = kCfarOff, c.scene = Scene::kEdges;
-    c.list_depth = 100, c.frames = 2;
+    c.list_depth = 100, c.frames = 2, c.expect_wrap_pair = true;
   } else if (name == "range_only") {
     c.rows = 48, c.log2_chirps = 4, c.doppler_mode = kCfarOff, c.range_guard = 2, c.range_train = 6;
     c.uniform_weights = false, c.scene = Scene::kEdges;
@@ -670,6 +696,9 @@ Case make_case(const std::string& name) {
   } else if (name == "list_over") {
     c.rows = 16, c.log2_chirps = 4, c.range_guard = 1, c.range_train = 3, c.scene = Scene::kPoints, c.points = 21, c.list_depth = 20;
     c.range_scale = 0, c.doppler_scale = 0;
+  } else if (name == "list_empty") {
+    c.rows = 16, c.log2_chirps = 4, c.range_guard = 1, c.range_train = 3, c.scene = Scene::kPoints, c.points = 0;
+    c.frames = 2;
   } else if (name == "list_full") {
     c.rows = 96, c.log2_chirps = 6, c.scene = Scene::kPoints, c.points = 1500, c.list_depth = 1024;
     c.range_scale = 0, c.doppler_scale = 0, c.gap_rate = 0.05, c.ready_rate = 0.9;
