@@ -189,10 +189,10 @@ Storage
      - Organization
      - Size
    * - chirp buffer
-     - 16 lanes x 2 banks (parity of n), 1,024 x 32 bits each, both halves in one RAM
+     - 8 lane pairs x 2 banks (parity of n), 1,024 x 64 bits each, both halves in one RAM
      - 1 Mbit
    * - transpose buffer
-     - 16 lanes x 2 banks (even and odd bins), 1,024 x 32 bits each, both halves in one RAM
+     - 16 lanes, 1,024 x 64 bits each (bins 2p and 2p + 1 in one word), both halves in one RAM
      - 1 Mbit
    * - bit-reverse buffer
      - 4 banks (half of N, parity of k), 512 x 42 bits each, two lanes
@@ -204,4 +204,6 @@ Storage
      - see :doc:`../fft`
      - 56 kbit
 
-Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1]. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity.
+Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a word holds that sample of two neighbouring lanes, so a beat writes whole words. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1] with the exponent of its pair. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity. The cube conversion then writes bins 2p and 2p + 1 of a lane as one transpose word, and the output reads that word twice, once per bin.
+
+No RAM takes a write mask. The write address and enable of each chirp buffer lane pair, the half of its read address, and the write and read controls of each group of four transpose lanes are registered copies of their own. The copies are kept apart in synthesis, so no flop drives the macros of more than one group.

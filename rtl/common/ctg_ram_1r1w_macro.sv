@@ -175,59 +175,58 @@ module ctg_ram_1r1w_macro #(
   end
 
   // BANK AND WORD SELECT
-  // The bank and word of the last read are kept, so the output holds until the next read
-  // like the macro output does. Each group of SELECT_BITS output bits has its own copy of
-  // them, kept apart in synthesis, because one copy would drive hundreds of mux inputs.
-  localparam int unsigned SELECT_BITS = 8;
+  // The bank and word of the last read are kept as a one-hot pick, so the output holds until
+  // the next read like the macro output does. Each pick bit gates SELECT_BITS output bits,
+  // and every group of output bits has its own copy of the pick, kept apart in synthesis,
+  // because one copy would drive hundreds of gates.
+  localparam int unsigned SELECT_BITS = 32;
   localparam int unsigned SELECT_COPIES = ceil_div(WIDTH, SELECT_BITS);
+  localparam int unsigned SOURCES = BANKS * FOLD;
 
-  logic [FOLD-1:0][WIDTH-1:0] rd_row_words;
+  logic [SOURCES-1:0] rd_source_hit;
 
-  for (genvar f = 0; f < FOLD; f++) begin : g_row_word
-    if (BANKS == 1) begin : g_one_bank
-      assign rd_row_words[f] = bank_rd_data[0][f*WIDTH+:WIDTH];
-    end else begin : g_banks
-      logic [BANKS-1:0][WIDTH-1:0] bank_words;
-
-      for (genvar b = 0; b < BANKS; b++) begin : g_bank_word
-        assign bank_words[b] = bank_rd_data[b][f*WIDTH+:WIDTH];
-      end
-
-      for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
-        localparam int unsigned LOW = c * SELECT_BITS;
-        localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
-
-        logic [BANK_W-1:0] read_bank_q;
-
-        (* keep *)
-        always_ff @(posedge clk) begin
-          if (rd_en) begin
-            read_bank_q <= rd_bank;
-          end
-        end
-
-        assign rd_row_words[f][LOW+:BITS] = bank_words[read_bank_q][LOW+:BITS];
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_hit
+    for (genvar f = 0; f < FOLD; f++) begin : g_word_hit
+      if (FOLD == 1) begin : g_whole
+        assign rd_source_hit[b*FOLD+f] = rd_bank == BANK_W'(b);
+      end else begin : g_folded
+        assign rd_source_hit[b*FOLD+f] = (rd_bank == BANK_W'(b))
+            && (rd_addr_full[SLOT_W-1:0] == SLOT_W'(f));
       end
     end
   end
 
-  if (FOLD == 1) begin : g_whole_word
-    assign tile_rd_data = rd_row_words[0];
-  end else begin : g_folded_word
+  if (SOURCES == 1) begin : g_one_source
+    assign tile_rd_data = bank_rd_data[0][WIDTH-1:0];
+
+    logic unused_hit;
+
+    assign unused_hit = rd_source_hit[0];
+  end else begin : g_sources
     for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
       localparam int unsigned LOW = c * SELECT_BITS;
       localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
 
-      logic [SLOT_W-1:0] read_slot_q;
+      logic [SOURCES-1:0] pick_q;
+      logic [   BITS-1:0] picked;
 
       (* keep *)
       always_ff @(posedge clk) begin
         if (rd_en) begin
-          read_slot_q <= rd_addr_full[SLOT_W-1:0];
+          pick_q <= rd_source_hit;
         end
       end
 
-      assign tile_rd_data[LOW+:BITS] = rd_row_words[read_slot_q][LOW+:BITS];
+      always_comb begin
+        picked = '0;
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          for (int unsigned f = 0; f < FOLD; f++) begin
+            picked = picked | (bank_rd_data[b][f*WIDTH+LOW+:BITS] & {BITS{pick_q[b*FOLD+f]}});
+          end
+        end
+      end
+
+      assign tile_rd_data[LOW+:BITS] = picked;
     end
   end
 

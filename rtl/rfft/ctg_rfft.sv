@@ -245,6 +245,7 @@ module ctg_rfft
   // TRANSPOSE AND OUTPUT
   logic transpose_idle;
   logic done_in_ready;
+  logic bin_overflow;
 
   ctg_rfft_transpose u_transpose (
       .core_clk               (core_clk),
@@ -266,7 +267,8 @@ module ctg_rfft
       .rfft_bfp_chirp_ready   (rfft_bfp_chirp_ready),
       .rfft_bfp_chirp         (rfft_bfp_chirp),
       .transpose_idle         (transpose_idle),
-      .done_in_ready          (done_in_ready)
+      .done_in_ready          (done_in_ready),
+      .bin_overflow           (bin_overflow)
   );
 
   // IDLE
@@ -283,7 +285,8 @@ module ctg_rfft
 
   logic unused_status;
 
-  assign unused_status = ^{entry_overflow, table_collision, lane_overwrite, done_in_ready};
+  assign unused_status = ^{entry_overflow, table_collision, lane_overwrite, done_in_ready,
+                           bin_overflow};
 
   // The block exponent serves the Doppler FFT and the checkers, not the range datapath
   logic unused_block_exponent;

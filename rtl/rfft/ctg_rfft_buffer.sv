@@ -25,7 +25,7 @@ module ctg_rfft_buffer
   localparam int unsigned GROUP_W = $clog2(BUFFER_GROUPS);
 
   logic                                                                  read_parity;
-  logic [        1:0][  ROW_W-1:0]                                       bank_row;
+  logic [        1:0][ROW_W-2:0]                                         bank_row;
   logic                                                                  parity_q;
   logic [ LANE_W-1:0]                                                    lane_q;
   logic [BUFFER_GROUPS-1:0][      1:0][           1:0][LANE_BITS-1:0]    bank_data;  // [group][bank][lane]
@@ -41,20 +41,32 @@ module ctg_rfft_buffer
   // READ ROWS
   // Bank parity(n) reads sample n and the other bank reads sample n + N/2
   assign read_parity = ^read_index_low;
-  assign bank_row[0] = read_parity ? {read_half, read_index_high[SAMPLE_INDEX_W-1:1]}
-      : {read_half, read_index_low[SAMPLE_INDEX_W-1:1]};
-  assign bank_row[1] = read_parity ? {read_half, read_index_low[SAMPLE_INDEX_W-1:1]}
-      : {read_half, read_index_high[SAMPLE_INDEX_W-1:1]};
+  assign bank_row[0] = read_parity ? read_index_high[SAMPLE_INDEX_W-1:1]
+      : read_index_low[SAMPLE_INDEX_W-1:1];
+  assign bank_row[1] = read_parity ? read_index_low[SAMPLE_INDEX_W-1:1]
+      : read_index_high[SAMPLE_INDEX_W-1:1];
 
   // BANKS
   for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_group
     logic             write_parity;
     logic [ROW_W-1:0] write_row;
     logic             group_read;
+    logic             read_half_q;
 
     assign write_parity = ^write_request[group].index;
     assign write_row = {write_request[group].half, write_request[group].index[SAMPLE_INDEX_W-1:1]};
     assign group_read = read_valid && (read_lane[LANE_W-1:1] == GROUP_W'(group));
+
+    // The engine sets the half at the take, a cycle or more before its first read, so a
+    // registered copy per group is in time. The copies are kept apart in synthesis.
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        read_half_q <= 1'b0;
+      end else begin
+        read_half_q <= read_half;
+      end
+    end
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       ctg_ram_1r1w #(
@@ -72,7 +84,7 @@ module ctg_rfft_buffer
             write_beat.q[2*group]
           }),
           .rd_en  (group_read),
-          .rd_addr(bank_row[bank]),
+          .rd_addr({read_half_q, bank_row[bank]}),
           .rd_data(bank_data[group][bank])
       );
     end

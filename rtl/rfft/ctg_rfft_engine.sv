@@ -101,6 +101,10 @@ module ctg_rfft_engine
   logic            [               1:0][WINDOW_W:0] weight_q;
   product_t        [               1:0][       1:0] product_data_q;
   ctg_fft_sample_t [               1:0]             core_data_q;
+  logic            [ HINT_SEGMENTS-1:0][1:0][NUM_RX-1:0] hint_pick_q;  // [segment][half][lane]
+  logic            [ HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment;
+  logic            [ HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment_q;
+  logic            [        HINT_W-1:0]             hint_magnitude_q;
 
   // CHIRP PAIRING
   assign chirp_cfg = ifm_rfft_chirp.desc.generation[0] ? cfg_rfft1 : cfg_rfft0;
@@ -284,10 +288,48 @@ module ctg_rfft_engine
     issue_in.window_en = cfg_q.window_en;
     issue_in.log2_size = cfg_q.log2_fft;
     issue_in.magnitude = '0;
-    for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
-      if (cfg_q.log2_fft >= LOG2_SIZE_W'(LOG2_FFT_MIN + segment)) begin
-        issue_in.magnitude = issue_in.magnitude | write_engine_hint[entry_q.half][lane_q][segment];
+  end
+
+  // HINT
+  // The lane's hint reaches the pipeline three cycles after the read, in time for the mask
+  // stage. A one-hot pick per segment, half and lane gates one hint word, which keeps the
+  // select of 128 words off a single wide mux. The hint of a half holds until the half is
+  // released after lane 15, long after lane 15's first pair.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hint_pick_q <= '0;
+    end else begin
+      for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+            hint_pick_q[segment][half][lane] <= (entry_q.half == 1'(half))
+                && (lane_q == LANE_W'(lane))
+                && (cfg_q.log2_fft >= LOG2_SIZE_W'(LOG2_FFT_MIN + segment));
+          end
+        end
       end
+    end
+  end
+
+  always_comb begin
+    hint_segment = '0;
+    for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+          hint_segment[segment] = hint_segment[segment] | (write_engine_hint[half][lane][segment]
+              & {HINT_W{hint_pick_q[segment][half][lane]}});
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hint_segment_q   <= '0;
+      hint_magnitude_q <= '0;
+    end else begin
+      hint_segment_q   <= hint_segment;
+      hint_magnitude_q <= or_segments(hint_segment_q);
     end
   end
 
@@ -310,7 +352,8 @@ module ctg_rfft_engine
       masked_data_q <= '0;
       weight_q      <= '0;
     end else begin
-      masked_q <= issue_q[READ_LATENCY-1];
+      masked_q           <= issue_q[READ_LATENCY-1];
+      masked_q.magnitude <= hint_magnitude_q;
       if (issue_q[READ_LATENCY-1].valid) begin
         for (int unsigned s = 0; s < 2; s++) begin
           for (int unsigned c = 0; c < 2; c++) begin
@@ -376,6 +419,16 @@ module ctg_rfft_engine
 
   assign engine_idle = (state_q == ENGINE_IDLE) && !issue_q[0].valid && !issue_q[1].valid
       && !issue_q[2].valid && !masked_q.valid && !product_q.valid && !core_q.valid;
+
+  function automatic logic [HINT_W-1:0] or_segments(
+      input logic [HINT_SEGMENTS-1:0][HINT_W-1:0] segments);
+    logic [HINT_W-1:0] result;
+    result = '0;
+    for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
+      result = result | segments[segment];
+    end
+    return result;
+  endfunction
 
   // floor((x w + 2^14) / 2^15). The top bits only repeat the sign, because w is at most
   // unity, so they are dropped.

@@ -22,7 +22,8 @@ module ctg_rfft_transpose
     input logic rfft_bfp_chirp_ready,
     output ctg_chirp_t rfft_bfp_chirp,
     output logic transpose_idle,
-    output logic done_in_ready  // for the bound checker
+    output logic done_in_ready,  // for the bound checker
+    output logic bin_overflow  // for the bound checker
 );
 
   localparam int unsigned LANE_W = $clog2(NUM_RX);
@@ -32,7 +33,6 @@ module ctg_rfft_transpose
   localparam int unsigned GROUP_W = $clog2(TRANSPOSE_GROUPS);
   localparam int unsigned ADDR_W = BIN_W;  // half and pair
   localparam int unsigned JOB_W = $bits(ctg_rfft_job_t);
-  localparam int unsigned BIN_STRUCT_W = $bits(ctg_bin_t);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned READ_LATENCY = 2;
@@ -79,13 +79,17 @@ module ctg_rfft_transpose
   read_tag_t     [READ_LATENCY-1:0]                  tag_q;
   logic          [             1:0]                  inflight_q;
   logic          [ OUT_LEVEL_W-1:0]                  out_level;
-  logic                                              out_in_ready;
+  logic                                              out_push;
+  logic                                              out_pop;
+  logic          [   OUT_DEPTH-1:0]                  flag_write_slot_q;
+  logic          [   OUT_DEPTH-1:0]                  flag_read_slot_q;
+  logic          [   OUT_DEPTH-1:0][1:0]             flags_q;  // first, last
+  logic          [      NUM_RX-1:0][LANE_BITS-1:0]   lane_out;
   logic          [      NUM_RX-1:0][1:0][LANE_BITS-1:0] bank_data;  // [lane][odd bin]
   logic          [      NUM_RX-1:0][1:0]                pick_q;  // [lane][odd bin]
   group_write_t  [TRANSPOSE_GROUPS-1:0]                 write_q;
   group_read_t   [TRANSPOSE_GROUPS-1:0]                 read_q;
   ctg_bin_t                                          bin_in;
-  logic          [BIN_STRUCT_W-1:0]                  out_data;
   logic                                              unused_job_level;
 
   // HALF OWNERSHIP
@@ -282,35 +286,116 @@ module ctg_rfft_transpose
     end
   end
 
-  ctg_fifo_sync #(
-      .WIDTH(BIN_STRUCT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (core_clk),
-      .rst_n    (core_rst_n),
-      .clear    (1'b0),
-      .in_valid (tag_q[READ_LATENCY-1].valid),
-      .in_ready (out_in_ready),
-      .in_data  (bin_in),
-      .out_valid(rfft_bfp_valid),
-      .out_ready(rfft_bfp_ready),
-      .out_data (out_data),
-      .level    (out_level)
-  );
+  // OUTPUT BUFFER
+  // Room for OUT_DEPTH bins. Every lane keeps its own copy of the push and the one-hot write
+  // and read slots, kept apart in synthesis, so no control flop drives more than one lane
+  // word. The flags keep one copy.
+  assign out_push       = tag_q[READ_LATENCY-1].valid;
+  assign out_pop        = rfft_bfp_valid && rfft_bfp_ready;
+  assign rfft_bfp_valid = out_level != '0;
+  assign bin_overflow   = out_push && (out_level == OUT_LEVEL_W'(OUT_DEPTH));
 
-  assign rfft_bfp_bin = ctg_bin_t'(out_data);
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      out_level        <= '0;
+      flag_write_slot_q <= OUT_DEPTH'(1);
+      flag_read_slot_q  <= OUT_DEPTH'(1);
+    end else begin
+      if (out_push != out_pop) begin
+        out_level <= out_push ? out_level + 1'b1 : out_level - 1'b1;
+      end
+      if (out_push) begin
+        flag_write_slot_q <= rotate_slot(flag_write_slot_q);
+      end
+      if (out_pop) begin
+        flag_read_slot_q <= rotate_slot(flag_read_slot_q);
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flags_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < OUT_DEPTH; slot++) begin
+        if (out_push && flag_write_slot_q[slot]) begin
+          flags_q[slot] <= {bin_in.first, bin_in.last};
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rfft_bfp_bin = '0;
+    for (int unsigned slot = 0; slot < OUT_DEPTH; slot++) begin
+      {rfft_bfp_bin.first, rfft_bfp_bin.last} = {rfft_bfp_bin.first, rfft_bfp_bin.last}
+          | (flags_q[slot] & {2{flag_read_slot_q[slot]}});
+    end
+    for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+      {rfft_bfp_bin.i[lane], rfft_bfp_bin.q[lane]} = lane_out[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_out
+    logic                                 push_q;
+    logic [OUT_DEPTH-1:0]                 write_slot_q;
+    logic [OUT_DEPTH-1:0]                 read_slot_q;
+    logic [OUT_DEPTH-1:0][LANE_BITS-1:0] word_q;
+
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        push_q       <= 1'b0;
+        write_slot_q <= OUT_DEPTH'(1);
+        read_slot_q  <= OUT_DEPTH'(1);
+      end else begin
+        push_q <= tag_q[READ_LATENCY-2].valid;
+        if (push_q) begin
+          write_slot_q <= rotate_slot(write_slot_q);
+        end
+        if (out_pop) begin
+          read_slot_q <= rotate_slot(read_slot_q);
+        end
+      end
+    end
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        word_q <= '0;
+      end else begin
+        for (int unsigned slot = 0; slot < OUT_DEPTH; slot++) begin
+          if (push_q && write_slot_q[slot]) begin
+            word_q[slot] <= {bin_in.i[lane], bin_in.q[lane]};
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      lane_out[lane] = '0;
+      for (int unsigned slot = 0; slot < OUT_DEPTH; slot++) begin
+        lane_out[lane] = lane_out[lane] | (word_q[slot] & {LANE_BITS{read_slot_q[slot]}});
+      end
+    end
+  end
 
   assign transpose_idle = (state_q == READ_IDLE) && !job_valid && (owned_q == '0)
       && (inflight_q == '0) && (out_level == '0);
 
   // The bin parity of the read copies picks the half word later, from the tag
   logic [TRANSPOSE_GROUPS-1:0] unused_parity;
-  logic                        unused_out_ready;
+  logic                        unused_read_parity;
 
   for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_unused
     assign unused_parity[group] = read_q[group].bin[0];
   end
 
-  assign unused_out_ready = ^{out_in_ready, unused_parity};
+  assign unused_read_parity = ^unused_parity;
+
+  // FUNCTIONS
+
+  function automatic logic [OUT_DEPTH-1:0] rotate_slot(input logic [OUT_DEPTH-1:0] slot);
+    return {slot[OUT_DEPTH-2:0], slot[OUT_DEPTH-1]};
+  endfunction
 
 endmodule

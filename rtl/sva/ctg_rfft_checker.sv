@@ -23,7 +23,8 @@ module ctg_rfft_checker
     input logic       done_in_ready,
     input logic       done_valid,
     input logic       table_collision,
-    input logic       lane_overwrite
+    input logic       lane_overwrite,
+    input logic       bin_overflow
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -125,6 +126,10 @@ module ctg_rfft_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n) done_valid |-> done_in_ready)
   else $error("rfft: finished chirp queue overflow");
 
+  a_bin_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !bin_overflow)
+  else $error("rfft: bin output buffer overflow");
+
   a_lane_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !lane_overwrite)
   else $error("rfft: a lane overwrote one not yet read");
@@ -177,5 +182,6 @@ bind ctg_rfft ctg_rfft_checker u_rfft_checker (
     .done_in_ready        (done_in_ready),
     .done_valid           (done_valid),
     .table_collision      (table_collision),
-    .lane_overwrite       (lane_overwrite)
+    .lane_overwrite       (lane_overwrite),
+    .bin_overflow         (bin_overflow)
 );
