@@ -173,6 +173,8 @@ List
 
 Detections enter a ``ctg_ram_1r1w`` of 1,024 entries in scan order. The write slot wraps at M. While fewer than M are held the count rises, and after that every write replaces the oldest entry and the overwrite count rises. The oldest entry is slot 0 until the list wraps and then the next slot to be written. The read port forms slot = oldest + n and oldest + n - M side by side and takes the second when it is not negative, so position n is read in the cycle it is asked.
 
+ctg_aoa reads the list during AOA and the list writer during LIST through the same port, which the full top shares between them.
+
 The detection record reports the estimate of the Doppler arm when it is on, else that of the range arm, else 0. The edge flags are set only with the range arm on.
 
 Abort
@@ -213,4 +215,4 @@ Assertions
 Verification
 ------------
 
-The unit testbench in ``dv/unit/cfar`` drives random maps through the cell port with random valid gaps and compares the list, read through the list port in a random order, and the bytes the list writer writes, with the back-end model (``Backend::detect`` and ``Backend::list_writes``). ``make -C dv/unit/cfar test`` runs 25 cases in a few seconds: every mode of each arm, OS with several ranks, Gr + Tr = 16 at the smallest R, Gd + Td = 16 at Nc = 64, small and widest arms at Nc = 16, R at its smallest with the range arm on and off, targets across the Doppler wrap, two saturated cells at bins Nc - 1 and 0, range edges, plateaus, an empty list, M = 1, M reached exactly, M + 1, M = 1,024 with 1,500 detections, aborts while cells arrive, in the flush and in the list writer, an SLVERR record response and the throughput at R = 64 and at the default size. ``make -C dv/unit/cfar long`` runs the largest map, R = 1,024 by Nc = 256, and ``make -C dv/unit/cfar seeds`` runs every case again on 40 further seeds.
+The unit testbench in ``dv/unit/cfar`` drives random maps through the cell port with random valid gaps and compares the list, read through the list port in a random order, and the bytes the list writer writes, with the back-end model (``Backend::detect`` and ``Backend::list_writes``). ``make -C dv/unit/cfar test`` runs 26 cases in a few seconds: every mode of each arm, OS with several ranks, Gr + Tr = 16 at the smallest R, Gd + Td = 16 at Nc = 64, small and widest arms at Nc = 16, R at its smallest with the range arm on and off, targets across the Doppler wrap, two saturated cells at bins Nc - 1 and 0, range edges, plateaus, an empty list, M = 1, M reached exactly, M + 1, M = 1,024 with 1,500 detections, aborts while cells arrive, in the flush and in the list writer, an SLVERR record response, the angle fields with AOA on and off, and the throughput at R = 64 and at the default size. ``make -C dv/unit/cfar long`` runs the largest map, R = 1,024 by Nc = 256, and ``make -C dv/unit/cfar seeds`` runs every case again on 40 further seeds.

@@ -216,6 +216,10 @@ In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept de
      - out, out, in, in
      - 1, 10, 1, ``ctg_detection_t``
      - list read port of ctg_cfar, answered two cycles after the read
+   * - ``out_aoa_rd_valid``, ``out_aoa_rd_index``, ``aoa_out_rd_valid``, ``aoa_out_rd_angle``
+     - out, out, in, in
+     - 1, 10, 1, ``ctg_angle_t``
+     - angle fields of ctg_aoa, asked with the same position in the same cycle as the list entry and answered with it
    * - ``out_cube_list_aw_valid``, ``out_cube_list_aw_ready``, ``out_cube_list_aw``
      - out, in, out
      - 1, 1, ``ctg_cube_list_aw_t``
@@ -234,7 +238,7 @@ Records
 
 At ``seq_out_start`` the writer latches COUNT, the overwrite count, the list base and FIRST_BIN. Record n goes to BASE + 32 + 32 n. Bursts take up to eight records and end at a 4 KB page boundary, so a burst has min(8, records left, beats left in the page) beats. An address runs at most two bursts ahead of the beats, and the beats of a burst are sent only after its address has been taken.
 
-Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. A read is issued only while the FIFO and the reads in flight leave room for its answer, because an answer cannot be held. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags and the estimate, with bytes 12 to 31 zero.
+Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. A read is issued only while the FIFO and the reads in flight leave room for its answer, because an answer cannot be held. The angle fields of the same position come from ctg_aoa in the same cycle as the list entry and enter the FIFO with it. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags, the estimate and the angle fields, whose packed layout is that of bytes 12 to 31. With AOA_CTRL.ENABLE clear the writer puts zeros there whatever ctg_aoa returns.
 
 Header
 ~~~~~~
@@ -251,4 +255,4 @@ Assertions of the writer
 
 ``ctg_out_list_checker`` is bound to ctg_out_list in ``rtl/sva/ctg_out_list_checker.sv``. It checks the valid/ready rules on both write channels, bursts on 32-byte beats that never cross 4 KB, no beat before its burst address is taken, no open burst while idle, list reads only while a list is in progress, and done and start only in their states.
 
-The unit testbench of ctg_cfar (``dv/unit/cfar``) runs the writer against a write sink with random address and data readiness and random response latency. It compares every record and the header with ``Backend::list_writes`` of the back-end model, checks that the header address comes only after every record response, and in one case answers a record burst with SLVERR, sets BAD two cycles later as ctg_seq would and expects BAD in the header.
+The unit testbench of ctg_cfar (``dv/unit/cfar``) runs the writer against a write sink with random address and data readiness and random response latency. It compares every record and the header with ``Backend::list_writes`` of the back-end model, checks that the header address comes only after every record response, and in one case answers a record burst with SLVERR, sets BAD two cycles later as ctg_seq would and expects BAD in the header. A stand-in for ctg_aoa answers every angle read two cycles on with bytes drawn from the position, which must appear at bytes 12 to 31, or zeros with AOA_CTRL.ENABLE clear.

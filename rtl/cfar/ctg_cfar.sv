@@ -404,8 +404,6 @@ module ctg_cfar
 
   // The unit keeps its own scan counters; the cell's position fields go to the checker.
   assign unused_cell = dfft_cfar_cell;
-  assign unused_cfg  = ^{seq_be_cfg.enable, seq_be_cfg.num_slots, seq_be_cfg.first_bin,
-                         seq_be_cfg.window_en, seq_be_cfg.doppler_shift, seq_be_cfg.nci_shift,
-                         seq_be_cfg.list_base};
+  assign unused_cfg  = ^seq_be_cfg;
 
 endmodule

@@ -23,6 +23,12 @@ module ctg_out_list
     input  logic                              cfar_out_rd_valid,
     input  ctg_detection_t                    cfar_out_rd_entry,
 
+    // ANGLE FIELDS IN CTG_AOA
+    output logic                              out_aoa_rd_valid,
+    output logic           [LIST_INDEX_W-1:0] out_aoa_rd_index,
+    input  logic                              aoa_out_rd_valid,
+    input  ctg_angle_t                        aoa_out_rd_angle,
+
     // WRITES THROUGH CTG_CUBE
     output logic                               out_cube_list_aw_valid,
     input  logic                               out_cube_list_aw_ready,
@@ -87,6 +93,8 @@ module ctg_out_list
   logic                                 record_valid;
   logic                                 record_take;
   ctg_detection_t                       record;
+  ctg_angle_t                           angle;
+  ctg_angle_t                           angle_in;
   logic              [RECORD_LEVEL_W-1:0] record_level;
   logic                                 record_in_ready;
 
@@ -103,7 +111,6 @@ module ctg_out_list
   logic                                 header_sent_q;
   logic              [AXI_DATA_W-1:0]   record_beat;
   logic              [      15:0]       range_bin;
-  logic                                 w_take;
   logic                                 drained;
 
   // FRAME
@@ -297,11 +304,17 @@ module ctg_out_list
     end
   end
 
+  // Both units answer position n two cycles after it is asked.
   assign out_cfar_rd_valid = read_issue;
   assign out_cfar_rd_index = LIST_INDEX_W'(read_index_q);
+  assign out_aoa_rd_valid  = read_issue;
+  assign out_aoa_rd_index  = LIST_INDEX_W'(read_index_q);
+
+  // The angle fields are zero with AOA_CTRL.ENABLE clear, whatever ctg_aoa returns.
+  assign angle_in = seq_be_cfg.aoa.enable ? aoa_out_rd_angle : '0;
 
   ctg_fifo_sync #(
-      .WIDTH($bits(ctg_detection_t)),
+      .WIDTH($bits(ctg_detection_t) + $bits(ctg_angle_t)),
       .DEPTH(RECORD_FIFO_DEPTH)
   ) u_records (
       .clk      (clk),
@@ -309,10 +322,10 @@ module ctg_out_list
       .clear    (state_q == LIST_IDLE),
       .in_valid (cfar_out_rd_valid && state_q != LIST_IDLE),
       .in_ready (record_in_ready),
-      .in_data  (cfar_out_rd_entry),
+      .in_data  ({angle_in, cfar_out_rd_entry}),
       .out_valid(record_valid),
       .out_ready(record_take),
-      .out_data (record),
+      .out_data ({angle, record}),
       .level    (record_level)
   );
 
@@ -327,6 +340,7 @@ module ctg_out_list
     record_beat[56]     = record.lead_dropped;
     record_beat[57]     = record.lag_dropped;
     record_beat[95:64]  = 32'(record.estimate);
+    record_beat[255:96] = angle;
   end
 
   assign record_beat_valid = burst_valid && record_valid;
@@ -386,18 +400,13 @@ module ctg_out_list
   end
 
   // WRITE DATA
-  assign w_take = out_cube_list_w_valid && out_cube_list_w_ready;
   assign out_cube_list_w_valid = header_beat_valid || record_beat_valid;
   assign out_cube_list_w.data = header_beat_valid ? header_q : record_beat;
   assign out_cube_list_w.last = header_beat_valid || beat_q == burst_len;
 
-  // Fields the writer does not use
+  // Fields and levels the writer does not use
   logic unused_list;
-  assign unused_list = ^{seq_be_frame.buffer, seq_be_cfg.enable, seq_be_cfg.window_en,
-                         seq_be_cfg.doppler_shift, seq_be_cfg.nci_shift, seq_be_cfg.range_mode,
-                         seq_be_cfg.doppler_mode, seq_be_cfg.range_guard, seq_be_cfg.range_train,
-                         seq_be_cfg.doppler_guard, seq_be_cfg.doppler_train, seq_be_cfg.os_rank,
-                         seq_be_cfg.range_scale, seq_be_cfg.doppler_scale, seq_be_cfg.list_depth,
-                         burst_in_ready, record_in_ready, w_take, cube_seq_write_idle};
+  assign unused_list = ^{seq_be_cfg, seq_be_frame, aoa_out_rd_valid, burst_in_ready, record_in_ready,
+                         cube_seq_write_idle};
 
 endmodule

@@ -43,6 +43,7 @@ TESTS := \
 	list_over:+test=list_over+seed=17 \
 	list_full:+test=list_full+seed=18 \
 	list_empty:+test=list_empty+seed=25 \
+	list_no_angles:+test=list_no_angles+seed=26 \
 	abort:+test=abort+seed=19 \
 	abort_flush:+test=abort_flush+seed=23 \
 	abort_list:+test=abort_list+seed=24 \

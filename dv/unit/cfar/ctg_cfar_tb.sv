@@ -21,6 +21,7 @@ module ctg_cfar_tb
     input logic [CFAR_SCALE_W-1:0] cfg_doppler_scale,
     input logic [LIST_COUNT_W-1:0] cfg_list_depth,
     input logic [ AXI_ADDR_W-1:0] cfg_list_base,
+    input logic                   cfg_aoa_enable,
     input logic [    FRAME_W-1:0] frame_number,
     input logic [     TIME_W-1:0] frame_timestamp,
     input logic [      GEN_W-1:0] frame_generation,
@@ -69,6 +70,12 @@ module ctg_cfar_tb
     output logic                    entry_lead_dropped,
     output logic                    entry_lag_dropped,
 
+    // ANGLE FIELDS
+    output logic                    angle_rd_valid,
+    output logic [LIST_INDEX_W-1:0] angle_rd_index,
+    input  logic                    angle_valid,
+    input  logic [159:0]            angle_fields,
+
     // LIST WRITES
     output logic                  aw_valid,
     input  logic                  aw_ready,
@@ -108,6 +115,7 @@ module ctg_cfar_tb
     cfg.doppler_scale = cfg_doppler_scale;
     cfg.list_depth    = cfg_list_depth;
     cfg.list_base     = cfg_list_base;
+    cfg.aoa.enable    = cfg_aoa_enable;
     frame             = '0;
     frame.frame       = frame_number;
     frame.timestamp   = frame_timestamp;
@@ -164,6 +172,10 @@ module ctg_cfar_tb
       .out_cfar_rd_index     (writer_rd_index),
       .cfar_out_rd_valid     (entry_valid && !out_seq_idle),
       .cfar_out_rd_entry     (entry),
+      .out_aoa_rd_valid      (angle_rd_valid),
+      .out_aoa_rd_index      (angle_rd_index),
+      .aoa_out_rd_valid      (angle_valid),
+      .aoa_out_rd_angle      (angle_fields),
       .out_cube_list_aw_valid(aw_valid),
       .out_cube_list_aw_ready(aw_ready),
       .out_cube_list_aw      (aw),

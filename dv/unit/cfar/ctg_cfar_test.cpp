@@ -62,6 +62,7 @@ struct Case {
   bool record_error = false;  // one record burst answered with SLVERR
   bool throughput = false;
   bool expect_wrap_pair = false;  // kEdges: the saturated pair must pass in at least one frame
+  bool aoa = true;  // AOA_CTRL.ENABLE, angle fields from the stand-in for ctg_aoa
 };
 
 struct Burst {
@@ -148,6 +149,18 @@ void Bench::idle_inputs() {
   top_->aw_ready = 0;
   top_->w_ready = 0;
   top_->write_idle = 0xF;
+  top_->angle_valid = 0;
+}
+
+// Angle fields that the stand-in for ctg_aoa returns for list position n
+std::array<uint8_t, 20> angle_bytes(uint32_t frame, unsigned n) {
+  std::array<uint8_t, 20> bytes{};
+  uint64_t state = (uint64_t(frame) << 20) ^ n ^ 0xA0A0A0A05A5A5A5Aull;
+  for (auto& byte : bytes) {
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    byte = uint8_t(state >> 56);
+  }
+  return bytes;
 }
 
 void Bench::reset() {
@@ -274,6 +287,7 @@ void Bench::set_config(const BackendConfig& config, const FrameFacts& facts) {
   top_->cfg_doppler_scale = config.doppler_scale;
   top_->cfg_list_depth = config.list_depth;
   top_->cfg_list_base = config.list_base[0];
+  top_->cfg_aoa_enable = spec_.aoa;
   top_->frame_number = facts.frame;
   top_->frame_timestamp = facts.timestamp;
   top_->frame_generation = facts.generation;
@@ -428,6 +442,7 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
   uint64_t bad_at = ~0ull;
   bool frame_bad = facts.bad;
   uint64_t abort_from = ~0ull, abort_until = ~0ull;
+  std::deque<long> angle_asks = {-1, -1};  // stand-in for ctg_aoa, answers two cycles on
 
   top_->seq_out_start = 1;
   top_->eval();
@@ -448,7 +463,17 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
     top_->aw_ready = uniform() < spec_.ready_rate;
     top_->w_ready = uniform() < spec_.ready_rate;
     top_->write_idle = outstanding == 0 ? 0xF : 0xB;
+    const long answer = angle_asks.front();
+    angle_asks.pop_front();
+    top_->angle_valid = answer >= 0;
+    const auto fields = angle_bytes(facts.frame, answer >= 0 ? unsigned(answer) : 0);
+    for (int word = 0; word < 5; ++word) {
+      uint32_t value = 0;
+      for (int b = 0; b < 4; ++b) value |= uint32_t(fields[4 * word + b]) << (8 * b);
+      top_->angle_fields[word] = answer >= 0 ? value : 0xDEADBEEFu;
+    }
     top_->eval();
+    angle_asks.push_back(top_->angle_rd_valid ? long(top_->angle_rd_index) : -1);
 
     if (top_->aw_valid && top_->aw_ready) {
       Burst burst{top_->aw_addr, unsigned(top_->aw_len) + 1, 0, top_->aw_addr == config.list_base[0], record_bursts};
@@ -518,7 +543,14 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
   FrameFacts final_facts = facts;
   final_facts.bad = frame_bad;
   if (spec_.record_error && !result.list.empty() && !frame_bad) fail("error response never reached BAD");
-  const auto writes = Backend::list_writes(config, 0, result, final_facts);
+  auto writes = Backend::list_writes(config, 0, result, final_facts);
+  // The model's records leave bytes 12 to 31 zero, which holds with AOA_CTRL.ENABLE clear.
+  if (spec_.aoa) {
+    for (size_t n = 0; n < result.list.size(); ++n) {
+      const auto fields = angle_bytes(facts.frame, unsigned(n));
+      std::copy(fields.begin(), fields.end(), writes[n].data.begin() + 12);
+    }
+  }
   if (memory.size() != writes.size()) fail("%zu beats written, model %zu", memory.size(), writes.size());
   int reported = 0;
   for (const auto& write : writes) {
@@ -540,6 +572,7 @@ void Bench::run_writer(const BackendConfig& config, const BackendResult& result,
     }
   }
   top_->frame_bad = facts.bad;
+  top_->angle_valid = 0;
 }
 
 int Bench::run() {
@@ -696,6 +729,9 @@ Case make_case(const std::string& name) {
   } else if (name == "list_over") {
     c.rows = 16, c.log2_chirps = 4, c.range_guard = 1, c.range_train = 3, c.scene = Scene::kPoints, c.points = 21, c.list_depth = 20;
     c.range_scale = 0, c.doppler_scale = 0;
+  } else if (name == "list_no_angles") {
+    c.rows = 16, c.log2_chirps = 4, c.range_guard = 1, c.range_train = 3, c.scene = Scene::kPoints, c.points = 30;
+    c.range_scale = 0, c.doppler_scale = 0, c.aoa = false;
   } else if (name == "list_empty") {
     c.rows = 16, c.log2_chirps = 4, c.range_guard = 1, c.range_train = 3, c.scene = Scene::kPoints, c.points = 0;
     c.frames = 2;
