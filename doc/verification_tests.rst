@@ -238,10 +238,10 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations; FRAME_TIME equals ``time_ns`` at the first ramp (88 s)
    * - ``target2_stream_stall``, seed 1
      - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s)
-   * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, on the range datapath before the change of its output rounding (commit b464bd4), where model and RTL agreed
-     - all pass; 16 stalls per run with 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes)
+   * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, at commit 436f182 (range FFT with its per-bin rounding in both model and RTL, cube path before the back end)
+     - all pass; 16 stalls per run with 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
    * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
-     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 88 s and 100 s
+     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s
    * - ``full_write_stall_default``, seed 1
      - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s)
    * - ``apply_at_boundary_sweep_full``, seed 1
