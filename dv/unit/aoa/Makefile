@@ -1,0 +1,84 @@
+# Unit tests of ctg_aoa.
+
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit_aoa
+BUILD := $(abspath $(BUILD))
+
+VERILATOR ?= verilator
+RTL ?= $(ROOT)/rtl
+RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/fft/ctg_fft_twiddle_pkg.sv $(RTL)/aoa/ctg_aoa_pkg.sv \
+	$(wildcard $(RTL)/common/*.sv) $(RTL)/aoa/ctg_aoa_fetch.sv $(RTL)/aoa/ctg_aoa_correct.sv \
+	$(RTL)/aoa/ctg_aoa_beam.sv $(RTL)/aoa/ctg_aoa_peak.sv $(RTL)/aoa/ctg_aoa.sv
+CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
+	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
+	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_aoa_checker.sv $(RTL)/sva/ctg_common_bind.sv \
+	$(RTL)/sva/ctg_aoa_bind.sv
+
+VFLAGS := --cc --exe --build --build-jobs 4 --no-timing --assert \
+	--x-assign unique --x-initial unique -O2 -CFLAGS -O2
+RUN_FLAGS := +verilator+rand+reset+2
+
+# Each test is name:arguments
+TESTS := \
+	s1_grid16:+test=s1_grid16+seed=1 \
+	s3_grid32x8:+test=s3_grid32x8+seed=2 \
+	s12_grid512:+test=s12_grid512+seed=3 \
+	s2_grid1x512:+test=s2_grid1x512+seed=4 \
+	s12_grid4x4:+test=s12_grid4x4+seed=5 \
+	s5_edges:+test=s5_edges+seed=6 \
+	ties:+test=ties+seed=7 \
+	saturate:+test=saturate+seed=8 \
+	errors:+test=errors+seed=9 \
+	abort:+test=abort+seed=10 \
+	disabled:+test=disabled+seed=11 \
+	tiny_grid:+test=tiny_grid+seed=12 \
+	dr5:+test=dr5+seed=13
+
+.PHONY: test build lint elab clean run-set
+
+test: build
+	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
+
+run-set:
+	@passed=0; failed=0; \
+	for entry in $(SET); do \
+	  name=$${entry%%:*}; args=$${entry#*:}; \
+	  if $(BUILD)/run $(RUN_FLAGS) +verilator+seed+$$(( $${#name} + 41 )) \
+	       $$(echo "$$args" | sed 's/+/ +/g') > $(BUILD)/$$name.log 2>&1; then \
+	    passed=$$((passed + 1)); tail -n 3 $(BUILD)/$$name.log; echo "PASS aoa_$$name"; \
+	  else \
+	    failed=$$((failed + 1)); tail -n 20 $(BUILD)/$$name.log; echo "FAIL aoa_$$name"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+build: $(BUILD)/run
+
+$(BUILD)/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_aoa_tb \
+	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) \
+	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+lint:
+	@mkdir -p $(BUILD)
+	@printf '`verilator_config\nlint_off -rule UNUSEDPARAM -file "*/ctg_pkg.sv"\n' > $(BUILD)/lint.vlt
+	$(VERILATOR) --lint-only -Wall $(BUILD)/lint.vlt $(RTL_SV) --top-module ctg_aoa
+	$(VERILATOR) --lint-only -Wall --assert $(BUILD)/lint.vlt $(RTL_SV) $(CHECKER_SV) --top-module ctg_aoa
+	slang --quiet $(RTL_SV) $(CHECKER_SV) --top ctg_aoa
+
+# Yosys on the unit alone, with the checks of the project elaboration
+elab:
+	@mkdir -p $(BUILD)/elab
+	@printf '%s\n' "read_slang --top ctg_aoa $(RTL_SV)" "hierarchy -check -top ctg_aoa" "proc" \
+	    "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" "flatten" "opt_clean" \
+	    "check -assert" "tee -o $(BUILD)/elab/ctg_aoa.stat stat" > $(BUILD)/elab/ctg_aoa.ys
+	@yosys -q -l $(BUILD)/elab/ctg_aoa.log -s $(BUILD)/elab/ctg_aoa.ys > /dev/null 2>&1 \
+	  || { echo "elab ctg_aoa: FAILED, see $(BUILD)/elab/ctg_aoa.log"; exit 1; }
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab/ctg_aoa.log \
+	  || { echo "elab ctg_aoa: check summary missing"; exit 1; }
+	@echo "elab ctg_aoa: no latch, loop, undriven or multiply driven net"
+
+clean:
+	rm -rf $(BUILD)

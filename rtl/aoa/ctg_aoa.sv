@@ -1,0 +1,311 @@
+// Angle unit: steering-vector beamforming of every detection in the list, in the AOA phase.
+module ctg_aoa
+  import ctg_pkg::*;
+  import ctg_aoa_pkg::*;
+(
+    input  logic                                      clk,
+    // verilator lint_off SYNCASYNCNET
+    // The bound checkers read the reset in disable iff, which lint counts as a data use.
+    input  logic                                      rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  ctg_be_cfg_t                               seq_be_cfg,
+    input  ctg_be_frame_t                             seq_be_frame,
+    input  logic                                      seq_aoa_start,
+    input  logic                                      seq_be_abort,
+    output logic                                      aoa_seq_done,
+    output logic                                      aoa_seq_idle,
+    output logic                                      aoa_seq_busy,
+    // TABLES 4 TO 7
+    input  logic                                      seq_aoa_table_req,
+    input  logic                                      seq_aoa_table_write,
+    input  logic              [   AOA_SELECT_W-1:0]   seq_aoa_table_select,
+    input  logic              [    AOA_INDEX_W-1:0]   seq_aoa_table_index,
+    input  logic              [     AOA_WORD_W-1:0]   seq_aoa_table_wdata,
+    output logic                                      aoa_seq_table_rvalid,
+    output logic              [     AOA_WORD_W-1:0]   aoa_seq_table_rdata,
+    // LIST
+    input  logic              [   LIST_COUNT_W-1:0]   cfar_out_count,
+    output logic                                      aoa_cfar_rd_valid,
+    output logic              [   LIST_INDEX_W-1:0]   aoa_cfar_rd_index,
+    input  logic                                      cfar_out_rd_valid,
+    input  ctg_detection_t                            cfar_out_rd_entry,
+    // CUBE READS
+    output logic                                      aoa_cube_rd_req_valid,
+    input  logic                                      aoa_cube_rd_req_ready,
+    output ctg_cube_rd_req_t                          aoa_cube_rd_req,
+    input  logic                                      cube_aoa_rd_beat_valid,
+    input  ctg_cube_rd_beat_t                         cube_aoa_rd_beat,
+    // ANGLE FIELDS
+    input  logic                                      out_aoa_rd_valid,
+    input  logic              [   LIST_INDEX_W-1:0]   out_aoa_rd_index,
+    output logic                                      aoa_out_rd_valid,
+    output ctg_angle_t                                aoa_out_rd_angle
+);
+
+  // Settings of the frame
+  ctg_aoa_cfg_t aoa_cfg;
+  logic [LIST_COUNT_W-1:0] count_q;
+
+  // Phase control
+  logic running_q;
+  logic halted_q;
+  logic angles_q;
+  logic done_q;
+  logic idle_q;
+  logic stop;
+  logic begin_work;
+  logic [LIST_COUNT_W-1:0] results_q;
+  logic last_result;
+  logic units_idle;
+
+  // Between submodules
+  logic fetch_slot_valid;
+  logic [AXI_DATA_W-1:0] fetch_slot_mantissas;
+  logic [GEXP_W-1:0] fetch_slot_exponent;
+  logic correct_slot_take;
+  logic fetch_pending_valid;
+  ctg_aoa_pending_t fetch_pending;
+  logic correct_pending_take;
+  logic correct_z_wr_en;
+  logic [Z_ROW_ADDR_W-1:0] correct_z_wr_addr;
+  ctg_aoa_complex_t [LANES-1:0] correct_z_wr_data;
+  logic correct_beam_ready;
+  logic correct_beam_bank;
+  logic [LIST_INDEX_W-1:0] correct_beam_index;
+  logic beam_correct_release;
+  logic beam_correct_bank;
+  logic beam_peak_valid;
+  ctg_aoa_beam_t beam_peak;
+  logic peak_result_valid;
+  logic [LIST_INDEX_W-1:0] peak_result_index;
+  ctg_angle_t peak_result_angle;
+  logic fetch_idle;
+  logic correct_idle;
+  logic beam_idle;
+  logic peak_idle;
+
+  // Tables
+  logic table_cal_req;
+  logic table_step_req;
+  logic table_steer_req;
+  logic correct_table_rvalid;
+  logic [AOA_WORD_W-1:0] correct_table_rdata;
+  logic beam_table_rvalid;
+  logic [AOA_WORD_W-1:0] beam_table_rdata;
+
+  // Angle fields
+  logic [1:0] out_read_q;
+  ctg_angle_t result_rdata;
+  ctg_angle_t angle_q;
+  logic unused_settings;
+
+  assign aoa_cfg = seq_be_cfg.aoa;
+
+  // The Doppler and CFAR settings and the frame facts other than the buffer belong to other units.
+  assign unused_settings = ^{seq_be_cfg, seq_be_frame};
+
+  // STOP
+  // Work dropped by an abort stays dropped after the abort level falls, until the next start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b0;
+    end else if (seq_aoa_start) begin
+      halted_q <= 1'b0;
+    end else if (seq_be_abort) begin
+      halted_q <= 1'b1;
+    end
+  end
+
+  assign stop = seq_be_abort || halted_q;
+
+  // PHASE CONTROL
+  // With ENABLE clear or an empty list the start is answered in the next cycle.
+  assign begin_work = seq_aoa_start && aoa_cfg.enable && (cfar_out_count != '0);
+  assign last_result = peak_result_valid && (results_q + 1'b1 == count_q);
+  assign units_idle = fetch_idle && correct_idle && beam_idle && peak_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      angles_q  <= 1'b0;
+      done_q    <= 1'b0;
+      idle_q    <= 1'b0;
+      count_q   <= '0;
+      results_q <= '0;
+    end else begin
+      done_q <= 1'b0;
+      idle_q <= !running_q && !seq_aoa_start && units_idle;
+      if (seq_aoa_start) begin
+        running_q <= begin_work;
+        angles_q  <= aoa_cfg.enable;
+        done_q    <= !begin_work;
+        count_q   <= cfar_out_count;
+        results_q <= '0;
+      end else if (running_q) begin
+        if (stop) begin
+          running_q <= 1'b0;
+        end else if (peak_result_valid) begin
+          results_q <= results_q + 1'b1;
+          if (last_result) begin
+            running_q <= 1'b0;
+            done_q    <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign aoa_seq_done = done_q;
+  assign aoa_seq_idle = idle_q;
+  assign aoa_seq_busy = running_q;
+
+  // FETCH
+  ctg_aoa_fetch u_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start                 (begin_work),
+      .stop                  (stop),
+      .buffer                (seq_be_frame.buffer),
+      .num_slots             (seq_be_cfg.num_slots),
+      .log2_chirps           (seq_be_cfg.log2_chirps),
+      .count                 (count_q),
+      .aoa_cfar_rd_valid     (aoa_cfar_rd_valid),
+      .aoa_cfar_rd_index     (aoa_cfar_rd_index),
+      .cfar_aoa_rd_valid     (cfar_out_rd_valid),
+      .cfar_aoa_rd_entry     (cfar_out_rd_entry),
+      .aoa_cube_rd_req_valid (aoa_cube_rd_req_valid),
+      .aoa_cube_rd_req_ready (aoa_cube_rd_req_ready),
+      .aoa_cube_rd_req       (aoa_cube_rd_req),
+      .cube_aoa_rd_beat_valid(cube_aoa_rd_beat_valid),
+      .cube_aoa_rd_beat      (cube_aoa_rd_beat),
+      .fetch_slot_valid      (fetch_slot_valid),
+      .fetch_slot_mantissas  (fetch_slot_mantissas),
+      .fetch_slot_exponent   (fetch_slot_exponent),
+      .correct_slot_take     (correct_slot_take),
+      .fetch_pending_valid   (fetch_pending_valid),
+      .fetch_pending         (fetch_pending),
+      .correct_pending_take  (correct_pending_take),
+      .fetch_idle            (fetch_idle)
+  );
+
+  // TABLE PORT
+  assign table_cal_req   = seq_aoa_table_req && seq_aoa_table_select == AOA_TABLE_CALIBRATION;
+  assign table_step_req  = seq_aoa_table_req && seq_aoa_table_select == AOA_TABLE_PHASE_STEP;
+  assign table_steer_req = seq_aoa_table_req && (seq_aoa_table_select == AOA_TABLE_STEERING_LOW
+      || seq_aoa_table_select == AOA_TABLE_STEERING_HIGH);
+
+  assign aoa_seq_table_rvalid = correct_table_rvalid || beam_table_rvalid;
+  assign aoa_seq_table_rdata = beam_table_rvalid ? beam_table_rdata : correct_table_rdata;
+
+  // CORRECTION
+  ctg_aoa_correct u_correct (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (begin_work),
+      .stop                (stop),
+      .num_slots           (seq_be_cfg.num_slots),
+      .log2_chirps         (seq_be_cfg.log2_chirps),
+      .table_cal_req       (table_cal_req),
+      .table_step_req      (table_step_req),
+      .table_write         (seq_aoa_table_write),
+      .table_index         (seq_aoa_table_index),
+      .table_wdata         (seq_aoa_table_wdata),
+      .table_rvalid        (correct_table_rvalid),
+      .table_rdata         (correct_table_rdata),
+      .fetch_slot_valid    (fetch_slot_valid),
+      .fetch_slot_mantissas(fetch_slot_mantissas),
+      .fetch_slot_exponent (fetch_slot_exponent),
+      .correct_slot_take   (correct_slot_take),
+      .fetch_pending_valid (fetch_pending_valid),
+      .fetch_pending       (fetch_pending),
+      .correct_pending_take(correct_pending_take),
+      .correct_z_wr_en     (correct_z_wr_en),
+      .correct_z_wr_addr   (correct_z_wr_addr),
+      .correct_z_wr_data   (correct_z_wr_data),
+      .correct_beam_ready  (correct_beam_ready),
+      .correct_beam_bank   (correct_beam_bank),
+      .correct_beam_index  (correct_beam_index),
+      .beam_correct_release(beam_correct_release),
+      .beam_correct_bank   (beam_correct_bank),
+      .correct_idle        (correct_idle)
+  );
+
+  // BEAMFORMER
+  ctg_aoa_beam u_beam (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (begin_work),
+      .stop                (stop),
+      .num_slots           (seq_be_cfg.num_slots),
+      .az_count            (aoa_cfg.az_count),
+      .el_count            (aoa_cfg.el_count),
+      .beam_shift          (aoa_cfg.beam_shift),
+      .table_req           (table_steer_req),
+      .table_high          (seq_aoa_table_select == AOA_TABLE_STEERING_HIGH),
+      .table_write         (seq_aoa_table_write),
+      .table_index         (seq_aoa_table_index),
+      .table_wdata         (seq_aoa_table_wdata),
+      .table_rvalid        (beam_table_rvalid),
+      .table_rdata         (beam_table_rdata),
+      .correct_z_wr_en     (correct_z_wr_en),
+      .correct_z_wr_addr   (correct_z_wr_addr),
+      .correct_z_wr_data   (correct_z_wr_data),
+      .correct_beam_ready  (correct_beam_ready),
+      .correct_beam_bank   (correct_beam_bank),
+      .correct_beam_index  (correct_beam_index),
+      .beam_correct_release(beam_correct_release),
+      .beam_correct_bank   (beam_correct_bank),
+      .beam_peak_valid     (beam_peak_valid),
+      .beam_peak           (beam_peak),
+      .beam_idle           (beam_idle)
+  );
+
+  // PEAK AND NEIGHBOURS
+  ctg_aoa_peak u_peak (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stop             (stop),
+      .az_count         (aoa_cfg.az_count),
+      .el_count         (aoa_cfg.el_count),
+      .beam_peak_valid  (beam_peak_valid),
+      .beam_peak        (beam_peak),
+      .peak_result_valid(peak_result_valid),
+      .peak_result_index(peak_result_index),
+      .peak_result_angle(peak_result_angle),
+      .peak_idle        (peak_idle)
+  );
+
+  // ANGLE FIELDS BY LIST POSITION
+  ctg_ram_1r1w #(
+      .WIDTH($bits(ctg_angle_t)),
+      .DEPTH(LIST_DEPTH_MAX),
+      .READ_LATENCY(1)
+  ) u_results (
+      .clk    (clk),
+      .wr_en  (peak_result_valid && running_q && !stop),
+      .wr_addr(peak_result_index),
+      .wr_data(peak_result_angle),
+      .rd_en  (out_aoa_rd_valid),
+      .rd_addr(out_aoa_rd_index),
+      .rd_data(result_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_read_q <= '0;
+    end else begin
+      out_read_q <= {out_read_q[0], out_aoa_rd_valid};
+    end
+  end
+
+  // A frame without angles reads zero, whatever an earlier frame left in the RAM.
+  always_ff @(posedge clk) begin
+    if (out_read_q[0]) begin
+      angle_q <= angles_q ? result_rdata : '0;
+    end
+  end
+
+  assign aoa_out_rd_valid = out_read_q[1];
+  assign aoa_out_rd_angle = angle_q;
+
+endmodule

@@ -1,0 +1,405 @@
+// Beamformer: steering vectors against the z rows on 32 complex MACs, then the beam powers.
+module ctg_aoa_beam
+  import ctg_pkg::*;
+  import ctg_aoa_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic               stop,
+    input logic [ SLOT_W-1:0] num_slots,
+    input logic [ GRID_W-1:0] az_count,
+    input logic [ GRID_W-1:0] el_count,
+    input logic [SHIFT_W-1:0] beam_shift,
+
+    // TABLES 5 AND 6
+    input  logic                   table_req,
+    input  logic                   table_high,
+    input  logic                   table_write,
+    input  logic [AOA_INDEX_W-1:0] table_index,
+    input  logic [ AOA_WORD_W-1:0] table_wdata,
+    output logic                   table_rvalid,
+    output logic [ AOA_WORD_W-1:0] table_rdata,
+
+    // Z ROWS
+    input  logic                         correct_z_wr_en,
+    input  logic [     Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
+    input  ctg_aoa_complex_t [LANES-1:0] correct_z_wr_data,
+    input  logic                         correct_beam_ready,
+    input  logic                         correct_beam_bank,
+    input  logic [     LIST_INDEX_W-1:0] correct_beam_index,
+    output logic                         beam_correct_release,
+    output logic                         beam_correct_bank,
+
+    // BEAM POWERS
+    output logic          beam_peak_valid,
+    output ctg_aoa_beam_t beam_peak,
+    output logic          beam_idle
+);
+
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned READ_STAGES = 2;  // RAM read and its output register
+  localparam int unsigned ACC_STAGE = READ_STAGES + 2 + TREE_LEVELS;  // tree sum registered
+  localparam int unsigned STAGES = ACC_STAGE + 6;  // accumulate, round, shift, saturate, square, sum
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    row_first;
+    logic                    row_last;
+    logic [VECTOR_W-1:0]     vector;
+    logic [GRID_W-1:0]       azimuth;
+    logic [GRID_W-1:0]       elevation;
+    logic                    vector_first;
+    logic                    vector_last;
+    logic                    bank;
+    logic [LIST_INDEX_W-1:0] index;
+  } beat_meta_t;
+
+  // Banks ready for the MACs
+  logic [BANKS-1:0] ready_q;
+  logic [BANKS-1:0][LIST_INDEX_W-1:0] ready_index_q;
+
+  // Sequencer
+  logic running_q;
+  logic bank_q;
+  logic padding_q;
+  logic [1:0] cycles_q;
+  logic [ROW_W-1:0] row_q;
+  logic [VECTOR_W-1:0] vector_q;
+  logic [GRID_W-1:0] azimuth_q;
+  logic [GRID_W-1:0] elevation_q;
+  logic [STEER_ROW_W-1:0] steer_row_q;
+  logic [STEER_ROW_W-1:0] steer_base_q;
+  logic [SLOT_W:0] rows;
+  logic [ROW_W-1:0] last_row;
+  logic issue;
+  logic row_last;
+  logic vector_last;
+  logic detection_end;
+  logic begin_next;
+
+  beat_meta_t [STAGES:1] meta_q;
+  beat_meta_t meta_issue;
+
+  // Datapath
+  ctg_aoa_complex_t [LANES-1:0] z_row;
+  ctg_aoa_complex_t [LANES-1:0] steer_row;
+  logic [AOA_WORD_W-1:0] steer_rdata[LANES];
+  logic signed [PRODUCT_W-1:0] product_ii_q[LANES];
+  logic signed [PRODUCT_W-1:0] product_qq_q[LANES];
+  logic signed [PRODUCT_W-1:0] product_iq_q[LANES];
+  logic signed [PRODUCT_W-1:0] product_qi_q[LANES];
+  logic signed [TREE_W-1:0] tree_i_q[TREE_LEVELS+1][LANES];
+  logic signed [TREE_W-1:0] tree_q_q[TREE_LEVELS+1][LANES];
+  logic signed [ACC_W-1:0] acc_i_q;
+  logic signed [ACC_W-1:0] acc_q_q;
+  logic signed [ROUND_W-1:0] round_i_q;
+  logic signed [ROUND_W-1:0] round_q_q;
+  logic signed [ROUND_W-1:0] shift_i_q;
+  logic signed [ROUND_W-1:0] shift_q_q;
+  logic signed [Z_W-1:0] u_i_q;
+  logic signed [Z_W-1:0] u_q_q;
+  logic [POWER_W-1:0] square_i_q;
+  logic [POWER_W-1:0] square_q_q;
+  logic [POWER_W-1:0] power_q;
+
+  // Table access
+  logic [STEER_ROW_W-1:0] table_row;
+  logic [LANE_W-1:0] table_lane;
+  logic [2:0] table_pipe_q;
+  logic [LANE_W-1:0] table_lane_q;
+  logic [AOA_WORD_W-1:0] table_word_q;
+
+  // READY BANKS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else if (start || stop) begin
+      ready_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (correct_beam_ready && correct_beam_bank == b[0]) begin
+          ready_q[b] <= 1'b1;
+        end else if (detection_end && bank_q == b[0]) begin
+          ready_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (correct_beam_ready && correct_beam_bank == b[0]) begin
+        ready_index_q[b] <= correct_beam_index;
+      end
+    end
+  end
+
+  // SEQUENCER
+  // One z row and one steering row are read per cycle, rows 0 to ceil(S / 2) - 1 of each
+  // vector. A detection takes at least four cycles, so the neighbour reads of one detection
+  // end before the detection after next writes the same power bank.
+  assign rows = (SLOT_W + 1)'(num_slots) + 1'b1;
+  assign last_row = ROW_W'((rows >> 1) - 1'b1);
+  assign row_last = row_q == last_row;
+  assign vector_last = (azimuth_q == az_count - 1'b1) && (elevation_q == el_count - 1'b1);
+  assign issue = running_q && !padding_q;
+  assign detection_end = running_q && (cycles_q == 2'(DETECTION_CYCLES_MIN - 1))
+      && (padding_q || (row_last && vector_last));
+  assign begin_next = ready_q[!bank_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q    <= 1'b0;
+      bank_q       <= 1'b0;
+      padding_q    <= 1'b0;
+      cycles_q     <= '0;
+      row_q        <= '0;
+      vector_q     <= '0;
+      azimuth_q    <= '0;
+      elevation_q  <= '0;
+      steer_row_q  <= '0;
+      steer_base_q <= '0;
+    end else if (start || stop) begin
+      running_q    <= 1'b0;
+      bank_q       <= 1'b0;
+      padding_q    <= 1'b0;
+      cycles_q     <= '0;
+      row_q        <= '0;
+      vector_q     <= '0;
+      azimuth_q    <= '0;
+      elevation_q  <= '0;
+      steer_row_q  <= '0;
+      steer_base_q <= '0;
+    end else if (!running_q) begin
+      running_q <= ready_q[bank_q];
+    end else begin
+      if (cycles_q != 2'(DETECTION_CYCLES_MIN - 1)) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
+      if (detection_end) begin
+        running_q    <= begin_next;
+        bank_q       <= !bank_q;
+        padding_q    <= 1'b0;
+        cycles_q     <= '0;
+        row_q        <= '0;
+        vector_q     <= '0;
+        azimuth_q    <= '0;
+        elevation_q  <= '0;
+        steer_row_q  <= '0;
+        steer_base_q <= '0;
+      end else if (issue) begin
+        if (!row_last) begin
+          row_q       <= row_q + 1'b1;
+          steer_row_q <= steer_row_q + 1'b1;
+        end else if (vector_last) begin
+          padding_q <= 1'b1;
+        end else begin
+          row_q        <= '0;
+          vector_q     <= vector_q + 1'b1;
+          steer_row_q  <= steer_base_q + STEER_ROW_W'(ROWS_MAX);
+          steer_base_q <= steer_base_q + STEER_ROW_W'(ROWS_MAX);
+          if (azimuth_q == az_count - 1'b1) begin
+            azimuth_q   <= '0;
+            elevation_q <= elevation_q + 1'b1;
+          end else begin
+            azimuth_q <= azimuth_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign beam_correct_release = detection_end;
+  assign beam_correct_bank = bank_q;
+
+  assign meta_issue = '{
+          valid: issue,
+          row_first: row_q == '0,
+          row_last: row_last,
+          vector: vector_q,
+          azimuth: azimuth_q,
+          elevation: elevation_q,
+          vector_first: vector_q == '0,
+          vector_last: vector_last,
+          bank: bank_q,
+          index: ready_index_q[bank_q]
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_q <= '0;
+    end else if (stop) begin
+      meta_q <= '0;
+    end else begin
+      meta_q[1] <= meta_issue;
+      for (int s = 2; s <= STAGES; s++) begin
+        meta_q[s] <= meta_q[s-1];
+      end
+    end
+  end
+
+  // Z ROWS
+  ctg_ram_1r1w #(
+      .WIDTH(LANES * 2 * Z_W),
+      .DEPTH(Z_ROWS),
+      .READ_LATENCY(READ_STAGES)
+  ) u_z (
+      .clk    (clk),
+      .wr_en  (correct_z_wr_en),
+      .wr_addr(correct_z_wr_addr),
+      .wr_data(correct_z_wr_data),
+      .rd_en  (issue),
+      .rd_addr(Z_ROW_ADDR_W'(row_q) + (bank_q ? Z_ROW_ADDR_W'(ROWS_MAX) : '0)),
+      .rd_data(z_row)
+  );
+
+  // STEERING VECTORS
+  // Entry 192 a + v of the two tables is row 6 a + v div 32 of lane v mod 32.
+  assign table_row = STEER_ROW_W'(table_index[AOA_INDEX_W-1:LANE_W])
+      + (table_high ? STEER_ROW_W'(STEER_TABLE_ROWS) : '0);
+  assign table_lane = table_index[LANE_W-1:0];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_steer
+    logic table_here;
+    assign table_here = table_req && table_lane == l[LANE_W-1:0];
+
+    ctg_ram_sp #(
+        .WIDTH(AOA_WORD_W),
+        .DEPTH(STEER_ROWS),
+        .READ_LATENCY(READ_STAGES)
+    ) u_steer (
+        .clk  (clk),
+        .en   (table_here || issue),
+        .we   (table_here && table_write),
+        .addr (table_here ? table_row : steer_row_q),
+        .wdata(table_wdata),
+        .rdata(steer_rdata[l])
+    );
+
+    assign steer_row[l] = steer_rdata[l];
+  end
+
+  // PRODUCTS
+  always_ff @(posedge clk) begin
+    if (meta_q[READ_STAGES].valid) begin
+      for (int l = 0; l < LANES; l++) begin
+        product_ii_q[l] <= steer_row[l].i * z_row[l].i;
+        product_qq_q[l] <= steer_row[l].q * z_row[l].q;
+        product_iq_q[l] <= steer_row[l].i * z_row[l].q;
+        product_qi_q[l] <= steer_row[l].q * z_row[l].i;
+      end
+    end
+  end
+
+  // LANE SUMS
+  always_ff @(posedge clk) begin
+    if (meta_q[READ_STAGES+1].valid) begin
+      for (int l = 0; l < LANES; l++) begin
+        tree_i_q[0][l] <= TREE_W'(product_ii_q[l]) - TREE_W'(product_qq_q[l]);
+        tree_q_q[0][l] <= TREE_W'(product_iq_q[l]) + TREE_W'(product_qi_q[l]);
+      end
+    end
+  end
+
+  // ADDER TREE
+  for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_tree
+    always_ff @(posedge clk) begin
+      if (meta_q[READ_STAGES+1+level].valid) begin
+        for (int l = 0; l < (LANES >> level); l++) begin
+          tree_i_q[level][l] <= tree_i_q[level-1][2*l] + tree_i_q[level-1][2*l+1];
+          tree_q_q[level][l] <= tree_q_q[level-1][2*l] + tree_q_q[level-1][2*l+1];
+        end
+      end
+    end
+  end
+
+  // ACCUMULATE OVER THE ROWS OF A VECTOR
+  always_ff @(posedge clk) begin
+    if (meta_q[ACC_STAGE].valid) begin
+      acc_i_q <= (meta_q[ACC_STAGE].row_first ? '0 : acc_i_q) + ACC_W'(tree_i_q[TREE_LEVELS][0]);
+      acc_q_q <= (meta_q[ACC_STAGE].row_first ? '0 : acc_q_q) + ACC_W'(tree_q_q[TREE_LEVELS][0]);
+    end
+  end
+
+  // ROUND, SHIFT AND SATURATE
+  // rnd(y, BEAM_SHIFT) with nothing added for a shift of 0.
+  always_ff @(posedge clk) begin
+    if (meta_q[ACC_STAGE+1].valid && meta_q[ACC_STAGE+1].row_last) begin
+      logic [ROUND_W-1:0] half;
+      half = (beam_shift == '0) ? '0 : ROUND_W'(1) << (beam_shift - 1'b1);
+      round_i_q <= ROUND_W'(acc_i_q) + $signed(half);
+      round_q_q <= ROUND_W'(acc_q_q) + $signed(half);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_q[ACC_STAGE+2].valid && meta_q[ACC_STAGE+2].row_last) begin
+      shift_i_q <= round_i_q >>> beam_shift;
+      shift_q_q <= round_q_q >>> beam_shift;
+    end
+  end
+
+  function automatic logic signed [Z_W-1:0] saturate(input logic signed [ROUND_W-1:0] value);
+    if (value > $signed(ROUND_W'(32767))) return 16'sh7fff;
+    if (value < -$signed(ROUND_W'(32768))) return 16'sh8000;
+    return value[Z_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (meta_q[ACC_STAGE+3].valid && meta_q[ACC_STAGE+3].row_last) begin
+      u_i_q <= saturate(shift_i_q);
+      u_q_q <= saturate(shift_q_q);
+    end
+  end
+
+  // POWER
+  always_ff @(posedge clk) begin
+    if (meta_q[ACC_STAGE+4].valid && meta_q[ACC_STAGE+4].row_last) begin
+      square_i_q <= $unsigned(POWER_W'(u_i_q) * POWER_W'(u_i_q));
+      square_q_q <= $unsigned(POWER_W'(u_q_q) * POWER_W'(u_q_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_q[ACC_STAGE+5].valid && meta_q[ACC_STAGE+5].row_last) begin
+      power_q <= square_i_q + square_q_q;
+    end
+  end
+
+  assign beam_peak_valid = meta_q[STAGES].valid && meta_q[STAGES].row_last;
+  assign beam_peak = '{
+          power: power_q,
+          vector: meta_q[STAGES].vector,
+          azimuth: meta_q[STAGES].azimuth,
+          elevation: meta_q[STAGES].elevation,
+          first: meta_q[STAGES].vector_first,
+          last: meta_q[STAGES].vector_last,
+          bank: meta_q[STAGES].bank,
+          index: meta_q[STAGES].index
+      };
+
+  // TABLE READS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pipe_q <= '0;
+    end else begin
+      table_pipe_q <= {table_pipe_q[1:0], table_req && !table_write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_req) begin
+      table_lane_q <= table_lane;
+    end
+    if (table_pipe_q[1]) begin
+      table_word_q <= steer_rdata[table_lane_q];
+    end
+  end
+
+  assign table_rvalid = table_pipe_q[2];
+  assign table_rdata  = table_word_q;
+
+  assign beam_idle = !running_q && (meta_q == '0);
+
+endmodule

@@ -1,0 +1,410 @@
+// Angle correction: decode, channel calibration and TDM Doppler phase per slot, into the z rows.
+module ctg_aoa_correct
+  import ctg_pkg::*;
+  import ctg_aoa_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              start,
+    input logic              stop,
+    input logic [SLOT_W-1:0] num_slots,
+    input logic [       3:0] log2_chirps,
+
+    // TABLES 4 AND 7
+    input  logic                   table_cal_req,
+    input  logic                   table_step_req,
+    input  logic                   table_write,
+    input  logic [AOA_INDEX_W-1:0] table_index,
+    input  logic [ AOA_WORD_W-1:0] table_wdata,
+    output logic                   table_rvalid,
+    output logic [ AOA_WORD_W-1:0] table_rdata,
+
+    // FROM THE FETCH
+    input  logic                  fetch_slot_valid,
+    input  logic [AXI_DATA_W-1:0] fetch_slot_mantissas,
+    input  logic [    GEXP_W-1:0] fetch_slot_exponent,
+    output logic                  correct_slot_take,
+    input  logic                  fetch_pending_valid,
+    input  ctg_aoa_pending_t      fetch_pending,
+    output logic                  correct_pending_take,
+
+    // Z ROWS
+    output logic                          correct_z_wr_en,
+    output logic [      Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
+    output ctg_aoa_complex_t [LANES-1:0]  correct_z_wr_data,
+    output logic                          correct_beam_ready,
+    output logic                          correct_beam_bank,
+    output logic [      LIST_INDEX_W-1:0] correct_beam_index,
+    input  logic                          beam_correct_release,
+    input  logic                          beam_correct_bank,
+    output logic                          correct_idle
+);
+
+  localparam int unsigned STAGES = 10;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SLOT_W-1:0]       slot;
+    logic                    last;
+    logic                    bank;
+    logic [LIST_INDEX_W-1:0] index;
+  } slot_meta_t;
+
+  typedef logic signed [Z_W-1:0] sample_t;
+
+  // Bank claims
+  logic [BANKS-1:0] claimed_q;
+  logic fill_bank_q;
+  logic filling_q;  // a detection has slots in the pipeline
+  logic [SLOT_W-1:0] take_slot_q;
+  logic take;
+  logic take_last;
+
+  // Stages
+  slot_meta_t [STAGES:1] meta_q;
+  logic [AXI_DATA_W-1:0] mantissas_s1_q;
+  logic [GEXP_W-1:0] exponent_s1_q;
+  logic signed [DS_W-1:0] doppler_s1_q;
+  logic signed [DS_W-1:0] doppler_s0;
+
+  sample_t [NUM_RX-1:0] x_i_s2_q;
+  sample_t [NUM_RX-1:0] x_q_s2_q;
+  logic [TURN_W-1:0] turn_s2_q;
+
+  logic [AOA_WORD_W-1:0] cal_rdata[NUM_RX];
+  logic signed [PRODUCT_W-1:0] cal_ii_s3_q[NUM_RX];
+  logic signed [PRODUCT_W-1:0] cal_qq_s3_q[NUM_RX];
+  logic signed [PRODUCT_W-1:0] cal_iq_s3_q[NUM_RX];
+  logic signed [PRODUCT_W-1:0] cal_qi_s3_q[NUM_RX];
+  logic [1:0] quadrant_s3_q;
+  logic [ctg_fft_twiddle_pkg::TWIDDLE_VALUE_W-1:0] cos_s3_q;
+  logic [ctg_fft_twiddle_pkg::TWIDDLE_VALUE_W-1:0] sin_s3_q;
+
+  logic signed [CAL_SUM_W-1:0] cal_i_s4_q[NUM_RX];
+  logic signed [CAL_SUM_W-1:0] cal_q_s4_q[NUM_RX];
+  logic signed [TWIDDLE_W-1:0] twiddle_i_s4_q;
+  logic signed [TWIDDLE_W-1:0] twiddle_q_s4_q;
+
+  logic signed [CAL_SUM_W-1:0] cal_i_s5_q[NUM_RX];
+  logic signed [CAL_SUM_W-1:0] cal_q_s5_q[NUM_RX];
+  logic signed [TWIDDLE_W-1:0] twiddle_i_s5_q;
+  logic signed [TWIDDLE_W-1:0] twiddle_q_s5_q;
+
+  sample_t c_i_s6_q[NUM_RX];
+  sample_t c_q_s6_q[NUM_RX];
+  logic signed [TWIDDLE_W-1:0] twiddle_i_s6_q;
+  logic signed [TWIDDLE_W-1:0] twiddle_q_s6_q;
+
+  logic signed [Z_W+TWIDDLE_W-1:0] rot_ii_s7_q[NUM_RX];
+  logic signed [Z_W+TWIDDLE_W-1:0] rot_qq_s7_q[NUM_RX];
+  logic signed [Z_W+TWIDDLE_W-1:0] rot_iq_s7_q[NUM_RX];
+  logic signed [Z_W+TWIDDLE_W-1:0] rot_qi_s7_q[NUM_RX];
+
+  logic signed [ROTATE_SUM_W-1:0] rot_i_s8_q[NUM_RX];
+  logic signed [ROTATE_SUM_W-1:0] rot_q_s8_q[NUM_RX];
+  logic signed [ROTATE_SUM_W-1:0] rot_i_s9_q[NUM_RX];
+  logic signed [ROTATE_SUM_W-1:0] rot_q_s9_q[NUM_RX];
+
+  ctg_aoa_complex_t [NUM_RX-1:0] z_s10_q;
+  ctg_aoa_complex_t [NUM_RX-1:0] z_even_q;
+
+  // Phase steps
+  logic [STEP_W-1:0] step_q[NUM_SLOTS];
+
+  // Table reads
+  logic [2:0] table_cal_pipe_q;
+  logic [3:0] table_lane_q;
+  logic table_step_read_q;
+  logic [STEP_W-1:0] table_step_q;
+
+  function automatic sample_t saturate(input logic signed [ROTATE_SUM_W-1:0] value);
+    if (value > ROTATE_SUM_W'(32767)) return 16'sh7fff;
+    if (value < -ROTATE_SUM_W'(32768)) return 16'sh8000;
+    return value[Z_W-1:0];
+  endfunction
+
+  // TAKE
+  // A detection's slots enter only when its z bank is free, and the whole detection goes
+  // to one bank.
+  assign take_last = take_slot_q == num_slots - 1'b1;
+  assign take = !stop && fetch_slot_valid && fetch_pending_valid
+      && (filling_q || !claimed_q[fill_bank_q]);
+  assign correct_slot_take = take;
+  assign correct_pending_take = take && take_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_q   <= '0;
+      fill_bank_q <= 1'b0;
+      filling_q   <= 1'b0;
+      take_slot_q <= '0;
+    end else if (start || stop) begin
+      claimed_q   <= '0;
+      fill_bank_q <= 1'b0;
+      filling_q   <= 1'b0;
+      take_slot_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (take && !filling_q && fill_bank_q == b[0]) begin
+          claimed_q[b] <= 1'b1;
+        end else if (beam_correct_release && beam_correct_bank == b[0]) begin
+          claimed_q[b] <= 1'b0;
+        end
+      end
+      if (take) begin
+        filling_q   <= !take_last;
+        take_slot_q <= take_last ? '0 : take_slot_q + 1'b1;
+        if (take_last) begin
+          fill_bank_q <= !fill_bank_q;
+        end
+      end
+    end
+  end
+
+  // STAGE 1: SIGNED DOPPLER BIN
+  // Bins from Nc / 2 up are the negative frequencies.
+  assign doppler_s0 = fetch_pending.dbin[log2_chirps-1]
+      ? DS_W'(fetch_pending.dbin) - (DS_W'(1) << log2_chirps) : DS_W'(fetch_pending.dbin);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_q <= '0;
+    end else if (stop) begin
+      meta_q <= '0;
+    end else begin
+      meta_q[1] <= '{
+          valid: take,
+          slot: take_slot_q,
+          last: take_last,
+          bank: fill_bank_q,
+          index: fetch_pending.index
+      };
+      for (int s = 2; s <= STAGES; s++) begin
+        meta_q[s] <= meta_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      mantissas_s1_q <= fetch_slot_mantissas;
+      exponent_s1_q  <= (fetch_slot_exponent > GEXP_W'(8)) ? GEXP_W'(8) : fetch_slot_exponent;
+      doppler_s1_q   <= doppler_s0;
+    end
+  end
+
+  // CALIBRATION TABLE
+  // One RAM per receiver, row t for slot t, so a slot reads its 16 entries at once.
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_cal
+    logic table_here;
+    assign table_here = table_cal_req && table_index[3:0] == r[3:0];
+
+    ctg_ram_sp #(
+        .WIDTH(AOA_WORD_W),
+        .DEPTH(NUM_SLOTS),
+        .READ_LATENCY(2)
+    ) u_cal (
+        .clk  (clk),
+        .en   (table_here || take),
+        .we   (table_here && table_write),
+        .addr (table_here ? table_index[CAL_ROW_W+3:4] : take_slot_q),
+        .wdata(table_wdata),
+        .rdata(cal_rdata[r])
+    );
+  end
+
+  // STAGE 2: DECODE AND PHASE
+  // q = ((ds STEP) mod 2^16) >> 6, the low 16 bits of the product.
+  always_ff @(posedge clk) begin
+    if (meta_q[1].valid) begin
+      logic [STEP_W-1:0] step;
+      logic [STEP_W-1:0] product;
+      step = step_q[meta_q[1].slot];
+      product = STEP_W'(doppler_s1_q) * step;
+      turn_s2_q <= TURN_W'(product >> (STEP_W - TURN_W));
+      for (int r = 0; r < NUM_RX; r++) begin
+        x_i_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+:8])) <<< exponent_s1_q;
+        x_q_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+8+:8])) <<< exponent_s1_q;
+      end
+    end
+  end
+
+  // STAGE 3: CALIBRATION PRODUCTS AND TWIDDLE LOOKUP
+  always_ff @(posedge clk) begin
+    if (meta_q[2].valid) begin
+      logic [7:0] remainder;
+      remainder = turn_s2_q[7:0];
+      quadrant_s3_q <= turn_s2_q[9:8];
+      cos_s3_q <= ctg_fft_twiddle_pkg::twiddle_cos(9'(remainder));
+      sin_s3_q <= ctg_fft_twiddle_pkg::twiddle_cos(9'd256 - 9'(remainder));
+      for (int r = 0; r < NUM_RX; r++) begin
+        logic signed [COEF_W-1:0] cal_i;
+        logic signed [COEF_W-1:0] cal_q;
+        cal_i = cal_rdata[r][COEF_W-1:0];
+        cal_q = cal_rdata[r][AOA_WORD_W-1:COEF_W];
+        cal_ii_s3_q[r] <= x_i_s2_q[r] * cal_i;
+        cal_qq_s3_q[r] <= x_q_s2_q[r] * cal_q;
+        cal_iq_s3_q[r] <= x_i_s2_q[r] * cal_q;
+        cal_qi_s3_q[r] <= x_q_s2_q[r] * cal_i;
+      end
+    end
+  end
+
+  // STAGE 4: CALIBRATION SUMS AND TWIDDLE SIGNS
+  // exp(-2 pi j q / 1,024) by quadrant, the fourth added to the FFT's three.
+  always_ff @(posedge clk) begin
+    if (meta_q[3].valid) begin
+      logic signed [TWIDDLE_W-1:0] cosine;
+      logic signed [TWIDDLE_W-1:0] sine;
+      cosine = TWIDDLE_W'(cos_s3_q);
+      sine   = TWIDDLE_W'(sin_s3_q);
+      unique case (quadrant_s3_q)
+        2'd0: begin
+          twiddle_i_s4_q <= cosine;
+          twiddle_q_s4_q <= -sine;
+        end
+        2'd1: begin
+          twiddle_i_s4_q <= -sine;
+          twiddle_q_s4_q <= -cosine;
+        end
+        2'd2: begin
+          twiddle_i_s4_q <= -cosine;
+          twiddle_q_s4_q <= sine;
+        end
+        default: begin
+          twiddle_i_s4_q <= sine;
+          twiddle_q_s4_q <= cosine;
+        end
+      endcase
+      for (int r = 0; r < NUM_RX; r++) begin
+        cal_i_s4_q[r] <= CAL_SUM_W'(cal_ii_s3_q[r]) - CAL_SUM_W'(cal_qq_s3_q[r]);
+        cal_q_s4_q[r] <= CAL_SUM_W'(cal_iq_s3_q[r]) + CAL_SUM_W'(cal_qi_s3_q[r]);
+      end
+    end
+  end
+
+  // STAGE 5: CALIBRATION ROUNDING
+  always_ff @(posedge clk) begin
+    if (meta_q[4].valid) begin
+      twiddle_i_s5_q <= twiddle_i_s4_q;
+      twiddle_q_s5_q <= twiddle_q_s4_q;
+      for (int r = 0; r < NUM_RX; r++) begin
+        cal_i_s5_q[r] <= cal_i_s4_q[r] + CAL_SUM_W'(1 << 13);
+        cal_q_s5_q[r] <= cal_q_s4_q[r] + CAL_SUM_W'(1 << 13);
+      end
+    end
+  end
+
+  // STAGE 6: CALIBRATED SAMPLE
+  always_ff @(posedge clk) begin
+    if (meta_q[5].valid) begin
+      twiddle_i_s6_q <= twiddle_i_s5_q;
+      twiddle_q_s6_q <= twiddle_q_s5_q;
+      for (int r = 0; r < NUM_RX; r++) begin
+        c_i_s6_q[r] <= saturate(ROTATE_SUM_W'(cal_i_s5_q[r] >>> 14));
+        c_q_s6_q[r] <= saturate(ROTATE_SUM_W'(cal_q_s5_q[r] >>> 14));
+      end
+    end
+  end
+
+  // STAGE 7: ROTATION PRODUCTS
+  always_ff @(posedge clk) begin
+    if (meta_q[6].valid) begin
+      for (int r = 0; r < NUM_RX; r++) begin
+        rot_ii_s7_q[r] <= c_i_s6_q[r] * twiddle_i_s6_q;
+        rot_qq_s7_q[r] <= c_q_s6_q[r] * twiddle_q_s6_q;
+        rot_iq_s7_q[r] <= c_i_s6_q[r] * twiddle_q_s6_q;
+        rot_qi_s7_q[r] <= c_q_s6_q[r] * twiddle_i_s6_q;
+      end
+    end
+  end
+
+  // STAGE 8: ROTATION SUMS
+  always_ff @(posedge clk) begin
+    if (meta_q[7].valid) begin
+      for (int r = 0; r < NUM_RX; r++) begin
+        rot_i_s8_q[r] <= ROTATE_SUM_W'(rot_ii_s7_q[r]) - ROTATE_SUM_W'(rot_qq_s7_q[r]);
+        rot_q_s8_q[r] <= ROTATE_SUM_W'(rot_iq_s7_q[r]) + ROTATE_SUM_W'(rot_qi_s7_q[r]);
+      end
+    end
+  end
+
+  // STAGE 9: ROTATION ROUNDING
+  always_ff @(posedge clk) begin
+    if (meta_q[8].valid) begin
+      for (int r = 0; r < NUM_RX; r++) begin
+        rot_i_s9_q[r] <= rot_i_s8_q[r] + ROTATE_SUM_W'(1 << 15);
+        rot_q_s9_q[r] <= rot_q_s8_q[r] + ROTATE_SUM_W'(1 << 15);
+      end
+    end
+  end
+
+  // STAGE 10: CORRECTED SAMPLE
+  always_ff @(posedge clk) begin
+    if (meta_q[9].valid) begin
+      for (int r = 0; r < NUM_RX; r++) begin
+        z_s10_q[r] <= '{i: saturate(rot_i_s9_q[r] >>> 16), q: saturate(rot_q_s9_q[r] >>> 16)};
+      end
+    end
+  end
+
+  // Z ROWS
+  // Slots 2c and 2c + 1 share row c. An odd slot count leaves the upper lanes of the last
+  // row zero, so those MAC lanes add nothing.
+  always_ff @(posedge clk) begin
+    if (meta_q[STAGES].valid && !meta_q[STAGES].slot[0]) begin
+      z_even_q <= z_s10_q;
+    end
+  end
+
+  assign correct_z_wr_en = meta_q[STAGES].valid && (meta_q[STAGES].slot[0] || meta_q[STAGES].last);
+  assign correct_z_wr_addr = Z_ROW_ADDR_W'(meta_q[STAGES].slot[SLOT_W-1:1])
+      + (meta_q[STAGES].bank ? Z_ROW_ADDR_W'(ROWS_MAX) : '0);
+  assign correct_z_wr_data = meta_q[STAGES].slot[0] ? {z_s10_q, z_even_q} : {{NUM_RX{32'd0}}, z_s10_q};
+
+  assign correct_beam_ready = meta_q[STAGES].valid && meta_q[STAGES].last;
+  assign correct_beam_bank = meta_q[STAGES].bank;
+  assign correct_beam_index = meta_q[STAGES].index;
+
+  // PHASE STEP TABLE
+  always_ff @(posedge clk) begin
+    if (table_step_req && table_write && table_index < AOA_INDEX_W'(NUM_SLOTS)) begin
+      step_q[table_index[SLOT_W-1:0]] <= table_wdata[STEP_W-1:0];
+    end
+  end
+
+  // TABLE READS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_cal_pipe_q  <= '0;
+      table_step_read_q <= 1'b0;
+    end else begin
+      table_cal_pipe_q  <= {table_cal_pipe_q[1:0], table_cal_req && !table_write};
+      table_step_read_q <= table_step_req && !table_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_cal_req) begin
+      table_lane_q <= table_index[3:0];
+    end
+    if (table_step_req) begin
+      table_step_q <= step_q[table_index[SLOT_W-1:0]];
+    end
+  end
+
+  // The calibration word is taken from its RAM two cycles after the request.
+  logic [AOA_WORD_W-1:0] table_cal_q;
+
+  always_ff @(posedge clk) begin
+    if (table_cal_pipe_q[1]) begin
+      table_cal_q <= cal_rdata[table_lane_q];
+    end
+  end
+
+  assign table_rvalid = table_cal_pipe_q[2] || table_step_read_q;
+  assign table_rdata = table_cal_pipe_q[2] ? table_cal_q : AOA_WORD_W'(table_step_q);
+
+  assign correct_idle = (meta_q == '0);
+
+endmodule

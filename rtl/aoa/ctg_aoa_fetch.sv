@@ -1,0 +1,339 @@
+// Angle fetch: list reads, cube read requests for every slot of each detection and the beats back.
+module ctg_aoa_fetch
+  import ctg_pkg::*;
+  import ctg_aoa_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic                    stop,
+    input logic                    buffer,
+    input logic [      SLOT_W-1:0] num_slots,
+    input logic [             3:0] log2_chirps,
+    input logic [LIST_COUNT_W-1:0] count,
+
+    // LIST READ PORT
+    output logic                    aoa_cfar_rd_valid,
+    output logic [LIST_INDEX_W-1:0] aoa_cfar_rd_index,
+    input  logic                    cfar_aoa_rd_valid,
+    input  ctg_detection_t          cfar_aoa_rd_entry,
+
+    // CUBE READS
+    output logic              aoa_cube_rd_req_valid,
+    input  logic              aoa_cube_rd_req_ready,
+    output ctg_cube_rd_req_t  aoa_cube_rd_req,
+    input  logic              cube_aoa_rd_beat_valid,
+    input  ctg_cube_rd_beat_t cube_aoa_rd_beat,
+
+    // TOWARD THE CORRECTION
+    output logic                  fetch_slot_valid,
+    output logic [AXI_DATA_W-1:0] fetch_slot_mantissas,
+    output logic [    GEXP_W-1:0] fetch_slot_exponent,
+    input  logic                  correct_slot_take,
+    output logic                  fetch_pending_valid,
+    output ctg_aoa_pending_t      fetch_pending,
+    input  logic                  correct_pending_take,
+    output logic                  fetch_idle
+);
+
+  localparam int unsigned LIST_LEVEL_W = $clog2(LIST_QUEUE_DEPTH + 1);
+  localparam int unsigned BEAT_LEVEL_W = $clog2(BEAT_QUEUE_DEPTH + 1);
+  localparam int unsigned PENDING_LEVEL_W = $clog2(DETECTION_QUEUE_DEPTH + 1);
+
+  logic                    clear;
+
+  // List reads
+  logic [LIST_COUNT_W-1:0] read_index_q;
+  logic [LIST_LEVEL_W-1:0] list_credit_q;
+  logic [             1:0] read_pipe_q;
+  logic [LIST_INDEX_W-1:0] entry_index_q;
+  logic                    list_read;
+  logic                    list_push;
+  ctg_aoa_detection_t      list_in;
+  logic                    list_valid;
+  ctg_aoa_detection_t      list_head;
+  logic                    list_pop;
+
+  // Requests
+  logic                    request_valid_q;
+  ctg_cube_rd_req_t        request_q;
+  logic [      SLOT_W-1:0] issue_slot_q;
+  logic                    issue_exponent_q;
+  logic [    CREDIT_W-1:0] mantissa_credit_q;
+  logic [    CREDIT_W-1:0] exponent_credit_q;
+  logic                    request_load;
+  logic                    request_issue;
+  logic                    issue_first;
+  logic                    issue_last;
+  logic                    credit_ok;
+  logic                    pending_room;
+  logic                    segment_odd;
+  ctg_cube_rd_req_t        request_next;
+  ctg_aoa_exp_tag_t        tag_in;
+  ctg_aoa_pending_t        pending_in;
+  logic                    pending_in_ready;
+
+  // Beats
+  logic                    receive_exponent_q;
+  logic                    beat_take;
+  logic                    mantissa_push;
+  logic                    exponent_push;
+  logic                    tag_valid;
+  ctg_aoa_exp_tag_t        tag_head;
+  logic [             7:0] exponent_byte;
+  logic [    GEXP_W-1:0]   exponent_in;
+  logic                    mantissa_valid;
+  logic                    exponent_valid;
+
+  logic [LIST_LEVEL_W-1:0] list_level;
+  logic [BEAT_LEVEL_W-1:0] mantissa_level;
+  logic [BEAT_LEVEL_W-1:0] exponent_level;
+  logic [BEAT_LEVEL_W-1:0] tag_level;
+  logic [PENDING_LEVEL_W-1:0] pending_level;
+  logic                    list_in_ready;
+  logic                    mantissa_in_ready;
+  logic                    exponent_in_ready;
+  logic                    tag_in_ready;
+  logic                    unused_fifo;
+
+  assign clear = start || stop;
+
+  // LIST READS
+  // A read is asked only with room for its entry, which returns two cycles later.
+  assign list_read = !stop && (read_index_q != count) && (list_credit_q != '0);
+  assign list_push = read_pipe_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_index_q  <= '0;
+      read_pipe_q   <= '0;
+      entry_index_q <= '0;
+    end else if (clear) begin
+      read_index_q  <= start ? '0 : count;
+      read_pipe_q   <= '0;
+      entry_index_q <= '0;
+    end else begin
+      read_pipe_q <= {read_pipe_q[0], list_read};
+      if (list_read) begin
+        read_index_q <= read_index_q + 1'b1;
+      end
+      if (list_push) begin
+        entry_index_q <= entry_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_credit_q <= '0;
+    end else if (clear) begin
+      list_credit_q <= start ? LIST_LEVEL_W'(LIST_QUEUE_DEPTH) : '0;
+    end else if (list_read != list_pop) begin
+      list_credit_q <= list_read ? list_credit_q - 1'b1 : list_credit_q + 1'b1;
+    end
+  end
+
+  assign aoa_cfar_rd_valid = list_read;
+  assign aoa_cfar_rd_index = read_index_q[LIST_INDEX_W-1:0];
+
+  assign list_in = '{index: entry_index_q, row: cfar_aoa_rd_entry.row, dbin: cfar_aoa_rd_entry.dbin};
+
+  ctg_fifo_sync #(
+      .WIDTH($bits(ctg_aoa_detection_t)),
+      .DEPTH(LIST_QUEUE_DEPTH)
+  ) u_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (list_push),
+      .in_ready (list_in_ready),
+      .in_data  (list_in),
+      .out_valid(list_valid),
+      .out_ready(list_pop),
+      .out_data (list_head),
+      .level    (list_level)
+  );
+
+  // REQUESTS
+  // Each slot is asked for as its mantissa beat, then its exponent beat, so the beats
+  // alternate on return. Credits hold room for every beat in the beat queues.
+  assign issue_first = (issue_slot_q == '0) && !issue_exponent_q;
+  assign issue_last = (issue_slot_q == num_slots - 1'b1) && issue_exponent_q;
+  assign credit_ok = issue_exponent_q ? (exponent_credit_q != '0) : (mantissa_credit_q != '0);
+  assign pending_room = pending_level != PENDING_LEVEL_W'(DETECTION_QUEUE_DEPTH);
+  assign request_load = !request_valid_q || aoa_cube_rd_req_ready;
+  assign request_issue = request_load && list_valid && !stop && credit_ok
+      && (!issue_first || pending_room);
+  assign list_pop = request_issue && issue_last;
+
+  // At Nc = 16 the exponent bytes of an odd segment (p S + t) sit in the upper half of the beat.
+  assign segment_odd = (list_head.row[1] && num_slots[0]) ^ issue_slot_q[0];
+
+  always_comb begin
+    request_next                = '0;
+    request_next.buffer         = buffer;
+    request_next.exponent_plane = issue_exponent_q;
+    request_next.pair           = PAIR_W'(list_head.row[MAP_ROW_W-1:1]);
+    request_next.slot           = issue_slot_q;
+    request_next.loop           = LOOP_W'(list_head.dbin);
+    request_next.half           = !issue_exponent_q && list_head.row[0];
+    request_next.beats          = SEGMENT_BEATS_W'(1);
+  end
+
+  assign tag_in = '{
+          byte_index: (log2_chirps == 4'd4) ? {segment_odd, list_head.dbin[3:0]} : list_head.dbin[4:0],
+          high: list_head.row[0]
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else if (request_load) begin
+      request_valid_q <= request_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_issue) begin
+      request_q <= request_next;
+    end
+  end
+
+  assign aoa_cube_rd_req_valid = request_valid_q;
+  assign aoa_cube_rd_req = request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_slot_q     <= '0;
+      issue_exponent_q <= 1'b0;
+    end else if (clear) begin
+      issue_slot_q     <= '0;
+      issue_exponent_q <= 1'b0;
+    end else if (request_issue) begin
+      issue_exponent_q <= !issue_exponent_q;
+      if (issue_exponent_q) begin
+        issue_slot_q <= issue_last ? '0 : issue_slot_q + 1'b1;
+      end
+    end
+  end
+
+  // CREDITS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mantissa_credit_q <= '0;
+      exponent_credit_q <= '0;
+    end else if (clear) begin
+      mantissa_credit_q <= start ? CREDIT_W'(BEAT_QUEUE_DEPTH) : '0;
+      exponent_credit_q <= start ? CREDIT_W'(BEAT_QUEUE_DEPTH) : '0;
+    end else begin
+      if ((request_issue && !issue_exponent_q) != correct_slot_take) begin
+        mantissa_credit_q <= correct_slot_take ? mantissa_credit_q + 1'b1 : mantissa_credit_q - 1'b1;
+      end
+      if ((request_issue && issue_exponent_q) != correct_slot_take) begin
+        exponent_credit_q <= correct_slot_take ? exponent_credit_q + 1'b1 : exponent_credit_q - 1'b1;
+      end
+    end
+  end
+
+  // DETECTIONS IN FLIGHT
+  assign pending_in = '{index: list_head.index, dbin: list_head.dbin};
+
+  ctg_fifo_sync #(
+      .WIDTH($bits(ctg_aoa_pending_t)),
+      .DEPTH(DETECTION_QUEUE_DEPTH)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (request_issue && issue_first),
+      .in_ready (pending_in_ready),
+      .in_data  (pending_in),
+      .out_valid(fetch_pending_valid),
+      .out_ready(correct_pending_take),
+      .out_data (fetch_pending),
+      .level    (pending_level)
+  );
+
+  // EXPONENT PLACES
+  ctg_fifo_sync #(
+      .WIDTH($bits(ctg_aoa_exp_tag_t)),
+      .DEPTH(BEAT_QUEUE_DEPTH)
+  ) u_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (request_issue && issue_exponent_q),
+      .in_ready (tag_in_ready),
+      .in_data  (tag_in),
+      .out_valid(tag_valid),
+      .out_ready(exponent_push),
+      .out_data (tag_head),
+      .level    (tag_level)
+  );
+
+  // BEATS
+  // Beats that arrive after a stop belong to dropped work and are not kept. An error beat
+  // carries zero data and is used as it is.
+  assign beat_take = cube_aoa_rd_beat_valid && !stop;
+  assign mantissa_push = beat_take && !receive_exponent_q;
+  assign exponent_push = beat_take && receive_exponent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      receive_exponent_q <= 1'b0;
+    end else if (clear) begin
+      receive_exponent_q <= 1'b0;
+    end else if (beat_take) begin
+      receive_exponent_q <= !receive_exponent_q;
+    end
+  end
+
+  assign exponent_byte = cube_aoa_rd_beat.data[8*tag_head.byte_index+:8];
+  assign exponent_in = tag_head.high ? exponent_byte[7:4] : exponent_byte[3:0];
+
+  ctg_fifo_sync #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(BEAT_QUEUE_DEPTH)
+  ) u_mantissas (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (mantissa_push),
+      .in_ready (mantissa_in_ready),
+      .in_data  (cube_aoa_rd_beat.data),
+      .out_valid(mantissa_valid),
+      .out_ready(correct_slot_take),
+      .out_data (fetch_slot_mantissas),
+      .level    (mantissa_level)
+  );
+
+  ctg_fifo_sync #(
+      .WIDTH(GEXP_W),
+      .DEPTH(BEAT_QUEUE_DEPTH)
+  ) u_exponents (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (exponent_push),
+      .in_ready (exponent_in_ready),
+      .in_data  (exponent_in),
+      .out_valid(exponent_valid),
+      .out_ready(correct_slot_take),
+      .out_data (fetch_slot_exponent),
+      .level    (exponent_level)
+  );
+
+  assign fetch_slot_valid = mantissa_valid && exponent_valid;
+
+  // IDLE
+  // A request already presented is held until ctg_cube takes it, also under a stop.
+  assign fetch_idle = !request_valid_q && (read_pipe_q == '0);
+
+  // The queue levels and input readiness are implied by the credits.
+  assign unused_fifo = ^{list_level, list_in_ready, mantissa_level, mantissa_in_ready,
+                         exponent_level, exponent_in_ready, pending_in_ready, tag_level, tag_in_ready, tag_valid,
+                         cube_aoa_rd_beat.last, cube_aoa_rd_beat.error, cfar_aoa_rd_valid,
+                         cfar_aoa_rd_entry.power, cfar_aoa_rd_entry.estimate,
+                         cfar_aoa_rd_entry.lead_dropped, cfar_aoa_rd_entry.lag_dropped};
+
+endmodule

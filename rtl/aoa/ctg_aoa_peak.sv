@@ -1,0 +1,191 @@
+// Peak search over the beam powers and the neighbour powers read back by index.
+module ctg_aoa_peak
+  import ctg_pkg::*;
+  import ctg_aoa_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              stop,
+    input logic [GRID_W-1:0] az_count,
+    input logic [GRID_W-1:0] el_count,
+
+    input logic          beam_peak_valid,
+    input ctg_aoa_beam_t beam_peak,
+
+    output logic                    peak_result_valid,
+    output logic [LIST_INDEX_W-1:0] peak_result_index,
+    output ctg_angle_t              peak_result_angle,
+    output logic                    peak_idle
+);
+
+  localparam int unsigned POWER_ADDR_W = VECTOR_W + 1;
+  localparam int unsigned READ_LATENCY = 2;
+
+  typedef struct packed {
+    logic [POWER_W-1:0]      power;
+    logic [VECTOR_W-1:0]     vector;
+    logic [GRID_W-1:0]       azimuth;
+    logic [GRID_W-1:0]       elevation;
+    logic                    bank;
+    logic [LIST_INDEX_W-1:0] index;
+  } peak_t;
+
+  // Running peak
+  peak_t running_q;
+  logic take;
+  peak_t current;
+  peak_t best;
+
+  // Neighbour reads
+  logic reading_q;
+  logic [1:0] step_q;
+  peak_t held_q;
+  peak_t result_q;
+  logic [3:0] on_grid;
+  logic [3:0] on_grid_q;
+  logic read_en;
+  logic [POWER_ADDR_W-1:0] read_addr;
+  logic [VECTOR_W-1:0] neighbour;
+  logic [READ_LATENCY-1:0] read_pipe_q;
+  logic [READ_LATENCY-1:0][1:0] read_step_q;
+  logic [POWER_W-1:0] power_rdata;
+  logic [3:0][NEIGHBOUR_W-1:0] neighbour_power_q;
+  logic result_valid_q;
+  logic unused_result;
+
+  // PEAK
+  // A later vector replaces the peak only when strictly larger, so the smallest index wins.
+  assign current = '{
+          power: beam_peak.power,
+          vector: beam_peak.vector,
+          azimuth: beam_peak.azimuth,
+          elevation: beam_peak.elevation,
+          bank: beam_peak.bank,
+          index: beam_peak.index
+      };
+  assign take = beam_peak.first || (beam_peak.power > running_q.power);
+  assign best = take ? current : running_q;
+
+  always_ff @(posedge clk) begin
+    if (beam_peak_valid) begin
+      running_q <= best;
+    end
+  end
+
+  // POWERS
+  // Bank b holds the powers of every other detection, so one detection's neighbours are
+  // read while the next writes the other bank.
+  ctg_ram_1r1w #(
+      .WIDTH(POWER_W),
+      .DEPTH(2 * VECTORS_MAX),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_powers (
+      .clk    (clk),
+      .wr_en  (beam_peak_valid),
+      .wr_addr({beam_peak.bank, beam_peak.vector}),
+      .wr_data(beam_peak.power),
+      .rd_en  (read_en),
+      .rd_addr(read_addr),
+      .rd_data(power_rdata)
+  );
+
+  // NEIGHBOUR READS
+  // Steps 0 to 3 read az - 1, az + 1, el - 1 and el + 1 of the peak in consecutive cycles.
+  // The next detection's last power comes at least four cycles after this one's.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q <= 1'b0;
+      step_q    <= '0;
+    end else if (stop) begin
+      reading_q <= 1'b0;
+      step_q    <= '0;
+    end else if (beam_peak_valid && beam_peak.last) begin
+      reading_q <= 1'b1;
+      step_q    <= '0;
+    end else if (reading_q) begin
+      step_q <= step_q + 1'b1;
+      if (step_q == 2'd3) begin
+        reading_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beam_peak_valid && beam_peak.last) begin
+      held_q <= best;
+    end
+  end
+
+  assign on_grid = {
+    held_q.elevation != el_count - 1'b1,
+    held_q.elevation != '0,
+    held_q.azimuth != az_count - 1'b1,
+    held_q.azimuth != '0
+  };
+
+  always_comb begin
+    unique case (step_q)
+      2'd0:    neighbour = held_q.vector - 1'b1;
+      2'd1:    neighbour = held_q.vector + 1'b1;
+      2'd2:    neighbour = held_q.vector - VECTOR_W'(az_count);
+      default: neighbour = held_q.vector + VECTOR_W'(az_count);
+    endcase
+  end
+
+  assign read_en   = reading_q;
+  assign read_addr = {held_q.bank, neighbour};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pipe_q <= '0;
+    end else if (stop) begin
+      read_pipe_q <= '0;
+    end else begin
+      read_pipe_q <= {read_pipe_q[READ_LATENCY-2:0], reading_q && step_q == 2'd3};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_step_q <= {read_step_q[READ_LATENCY-2:0], step_q};
+  end
+
+  always_ff @(posedge clk) begin
+    if (reading_q && step_q == 2'd3) begin
+      result_q <= held_q;
+      on_grid_q <= on_grid;
+    end
+  end
+
+  // The read of step s returns two cycles later. The last one completes the record.
+  always_ff @(posedge clk) begin
+    neighbour_power_q[read_step_q[READ_LATENCY-1]] <= power_rdata[POWER_W-1:POWER_W-NEIGHBOUR_W];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else if (stop) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= read_pipe_q[READ_LATENCY-1];
+    end
+  end
+
+  assign peak_result_valid = result_valid_q;
+  assign peak_result_index = result_q.index;
+  assign peak_result_angle = '{
+          power_el_up: on_grid_q[3] ? neighbour_power_q[3] : '0,
+          power_el_down: on_grid_q[2] ? neighbour_power_q[2] : '0,
+          power_az_right: on_grid_q[1] ? neighbour_power_q[1] : '0,
+          power_az_left: on_grid_q[0] ? neighbour_power_q[0] : '0,
+          peak_power: result_q.power,
+          elevation: 16'(result_q.elevation),
+          azimuth: 16'(result_q.azimuth)
+      };
+
+  // The low byte of a neighbour's power and the place of the peak in its bank are not reported.
+  assign unused_result = ^{result_q.vector, result_q.bank, power_rdata[POWER_W-NEIGHBOUR_W-1:0]};
+
+  assign peak_idle = !reading_q && (read_pipe_q == '0) && !result_valid_q;
+
+endmodule

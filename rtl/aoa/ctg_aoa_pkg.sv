@@ -1,0 +1,98 @@
+// Sizes and types of the angle unit.
+package ctg_aoa_pkg;
+  import ctg_pkg::*;
+
+  // CHANNELS AND ROWS
+  localparam int unsigned LANES = 32;  // MAC lanes, one z row
+  localparam int unsigned CHANNELS_MAX = NUM_RX * NUM_SLOTS;
+  localparam int unsigned ROWS_MAX = CHANNELS_MAX / LANES;  // z rows per detection
+  localparam int unsigned ROW_W = 3;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned Z_ROWS = BANKS * ROWS_MAX;
+  localparam int unsigned Z_ROW_ADDR_W = 4;
+
+  // GRID AND STEERING TABLE
+  localparam int unsigned VECTORS_MAX = 512;
+  localparam int unsigned VECTOR_W = 9;
+  localparam int unsigned GRID_W = 10;  // AZ_COUNT and EL_COUNT fields
+  localparam int unsigned STEER_ROWS = VECTORS_MAX * ROWS_MAX;  // per lane
+  localparam int unsigned STEER_ROW_W = 12;
+  localparam int unsigned STEER_TABLE_ROWS = STEER_ROWS / 2;  // rows of table 5
+
+  // TABLE PORT
+  localparam int unsigned AOA_SELECT_W = 2;  // TABLE - 4
+  localparam int unsigned AOA_INDEX_W = 16;
+  localparam int unsigned AOA_WORD_W = 32;
+  localparam int unsigned CAL_ROW_W = 4;
+  localparam int unsigned STEP_W = 16;
+
+  typedef enum logic [AOA_SELECT_W-1:0] {
+    AOA_TABLE_CALIBRATION   = 2'd0,
+    AOA_TABLE_STEERING_LOW  = 2'd1,
+    AOA_TABLE_STEERING_HIGH = 2'd2,
+    AOA_TABLE_PHASE_STEP    = 2'd3
+  } ctg_aoa_table_e;
+
+  // ARITHMETIC
+  localparam int unsigned COEF_W = 16;  // calibration and steering parts
+  localparam int unsigned Z_W = 16;
+  localparam int unsigned DS_W = DBIN_W + 1;  // signed Doppler bin
+  localparam int unsigned TURN_W = 10;  // phase in 1/1,024 turns
+  localparam int unsigned TWIDDLE_W = 18;
+  localparam int unsigned CAL_SUM_W = 2 * COEF_W + 1;
+  localparam int unsigned ROTATE_SUM_W = Z_W + TWIDDLE_W + 1;
+  localparam int unsigned PRODUCT_W = 2 * COEF_W;
+  localparam int unsigned LANE_SUM_W = PRODUCT_W + 1;
+  localparam int unsigned TREE_LEVELS = 5;
+  localparam int unsigned TREE_W = LANE_SUM_W + TREE_LEVELS;
+  localparam int unsigned ACC_W = TREE_W + ROW_W;
+  localparam int unsigned ROUND_W = ACC_W + 1;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned NEIGHBOUR_W = 24;
+
+  // QUEUES
+  localparam int unsigned LIST_QUEUE_DEPTH = 4;
+  localparam int unsigned BEAT_QUEUE_DEPTH = 8;  // mantissa and exponent beats each
+  localparam int unsigned DETECTION_QUEUE_DEPTH = 16;
+  localparam int unsigned CREDIT_W = 4;
+  localparam int unsigned DETECTION_CYCLES_MIN = 4;  // one neighbour read per cycle
+
+  // Complex sample, I in the low half as in the tables
+  typedef struct packed {
+    logic signed [Z_W-1:0] q;
+    logic signed [Z_W-1:0] i;
+  } ctg_aoa_complex_t;
+
+  // Detection taken from the list
+  typedef struct packed {
+    logic [LIST_INDEX_W-1:0] index;
+    logic [MAP_ROW_W-1:0]    row;
+    logic [DBIN_W-1:0]       dbin;
+  } ctg_aoa_detection_t;
+
+  // Detection between the fetch and the correction
+  typedef struct packed {
+    logic [LIST_INDEX_W-1:0] index;
+    logic [DBIN_W-1:0]       dbin;
+  } ctg_aoa_pending_t;
+
+  // Exponent byte place in its beat
+  typedef struct packed {
+    logic [4:0] byte_index;
+    logic       high;  // bin 2p + 1
+  } ctg_aoa_exp_tag_t;
+
+  // One beam power toward the peak search
+  typedef struct packed {
+    logic [POWER_W-1:0]      power;
+    logic [VECTOR_W-1:0]     vector;
+    logic [GRID_W-1:0]       azimuth;
+    logic [GRID_W-1:0]       elevation;
+    logic                    first;
+    logic                    last;
+    logic                    bank;
+    logic [LIST_INDEX_W-1:0] index;
+  } ctg_aoa_beam_t;
+
+endpackage
