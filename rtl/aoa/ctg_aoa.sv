@@ -70,10 +70,10 @@ module ctg_aoa
   logic [Z_ROW_ADDR_W-1:0] correct_z_wr_addr;
   ctg_aoa_complex_t [LANES-1:0] correct_z_wr_data;
   logic correct_beam_ready;
-  logic correct_beam_bank;
+  logic [BANK_W-1:0] correct_beam_bank;
   logic [LIST_INDEX_W-1:0] correct_beam_index;
   logic beam_correct_release;
-  logic beam_correct_bank;
+  logic [BANK_W-1:0] beam_correct_bank;
   logic beam_peak_valid;
   ctg_aoa_beam_t beam_peak;
   logic peak_result_valid;

@@ -26,10 +26,10 @@ module ctg_aoa_beam
     input  logic [     Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
     input  ctg_aoa_complex_t [LANES-1:0] correct_z_wr_data,
     input  logic                         correct_beam_ready,
-    input  logic                         correct_beam_bank,
+    input  logic [           BANK_W-1:0] correct_beam_bank,
     input  logic [     LIST_INDEX_W-1:0] correct_beam_index,
     output logic                         beam_correct_release,
-    output logic                         beam_correct_bank,
+    output logic [           BANK_W-1:0] beam_correct_bank,
 
     // BEAM POWERS
     output logic          beam_peak_valid,
@@ -61,7 +61,7 @@ module ctg_aoa_beam
 
   // Sequencer
   logic running_q;
-  logic bank_q;
+  logic [BANK_W-1:0] bank_q;
   logic padding_q;
   logic [1:0] cycles_q;
   logic [ROW_W-1:0] row_q;
@@ -118,9 +118,9 @@ module ctg_aoa_beam
       ready_q <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (correct_beam_ready && correct_beam_bank == b[0]) begin
+        if (correct_beam_ready && correct_beam_bank == BANK_W'(b)) begin
           ready_q[b] <= 1'b1;
-        end else if (detection_end && bank_q == b[0]) begin
+        end else if (detection_end && bank_q == BANK_W'(b)) begin
           ready_q[b] <= 1'b0;
         end
       end
@@ -129,7 +129,7 @@ module ctg_aoa_beam
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
-      if (correct_beam_ready && correct_beam_bank == b[0]) begin
+      if (correct_beam_ready && correct_beam_bank == BANK_W'(b)) begin
         ready_index_q[b] <= correct_beam_index;
       end
     end
@@ -146,12 +146,12 @@ module ctg_aoa_beam
   assign issue = running_q && !padding_q;
   assign detection_end = running_q && (cycles_q == 2'(DETECTION_CYCLES_MIN - 1))
       && (padding_q || (row_last && vector_last));
-  assign begin_next = ready_q[!bank_q];
+  assign begin_next = ready_q[bank_q+1'b1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q    <= 1'b0;
-      bank_q       <= 1'b0;
+      bank_q       <= '0;
       padding_q    <= 1'b0;
       cycles_q     <= '0;
       row_q        <= '0;
@@ -162,7 +162,7 @@ module ctg_aoa_beam
       steer_base_q <= '0;
     end else if (start || stop) begin
       running_q    <= 1'b0;
-      bank_q       <= 1'b0;
+      bank_q       <= '0;
       padding_q    <= 1'b0;
       cycles_q     <= '0;
       row_q        <= '0;
@@ -179,7 +179,7 @@ module ctg_aoa_beam
       end
       if (detection_end) begin
         running_q    <= begin_next;
-        bank_q       <= !bank_q;
+        bank_q       <= bank_q + 1'b1;
         padding_q    <= 1'b0;
         cycles_q     <= '0;
         row_q        <= '0;
@@ -222,7 +222,7 @@ module ctg_aoa_beam
           elevation: elevation_q,
           vector_first: vector_q == '0,
           vector_last: vector_last,
-          bank: bank_q,
+          bank: bank_q[0],
           index: ready_index_q[bank_q]
       };
 
@@ -250,7 +250,7 @@ module ctg_aoa_beam
       .wr_addr(correct_z_wr_addr),
       .wr_data(correct_z_wr_data),
       .rd_en  (issue),
-      .rd_addr(Z_ROW_ADDR_W'(row_q) + (bank_q ? Z_ROW_ADDR_W'(ROWS_MAX) : '0)),
+      .rd_addr(Z_ROW_ADDR_W'(row_q) + bank_row(bank_q)),
       .rd_data(z_row)
   );
 

@@ -33,10 +33,10 @@ module ctg_aoa_correct
     output logic [      Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
     output ctg_aoa_complex_t [LANES-1:0]  correct_z_wr_data,
     output logic                          correct_beam_ready,
-    output logic                          correct_beam_bank,
+    output logic [            BANK_W-1:0] correct_beam_bank,
     output logic [      LIST_INDEX_W-1:0] correct_beam_index,
     input  logic                          beam_correct_release,
-    input  logic                          beam_correct_bank,
+    input  logic [            BANK_W-1:0] beam_correct_bank,
     output logic                          correct_idle
 );
 
@@ -46,7 +46,7 @@ module ctg_aoa_correct
     logic                    valid;
     logic [SLOT_W-1:0]       slot;
     logic                    last;
-    logic                    bank;
+    logic [BANK_W-1:0]       bank;
     logic [LIST_INDEX_W-1:0] index;
   } slot_meta_t;
 
@@ -54,7 +54,7 @@ module ctg_aoa_correct
 
   // Bank claims
   logic [BANKS-1:0] claimed_q;
-  logic fill_bank_q;
+  logic [BANK_W-1:0] fill_bank_q;
   logic filling_q;  // a detection has slots in the pipeline
   logic [SLOT_W-1:0] take_slot_q;
   logic take;
@@ -135,19 +135,19 @@ module ctg_aoa_correct
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claimed_q   <= '0;
-      fill_bank_q <= 1'b0;
+      fill_bank_q <= '0;
       filling_q   <= 1'b0;
       take_slot_q <= '0;
     end else if (start || stop) begin
       claimed_q   <= '0;
-      fill_bank_q <= 1'b0;
+      fill_bank_q <= '0;
       filling_q   <= 1'b0;
       take_slot_q <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (take && !filling_q && fill_bank_q == b[0]) begin
+        if (take && !filling_q && fill_bank_q == BANK_W'(b)) begin
           claimed_q[b] <= 1'b1;
-        end else if (beam_correct_release && beam_correct_bank == b[0]) begin
+        end else if (beam_correct_release && beam_correct_bank == BANK_W'(b)) begin
           claimed_q[b] <= 1'b0;
         end
       end
@@ -155,7 +155,7 @@ module ctg_aoa_correct
         filling_q   <= !take_last;
         take_slot_q <= take_last ? '0 : take_slot_q + 1'b1;
         if (take_last) begin
-          fill_bank_q <= !fill_bank_q;
+          fill_bank_q <= fill_bank_q + 1'b1;
         end
       end
     end
@@ -359,7 +359,7 @@ module ctg_aoa_correct
 
   assign correct_z_wr_en = meta_q[STAGES].valid && (meta_q[STAGES].slot[0] || meta_q[STAGES].last);
   assign correct_z_wr_addr = Z_ROW_ADDR_W'(meta_q[STAGES].slot[SLOT_W-1:1])
-      + (meta_q[STAGES].bank ? Z_ROW_ADDR_W'(ROWS_MAX) : '0);
+      + bank_row(meta_q[STAGES].bank);
   assign correct_z_wr_data = meta_q[STAGES].slot[0] ? {z_s10_q, z_even_q} : {{NUM_RX{32'd0}}, z_s10_q};
 
   assign correct_beam_ready = meta_q[STAGES].valid && meta_q[STAGES].last;

@@ -7,9 +7,10 @@ package ctg_aoa_pkg;
   localparam int unsigned CHANNELS_MAX = NUM_RX * NUM_SLOTS;
   localparam int unsigned ROWS_MAX = CHANNELS_MAX / LANES;  // z rows per detection
   localparam int unsigned ROW_W = 3;
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANKS = 4;  // z banks, detections in flight past the fetch
+  localparam int unsigned BANK_W = 2;
   localparam int unsigned Z_ROWS = BANKS * ROWS_MAX;
-  localparam int unsigned Z_ROW_ADDR_W = 4;
+  localparam int unsigned Z_ROW_ADDR_W = 5;
 
   // GRID AND STEERING TABLE
   localparam int unsigned VECTORS_MAX = 512;
@@ -91,8 +92,13 @@ package ctg_aoa_pkg;
     logic [GRID_W-1:0]       elevation;
     logic                    first;
     logic                    last;
-    logic                    bank;
+    logic                    bank;  // power bank, the detection's parity
     logic [LIST_INDEX_W-1:0] index;
   } ctg_aoa_beam_t;
+
+  // First z row of a bank, 6 b
+  function automatic logic [Z_ROW_ADDR_W-1:0] bank_row(input logic [BANK_W-1:0] bank);
+    return (Z_ROW_ADDR_W'(bank) << 2) + (Z_ROW_ADDR_W'(bank) << 1);
+  endfunction
 
 endpackage

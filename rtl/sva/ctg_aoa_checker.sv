@@ -31,9 +31,9 @@ module ctg_aoa_checker
     input logic                          z_wr_en,
     input logic         [Z_ROW_ADDR_W-1:0] z_wr_addr,
     input logic                          beam_running,
-    input logic                          beam_bank,
+    input logic         [    BANK_W-1:0] beam_bank,
     input logic                          beam_ready_in,
-    input logic                          beam_ready_bank,
+    input logic         [    BANK_W-1:0] beam_ready_bank,
     input logic         [     BANKS-1:0] beam_ready,
     input logic                          peak_handoff,
     input logic                          peak_reading,
@@ -98,7 +98,8 @@ module ctg_aoa_checker
   // Z BANKS
   a_z_write_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      z_wr_en && beam_running |-> (z_wr_addr >= Z_ROW_ADDR_W'(ROWS_MAX)) != beam_bank)
+      z_wr_en && beam_running |-> z_wr_addr < bank_row(beam_bank)
+      || z_wr_addr >= bank_row(beam_bank) + Z_ROW_ADDR_W'(ROWS_MAX))
   else $error("z row written in the bank under the MACs");
 
   a_z_ready_once :

@@ -32,7 +32,9 @@ TESTS := \
 	abort:+test=abort+seed=10 \
 	disabled:+test=disabled+seed=11 \
 	tiny_grid:+test=tiny_grid+seed=12 \
-	dr5:+test=dr5+seed=13
+	dr5:+test=dr5+seed=13 \
+	fetch_bound:+test=fetch_bound+seed=14 \
+	mac_bound:+test=mac_bound+seed=15
 
 .PHONY: test build lint elab clean run-set
 

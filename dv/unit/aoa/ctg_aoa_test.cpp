@@ -50,6 +50,8 @@ const Case kCases[] = {
     {"disabled", 1, 4, 32, 4, 2, 10, 5, 20, 1000, 0, 0, false, false, 0, true},
     {"tiny_grid", 1, 4, 32, 1, 1, 40, 5, 20, 1000, 0, 0, false, true, 0, false},
     {"dr5", 1, 4, 1024, 16, 1, 1024, 40, 100, 1000, 0, 0, false, true, 0, false},
+    {"fetch_bound", 12, 4, 64, 4, 4, 40, 64, 64, 1000, 0, 0, false, true, 0, false},
+    {"mac_bound", 12, 4, 64, 8, 4, 20, 64, 64, 1000, 0, 0, false, true, 0, false},
 };
 
 // ARITHMETIC OF THE BACK-END NOTE
@@ -484,10 +486,15 @@ int Bench::run() {
 
   if (spec_.measure) {
     int mac = ((16 * spec_.slots + 31) / 32) * vectors();
-    int bound = std::max(mac, 2 * spec_.slots);
+    // The fetch needs a cycle per read, and at a fixed latency L the 16 outstanding reads
+    // bring 2 S reads every 2 S L / 16 cycles.
+    int fetch = 2 * spec_.slots;
+    if (spec_.latency_min == spec_.latency_max)
+      fetch = std::max(fetch, (2 * spec_.slots * spec_.latency_min + 15) / 16);
+    int bound = std::max(mac, fetch);
     std::printf("%s: %d cycles for %d detections, %.2f per detection, bound max(MAC %d, fetch %d) = %d, "
                 "ratio %.3f, at most %d reads outstanding\n",
-                spec_.name, cycles, spec_.count, double(cycles) / spec_.count, mac, 2 * spec_.slots, bound,
+                spec_.name, cycles, spec_.count, double(cycles) / spec_.count, mac, fetch, bound,
                 double(cycles) / (double(bound) * spec_.count), outstanding_max_);
   }
 
