@@ -133,7 +133,7 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
      - the last RD cell has been sent and every write-back record and exponent byte has been accepted by ctg_cube. ``dfft_seq_idle`` is high while the unit holds no frame work and nothing of it is in flight in the FFT core.
    * - ``cfar_seq_done``
      - pulse, with ``cfar_out_count`` and ``cfar_out_overwrites``
-     - ctg_cfar, ctg_seq and ctg_out
+     - ctg_cfar, ctg_seq and ctg_out, and ``cfar_out_count`` also to ctg_aoa
      - the last cell of the map has been tested and the list is final. COUNT and the overwrite count are stable until the next ``seq_cfar_start``.
    * - ``seq_out_start``
      - pulse

@@ -1,0 +1,303 @@
+ctg_aoa
+=======
+
+ctg_aoa runs the AOA phase of the full build. It walks the detection list of ctg_cfar, fetches the Doppler-cube samples of each detection through ctg_cube, corrects them for the channel calibration and the TDM Doppler phase, and forms every steering vector of the grid against them on 32 complex MACs. The peak beam, its power and the powers of its four grid neighbours go into a result RAM by list position, which ctg_out reads during LIST. The arithmetic is defined in :doc:`../backend` (Angle estimation).
+
+The unit is a chain of four parts with queues between them, so the fetch of later detections runs while the MACs work on an earlier one:
+
+* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat and one exponent beat per slot of each detection, up to 16 reads outstanding across detections.
+* The correction decodes one slot (16 receivers) per cycle, applies the calibration and the phase rotation, and writes the 16 S corrected samples z of a detection into one of four z banks.
+* The beamformer reads one z row of 32 channels and the matching steering row per cycle, ceil(16 S / 32) cycles per vector, and gives the beam power B of every vector.
+* The peak part keeps the running peak, writes every B into a power RAM and reads back the four neighbours of the peak.
+
+Ports
+-----
+
+Every port is in the ``clk`` domain. Pulses last one cycle.
+
+.. list-table:: Clock, reset, settings and phase
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and active-low asynchronous reset
+   * - ``seq_be_cfg``, ``seq_be_frame``
+     - in
+     - ``ctg_be_cfg_t``, ``ctg_be_frame_t``
+     - NUM_SLOTS, LOG2_CHIRPS and the angle settings (``seq_be_cfg.aoa``), and the cube buffer of the frame
+   * - ``seq_aoa_start``
+     - in
+     - 1, pulse
+     - start of AOA, after DOPPLER ended
+   * - ``seq_be_abort``
+     - in
+     - 1
+     - abort level (see Abort)
+   * - ``aoa_seq_done``
+     - out
+     - 1, pulse
+     - every detection has its angle fields. With ENABLE clear or COUNT = 0 it follows the start in the next cycle.
+   * - ``aoa_seq_busy``
+     - out
+     - 1
+     - high from the cycle after a start with work to the cycle of done, or until an abort
+   * - ``aoa_seq_idle``
+     - out
+     - 1
+     - no phase runs and nothing of the unit is in flight, registered
+
+.. list-table:: List, cube and result ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``cfar_out_count``
+     - in
+     - 11
+     - COUNT of the list, taken at the start
+   * - ``aoa_cfar_rd_valid``, ``aoa_cfar_rd_index``
+     - out
+     - 1, 10
+     - list read of position n, answered two cycles later
+   * - ``cfar_out_rd_valid``, ``cfar_out_rd_entry``
+     - in
+     - 1, ``ctg_detection_t``
+     - list entry, of which the row and the Doppler bin are used
+   * - ``aoa_cube_rd_req_valid``, ``aoa_cube_rd_req_ready``
+     - out, in
+     - 1
+     - read request handshake, request from a flop
+   * - ``aoa_cube_rd_req``
+     - out
+     - ``ctg_cube_rd_req_t``
+     - one beat: the half of record (p, t, d) that holds bin 2p + b, or the exponent-plane beat that holds its exponent byte
+   * - ``cube_aoa_rd_beat_valid``, ``cube_aoa_rd_beat``
+     - in
+     - 1, ``ctg_cube_rd_beat_t``
+     - beats in request order. An error beat carries zero data and is used as such.
+   * - ``out_aoa_rd_valid``, ``out_aoa_rd_index``
+     - in
+     - 1, 10
+     - angle fields of list position n, during LIST
+   * - ``aoa_out_rd_valid``, ``aoa_out_rd_angle``
+     - out
+     - 1, ``ctg_angle_t``
+     - the fields two cycles after the read, zero for a frame with ENABLE clear
+
+.. list-table:: Tables 4 to 7
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``seq_aoa_table_req``, ``seq_aoa_table_write``
+     - in
+     - 1
+     - access pulse and its direction
+   * - ``seq_aoa_table_select``
+     - in
+     - 2
+     - TABLE - 4: calibration, steering vectors 0 to 255, steering vectors 256 to 511, phase step
+   * - ``seq_aoa_table_index``, ``seq_aoa_table_wdata``
+     - in
+     - 16, 32
+     - entry and write data, bits [15:0] only for the phase step
+   * - ``aoa_seq_table_rvalid``, ``aoa_seq_table_rdata``
+     - out
+     - 1 pulse, 32
+     - read data, 3 cycles after the request (1 cycle for the phase step)
+
+ctg_seq refuses every table access while ``aoa_seq_busy`` is high or the back end is in AOA, so the tables never see a table request and a read of the MACs in one cycle.
+
+Fetch
+-----
+
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat, so the beats alternate on return and a toggle sorts them. Two queues of eight beats hold the returned mantissa beats and the selected exponent nibbles, and a credit per queue keeps room for every beat before it is asked for. The two credits together allow 16 reads outstanding, which reach across eight detections at S = 1.
+
+The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used when the beat returns.
+
+A detection enters the correction queue (list position and Doppler bin) when its first request is issued, and leaves it when the correction takes its last slot.
+
+Correction
+----------
+
+The correction takes a slot when both beat queues and the detection queue have an entry and the detection's z bank is free. A detection claims the next of four z banks with its first slot and keeps it until the beamformer has issued its last row.
+
+.. list-table:: Correction pipeline, one slot of 16 receivers per cycle
+   :header-rows: 1
+
+   * - Stage
+     - Step
+   * - 0
+     - take, signed bin ds, calibration read of row t
+   * - 1
+     - m 2\ :sup:`min(E, 8)` for I and Q, ds STEP\ :sub:`t` mod 2\ :sup:`16`
+   * - 2
+     - calibration products (registered RAM output), twiddle lookups T(r) and T(256 - r)
+   * - 3
+     - calibration sums, twiddle signs by quadrant
+   * - 4, 5
+     - rounding constant, then the shift by 14 and sat\ :sub:`16`
+   * - 6
+     - rotation products, 16 x 18 bits
+   * - 7
+     - rotation sums
+   * - 8, 9
+     - rounding constant, then the shift by 16 and sat\ :sub:`16`, giving z
+
+The sine table is the FFT's quarter-wave table, looked up twice per slot. Slots 2c and 2c + 1 form z row c of 32 channels, and the even slot waits in a register for the odd one. With S odd the upper half of the last row is written as zero, so those MAC lanes add nothing. The calibration RAM is one 12-entry RAM per receiver, and the phase steps are 12 flops.
+
+Beamformer
+----------
+
+The steering tables are 32 single-port RAMs of 3,072 words, one per MAC lane. Entry 192 a + v of table 5 (or 192 (a - 256) + v of table 6) is word 6 a + v div 32 of lane v mod 32, so vector a occupies rows 6 a to 6 a + 5 and its row c meets z row c. The sequencer walks vectors a = 0 to AZ_COUNT x EL_COUNT - 1 with azimuth and elevation counters beside a, so no division is needed, and reads rows 0 to ceil(S / 2) - 1 of each.
+
+.. list-table:: MAC pipeline, one row per cycle
+   :header-rows: 1
+
+   * - Stage
+     - Step
+   * - 0
+     - z and steering reads
+   * - 2
+     - registered RAM outputs
+   * - 3
+     - 128 products, W times z for the 32 lanes
+   * - 4
+     - lane sums, Re and Im
+   * - 5 to 9
+     - adder tree, one level per stage
+   * - 10
+     - accumulation over the rows of a vector, y complete after its last row
+   * - 11 to 13
+     - rounding constant, arithmetic shift by BEAM_SHIFT, sat\ :sub:`16`
+   * - 14, 15
+     - squares, then B = Re\ :sup:`2` + Im\ :sup:`2`
+
+A detection takes at least four cycles of the sequencer. Shorter grids are padded with idle cycles, because the neighbour read-back reads one word per cycle.
+
+Peak and neighbours
+-------------------
+
+The peak register takes a vector's B when it is the first of the detection or strictly larger than the peak, so the smallest index wins a tie. Every B is written into a power RAM of two banks of 512 words, the bank being the parity of the detection. With the last vector the peak and its place are copied into the read-back stage, which reads az - 1, az + 1, el - 1 and el + 1 in four consecutive cycles and writes the record into the result RAM when the last word returns. A neighbour off the grid is reported as 0. The next detection writes the other bank, and the one after it starts writing at least four cycles after this read-back began, because of the minimum detection length.
+
+Abort
+-----
+
+While ``seq_be_abort`` is high no list read or request is issued and every queue, bank and pipeline is cleared. Read beats are still taken and dropped. A request already presented stays until ctg_cube takes it. The unit stays stopped after the abort level falls, until the next start, and no done pulse is given for the aborted phase. ``aoa_seq_idle`` rises when no request is presented and no list read is in flight.
+
+Throughput
+----------
+
+A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, and with a memory latency of L cycles the 16 outstanding reads bring them in 2 S L / 16 cycles. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
+
+.. list-table:: AOA cycles in the unit testbench
+   :header-rows: 1
+
+   * - Case
+     - S
+     - Grid
+     - Detections
+     - Latency (cycles)
+     - Bound per detection
+     - Measured per detection
+   * - DR5
+     - 1
+     - 16 x 1
+     - 1,024
+     - 40 to 100
+     - 16 (MAC)
+     - 16.12 (16,506 cycles against 16,384)
+   * - mac_bound
+     - 12
+     - 8 x 4
+     - 20
+     - 64
+     - 192 (MAC)
+     - 200.9
+   * - fetch_bound
+     - 12
+     - 4 x 4
+     - 40
+     - 64
+     - 96 (MAC and fetch)
+     - 106.2
+   * - s12_grid512
+     - 12
+     - 512 x 1
+     - 3
+     - 10 to 40
+     - 3,072 (MAC)
+     - 3,110
+   * - tiny_grid
+     - 1
+     - 1 x 1
+     - 40
+     - 5 to 20
+     - 4 (minimum length)
+     - 5.35
+
+The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Wrapper
+   * - steering vectors
+     - 32 x (3,072 x 32)
+     - ``ctg_ram_sp``
+   * - calibration
+     - 16 x (12 x 32)
+     - ``ctg_ram_sp``
+   * - z banks
+     - 24 x 1,024
+     - ``ctg_ram_1r1w``
+   * - beam powers
+     - 1,024 x 32
+     - ``ctg_ram_1r1w``
+   * - angle results
+     - 1,024 x 176
+     - ``ctg_ram_1r1w``
+   * - mantissa beats
+     - 8 x 256
+     - ``ctg_fifo_sync``
+
+Verification
+------------
+
+The unit testbench (dv/unit/aoa) drives the unit with a memory model that answers each request after a random or fixed latency in request order, a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - s1_grid16, s3_grid32x8, s12_grid512, s2_grid1x512, s12_grid4x4, s5_edges
+     - slot counts 1 to 12, Nc = 16 to 256, grids 16 x 1, 32 x 8, 512 x 1 (table 6), 1 x 512, 4 x 4 and 3 x 3, peaks on the grid edges, odd and even S
+   * - ties
+     - steering vectors that repeat every three, so equal powers are common
+   * - saturate
+     - a shift three below the fitting one, so many beams saturate
+   * - errors
+     - 6 % of the beats are error beats with zero data
+   * - abort
+     - an abort 400 cycles into the phase with reads in flight, then a full phase
+   * - disabled
+     - a frame with ENABLE clear after one with angles, whose fields read zero
+   * - tiny_grid, dr5, fetch_bound, mac_bound
+     - the throughput figures above
+
+The table refusal while busy (SLVERR) is a property of ctg_seq and is not exercised by the unit testbench.
