@@ -33,6 +33,9 @@ uint64_t combine(unsigned mode, uint64_t lead, uint64_t lag) {
 BackendConfig::BackendConfig() {
   doppler_window.fill(32768);
   cfar_weight.fill(0);
+  calibration.fill(0);
+  steering.assign(kSteeringEntries, 0);
+  tdm_step.fill(0);
 }
 
 BackendConfig BackendConfig::from(const Config& config) {
@@ -62,6 +65,13 @@ BackendConfig BackendConfig::from(const Config& config) {
   }
   std::copy(std::begin(config.doppler_window), std::end(config.doppler_window), be.doppler_window.begin());
   std::copy(std::begin(config.cfar_weight), std::end(config.cfar_weight), be.cfar_weight.begin());
+  be.aoa_enable = config.aoa_enable;
+  be.beam_shift = config.beam_shift;
+  be.az_count = config.az_count;
+  be.el_count = config.el_count;
+  std::copy(std::begin(config.calibration), std::end(config.calibration), be.calibration.begin());
+  be.steering = config.steering;
+  std::copy(std::begin(config.tdm_step), std::end(config.tdm_step), be.tdm_step.begin());
   return be;
 }
 
@@ -75,6 +85,10 @@ std::string BackendConfig::check() const {
     if (range_train < 1) return "Tr below 1";
     if (range_guard + range_train > 16) return "Gr + Tr above 16";
     if (bin_count < 2 * (range_guard + range_train) + 1) return "BIN_COUNT below 2 (Gr + Tr) + 1";
+  }
+  if (aoa_enable) {
+    if (az_count < 1 || el_count < 1) return "AZ_COUNT or EL_COUNT zero";
+    if (az_count * el_count > kSteeringVectors) return "AZ_COUNT x EL_COUNT above 512";
   }
   if (doppler_mode > kCfarOs) return "DOPPLER_MODE above 4";
   if (doppler_mode != kCfarOff) {
@@ -341,6 +355,7 @@ BackendResult Backend::frame(const BackendConfig& config, const Cube& range_cube
   result.map.resize(result.sums.size());
   for (size_t n = 0; n < result.sums.size(); ++n) result.map[n] = map_word(result.sums[n], config.nci_shift);
   detect(config, result);
+  Angle::apply(config, result.doppler, result.list);
   return result;
 }
 
@@ -353,6 +368,10 @@ std::array<uint8_t, kDetectionBytes> Detection::bytes() const {
   put_le(&out[4], power, 3);
   out[7] = flags;
   put_le(&out[8], estimate, 4);
+  put_le(&out[12], azimuth, 2);
+  put_le(&out[14], elevation, 2);
+  put_le(&out[16], beam_power, 4);
+  for (unsigned n = 0; n < 4; ++n) put_le(&out[20 + 3 * n], neighbours[n], 3);
   return out;
 }
 

@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "angle.h"
 #include "bfp.h"
 #include "config.h"
 #include "fft.h"
@@ -60,11 +61,28 @@ struct BackendConfig {
   std::array<uint16_t, kDopplerWindowEntries> doppler_window;
   std::array<uint16_t, kCfarWeightEntries> cfar_weight;
 
+  // AOA_CTRL and AOA_GRID
+  bool aoa_enable = false;
+  unsigned beam_shift = 23;
+  unsigned az_count = 32;
+  unsigned el_count = 8;
+
+  // Tables 4 (calibration, 14 fraction bits), 5 and 6 (steering vector a
+  // for channel v at a * 192 + v, 15 fraction bits) and 7 (TDM phase step,
+  // 16 fraction bits of a turn). Words hold [15:0] I and [31:16] Q.
+  std::array<uint32_t, kVirtualChannels> calibration;
+  std::vector<uint32_t> steering;
+  std::array<uint16_t, kSlots> tdm_step;
+
   BackendConfig();
   static BackendConfig from(const Config& config);
 
   unsigned chirps() const { return 1u << log2_chirps; }
   unsigned pairs() const { return bin_count / 2; }
+  unsigned vectors() const { return az_count * el_count; }
+  uint32_t steering_word(unsigned vector, unsigned channel) const {
+    return steering[size_t(vector) * kVirtualChannels + channel];
+  }
   size_t segment_index(unsigned pair, unsigned slot) const { return size_t(pair) * num_slots + slot; }
   size_t record_index(unsigned pair, unsigned slot, unsigned loop) const {
     return segment_index(pair, slot) * chirps() + loop;
@@ -143,6 +161,11 @@ struct Detection {
   uint32_t power = 0;
   uint8_t flags = 0;
   uint32_t estimate = 0;
+  // Angle fields, zero with AOA_CTRL.ENABLE clear
+  unsigned azimuth = 0;
+  unsigned elevation = 0;
+  uint32_t beam_power = 0;
+  std::array<uint32_t, 4> neighbours{};  // B >> 8 in Neighbour order
   std::array<uint8_t, kDetectionBytes> bytes() const;
 };
 
@@ -167,7 +190,7 @@ struct BackendResult {
   std::vector<uint32_t> map;    // P[i][d] at i * Nc + d
   std::vector<CfarCell> cells;  // at i * Nc + d
   std::vector<Detection> found; // every detection in scan order
-  std::vector<Detection> list;  // the kept ones, oldest first
+  std::vector<Detection> list;  // the kept ones, oldest first, with angles
   uint32_t overwritten = 0;
 
   uint32_t power(unsigned row, unsigned bin) const { return map[size_t(row) * bins + bin]; }
@@ -178,7 +201,8 @@ struct BackendResult {
 
 class Backend {
  public:
-  // Doppler, write-back, NCI, CFAR, local maximum and list of one frame
+  // Doppler, write-back, NCI, CFAR, local maximum, list and angles of one
+  // frame
   static BackendResult frame(const BackendConfig& config, const Cube& range_cube);
 
   // Steps usable alone. A channel's decoded input is u[0..Nc-1].

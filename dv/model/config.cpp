@@ -41,6 +41,8 @@ constexpr uint32_t kCfarDoppler = 0x318;
 constexpr uint32_t kCfarScale = 0x31C;
 constexpr uint32_t kListDepth = 0x320;
 constexpr uint32_t kListBase = 0x328;  // LIST_A_BASE, LIST_B_BASE, two words each
+constexpr uint32_t kAoaCtrl = 0x340;
+constexpr uint32_t kAoaGrid = 0x344;
 
 uint32_t bits(uint32_t value, unsigned high, unsigned low) {
   return (value >> low) & ((high - low + 1 == 32) ? 0xffffffffu : ((1u << (high - low + 1)) - 1));
@@ -63,6 +65,9 @@ Config::Config() {
   for (auto& entry : taper) entry = 0;
   for (auto& entry : doppler_window) entry = 32768;
   for (auto& entry : cfar_weight) entry = 0;
+  for (auto& entry : calibration) entry = 0;
+  steering.assign(2 * kSteeringTableEntries, 0);
+  for (auto& entry : tdm_step) entry = 0;
 }
 
 void Config::write_register(uint32_t address, uint32_t value) {
@@ -176,6 +181,12 @@ void Config::write_register(uint32_t address, uint32_t value) {
     } else {
       base = (base & 0xffffffffull) | (uint64_t(bits(value, 7, 0)) << 32);
     }
+  } else if (address == kAoaCtrl) {
+    aoa_enable = bits(value, 0, 0);
+    beam_shift = bits(value, 12, 8);
+  } else if (address == kAoaGrid) {
+    az_count = bits(value, 9, 0);
+    el_count = bits(value, 25, 16);
   } else {
     throw std::runtime_error("config: no shadow register at " + std::to_string(address));
   }
@@ -246,6 +257,8 @@ uint32_t Config::read_register(uint32_t address) const {
     const uint64_t base = list_base[(address - kListBase) / 8];
     return (address - kListBase) % 8 == 0 ? uint32_t(base) & 0xffffffe0u : uint32_t(base >> 32) & 0xff;
   }
+  if (address == kAoaCtrl) return uint32_t(aoa_enable) | (beam_shift << 8);
+  if (address == kAoaGrid) return az_count | (el_count << 16);
   throw std::runtime_error("config: no shadow register at " + std::to_string(address));
 }
 
@@ -253,6 +266,8 @@ std::vector<std::pair<uint32_t, uint32_t>> Config::backend_register_writes() con
   std::vector<uint32_t> addresses = {kBackend, kDopplerCtrl, kCfarCtrl, kCfarRange, kCfarDoppler, kCfarScale,
                                      kListDepth};
   for (uint32_t a = kListBase; a < kListBase + 16; a += 4) addresses.push_back(a);
+  addresses.push_back(kAoaCtrl);
+  addresses.push_back(kAoaGrid);
   std::vector<std::pair<uint32_t, uint32_t>> writes;
   for (uint32_t a : addresses) writes.emplace_back(a, read_register(a));
   return writes;
@@ -316,7 +331,8 @@ Config read_config(const std::string& path) {
     } else if (keyword == "table" && (line >> a >> b >> c)) {
       const unsigned table = unsigned(std::stoul(a, nullptr, 0));
       const unsigned index = unsigned(std::stoul(b, nullptr, 0));
-      const uint16_t value = uint16_t(std::stoul(c, nullptr, 0));
+      const uint32_t word = uint32_t(std::stoul(c, nullptr, 0));
+      const uint16_t value = uint16_t(word);
       if (table == 0 && index < kRangeWindowEntries) {
         config.range_window[index] = value;
       } else if (table == 1 && index < kTaperEntries) {
@@ -325,6 +341,12 @@ Config read_config(const std::string& path) {
         config.doppler_window[index] = value;
       } else if (table == 3 && index < kWeightTableEntries) {
         config.cfar_weight[index] = value;
+      } else if (table == 4 && index < kCalibrationEntries) {
+        config.calibration[index] = word;
+      } else if ((table == 5 || table == 6) && index < kSteeringTableEntries) {
+        config.steering[(table - 5) * kSteeringTableEntries + index] = word;
+      } else if (table == 7 && index < kStepTableEntries) {
+        config.tdm_step[index] = value;
       } else {
         throw std::runtime_error(where + ": no such table entry");
       }
@@ -355,6 +377,17 @@ void write_config(const std::string& path, const Config& config) {
     file << "table 2 " << index << " " << config.doppler_window[index] << "\n";
   for (int index = 0; index < kWeightTableEntries; ++index)
     file << "table 3 " << index << " " << config.cfar_weight[index] << "\n";
+  for (int index = 0; index < kCalibrationEntries; ++index)
+    file << "table 4 " << index << " " << config.calibration[index] << "\n";
+
+  // Zero steering words are left out because reading starts from zero, so
+  // a file without angles stays short
+  for (int index = 0; index < 2 * kSteeringTableEntries; ++index)
+    if (config.steering[index] != 0)
+      file << "table " << 5 + index / kSteeringTableEntries << " " << index % kSteeringTableEntries << " "
+           << config.steering[index] << "\n";
+  for (int index = 0; index < kStepTableEntries; ++index)
+    file << "table 7 " << index << " " << config.tdm_step[index] << "\n";
 }
 
 }  // namespace ctg::model

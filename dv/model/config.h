@@ -18,6 +18,9 @@ constexpr int kTaperEntries = 16;
 constexpr int kRecordBytes = 64;
 constexpr int kDopplerTableEntries = 256;
 constexpr int kWeightTableEntries = 32;
+constexpr int kCalibrationEntries = 192;
+constexpr int kSteeringTableEntries = 49152;   // tables 5 and 6 each
+constexpr int kStepTableEntries = 12;
 
 enum class Build { kHead, kFull };
 
@@ -99,6 +102,10 @@ struct Config {
   uint16_t doppler_scale = 0x800;
   unsigned list_depth = 1024;
   uint64_t list_base[2] = {0x0020000000ull, 0x0020100000ull};
+  bool aoa_enable = false;
+  unsigned beam_shift = 23;
+  unsigned az_count = 32;
+  unsigned el_count = 8;
 
   // Tables, not shadowed. The taper reads 0 after a core reset. Tables 0,
   // 2 and 3 are not reset, and the values here are only the model's start.
@@ -106,6 +113,11 @@ struct Config {
   uint16_t taper[kTaperEntries];
   uint16_t doppler_window[kDopplerTableEntries];
   uint16_t cfar_weight[kWeightTableEntries];
+  // Tables 4 to 7 are not reset either, and start at zero here. Tables 5
+  // and 6 are one array, vector a for channel v at a * 192 + v.
+  uint32_t calibration[kCalibrationEntries];
+  std::vector<uint32_t> steering;
+  uint16_t tdm_step[kStepTableEntries];
 
   unsigned fft_size() const { return 1u << log2_fft; }
   unsigned chirps_per_slot() const { return 1u << log2_chirps; }
@@ -117,7 +129,8 @@ struct Config {
   void write_register(uint32_t address, uint32_t value);
   uint32_t read_register(uint32_t address) const;
   std::vector<std::pair<uint32_t, uint32_t>> register_writes() const;
-  // BACKEND to LIST_B_BASE, kept apart because only the full build has them
+  // BACKEND to LIST_B_BASE, AOA_CTRL and AOA_GRID, kept apart because only
+  // the full build has them
   std::vector<std::pair<uint32_t, uint32_t>> backend_register_writes() const;
 
   // Empty when APPLY would take the set, else the first rule broken
