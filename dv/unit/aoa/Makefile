@@ -6,6 +6,7 @@ BUILD := $(abspath $(BUILD))
 
 VERILATOR ?= verilator
 RTL ?= $(ROOT)/rtl
+MODEL := $(ROOT)/dv/model
 RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/fft/ctg_fft_twiddle_pkg.sv $(RTL)/aoa/ctg_aoa_pkg.sv \
 	$(wildcard $(RTL)/common/*.sv) $(RTL)/aoa/ctg_aoa_fetch.sv $(RTL)/aoa/ctg_aoa_correct.sv \
 	$(RTL)/aoa/ctg_aoa_beam.sv $(RTL)/aoa/ctg_aoa_peak.sv $(RTL)/aoa/ctg_aoa.sv
@@ -14,8 +15,11 @@ CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_check
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_aoa_checker.sv $(RTL)/sva/ctg_common_bind.sv \
 	$(RTL)/sva/ctg_aoa_bind.sv
 
+MODEL_CPP := $(MODEL)/angle.cpp $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp \
+	$(MODEL)/fft.cpp $(MODEL)/output.cpp
+
 VFLAGS := --cc --exe --build --build-jobs 4 --no-timing --assert \
-	--x-assign unique --x-initial unique -O2 -CFLAGS -O2
+	--x-assign unique --x-initial unique -O2 -CFLAGS -O2 -CFLAGS -I$(MODEL)
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Each test is name:arguments
@@ -57,10 +61,10 @@ run-set:
 
 build: $(BUILD)/run
 
-$(BUILD)/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV)
+$(BUILD)/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_aoa_tb \
-	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) \
+	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 lint:

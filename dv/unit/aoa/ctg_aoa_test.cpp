@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vctg_aoa_tb.h"
+#include "angle.h"
 #include "verilated.h"
 
 namespace {
@@ -150,6 +151,7 @@ class Bench {
   int outstanding_max_ = 0;
   bool abort_ = false;
   bool abort_done_ = false;
+  mutable int model_mismatches_ = 0;
 };
 
 // Channel v = 16 t + r of a detection, decoded as the cube holds it
@@ -181,6 +183,14 @@ void Bench::expected_y(int det, int a, int64_t& yi, int64_t& yq) const {
     int64_t wr, wi;
     twiddle(q, wr, wi);
     int64_t z_i = sat16(rnd(c_i * wr - c_q * wi, 16)), z_q = sat16(rnd(c_i * wi + c_q * wr, 16));
+
+    // The project model's steps, as a second reading of the same note
+    ctg::model::Complex64 calibrated = ctg::model::Angle::calibrate({xi, xq}, cal_[v]);
+    unsigned model_phase = ctg::model::Angle::phase(ctg::model::Angle::signed_bin(d, nc()), step_[t]);
+    ctg::model::Complex64 corrected = ctg::model::Angle::correct(calibrated, model_phase);
+    if (calibrated.re != c_i || calibrated.im != c_q || model_phase != unsigned(q) || corrected.re != z_i ||
+        corrected.im != z_q)
+      ++model_mismatches_;
     uint32_t w = steer_[size_t(a) * 192 + v];
     int64_t w_i = lo16(w), w_q = hi16(w);
     yi += w_i * z_i - w_q * z_q;
@@ -438,6 +448,8 @@ int Bench::run() {
   while ((int64_t(1) << bits) <= largest) ++bits;
   shift_ = std::max(0, std::min(31, bits - 15 + spec_.shift_adjust));
   top_->cfg_beam_shift = shift_;
+
+  if (model_mismatches_ != 0) fail(std::to_string(model_mismatches_) + " channels differ from the project model");
 
   std::vector<Angle> expect;
   int edges = 0, ties = 0, saturated = 0;
