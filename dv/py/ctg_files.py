@@ -223,6 +223,7 @@ RESET_REGISTERS = {
     0x2D8: 0x18000000, 0x2DC: 0,
     0x300: 0, 0x304: 0x000A0500, 0x310: 0x00000111, 0x314: 0x00000802, 0x318: 0x00000402,
     0x31C: 0x08000800, 0x320: 1024, 0x328: 0x20000000, 0x32C: 0, 0x330: 0x20100000, 0x334: 0,
+    0x340: 0x00001700, 0x344: 0x00080020,
 }
 for _profile in range(4):
     RESET_REGISTERS.update({0x120 + 16 * _profile: 200, 0x124 + 16 * _profile: 1025,
@@ -241,6 +242,9 @@ class Config:
         self.taper = np.zeros(16, dtype=np.int64)  # reads 0 after a core reset
         self.doppler_window = np.full(256, 32768, dtype=np.int64)
         self.cfar_weight = np.zeros(32, dtype=np.int64)
+        self.calibration = np.zeros(192, dtype=np.int64)
+        self.steering = np.zeros(2 * 49152, dtype=np.int64)  # tables 5 and 6, vector a at 192 a + v
+        self.tdm_step = np.zeros(12, dtype=np.int64)
         with open(path) as handle:
             for text in handle:
                 words = text.split("#")[0].split()
@@ -248,8 +252,11 @@ class Config:
                     continue
                 if words[0] == "reg":
                     self.registers[int(words[1], 0)] = int(words[2], 0)
+                elif words[0] == "table" and int(words[1], 0) in (5, 6):
+                    self.steering[(int(words[1], 0) - 5) * 49152 + int(words[2], 0)] = int(words[3], 0)
                 elif words[0] == "table":
-                    tables = (self.window, self.taper, self.doppler_window, self.cfar_weight)
+                    tables = (self.window, self.taper, self.doppler_window, self.cfar_weight, self.calibration,
+                              None, None, self.tdm_step)
                     tables[int(words[1], 0)][int(words[2], 0)] = int(words[3], 0)
 
     def field(self, address, high, low):
@@ -362,6 +369,22 @@ class Config:
     @property
     def list_depth(self):
         return self.field(0x320, 10, 0)
+
+    @property
+    def aoa_enable(self):
+        return bool(self.field(0x340, 0, 0))
+
+    @property
+    def beam_shift(self):
+        return self.field(0x340, 12, 8)
+
+    @property
+    def az_count(self):
+        return self.field(0x344, 9, 0)
+
+    @property
+    def el_count(self):
+        return self.field(0x344, 25, 16)
 
     def cube_base(self, buffer, exponent):
         low = 0x2C0 + 16 * buffer + (8 if exponent else 0)

@@ -133,6 +133,108 @@ class Runner:
         return [sys.executable, os.path.join(HERE, script), *arguments]
 
 
+def angle_cases(run, slope):
+    import random
+
+    import check_angle as ca
+
+    chirp_cycles = 1225  # reset profile: IDLE 200 + RAMP_LEN 1025
+    light = 299792458.0
+
+    def registers(slots, log2_chirps, bins, az_count, el_count, shift):
+        return {0x100: frame_size(slots, log2_chirps, 9, 1), 0x104: 400000, 0x294: bins << 16, 0x300: 1,
+                0x304: 0x000A0000 | (log2_chirps << 8), 0x310: 0x00000001, 0x314: 0x00000402, 0x31C: 0x00000600, 0x320: 1024,
+                0x340: 1 | (shift << 8), 0x344: (el_count << 16) | az_count}
+
+    def velocity(doppler_bin, slots, chirps):
+        return doppler_bin / (chirps * slots * chirp_cycles / 50e6) * light / (2 * 77e9)
+
+    def range_of(bin_centre, doppler_hz):
+        # Beat plus Doppler on the centre of a range bin of 25 Msps at 512 points
+        return (bin_centre * 25e6 / 512 - doppler_hz) * light / (2 * float(slope))
+
+    weights = [8192] * 4 + [0] * 12 + [8192] * 4 + [0] * 12
+
+    def angle_run(name, slots, log2_chirps, bins, az_count, el_count, shift, targets, noise, expect=True,
+                  calibration=None, steps=None, extra=(), seed=1):
+        chirps = 1 << log2_chirps
+        tables = {3: weights}
+        tables.update(ca.angle_tables(az_count, el_count, list(range(slots)), chirps, calibration, steps))
+        ca.write_config(run.path(f"{name}.cfg"), registers(slots, log2_chirps, bins, az_count, el_count, shift),
+                        tables)
+        lines = [f"seed {seed}", f"noise_dbfs {noise}"]
+        cells = []
+        for range_bin, doppler_bin, az, el, dbfs in targets:
+            speed = velocity(doppler_bin, slots, chirps)
+            doppler_hz = 2 * 77e9 * speed / light
+            lines.append(f"target range_m={range_of(range_bin, doppler_hz):.6f} velocity_mps={speed:.6f} "
+                         f"azimuth_deg={az:.6f} elevation_deg={el:.6f} amplitude_dbfs={dbfs}")
+            near = ca.nearest_vector(az, el, az_count, el_count)
+            cells.append(f"{range_bin}:{doppler_bin % chirps}:{near[0]}:{near[1]}")
+        scene = run.write(f"{name}.scene", "\n".join(lines) + "\n")
+        check = run.python("check_angle.py", "--config", run.path(f"{name}.cfg"), "--backend", run.path(f"{name}.be"),
+                           *(["--expect", ",".join(cells)] if expect else []), *extra)
+        model = run.model_tool("--config", run.path(f"{name}.cfg"), "--build", "full", "--scene", scene,
+                               "--slope", slope, "--backend", run.path(f"{name}.be"))
+        return model, check
+
+    def off_grid(az_count, el_count, az, el, dx, dz):
+        ux, uz = ca.grid_u(az_count, el_count)
+        return ca.direction_deg(ux[az] + dx * 1.5 / az_count, uz[el] + dz * 1.0 / el_count)
+
+    # Three moving point targets, 12 slots, 32 x 8 vectors
+    targets = [(43, 3, *off_grid(32, 8, 20, 5, 0.3, -0.2), -20), (31, -5, *off_grid(32, 8, 7, 1, -0.25, 0.3), -24),
+               (20, 6, *off_grid(32, 8, 25, 6, 0.1, 0.1), -28)]
+    model, check = angle_run("angle_points_s12", 12, 4, 64, 32, 8, 20, targets, -60)
+    run.case("model_angle_point_targets_s12", [model, check])
+    wrong = registers(12, 4, 64, 32, 8, 19)
+    tables = {3: weights}
+    tables.update(ca.angle_tables(32, 8, list(range(12)), 16))
+    ca.write_config(run.path("angle_wrong.cfg"), wrong, tables)
+    run.case("model_angle_wrong_beam_shift_is_caught", [
+        run.python("check_angle.py", "--config", run.path("angle_wrong.cfg"), "--backend",
+                   run.path("angle_points_s12.be")),
+    ], expect_failure_of_last=True)
+
+    # TDM correction: targets on grid directions at Doppler bins 7 and -6 of
+    # 16 with six slots. Without the steps the slot phase moves them by
+    # 0.78 and 0.67 of a grid step in azimuth, to the next vector.
+    targets = [(40, 7, *off_grid(32, 4, 12, 1, 0.0, 0.0), -20), (24, -6, *off_grid(32, 4, 19, 2, 0.0, 0.0), -22)]
+    model, check = angle_run("angle_tdm_s6", 6, 4, 64, 32, 4, 19, targets, -60)
+    run.case("model_angle_tdm_correction_s6", [model, check])
+    model, check = angle_run("angle_tdm_off_s6", 6, 4, 64, 32, 4, 19, targets, -60, steps=[0] * 6)
+    run.case("model_angle_tdm_steps_zero_is_caught", [model, check], expect_failure_of_last=True)
+
+    # Edges of the grid: peaks in the corners, neighbours off the grid read 0
+    targets = [(30, 2, *off_grid(16, 4, 0, 0, -0.2, -0.2), -20), (44, -3, *off_grid(16, 4, 15, 3, 0.2, 0.2), -22)]
+    model, check = angle_run("angle_edges", 4, 5, 64, 16, 4, 19, targets, -60)
+    run.case("model_angle_grid_edges_s4", [model, check])
+
+    # Random scenes at several sizes, calibration and steps not unity
+    generator = random.Random(7)
+    sizes = [(1, 4, 32, 16, 1, 14), (4, 5, 48, 12, 4, 17), (3, 6, 32, 5, 3, 16), (12, 4, 32, 32, 16, 20),
+             (12, 8, 16, 1, 1, 20)]
+    for slots, log2_chirps, bins, az_count, el_count, shift in sizes:
+        chirps = 1 << log2_chirps
+        targets = []
+        for _ in range(4):
+            az = generator.randrange(az_count)
+            el = generator.randrange(el_count)
+            targets.append((generator.randrange(4, bins - 4), generator.randrange(-chirps // 2, chirps // 2),
+                            *off_grid(az_count, el_count, az, el, generator.uniform(-0.3, 0.3),
+                                      generator.uniform(-0.3, 0.3)), generator.uniform(-30, -18)))
+        calibration = []
+        for _ in range(ca.CHANNELS):
+            gain, phase = generator.uniform(0.5, 1.2), generator.uniform(0, 2 * math.pi)
+            i, q = round(16384 * gain * math.cos(phase)), round(16384 * gain * math.sin(phase))
+            calibration.append((i & 0xFFFF) | ((q & 0xFFFF) << 16))
+        steps = [generator.randrange(65536) for _ in range(12)]
+        name = f"angle_random_s{slots}_nc{chirps}_{az_count}x{el_count}"
+        model, check = angle_run(name, slots, log2_chirps, bins, az_count, el_count, shift, targets, -50,
+                                 expect=False, calibration=calibration, steps=steps, seed=generator.randrange(1000))
+        run.case(f"model_{name}", [model, check])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tools", required=True, help="folder with ctg_scene and ctg_model")
@@ -335,6 +437,10 @@ def main():
                    "--cube", run.path("chapter.cub"), "--backend", run.path("chapter.be"),
                    "--expect-detections", "3", "--expect-cells", ",".join(cells)),
     ])
+
+    # Angles: NumPy beamformer in float and from the specification's
+    # integers, point targets at the nearest steering vector
+    angle_cases(run, slope)
 
     print(f"{run.passed} passed, {run.failed} failed")
     return 0 if run.failed == 0 and run.passed > 0 else 1
