@@ -64,6 +64,12 @@ module ctg_fft_rotate
   sums_t                            sum_upper_q;
   sums_t                            sum_lower_q;
   ctg_fft_element_t                 out_upper_q;
+  logic             [            3:0] staged_load_q;  // twiddle words and factors
+  logic             [            7:0] twiddle_load_q;  // one per product
+  logic             [            3:0] product_load_q;  // one per sum
+  logic             [            1:0] sum_load_q;  // one per output element
+  products_t                        product_upper;
+  products_t                        product_lower;
   ctg_fft_element_t                 out_lower_q;
 
   // TWIDDLE EXPONENT
@@ -103,6 +109,53 @@ module ctg_fft_rotate
     end
   end
 
+  // LOAD ENABLES
+  // Each register group below loads on its own copy of the valid bit, so no valid flop
+  // drives more than about 40 enables. The copies are kept apart in synthesis.
+  for (genvar c = 0; c < 4; c++) begin : g_staged_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        staged_load_q[c] <= 1'b0;
+      end else begin
+        staged_load_q[c] <= in_upper.tag.valid;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 8; c++) begin : g_twiddle_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        twiddle_load_q[c] <= 1'b0;
+      end else begin
+        twiddle_load_q[c] <= staged_upper_q.tag.valid;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 4; c++) begin : g_product_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        product_load_q[c] <= 1'b0;
+      end else begin
+        product_load_q[c] <= twiddle_upper_q.tag.valid;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_sum_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_load_q[c] <= 1'b0;
+      end else begin
+        sum_load_q[c] <= product_upper_tag_q.valid;
+      end
+    end
+  end
+
   // TABLE LOOKUP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,16 +166,25 @@ module ctg_fft_rotate
     end else begin
       twiddle_upper_q.tag <= staged_upper_q.tag;
       twiddle_lower_q.tag <= staged_lower_q.tag;
-      if (staged_upper_q.tag.valid) begin
+      if (staged_load_q[0]) begin
         twiddle_upper_q.word <= staged_upper_q.word;
+      end
+      if (staged_load_q[1]) begin
         twiddle_lower_q.word <= staged_lower_q.word;
-        factor_upper_q       <= factor(angle_upper_q);
-        factor_lower_q       <= factor(angle_lower_q);
+      end
+      if (staged_load_q[2]) begin
+        factor_upper_q <= factor(angle_upper_q);
+      end
+      if (staged_load_q[3]) begin
+        factor_lower_q <= factor(angle_lower_q);
       end
     end
   end
 
   // PRODUCTS
+  assign product_upper = multiply(twiddle_upper_q.word, factor_upper_q);
+  assign product_lower = multiply(twiddle_lower_q.word, factor_lower_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_upper_tag_q <= '0;
@@ -132,9 +194,29 @@ module ctg_fft_rotate
     end else begin
       product_upper_tag_q <= twiddle_upper_q.tag;
       product_lower_tag_q <= twiddle_lower_q.tag;
-      if (twiddle_upper_q.tag.valid) begin
-        product_upper_q <= multiply(twiddle_upper_q.word, factor_upper_q);
-        product_lower_q <= multiply(twiddle_lower_q.word, factor_lower_q);
+      if (twiddle_load_q[0]) begin
+        product_upper_q.re_re <= product_upper.re_re;
+      end
+      if (twiddle_load_q[1]) begin
+        product_upper_q.im_im <= product_upper.im_im;
+      end
+      if (twiddle_load_q[2]) begin
+        product_upper_q.re_im <= product_upper.re_im;
+      end
+      if (twiddle_load_q[3]) begin
+        product_upper_q.im_re <= product_upper.im_re;
+      end
+      if (twiddle_load_q[4]) begin
+        product_lower_q.re_re <= product_lower.re_re;
+      end
+      if (twiddle_load_q[5]) begin
+        product_lower_q.im_im <= product_lower.im_im;
+      end
+      if (twiddle_load_q[6]) begin
+        product_lower_q.re_im <= product_lower.re_im;
+      end
+      if (twiddle_load_q[7]) begin
+        product_lower_q.im_re <= product_lower.im_re;
       end
     end
   end
@@ -149,10 +231,16 @@ module ctg_fft_rotate
     end else begin
       sum_upper_tag_q <= product_upper_tag_q;
       sum_lower_tag_q <= product_lower_tag_q;
-      if (product_upper_tag_q.valid) begin
+      if (product_load_q[0]) begin
         sum_upper_q.re <= sum_t'(product_upper_q.re_re) - sum_t'(product_upper_q.im_im);
+      end
+      if (product_load_q[1]) begin
         sum_upper_q.im <= sum_t'(product_upper_q.re_im) + sum_t'(product_upper_q.im_re);
+      end
+      if (product_load_q[2]) begin
         sum_lower_q.re <= sum_t'(product_lower_q.re_re) - sum_t'(product_lower_q.im_im);
+      end
+      if (product_load_q[3]) begin
         sum_lower_q.im <= sum_t'(product_lower_q.re_im) + sum_t'(product_lower_q.im_re);
       end
     end
@@ -166,9 +254,11 @@ module ctg_fft_rotate
     end else begin
       out_upper_q.tag <= sum_upper_tag_q;
       out_lower_q.tag <= sum_lower_tag_q;
-      if (sum_upper_tag_q.valid) begin
+      if (sum_load_q[0]) begin
         out_upper_q.word.re <= round_product(sum_upper_q.re);
         out_upper_q.word.im <= round_product(sum_upper_q.im);
+      end
+      if (sum_load_q[1]) begin
         out_lower_q.word.re <= round_product(sum_lower_q.re);
         out_lower_q.word.im <= round_product(sum_lower_q.im);
       end

@@ -7,7 +7,7 @@ module ctg_rfft_convert
 (
     input logic core_clk,
     input logic core_rst_n,
-    input logic in_valid,
+    input logic [1:0] in_valid,  // one copy per component, [I = 1, Q = 0]
     input ctg_fft_word_t in_word,
     input logic signed [SUB_EXP_W-1:0] in_exponent,
     input logic [3:0] in_range_shift,
@@ -24,22 +24,15 @@ module ctg_rfft_convert
   typedef logic signed [WORD_W-1:0] word_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
 
-  // One copy of the shift per component, so each drives one shifter
+  // Separate left and right amounts, so each drives one shifter
   typedef struct packed {
     logic                left;
-    logic [AMOUNT_W-1:0] amount;
+    logic [AMOUNT_W-1:0] left_amount;
+    logic [AMOUNT_W-1:0] right_amount;
   } shift_t;
 
-  logic                      shift_valid_q;
-  word_t [1:0]               shift_word_q;
-  (* keep *) shift_t         shift_re_q;
-  (* keep *) shift_t         shift_im_q;
-  logic                      scaled_valid_q;
-  wide_t [1:0]               scaled_q;
-  logic  [1:0]               scaled_round_q;
-  logic  [1:0][SAMPLE_W-1:0] out_q;
-  diff_t                     difference;
-  shift_t                    shift_in;
+  diff_t  difference;
+  shift_t shift_in;
 
   // SHIFT AMOUNT
   // d = e - RANGE_SHIFT, clamped where a longer shift gives the same result
@@ -49,76 +42,81 @@ module ctg_rfft_convert
     shift_in = '0;
     if (difference >= 0) begin
       shift_in.left = 1'b1;
-      shift_in.amount = (difference > diff_t'(LEFT_MAX)) ? AMOUNT_W'(LEFT_MAX)
+      shift_in.left_amount = (difference > diff_t'(LEFT_MAX)) ? AMOUNT_W'(LEFT_MAX)
           : AMOUNT_W'(difference);
     end else begin
-      shift_in.amount = (-difference > diff_t'(RIGHT_MAX)) ? AMOUNT_W'(RIGHT_MAX)
+      shift_in.right_amount = (-difference > diff_t'(RIGHT_MAX)) ? AMOUNT_W'(RIGHT_MAX)
           : AMOUNT_W'(-difference);
     end
   end
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      shift_valid_q <= 1'b0;
-      shift_word_q  <= '0;
-      shift_re_q    <= '0;
-      shift_im_q    <= '0;
-    end else begin
-      shift_valid_q <= in_valid;
-      if (in_valid) begin
-        shift_word_q <= {in_word.re, in_word.im};
-        shift_re_q   <= shift_in;
-        shift_im_q   <= shift_in;
-      end
-    end
-  end
+  // COMPONENTS
+  // I and Q run on their own valid copies, which keeps each enable to one component.
+  for (genvar c = 0; c < 2; c++) begin : g_component
+    word_t                value;
+    logic                 shift_valid_q;
+    word_t                shift_word_q;
+    shift_t               shift_q;
+    wide_t                right_shifted;
+    logic                 scaled_valid_q;
+    wide_t                scaled_q;
+    logic                 scaled_round_q;
+    logic  [SAMPLE_W-1:0] out_q;
 
-  // SHIFT
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      scaled_valid_q <= 1'b0;
-      scaled_q       <= '0;
-      scaled_round_q <= '0;
-    end else begin
-      scaled_valid_q <= shift_valid_q;
-      if (shift_valid_q) begin
-        for (int unsigned c = 0; c < 2; c++) begin
-          scaled_q[c]       <= scale(shift_word_q[c], (c == 1) ? shift_re_q : shift_im_q);
-          scaled_round_q[c] <= round_bit(shift_word_q[c], (c == 1) ? shift_re_q : shift_im_q);
+    assign value = (c == 1) ? in_word.re : in_word.im;
+
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        shift_valid_q <= 1'b0;
+        shift_word_q  <= '0;
+        shift_q       <= '0;
+      end else begin
+        shift_valid_q <= in_valid[c];
+        if (in_valid[c]) begin
+          shift_word_q <= value;
+          shift_q      <= shift_in;
         end
       end
     end
-  end
 
-  // ROUND AND SATURATE
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      out_q <= '0;
-    end else if (scaled_valid_q) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        out_q[c] <= saturate(scaled_q[c] + wide_t'(scaled_round_q[c]));
+    // SHIFT
+    // The right shift keeps one fraction bit, which is the rounding bit.
+    assign right_shifted = (wide_t'(shift_word_q) <<< 1) >>> shift_q.right_amount;
+
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        scaled_valid_q <= 1'b0;
+        scaled_q       <= '0;
+        scaled_round_q <= 1'b0;
+      end else begin
+        scaled_valid_q <= shift_valid_q;
+        if (shift_valid_q) begin
+          if (shift_q.left) begin
+            scaled_q       <= wide_t'(shift_word_q) <<< shift_q.left_amount;
+            scaled_round_q <= 1'b0;
+          end else begin
+            scaled_q       <= right_shifted >>> 1;
+            scaled_round_q <= right_shifted[0];
+          end
+        end
       end
     end
+
+    // ROUND AND SATURATE
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        out_q <= '0;
+      end else if (scaled_valid_q) begin
+        out_q <= saturate(scaled_q + wide_t'(scaled_round_q));
+      end
+    end
+
+    assign out_sample[c] = out_q;
   end
 
-  assign out_sample = out_q;
-
   // FUNCTIONS
-
-  function automatic wide_t scale(input word_t value, input shift_t shift);
-    if (shift.left) begin
-      return wide_t'(value) <<< shift.amount;
-    end
-    return wide_t'(value) >>> shift.amount;
-  endfunction
-
-  // Bit k - 1 of the word, the half LSB of a right shift by k
-  function automatic logic round_bit(input word_t value, input shift_t shift);
-    if (shift.left || (shift.amount == '0)) begin
-      return 1'b0;
-    end
-    return value[shift.amount-1'b1];
-  endfunction
 
   function automatic logic [SAMPLE_W-1:0] saturate(input wide_t value);
     if (value > wide_t'((1 << (SAMPLE_W - 1)) - 1)) begin

@@ -100,7 +100,7 @@ module ctg_rfft_engine
   sample_t         [               1:0][       1:0] masked_data_q;  // [sample][I = 1, Q = 0]
   logic            [               1:0][WINDOW_W:0] weight_q;
   product_t        [               1:0][       1:0] product_data_q;
-  ctg_fft_sample_t [               1:0]             core_data_q;
+  sample_t         [               1:0][       1:0] core_data_q;  // [sample][I = 1, Q = 0]
   logic            [ HINT_SEGMENTS-1:0][1:0][NUM_RX-1:0] hint_pick_q;  // [segment][half][lane]
   logic            [ HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment;
   logic            [ HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment_q;
@@ -345,62 +345,90 @@ module ctg_rfft_engine
   end
 
   // MASK AND WEIGHT
-  // Entries above unity act as unity, so a windowed sample never exceeds its input.
+  // Entries above unity act as unity, so a windowed sample never exceeds its input. Each
+  // sample loads on its own kept copy of the valid bit.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      masked_q      <= '0;
-      masked_data_q <= '0;
-      weight_q      <= '0;
+      masked_q <= '0;
     end else begin
       masked_q           <= issue_q[READ_LATENCY-1];
       masked_q.magnitude <= hint_magnitude_q;
-      if (issue_q[READ_LATENCY-1].valid) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          for (int unsigned c = 0; c < 2; c++) begin
-            masked_data_q[s][c] <= ((s == 0) ? issue_q[READ_LATENCY-1].keep_low
-                                             : issue_q[READ_LATENCY-1].keep_high)
-                ? sample_t'(buffer_engine_data[s][c]) : '0;
-          end
-          if (!issue_q[READ_LATENCY-1].window_en
-              || (window_engine_data[s] > WINDOW_W'(WINDOW_UNITY))) begin
-            weight_q[s] <= (WINDOW_W + 1)'(WINDOW_UNITY);
-          end else begin
-            weight_q[s] <= {1'b0, window_engine_data[s]};
-          end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_mask
+    logic mask_load_q;
+
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        mask_load_q <= 1'b0;
+      end else begin
+        mask_load_q <= issue_q[READ_LATENCY-2].valid;
+      end
+    end
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        masked_data_q[s] <= '0;
+        weight_q[s]      <= '0;
+      end else if (mask_load_q) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          masked_data_q[s][c] <= ((s == 0) ? issue_q[READ_LATENCY-1].keep_low
+                                           : issue_q[READ_LATENCY-1].keep_high)
+              ? sample_t'(buffer_engine_data[s][c]) : '0;
+        end
+        if (!issue_q[READ_LATENCY-1].window_en
+            || (window_engine_data[s] > WINDOW_W'(WINDOW_UNITY))) begin
+          weight_q[s] <= (WINDOW_W + 1)'(WINDOW_UNITY);
+        end else begin
+          weight_q[s] <= {1'b0, window_engine_data[s]};
         end
       end
     end
   end
 
-  // MULTIPLY
+  // MULTIPLY AND ROUND HALF UP TO 16 BITS
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      product_q      <= '0;
-      product_data_q <= '0;
+      product_q <= '0;
+      core_q    <= '0;
     end else begin
       product_q <= masked_q;
-      if (masked_q.valid) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          for (int unsigned c = 0; c < 2; c++) begin
-            product_data_q[s][c] <= product_t'(masked_data_q[s][c]) *
-                product_t'($signed({1'b0, weight_q[s]}));
-          end
-        end
-      end
+      core_q    <= product_q;
     end
   end
 
-  // ROUND HALF UP TO 16 BITS
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      core_q      <= '0;
-      core_data_q <= '0;
-    end else begin
-      core_q <= product_q;
-      if (product_q.valid) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          core_data_q[s].re <= round_weighted(product_data_q[s][1]);
-          core_data_q[s].im <= round_weighted(product_data_q[s][0]);
+  for (genvar s = 0; s < 2; s++) begin : g_sample
+    for (genvar c = 0; c < 2; c++) begin : g_component
+      logic product_load_q;
+      logic core_load_q;
+
+      (* keep *)
+      always_ff @(posedge core_clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          product_load_q <= 1'b0;
+          core_load_q    <= 1'b0;
+        end else begin
+          product_load_q <= issue_q[READ_LATENCY-1].valid;
+          core_load_q    <= masked_q.valid;
+        end
+      end
+
+      always_ff @(posedge core_clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          product_data_q[s][c] <= '0;
+        end else if (product_load_q) begin
+          product_data_q[s][c] <= product_t'(masked_data_q[s][c]) *
+              product_t'($signed({1'b0, weight_q[s]}));
+        end
+      end
+
+      always_ff @(posedge core_clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          core_data_q[s][c] <= '0;
+        end else if (core_load_q) begin
+          core_data_q[s][c] <= round_weighted(product_data_q[s][c]);
         end
       end
     end
@@ -410,7 +438,10 @@ module ctg_rfft_engine
   assign engine_core_first     = core_q.first;
   assign engine_core_log2_size = core_q.log2_size;
   assign engine_core_magnitude = core_q.magnitude;
-  assign engine_core_data      = core_data_q;
+  for (genvar s = 0; s < 2; s++) begin : g_core_data
+    assign engine_core_data[s].re = core_data_q[s][1];
+    assign engine_core_data[s].im = core_data_q[s][0];
+  end
 
   // The drop flag is used when the entry is taken, and the read flags before the core
   logic unused_fields;

@@ -100,8 +100,7 @@ module ctg_rfft_reorder
   logic          [              ROW_W-1:0]                            row_odd;
   logic          [                    3:0]                            read_bank_even;
   logic          [                    3:0]                            read_bank_odd;
-  logic          [                    1:0]                            bank_even_q    [READ_LATENCY];
-  logic          [                    1:0]                            bank_odd_q     [READ_LATENCY];
+  logic          [                    1:0][        3:0]               bank_pick_q;  // [slot] one-hot
   write_tag_t                                                         tag_in;
   write_tag_t                                                         tag_q          [PIPE_LATENCY];
   logic          [       PIPE_LATENCY-1:0]                            done_pending;
@@ -110,13 +109,12 @@ module ctg_rfft_reorder
   logic          [                    1:0][        1:0][SAMPLE_W-1:0] converted;
   ctg_rfft_job_t                                                      done_job_q;
 
-  ctg_fifo_sync #(
+  ctg_rfft_queue #(
       .WIDTH(JOB_W),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
       .clk      (core_clk),
       .rst_n    (core_rst_n),
-      .clear    (1'b0),
       .in_valid (engine_job_valid),
       .in_ready (job_engine_room),
       .in_data  (engine_job),
@@ -217,21 +215,14 @@ module ctg_rfft_reorder
       for (int unsigned i = 0; i < PIPE_LATENCY; i++) begin
         tag_q[i] <= '0;
       end
-      for (int unsigned i = 0; i < READ_LATENCY; i++) begin
-        bank_even_q[i] <= '0;
-        bank_odd_q[i]  <= '0;
-      end
+      bank_pick_q <= '0;
     end else begin
       tag_q[0] <= tag_in;
       for (int unsigned i = 1; i < PIPE_LATENCY; i++) begin
         tag_q[i] <= tag_q[i-1];
       end
-      bank_even_q[0] <= bank_index(read_bank_even);
-      bank_odd_q[0]  <= bank_index(read_bank_odd);
-      for (int unsigned i = 1; i < READ_LATENCY; i++) begin
-        bank_even_q[i] <= bank_even_q[i-1];
-        bank_odd_q[i]  <= bank_odd_q[i-1];
-      end
+      bank_pick_q[0] <= read_bank_even;
+      bank_pick_q[1] <= read_bank_odd;
     end
   end
 
@@ -239,19 +230,46 @@ module ctg_rfft_reorder
     assign done_pending[i] = tag_q[i].done;
   end
 
-  assign slot_data[0] = bank_data[bank_even_q[READ_LATENCY-1]];
-  assign slot_data[1] = bank_data[bank_odd_q[READ_LATENCY-1]];
-
+  // BANK SELECT
+  // The picks and the conversion's valid are kept as copies per slot and part of the entry
+  // (exponent and I, then Q), so none drives more than one part.
   for (genvar slot = 0; slot < 2; slot++) begin : g_convert
+    localparam int unsigned UPPER_W = ENTRY_W - WORD_W;  // exponent and I
+
     ctg_fft_word_t                 word;
     logic signed   [SUB_EXP_W-1:0] exponent;
+    logic          [          1:0] convert_valid_q;
+    logic          [          1:0][3:0] part_pick_q;  // [upper, lower part]
+
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      (* keep *)
+      always_ff @(posedge core_clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          part_pick_q[part]     <= '0;
+          convert_valid_q[part] <= 1'b0;
+        end else begin
+          part_pick_q[part]     <= bank_pick_q[slot];
+          convert_valid_q[part] <= tag_q[READ_LATENCY-2].valid;
+        end
+      end
+    end
+
+    always_comb begin
+      slot_data[slot] = '0;
+      for (int unsigned bank = 0; bank < 4; bank++) begin
+        slot_data[slot][ENTRY_W-1-:UPPER_W] = slot_data[slot][ENTRY_W-1-:UPPER_W]
+            | (bank_data[bank][ENTRY_W-1-:UPPER_W] & {UPPER_W{part_pick_q[1][bank]}});
+        slot_data[slot][WORD_W-1:0] = slot_data[slot][WORD_W-1:0]
+            | (bank_data[bank][WORD_W-1:0] & {WORD_W{part_pick_q[0][bank]}});
+      end
+    end
 
     assign {exponent, word} = slot_data[slot];
 
     ctg_rfft_convert u_convert (
         .core_clk         (core_clk),
         .core_rst_n       (core_rst_n),
-        .in_valid         (tag_q[READ_LATENCY-1].valid),
+        .in_valid         (convert_valid_q),
         .in_word          (word),
         .in_exponent      (exponent),
         .in_range_shift   (tag_q[READ_LATENCY-1].range_shift),
@@ -321,17 +339,6 @@ module ctg_rfft_reorder
     logic [COUNT_W-1:0] mask;
     mask = (COUNT_W'(1) << (log2_size - LOG2_SIZE_W'(2))) - 1'b1;
     return ROW_W'((bin >> 1) & mask);
-  endfunction
-
-  function automatic logic [1:0] bank_index(input logic [3:0] one_hot);
-    logic [1:0] index;
-    index = '0;
-    for (int unsigned i = 0; i < 4; i++) begin
-      if (one_hot[i]) begin
-        index = 2'(i);
-      end
-    end
-    return index;
   endfunction
 
 endmodule

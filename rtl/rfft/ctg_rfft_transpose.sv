@@ -171,13 +171,12 @@ module ctg_rfft_transpose
   end
 
   // CHIRPS READY FOR OUTPUT
-  ctg_fifo_sync #(
+  ctg_rfft_queue #(
       .WIDTH(JOB_W),
       .DEPTH(2)
   ) u_job_fifo (
       .clk      (core_clk),
       .rst_n    (core_rst_n),
-      .clear    (1'b0),
       .in_valid (reorder_done_valid),
       .in_ready (done_in_ready),
       .in_data  (reorder_done_job),

@@ -185,3 +185,18 @@ bind ctg_rfft ctg_rfft_checker u_rfft_checker (
     .lane_overwrite       (lane_overwrite),
     .bin_overflow         (bin_overflow)
 );
+
+bind ctg_rfft_queue ctg_fifo_sync_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_queue_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (1'b0),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .level    (level)
+);
