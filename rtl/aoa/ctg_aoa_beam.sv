@@ -400,6 +400,11 @@ module ctg_aoa_beam
   assign table_rvalid = table_pipe_q[2];
   assign table_rdata  = table_word_q;
 
-  assign beam_idle = !running_q && (meta_q == '0);
+  always_comb begin
+    beam_idle = !running_q;
+    for (int s = 1; s <= STAGES; s++) begin
+      if (meta_q[s].valid) beam_idle = 1'b0;
+    end
+  end
 
 endmodule

@@ -405,6 +405,11 @@ module ctg_aoa_correct
   assign table_rvalid = table_cal_pipe_q[2] || table_step_read_q;
   assign table_rdata = table_cal_pipe_q[2] ? table_cal_q : AOA_WORD_W'(table_step_q);
 
-  assign correct_idle = (meta_q == '0);
+  always_comb begin
+    correct_idle = 1'b1;
+    for (int s = 1; s <= STAGES; s++) begin
+      if (meta_q[s].valid) correct_idle = 1'b0;
+    end
+  end
 
 endmodule

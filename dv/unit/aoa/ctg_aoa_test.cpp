@@ -330,6 +330,8 @@ void Bench::tables() {
 
 // One AOA phase. Returns false when the phase did not end as expected.
 bool Bench::frame(bool enable, int& cycles) {
+  top_->eval();
+  if (!top_->aoa_seq_idle) fail("not idle before the start");
   top_->cfg_aoa_enable = enable;
   top_->list_count = int(rows_.size());
   top_->seq_aoa_start = 1;
@@ -355,6 +357,11 @@ bool Bench::frame(bool enable, int& cycles) {
       }
       cycles = int(elapsed);
       if (!enable && elapsed != 0) fail("start with ENABLE clear not answered in the next cycle");
+      for (int k = 0; k < 4 && !top_->aoa_seq_idle; ++k) {
+        cycle();
+        top_->eval();
+      }
+      if (!top_->aoa_seq_idle) fail("not idle after done");
       return true;
     }
     if (!aborted && !top_->aoa_seq_busy && enable) fail("busy low inside the phase");
