@@ -741,7 +741,7 @@ Frame *f* uses cube buffer A when *f* is even and B when it is odd. If that buff
 * record (*p*, *t*, *k*) is written at MANT + ((*p* S + *t*) Nc + *k*) 64 as one INCR burst of two 32-byte beats (``awsize`` 5, ``awlen`` 1, all strobes set);
 * its exponent byte is written at EXP + (*p* S + *t*) Nc + *k* as one single-beat write (``awsize`` 0, ``awlen`` 0) whose data byte sits on byte lane *a* mod 32 and whose only strobe bit is bit *a* mod 32, *a* being the byte address.
 
-The order of these writes is free. A buffer is held from its frame's start until the frame is done or, with BACKEND.ENABLE set in the frame's generation, until its back end ends, and then, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 32 KB rides out a 20 us stall of the write channels once per chirp at the default sizes.
+The order of these writes is free. A buffer is held from its frame's start until the frame is done or, with BACKEND.ENABLE set in the frame's generation, until its back end ends, and then, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 64 KB rides out a 20 us stall of the write channels once per chirp at the default sizes, also when the stall falls at a random point of each chirp period.
 
 Back end (full build)
 ---------------------

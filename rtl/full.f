@@ -9,6 +9,7 @@ rtl/rfft/ctg_rfft_pkg.sv
 rtl/cube/ctg_cube_pkg.sv
 rtl/dfft/ctg_dfft_pkg.sv
 rtl/cfar/ctg_cfar_pkg.sv
+rtl/aoa/ctg_aoa_pkg.sv
 rtl/common/ctg_ram_sp_macro.sv
 rtl/common/ctg_ram_1r1w_macro.sv
 rtl/common/ctg_ram_sp.sv
@@ -57,6 +58,10 @@ rtl/bfp/ctg_bfp_decoder.sv
 rtl/bfp/ctg_bfp.sv
 rtl/cube/ctg_cube_fe_in.sv
 rtl/cube/ctg_cube_issue.sv
+rtl/cube/ctg_cube_queue.sv
+rtl/cube/ctg_cube_wb_in.sv
+rtl/cube/ctg_cube_read.sv
+rtl/cube/ctg_cube_write_arb.sv
 rtl/cube/ctg_cube.sv
 rtl/seq/ctg_seq_axil.sv
 rtl/seq/ctg_seq_regmap.sv
@@ -67,6 +72,7 @@ rtl/seq/ctg_seq_events.sv
 rtl/seq/ctg_seq_frames.sv
 rtl/seq/ctg_seq_table.sv
 rtl/seq/ctg_seq_cube.sv
+rtl/seq/ctg_seq_backend.sv
 rtl/seq/ctg_seq.sv
 rtl/dfft/ctg_dfft_fetch.sv
 rtl/dfft/ctg_dfft_ring.sv
@@ -85,5 +91,10 @@ rtl/cfar/ctg_cfar_peak.sv
 rtl/cfar/ctg_cfar_list.sv
 rtl/cfar/ctg_cfar.sv
 rtl/out/ctg_out_list.sv
+rtl/aoa/ctg_aoa_fetch.sv
+rtl/aoa/ctg_aoa_correct.sv
+rtl/aoa/ctg_aoa_beam.sv
+rtl/aoa/ctg_aoa_peak.sv
+rtl/aoa/ctg_aoa.sv
 rtl/top/ctg_rsp_front.sv
 rtl/top/ctg_rsp_full.sv

@@ -64,6 +64,7 @@ rtl/seq/ctg_seq_events.sv
 rtl/seq/ctg_seq_frames.sv
 rtl/seq/ctg_seq_table.sv
 rtl/seq/ctg_seq_cube.sv
+rtl/seq/ctg_seq_backend.sv
 rtl/seq/ctg_seq.sv
 rtl/top/ctg_rsp_front.sv
 rtl/top/ctg_rsp_head.sv

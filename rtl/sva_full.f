@@ -21,3 +21,5 @@ rtl/sva/ctg_cfar_sorter_checker.sv
 rtl/sva/ctg_cfar_bind.sv
 rtl/sva/ctg_out_list_checker.sv
 rtl/sva/ctg_out_list_bind.sv
+rtl/sva/ctg_aoa_checker.sv
+rtl/sva/ctg_aoa_bind.sv

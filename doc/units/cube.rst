@@ -1,12 +1,12 @@
 ctg_cube
 ========
 
-ctg_cube is the memory port of the full build. It takes the compressed records of the front end, holds them in a 32 KB write buffer and writes them to the range cube through a 256-bit AXI4 master with 40-bit addresses. This release carries the front-end write path. The read channels are present on the port and held idle, and the Doppler write-back and detection-list clients will join the same write channels later. Everything runs on ``core_clk``.
+ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit addresses. It takes the compressed records of the front end into a 64 KB write buffer and writes them to the range cube. In the back end it reads cube segments for the Doppler unit, writes its Doppler records back in place, and forwards the bursts of the detection-list writer. Everything runs on ``core_clk``.
 
 Ports
 -----
 
-Pulses and levels toward ctg_seq come from flops, and the AXI payload comes from the output register of a two-entry channel queue. The handshake outputs are small functions of flops, except that ``bfp_cube_record_ready`` also follows ``seq_fe_flush`` and ``seq_fe_abort`` in the same cycle. Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that ``bfp_cube_record_ready`` also follows ``seq_fe_flush`` and ``seq_fe_abort``, and the back-end request readies follow ``seq_be_abort``, in the same cycle. Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -31,10 +31,18 @@ Pulses and levels toward ctg_seq come from flops, and the AXI payload comes from
      - in
      - ``ctg_cube_cfg_t`` [2]
      - configuration latched for buffer A (index 0) and B (1). Buffer *b* uses ``num_slots``, ``log2_chirps``, ``mant_base[b]`` and ``exp_base[b]`` of entry *b*. It must stay stable until the buffer's frame is done.
-   * - ``seq_cube_drop``, ``seq_cube_drop_frame``
+   * - ``seq_cube_drop``, ``seq_cube_drop_frame``, ``seq_cube_drop_gen``
      - in
-     - 1 pulse, 32
-     - the frame of that number is dropped. The pulse must come before the frame's first chirp status.
+     - 1 pulse, 32, 8
+     - the frame of that number and generation is dropped. The pulse must come before the frame's first chirp status.
+   * - ``seq_cube_committed``
+     - in
+     - 8
+     - GENERATION.COMMITTED, used to retire dropped-frame entries
+   * - ``seq_be_abort``
+     - in
+     - 1
+     - abort of a back-end phase: no new read or write-back burst is started
    * - ``cube_seq_chirp_done``
      - out
      - 1 pulse
@@ -58,11 +66,19 @@ Pulses and levels toward ctg_seq come from flops, and the AXI payload comes from
    * - ``cube_seq_write_idle``
      - out
      - 4
-     - bit *c*: client *c* has no write burst issued without its response, and for the front end (bit 0) nothing queued inside ctg_cube either
+     - bit *c*: client *c* has nothing queued inside ctg_cube and no burst without its response. Bit 0 is registered. Bits 1 and 2 are formed from flops without a further register, so each is low from the cycle after the client's first transfer is taken.
+   * - ``cube_seq_read_idle``
+     - out
+     - 1
+     - no read request is held and no read burst is outstanding, formed from flops
+   * - ``cube_seq_read_error``, ``cube_seq_read_error_client``, ``cube_seq_read_error_resp``
+     - out
+     - 1 pulse, ``ctg_client_e``, ``ctg_axi_resp_e``
+     - a read beat was SLVERR or DECERR. The client is the Doppler fetch (1) in this release.
    * - ``cube_seq_axi_error``
      - out
      - 1 pulse
-     - a write response was SLVERR or DECERR
+     - a write response was SLVERR or DECERR, of any client
    * - ``cube_seq_axi_error_client``, ``cube_seq_axi_error_resp``
      - out
      - ``ctg_client_e``, ``ctg_axi_resp_e``
@@ -96,6 +112,34 @@ Pulses and levels toward ctg_seq come from flops, and the AXI payload comes from
      - ``ctg_record_t``
      - R / 2 records per chirp with pair numbers 0 upwards, ``last`` on the final one
 
+.. list-table:: Back-end clients
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``dfft_cube_rd_req_valid``, ``dfft_cube_rd_req_ready``, ``dfft_cube_rd_req``
+     - in, out, in
+     - ``ctg_cube_rd_req_t``
+     - read request by cube indices, taken one per cycle when the request pipeline moves
+   * - ``cube_dfft_rd_beat_valid``, ``cube_dfft_rd_beat``
+     - out
+     - ``ctg_cube_rd_beat_t``
+     - read beats in request order, one cycle after RVALID, ``last`` on the last beat of a request, data zero on an error beat
+   * - ``dfft_cube_wb_valid``, ``dfft_cube_wb_ready``, ``dfft_cube_wb``
+     - in, out, in
+     - ``ctg_cube_wb_t``
+     - Doppler record (p, t, d) and its exponent byte
+   * - ``out_cube_list_aw_valid``, ``out_cube_list_aw_ready``, ``out_cube_list_aw``
+     - in, out, in
+     - ``ctg_cube_list_aw_t``
+     - list burst address and length, at most eight beats, never across 4 KB
+   * - ``out_cube_list_w_valid``, ``out_cube_list_w_ready``, ``out_cube_list_w``
+     - in, out, in
+     - ``ctg_cube_list_w_t``
+     - list burst beats, all strobes set
+
 .. list-table:: AXI4 master
    :header-rows: 1
 
@@ -106,7 +150,7 @@ Pulses and levels toward ctg_seq come from flops, and the AXI payload comes from
    * - ``m_axi_aw*``
      - 
      - as in the interface specification
-     - ``awid`` is the client, 0 for the front end. ``awburst`` INCR, ``awcache`` 0011, ``awlock``, ``awprot`` and ``awqos`` 0.
+     - ``awid`` is the client (0 front end, 1 Doppler write-back, 2 list). ``awburst`` INCR, ``awcache`` 0011, ``awlock``, ``awprot`` and ``awqos`` 0.
    * - ``m_axi_w*``
      - 
      - 256, 32, 1
@@ -118,47 +162,71 @@ Pulses and levels toward ctg_seq come from flops, and the AXI payload comes from
    * - ``m_axi_ar*``
      - 
      - as in the interface specification
-     - ``arvalid`` held low, the other read address fields constant
+     - ``arid`` 0, ``arsize`` 5, ``arlen`` 0 to 7, INCR
    * - ``m_axi_r*``
      - 
      - 4, 256, 2
-     - ``rready`` high from the first cycle after reset, data ignored
+     - ``rready`` high from the first cycle after reset
 
 Operation
 ---------
 
 A chirp status is taken only when no chirp is open. It fixes the buffer *b* (bit 0 of the frame number), the start index t Nc + k and the step S Nc of that chirp, both formed with shifts because Nc is a power of two. Each record takes the current index and adds the step, so record *p* gets (p S + t) Nc + k without a multiplier. The record, its exponent byte, the 21-bit index, the buffer bit and a frame-last mark (last record of the last chirp of a frame) go into the write buffer as one 543-bit entry. The chirp is reported done in the cycle after its last record enters the buffer.
 
-The write buffer is a first-word-fall-through FIFO of 512 entries on a one-read one-write RAM, so it holds two default chirps of records (32 KB of mantissas) with their exponents. The issue stage pops one entry at a time, adds the index to the plane bases (index times 64 for the mantissa plane) and produces, in this order:
+The write buffer is a first-word-fall-through FIFO of 1,024 entries on a one-read one-write RAM, so it holds four default chirps of records (64 KB of mantissas) with their exponents. The depth is set by the random stall case below. The issue stage pops one entry at a time, adds the index to the plane bases (index times 64 for the mantissa plane) and produces, in this order:
 
 * the record burst: address MANT + 64 index, ``awlen`` 1, ``awsize`` 5, two beats with every strobe set, record bytes 0 to 31 first;
 * the exponent write: address EXP + index, ``awlen`` 0, ``awsize`` 0, one beat with the exponent byte on every lane and only strobe EXP[4:0] set.
 
-Address and data leave through separate two-entry queues, so a record costs three data cycles and the address channel runs ahead. With no backpressure the buffer drains one record every three cycles.
+Address and data leave through separate four-entry flop queues toward the write arbiter, so a record costs three data cycles and the address channel runs ahead. With no backpressure the buffer drains one record every three cycles (measured 3.02 cycles per record in the drain test). The queues hand over their head in the cycle after a push. A RAM-based queue with a read stage there cost two data cycles per record and halved the drain rate.
 
 Responses
 ~~~~~~~~~
 
-The front end writes with one ID, so its responses return in issue order. A tag queue of 32 entries keeps the buffer bit and the frame-last mark of each front-end burst, and a burst is offered on the address channel only while the tag queue has room. At most 32 front-end bursts are therefore outstanding. The frame-last mark sits on the exponent write of the frame's last record, which is the last front-end burst of the frame, so ``cube_seq_frame_done`` follows its response. An error response is reported with its client and response, and for the front end with the buffer from the tag. The write still counts as returned.
+The front end writes with one ID, so its responses return in issue order. A tag queue of 64 entries keeps the buffer bit and the frame-last mark of each front-end burst, and a front-end burst is granted only while the tag queue has room. At most 64 front-end bursts are therefore outstanding. The frame-last mark sits on the exponent write of the frame's last record, which is the last front-end burst of the frame, so ``cube_seq_frame_done`` follows its response. An error response is reported with its client and response, and for the front end with the buffer from the tag. The write still counts as returned.
 
-Each client has an 8-bit count of bursts accepted on the address channel and not yet answered, indexed by ID. ``cube_seq_write_idle`` is formed from these counts. Only the front end issues writes in this release, so bits 1 to 3 stay high.
+Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back and the list may each hold 32 bursts open. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
+
+Write arbiter
+~~~~~~~~~~~~~
+
+Three clients share the write channels: the front end (ID 0), the Doppler write-back (ID 1) and the detection list (ID 2). The arbiter grants one burst per cycle at most, with fixed priority front end, write-back, list, and only while the address register is free or being taken. A grant moves the burst into the AWVALID register and puts its client into a four-entry order queue, and the data beats are then taken from the head client's data queue until WLAST. Beats therefore follow address order and bursts never interleave. Because the order entry is made at the grant, the data of a burst is offered whether or not its address has been taken, so a slave that waits for WVALID before AWREADY cannot lock the port.
+
+Write-back records take the same shapes as front-end records. An intake of two stages forms the index ((p S + t) Nc + d), the product p S in the first stage and the shifts and adds in the second, and a second instance of the issue stage makes the record burst and the strobed exponent beat into the write-back queues. The list writer's address and data go into queues of their own, and its beats get every strobe. The writer must not hold an address back until its data is taken.
+
+Read path
+~~~~~~~~~
+
+A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue to their last beat, and a 16-entry queue marks the last burst of each request. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. Only the Doppler fetch reads in this release. The angle fetch will share the path, since the two never run in the same phase.
 
 Dropped frames
 ~~~~~~~~~~~~~~
 
-We keep one dropped-frame entry per buffer parity, because the next frame can be dropped while records of the previous one are still arriving. A chirp whose frame matches the entry of its parity is taken and its records are accepted and thrown away, and the chirp is still reported with ``cube_seq_chirp_done``. The entry is forgotten when a chirp of a later frame of that parity arrives. Nothing of a dropped frame is written and it gets no ``cube_seq_frame_done``.
+We keep one dropped-frame entry per buffer parity, because the next frame can be dropped while records of the previous one are still arriving. A chirp whose frame number and generation match the entry of its parity is taken and its records are accepted and thrown away, and the chirp is still reported with ``cube_seq_chirp_done``. Nothing of a dropped frame is written and it gets no ``cube_seq_frame_done``.
+
+Frame numbers restart from 0 after an ADC-domain reset, but the engine then holds no configuration and needs an APPLY, so every frame of the new run carries a newer generation than a dropped frame of the old run. The generation alone could wrap after 256 commits, so an entry is also retired once GENERATION.COMMITTED is newer than its generation: that commit completed only after every chirp of older generations had left the front end, so no chirp can match the entry any more. An entry is also retired when a chirp of another frame of its parity arrives.
 
 Abort and resets
 ~~~~~~~~~~~~~~~~
 
-While ``seq_fe_flush`` and ``seq_fe_abort`` are both high, records are accepted and discarded, the open chirp is reported with ``cube_seq_chirp_drop`` at its last record, and the write buffer is cleared. The record in the issue stage is completed, both its bursts and all three data beats, so no address is left without its data. Up to four bursts can therefore still appear after the abort begins. The unit then waits for every outstanding response and raises ``cube_seq_idle``. A flush without the abort (an ADC-domain reset) changes nothing here, because complete chirps must still be written.
+While ``seq_fe_flush`` and ``seq_fe_abort`` are both high, front-end records are accepted and discarded, the open chirp is reported with ``cube_seq_chirp_drop`` at its last record, and the write buffer is cleared. The record in the issue stage is completed, both its bursts and all three data beats, so no address is left without its data. Up to four bursts can therefore still appear after the abort begins. The unit then waits for every outstanding response and raises ``cube_seq_idle``. A flush without the abort (an ADC-domain reset) changes nothing here, because complete chirps must still be written.
+
+While ``seq_be_abort`` is high the read pipeline and the splitter are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the ARVALID register stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
 
 A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_n`` is low and in the first cycle after release, and the chirp and record readies and ``bready`` stay low for that cycle too. Writes in flight are lost with the interconnect, which shares the reset.
 
 Timing
 ~~~~~~
 
-No stage holds more than one add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. The write buffer output is registered in the FIFO before the issue stage uses it.
+No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it.
+
+Write stalls
+~~~~~~~~~~~~
+
+At the default sizes a chirp period is 9,408 core cycles and a chirp makes 256 records, which need 768 data cycles. A 20 us stall takes 7,680 cycles of each period. With the stall at a random point of each period, neighbouring stalls can join into one of up to about 40 us, and joins can chain over several periods. A queue model of this case (``make -C dv/unit/cube stall-model``: records every 16 cycles from the start of each period, one record drained every three unstalled cycles) over 5,000 default frames gave a backlog above 512 records in every frame, most often 768 to 831, above 1,024 in 4 frames and at most 1,224. The old buffer of 512 entries could not ride this out. With 1,024 entries the buffer covers all but the rarest frames, and the range FFT's transpose halves, which hold about two more chirps before a chirp buffer overruns, cover the rest of the modelled cases. A longer joined stall can still back-pressure the range FFT.
+
+The unit test ``default_stall_random`` draws a new stall point in every period and requires that the record source never waits. It passed on 8 of 8 seeds with the 1,024-entry buffer and four-entry queues. With the earlier two-stage RAM queues (drain one record per six cycles) two of four seeds waited up to 4,417 cycles.
+
 
 Verification
 ------------
@@ -186,11 +254,26 @@ Verification
    * - default_stall, default_stall_late
      - 12, 64, 512
      - one default frame at a 9,408-cycle chirp period with records every 16 cycles and a 7,680-cycle (20 us) stall of both write channels once per chirp, starting 0 or 5,000 cycles into the period. The record source must never wait.
+   * - default_stall_random
+     - 12, 64, 512
+     - as default_stall with a new random stall point in every period, so stalls can join
+   * - read
+     - 3, 64, 128
+     - 120 read requests of 1 to 512 beats on both planes and buffers, read latency 20 to 119 cycles, ready at 70 %, about 5 % of bursts with one SLVERR or DECERR beat. Every beat's address (from its data), ``last`` flag, error flag and zeroed data is checked, and every burst's length, alignment and 4 KB boundary.
+   * - read_abort
+     - 3, 64, 128
+     - abort with at least eight reads outstanding. No new burst may start under it, every outstanding read must drain, and a second batch of requests is then read exactly. List bursts run alongside.
+   * - clients
+     - 3, 64, 128
+     - 300 write-back records, 60 list bursts of one to eight beats and 20 reads at once, ready at 70 %. Every byte must be written once with its value.
+   * - drain
+     - 3, 32, 64
+     - records back to back with the port always ready: the write rate (not part of the CI set)
 
-All six passed in the last run. Frames cut by the abort or the reset are checked for at-most-once writes only.
+The checker also asserts the read burst shape, at most 16 reads outstanding, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The front end and the back-end clients are not run at the same time in this bench, so the priority between them is checked by the assertion only where the clients test makes them meet (write-back against list).
 
 Open points
 -----------
 
-* A dropped-frame entry is matched by frame number. Frame numbers restart from 0 after an ADC-domain reset, so a dropped frame whose chirps are all gone before the reset could, in principle, match a new frame of the same number if no chirp of another frame of that parity came in between. A per-frame start notice from ctg_seq (frame number and drop flag for every frame) would remove this.
-* With the stall placed at a random point of each chirp period instead of a fixed one, two stalls can nearly abut into 40 us. In that case the write buffer fills and the record source waited up to 7,859 cycles in one trial. The tests use a fixed offset per run.
+* A stall pattern that joins more than about five stalls in a row (over 40 us of continuous stall) can still fill the buffer and back-pressure the range FFT. The requirement names one 20 us stall per chirp, and no figure is given for chains.
+* The angle fetch (read client 3) is not built, and its read requests will need a second request port.

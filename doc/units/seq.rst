@@ -278,7 +278,7 @@ The request flop is set in the cycle after busy was seen low. An owner must ther
    * - ``cube_seq_write_idle``
      - in
      - 4
-     - bit *c*: client *c* has no write response outstanding
+     - bit *c*: client *c* has nothing queued in ctg_cube and no write response outstanding. The front end's bit counts for the abort and the flush, the write-back's for the end of DOPPLER and the list's for the back-end abort.
    * - ``cube_seq_axi_error``
      - in
      - 1, pulse
@@ -295,10 +295,26 @@ The request flop is set in the cycle after busy was seen low. An owner must ther
      - out
      - ``ctg_cube_cfg_t`` [2]
      - configuration latched for buffer A (index 0) and B (1) when the buffer was given to its frame, stable while the buffer is written
-   * - ``seq_cube_drop``, ``seq_cube_drop_frame``
+   * - ``seq_cube_drop``, ``seq_cube_drop_frame``, ``seq_cube_drop_gen``
      - out
-     - 1 pulse, 32
-     - the frame of that number is dropped. ctg_cube discards its chirps and reports each with ``cube_seq_chirp_drop``.
+     - 1 pulse, 32, 8
+     - the frame of that number and generation is dropped. ctg_cube discards its chirps.
+   * - ``seq_cube_committed``
+     - out
+     - 8
+     - GENERATION.COMMITTED, which retires dropped-frame entries in ctg_cube
+   * - ``tmg_ifm_desc_take``, ``tmg_ifm_desc``, ``adc_ifm_beat_last``
+     - in
+     - 1, ``ctg_desc_t``, 1
+     - taps of the channels into ctg_ifm, for the last-beat stamp of LATENCY_CYCLES
+   * - ``seq_be``
+     - out
+     - ``ctg_seq_be_out_t``
+     - back-end configuration and frame facts, the start pulses, ``seq_be_abort`` and the table requests of tables 2 to 7, unpacked by name in the full top
+   * - ``be_seq``
+     - in
+     - ``ctg_seq_be_in_t``
+     - done, idle and busy levels of the back-end units, CFAR's count and overwrites, their table answers, and ``cube_seq_read_idle`` and the read-error report of ctg_cube
 
 Submodules
 ----------
@@ -326,6 +342,8 @@ Submodules
      - frame slots, FRAME_STATUS and the other frame reports, ACQ_CYCLES, drops
    * - ``ctg_seq_cube``
      - cube buffer hold and the configuration latched per buffer (full build only)
+   * - ``ctg_seq_backend``
+     - back-end queue, phases, BAD flag, phase cycles, latency, list reports (full build only)
    * - ``ctg_seq_events``
      - IRQ_STATUS, IRQ_ENABLE, ERR_STATUS, ERR_COUNT, AXI_ERR_INFO, ``irq``
    * - ``ctg_seq_table``
@@ -372,7 +390,22 @@ One frame ends per cycle, done first. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and
 Cube buffers
 ------------
 
-Frame *f* gets buffer *f* mod 2 at its start unless the buffer is held. The buffer is then writing until the frame ends. A done frame keeps its buffer while CTRL.CUBE_HOLD is set, until CUBE_RELEASE. Clearing CUBE_HOLD releases every kept buffer. An aborted frame releases its buffer. The cube part of the frame's bank is latched into ``seq_cube_buffer`` for that buffer at the start.
+Frame *f* gets buffer *f* mod 2 at its start unless the buffer is held. The buffer is then writing until the frame ends. A done frame keeps its buffer while CTRL.CUBE_HOLD is set, until CUBE_RELEASE. Clearing CUBE_HOLD releases every kept buffer. An aborted frame releases its buffer. The cube part and the back-end part of the frame's bank are latched for that buffer at the start, the back-end part with the list base of that buffer.
+
+A buffer is held while it is writing, kept for software (``kept_q``) or held by the back end. With BACKEND.ENABLE set in the latched part, a done frame is queued instead of kept, and software's hold starts when its back end ends or is discarded. CUBE_RELEASE and CUBE_HOLD act on the software hold only.
+
+Back end
+--------
+
+A frame that ends as done, with BACKEND.ENABLE set in its buffer's latched part, is queued in the cycle of its end. The queue has one entry per buffer and an order bit, so frames are taken in the order they were done. The entry keeps the frame facts of ``ctg_be_frame_t`` (BAD from its front-end writes) and the last-beat stamp of its buffer. A frame that becomes done during an abort is not queued and its buffer is released as at the end of a back end.
+
+The back end takes the older entry when it is idle, no abort is in progress and CTRL.BACKEND_PAUSE is clear. It latches the buffer's back-end part into ``seq_be.cfg`` and the facts into ``seq_be.frame``, and pulses ``seq_dfft_start`` and ``seq_cfar_start`` together in the first cycle of DOPPLER. DOPPLER ends once ``dfft_seq_done`` and ``cfar_seq_done`` have both been seen and the write-back bit of ``cube_seq_write_idle`` is high. The write-back bit is read from the cycle after the done pulse arrives, because ctg_dfft may report done in the cycle its last record is taken. AOA starts with ``seq_aoa_start`` and ends with ``aoa_seq_done``. LIST starts with ``seq_out_start`` and ends with ``out_seq_done``. The inputs are registered, so each phase lasts at least two cycles.
+
+``seq_be.frame.bad`` is set in the cycle after ctg_cube reports a write error of client 1 or 2 or a read error, taken from the unregistered report, while any phase runs. CFAR's count and overwrites are taken with its done pulse. At the end of LIST the report registers take DOPPLER_CYCLES, AOA_CYCLES, LIST_CYCLES (each counted from the entry into the phase), LATENCY_CYCLES, LIST_FRAME, LIST_COUNT and LIST_OVERWRITES, and one cycle later DETECTIONS is raised, with LIST_OVERFLOW when the overwrites are not zero. The buffer is then released, or kept while CUBE_HOLD is set.
+
+LATENCY_CYCLES is the core cycle count at DETECTIONS minus the stamp of the frame's last beat. The stamp is taken when a chirp's last beat leaves the ADC crossing FIFO and the descriptor taken with that chirp's first beat was the last of its frame, one stamp per buffer parity.
+
+ABORT raises ``seq_be_abort`` for the whole abort. Queued frames are discarded at once. The frame in progress is discarded once every back-end unit, the read path and the write-back and list clients of ctg_cube have been idle for three cycles, and the abort ends only after that. No DETECTIONS is raised and the report registers keep their values. Tables 2 and 3 are refused from the cycle DOPPLER is decided until it ends, and tables 4 to 7 from the cycle AOA is decided until it ends, in addition to the owners' busy levels.
 
 Events
 ------
@@ -393,13 +426,15 @@ Events
    * - FRAME_ABORTED
      - a frame that ends as aborted
    * - AXI_ERROR
-     - ``cube_seq_axi_error`` (full), which also marks the frame of ``cube_seq_axi_error_buffer`` BAD when the client is the front end
+     - ``cube_seq_axi_error`` and the read-error report of ctg_cube (full), two in one cycle count two. A front-end error marks the frame of ``cube_seq_axi_error_buffer`` BAD, and any other marks the frame in the back end.
+   * - LIST_OVERFLOW
+     - a list written with a non-zero overwrite count (full), with DETECTIONS
    * - CONFIG_REFUSED
      - a refused APPLY and a refused table access, two in one cycle count two
    * - SYNC_TIMEOUT
      - ``tmg_seq_event.sync_timeout``
 
-AXI_ERR_INFO is written by an AXI error that finds AXI_ERROR clear or being cleared in the same cycle.
+AXI_ERR_INFO is written by an AXI error that finds AXI_ERROR clear or being cleared in the same cycle. A write error and a read error of one cycle record the write error.
 
 What other units must do
 ------------------------

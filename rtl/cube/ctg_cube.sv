@@ -1,4 +1,4 @@
-// Range-cube memory port of the full build, a 256-bit AXI4 master with a write buffer.
+// Cube memory port of the full build, a 256-bit AXI4 master for the range cube and the back end.
 module ctg_cube
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
@@ -11,6 +11,9 @@ module ctg_cube
     input  ctg_cube_cfg_t [            1:0] seq_cube_buffer,
     input  logic                            seq_cube_drop,
     input  logic          [    FRAME_W-1:0] seq_cube_drop_frame,
+    input  logic          [      GEN_W-1:0] seq_cube_drop_gen,
+    input  logic          [      GEN_W-1:0] seq_cube_committed,
+    input  logic                            seq_be_abort,
     output logic                            cube_seq_chirp_done,
     output logic                            cube_seq_chirp_drop,
     output ctg_chirp_t                      cube_seq_chirp,
@@ -22,6 +25,10 @@ module ctg_cube
     output ctg_client_e                     cube_seq_axi_error_client,
     output ctg_axi_resp_e                   cube_seq_axi_error_resp,
     output logic                            cube_seq_axi_error_buffer,
+    output logic                            cube_seq_read_idle,
+    output logic                            cube_seq_axi_read_error,
+    output ctg_client_e                     cube_seq_axi_read_error_client,
+    output ctg_axi_resp_e                   cube_seq_axi_read_error_resp,
     // FRONT-END RECORDS
     input  logic                            bfp_cube_chirp_valid,
     output logic                            bfp_cube_chirp_ready,
@@ -29,6 +36,26 @@ module ctg_cube
     input  logic                            bfp_cube_record_valid,
     output logic                            bfp_cube_record_ready,
     input  ctg_record_t                     bfp_cube_record,
+    // BACK-END CLIENTS
+    input  logic                            dfft_cube_rd_req_valid,
+    output logic                            dfft_cube_rd_req_ready,
+    input  ctg_cube_rd_req_t                dfft_cube_rd_req,
+    output logic                            cube_dfft_rd_beat_valid,
+    output ctg_cube_rd_beat_t               cube_dfft_rd_beat,
+    input  logic                            aoa_cube_rd_req_valid,
+    output logic                            aoa_cube_rd_req_ready,
+    input  ctg_cube_rd_req_t                aoa_cube_rd_req,
+    output logic                            cube_aoa_rd_beat_valid,
+    output ctg_cube_rd_beat_t               cube_aoa_rd_beat,
+    input  logic                            dfft_cube_wb_valid,
+    output logic                            dfft_cube_wb_ready,
+    input  ctg_cube_wb_t                    dfft_cube_wb,
+    input  logic                            out_cube_list_aw_valid,
+    output logic                            out_cube_list_aw_ready,
+    input  ctg_cube_list_aw_t               out_cube_list_aw,
+    input  logic                            out_cube_list_w_valid,
+    output logic                            out_cube_list_w_ready,
+    input  ctg_cube_list_w_t                out_cube_list_w,
     // AXI4 MASTER
     output logic          [   AXI_ID_W-1:0] m_axi_awid,
     output logic          [ AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -60,15 +87,12 @@ module ctg_cube
     output logic          [            2:0] m_axi_arprot,
     output logic          [            3:0] m_axi_arqos,
     output logic                            m_axi_arvalid,
-    // The read channels carry no traffic in this release.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                            m_axi_arready,
     input  logic          [   AXI_ID_W-1:0] m_axi_rid,
     input  logic          [ AXI_DATA_W-1:0] m_axi_rdata,
     input  logic          [            1:0] m_axi_rresp,
     input  logic                            m_axi_rlast,
     input  logic                            m_axi_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            m_axi_rready
 );
 
@@ -77,7 +101,7 @@ module ctg_cube
   localparam int unsigned W_W = $bits(ctg_cube_w_t);
   localparam int unsigned TAG_W = $bits(ctg_cube_tag_t);
   localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_RECORDS + 1);
-  localparam int unsigned CHANNEL_DEPTH = 2;
+  localparam int unsigned CHANNEL_DEPTH = 4;
   localparam int unsigned CHANNEL_LEVEL_W = $clog2(CHANNEL_DEPTH + 1);
   localparam int unsigned TAG_LEVEL_W = $clog2(OUTSTANDING_MAX + 1);
 
@@ -108,6 +132,8 @@ module ctg_cube
   ctg_cube_w_t                                              w_out_entry;
   logic            [CHANNEL_LEVEL_W-1:0]                    w_level;
   logic                                                     tag_push_ready;
+  logic                                                     list_aw_ready;
+  logic                                                     list_w_ready;
   logic                                                     tag_out_valid;
   ctg_cube_tag_t                                            tag_out;
   logic            [    TAG_LEVEL_W-1:0]                    tag_level;
@@ -125,7 +151,48 @@ module ctg_cube
   ctg_axi_resp_e                                            axi_error_resp_q;
   logic                                                     axi_error_buffer_q;
   logic                                                     idle_q;
-  logic            [    NUM_CLIENTS-1:0]                    write_idle_q;
+  logic                                                     fe_write_idle_q;
+
+  localparam int unsigned ARB_CLIENTS = 3;
+  localparam int unsigned BE_COUNT_LIMIT = BE_OUTSTANDING_MAX;
+
+  logic            [    ARB_CLIENTS-1:0]                    arb_aw_valid;
+  logic            [    ARB_CLIENTS-1:0]                    arb_aw_allowed;
+  logic            [    ARB_CLIENTS-1:0]                    arb_aw_ready;
+  ctg_cube_aw_t    [    ARB_CLIENTS-1:0]                    arb_aw;
+  logic            [    ARB_CLIENTS-1:0]                    arb_w_valid;
+  logic            [    ARB_CLIENTS-1:0]                    arb_w_ready;
+  ctg_cube_w_t     [    ARB_CLIENTS-1:0]                    arb_w;
+  logic                                                     grant;
+  // lint_off reason: the granted burst is read here for its client and tag only, and the
+  // address register for everything but the tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctg_cube_aw_t                                             grant_aw;
+  ctg_cube_aw_t                                             aw_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                     arb_idle;
+  logic                                                     aw_valid;
+  logic                                                     w_valid;
+  ctg_cube_w_t                                              w_entry;
+
+  logic                                                     wb_issue_valid;
+  logic                                                     wb_issue_ready;
+  ctg_cube_entry_t                                          wb_issue_entry;
+  logic                                                     wb_in_idle;
+  logic                                                     wb_aw_valid;
+  logic                                                     wb_aw_ready;
+  ctg_cube_aw_t                                             wb_aw_entry;
+  logic                                                     wb_w_valid;
+  logic                                                     wb_w_ready;
+  ctg_cube_w_t                                              wb_w_entry;
+  logic                                                     wb_issue_idle;
+  logic            [CHANNEL_LEVEL_W-1:0]                    wb_aw_level;
+  logic            [CHANNEL_LEVEL_W-1:0]                    wb_w_level;
+  logic            [CHANNEL_LEVEL_W-1:0]                    list_aw_level;
+  logic            [CHANNEL_LEVEL_W-1:0]                    list_w_level;
+
+  logic                                                     read_idle;
+  logic            [   READ_COUNT_W-1:0]                    read_outstanding;
 
   // PORT ENABLE
   // Ready outputs stay low until the first cycle after reset, so nothing is accepted while
@@ -151,6 +218,8 @@ module ctg_cube
       .seq_cube_buffer(seq_cube_buffer),
       .seq_cube_drop(seq_cube_drop),
       .seq_cube_drop_frame(seq_cube_drop_frame),
+      .seq_cube_drop_gen(seq_cube_drop_gen),
+      .seq_cube_committed(seq_cube_committed),
       .bfp_cube_chirp_valid(bfp_cube_chirp_valid),
       .bfp_cube_chirp_ready(bfp_cube_chirp_ready),
       .bfp_cube_chirp(bfp_cube_chirp),
@@ -202,58 +271,203 @@ module ctg_cube
       .issue_idle(issue_idle)
   );
 
-  // WRITE ADDRESS CHANNEL
-  // A burst is offered only while its response tag has room, and the room cannot shrink
-  // until the burst is taken, so AWVALID never falls without AWREADY.
-  ctg_fifo_sync #(
+  // FRONT-END CHANNEL QUEUES
+  // Address and data of the front end leave the issue stage through separate queues, and
+  // the arbiter takes a front-end burst only while its response tag has room.
+  ctg_cube_queue #(
       .WIDTH(AW_W),
       .DEPTH(CHANNEL_DEPTH)
   ) u_aw_channel (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
       .in_valid(issue_aw_valid),
       .in_ready(issue_aw_ready),
       .in_data(issue_aw_entry),
       .out_valid(aw_out_valid),
-      .out_ready(m_axi_awready && tag_push_ready),
+      .out_ready(arb_aw_ready[CLIENT_FRONT_END]),
       .out_data(aw_out_entry),
       .level(aw_level)
   );
 
-  assign m_axi_awvalid = aw_out_valid && tag_push_ready;
-  assign m_axi_awid    = AXI_ID_W'(CLIENT_FRONT_END);
-  assign m_axi_awaddr  = aw_out_entry.addr;
-  assign m_axi_awlen   = aw_out_entry.len;
-  assign m_axi_awsize  = aw_out_entry.size;
-  assign m_axi_awburst = AXI_BURST_INCR;
-  assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_awqos   = 4'b0000;
-  assign aw_take       = m_axi_awvalid && m_axi_awready;
-
-  // WRITE DATA CHANNEL
-  ctg_fifo_sync #(
+  ctg_cube_queue #(
       .WIDTH(W_W),
       .DEPTH(CHANNEL_DEPTH)
   ) u_w_channel (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
       .in_valid(issue_w_valid),
       .in_ready(issue_w_ready),
       .in_data(issue_w_entry),
       .out_valid(w_out_valid),
-      .out_ready(m_axi_wready),
+      .out_ready(arb_w_ready[CLIENT_FRONT_END]),
       .out_data(w_out_entry),
       .level(w_level)
   );
 
-  assign m_axi_wvalid = w_out_valid;
-  assign m_axi_wdata  = w_out_entry.data;
-  assign m_axi_wstrb  = w_out_entry.strb;
-  assign m_axi_wlast  = w_out_entry.last;
+  // DOPPLER WRITE-BACK
+  // Write-back records take the front-end burst shapes through an issue stage of their own.
+  ctg_cube_wb_in u_wb_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active_q),
+      .seq_be_abort(seq_be_abort),
+      .seq_cube_buffer(seq_cube_buffer),
+      .dfft_cube_wb_valid(dfft_cube_wb_valid),
+      .dfft_cube_wb_ready(dfft_cube_wb_ready),
+      .dfft_cube_wb(dfft_cube_wb),
+      .wb_issue_valid(wb_issue_valid),
+      .wb_issue_ready(wb_issue_ready),
+      .wb_issue_entry(wb_issue_entry),
+      .wb_in_idle(wb_in_idle)
+  );
+
+  ctg_cube_issue #(
+      .CLIENT(CLIENT_DOPPLER)
+  ) u_wb_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .discard(seq_be_abort),
+      .seq_cube_buffer(seq_cube_buffer),
+      .buffer_issue_valid(wb_issue_valid),
+      .buffer_issue_ready(wb_issue_ready),
+      .buffer_issue_entry(wb_issue_entry),
+      .issue_aw_valid(wb_aw_valid),
+      .issue_aw_ready(wb_aw_ready),
+      .issue_aw_entry(wb_aw_entry),
+      .issue_w_valid(wb_w_valid),
+      .issue_w_ready(wb_w_ready),
+      .issue_w_entry(wb_w_entry),
+      .issue_idle(wb_issue_idle)
+  );
+
+  ctg_cube_queue #(
+      .WIDTH(AW_W),
+      .DEPTH(CHANNEL_DEPTH)
+  ) u_wb_aw_channel (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(wb_aw_valid),
+      .in_ready(wb_aw_ready),
+      .in_data(wb_aw_entry),
+      .out_valid(arb_aw_valid[CLIENT_DOPPLER]),
+      .out_ready(arb_aw_ready[CLIENT_DOPPLER]),
+      .out_data(arb_aw[CLIENT_DOPPLER]),
+      .level(wb_aw_level)
+  );
+
+  ctg_cube_queue #(
+      .WIDTH(W_W),
+      .DEPTH(CHANNEL_DEPTH)
+  ) u_wb_w_channel (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(wb_w_valid),
+      .in_ready(wb_w_ready),
+      .in_data(wb_w_entry),
+      .out_valid(arb_w_valid[CLIENT_DOPPLER]),
+      .out_ready(arb_w_ready[CLIENT_DOPPLER]),
+      .out_data(arb_w[CLIENT_DOPPLER]),
+      .level(wb_w_level)
+  );
+
+  // DETECTION LIST
+  ctg_cube_aw_t list_aw_entry;
+  ctg_cube_w_t  list_w_entry;
+
+  assign list_aw_entry = '{
+          client: CLIENT_LIST,
+          addr: out_cube_list_aw.addr,
+          len: 8'(out_cube_list_aw.len),
+          size: AXI_SIZE_BEAT,
+          tag: '0
+      };
+  assign list_w_entry = '{data: out_cube_list_w.data, strb: '1, last: out_cube_list_w.last};
+
+  ctg_cube_queue #(
+      .WIDTH(AW_W),
+      .DEPTH(CHANNEL_DEPTH)
+  ) u_list_aw_channel (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_cube_list_aw_valid && active_q),
+      .in_ready(list_aw_ready),
+      .in_data(list_aw_entry),
+      .out_valid(arb_aw_valid[CLIENT_LIST]),
+      .out_ready(arb_aw_ready[CLIENT_LIST]),
+      .out_data(arb_aw[CLIENT_LIST]),
+      .level(list_aw_level)
+  );
+
+  ctg_cube_queue #(
+      .WIDTH(W_W),
+      .DEPTH(CHANNEL_DEPTH)
+  ) u_list_w_channel (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_cube_list_w_valid && active_q),
+      .in_ready(list_w_ready),
+      .in_data(list_w_entry),
+      .out_valid(arb_w_valid[CLIENT_LIST]),
+      .out_ready(arb_w_ready[CLIENT_LIST]),
+      .out_data(arb_w[CLIENT_LIST]),
+      .level(list_w_level)
+  );
+
+  assign out_cube_list_aw_ready = list_aw_ready && active_q;
+  assign out_cube_list_w_ready  = list_w_ready && active_q;
+
+  // WRITE ARBITER
+  // Front end first, then the write-back, then the list. Each back-end client keeps at most
+  // BE_OUTSTANDING_MAX bursts open, so its count never wraps.
+  assign arb_aw_valid[CLIENT_FRONT_END]   = aw_out_valid;
+  assign arb_aw[CLIENT_FRONT_END]         = aw_out_entry;
+  assign arb_w_valid[CLIENT_FRONT_END]    = w_out_valid;
+  assign arb_w[CLIENT_FRONT_END]          = w_out_entry;
+  assign arb_aw_allowed[CLIENT_FRONT_END] = tag_push_ready;
+  assign arb_aw_allowed[CLIENT_DOPPLER]   = outstanding_q[CLIENT_DOPPLER]
+      != OUTSTANDING_W'(BE_COUNT_LIMIT);
+  assign arb_aw_allowed[CLIENT_LIST]      = outstanding_q[CLIENT_LIST]
+      != OUTSTANDING_W'(BE_COUNT_LIMIT);
+
+  ctg_cube_write_arb #(
+      .CLIENTS(ARB_CLIENTS)
+  ) u_write_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .client_aw_valid(arb_aw_valid),
+      .client_aw_allowed(arb_aw_allowed),
+      .client_aw_ready(arb_aw_ready),
+      .client_aw(arb_aw),
+      .client_w_valid(arb_w_valid),
+      .client_w_ready(arb_w_ready),
+      .client_w(arb_w),
+      .grant(grant),
+      .grant_aw(grant_aw),
+      .arb_idle(arb_idle),
+      .aw_valid(aw_valid),
+      .aw_ready(m_axi_awready),
+      .aw_entry(aw_entry),
+      .w_valid(w_valid),
+      .w_ready(m_axi_wready),
+      .w_entry(w_entry)
+  );
+
+  assign m_axi_awvalid = aw_valid;
+  assign m_axi_awid    = AXI_ID_W'(aw_entry.client);
+  assign m_axi_awaddr  = aw_entry.addr;
+  assign m_axi_awlen   = aw_entry.len;
+  assign m_axi_awsize  = aw_entry.size;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awqos   = 4'b0000;
+  assign aw_take       = grant;
+
+  assign m_axi_wvalid  = w_valid;
+  assign m_axi_wdata   = w_entry.data;
+  assign m_axi_wstrb   = w_entry.strb;
+  assign m_axi_wlast   = w_entry.last;
 
   // RESPONSE TAGS
   // The front end writes with one ID, so its responses return in issue order.
@@ -264,9 +478,9 @@ module ctg_cube
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(aw_take),
+      .in_valid(grant && grant_aw.client == CLIENT_FRONT_END),
       .in_ready(tag_push_ready),
-      .in_data(aw_out_entry.tag),
+      .in_data(grant_aw.tag),
       .out_valid(tag_out_valid),
       .out_ready(b_take && b_front_end),
       .out_data(tag_out),
@@ -274,6 +488,7 @@ module ctg_cube
   );
 
   // WRITE RESPONSES
+  // A burst counts as open from its grant to its response.
   assign m_axi_bready = active_q;
   assign b_take       = m_axi_bvalid && m_axi_bready;
   assign b_front_end  = m_axi_bid == AXI_ID_W'(CLIENT_FRONT_END);
@@ -283,7 +498,7 @@ module ctg_cube
     logic issued;
     logic returned;
 
-    assign issued   = aw_take && (m_axi_awid == AXI_ID_W'(c));
+    assign issued   = aw_take && (grant_aw.client == ctg_client_e'(c));
     assign returned = b_take && (m_axi_bid == AXI_ID_W'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -334,36 +549,84 @@ module ctg_cube
   assign cube_seq_axi_error_buffer = axi_error_buffer_q;
 
   // IDLE LEVELS
+  // The front-end levels are registered. The back-end write levels and the read level are
+  // formed from flops without a further register, so each falls in the cycle after its
+  // client's first transfer is taken.
+  logic wb_path_empty;
+  logic list_path_empty;
+
   assign fe_path_empty = in_idle && (buffer_level == '0) && issue_idle && (aw_level == '0)
       && (w_level == '0) && (tag_level == '0);
+  assign wb_path_empty = wb_in_idle && wb_issue_idle && (wb_aw_level == '0)
+      && (wb_w_level == '0);
+  assign list_path_empty = (list_aw_level == '0) && (list_w_level == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q       <= 1'b0;
-      write_idle_q <= '0;
+      idle_q          <= 1'b0;
+      fe_write_idle_q <= 1'b0;
     end else begin
-      idle_q <= fe_path_empty && (outstanding_q[CLIENT_FRONT_END] == '0);
-      for (int c = 0; c < NUM_CLIENTS; c++) begin
-        write_idle_q[c] <= (outstanding_q[c] == '0) && (c != int'(CLIENT_FRONT_END) || fe_path_empty);
-      end
+      idle_q          <= fe_path_empty && (outstanding_q[CLIENT_FRONT_END] == '0);
+      fe_write_idle_q <= fe_path_empty && (outstanding_q[CLIENT_FRONT_END] == '0);
     end
   end
 
-  assign cube_seq_idle       = idle_q;
-  assign cube_seq_write_idle = write_idle_q;
+  assign cube_seq_idle = idle_q;
+  assign cube_seq_write_idle = {
+    outstanding_q[CLIENT_ANGLE] == '0,
+    list_path_empty && (outstanding_q[CLIENT_LIST] == '0),
+    wb_path_empty && (outstanding_q[CLIENT_DOPPLER] == '0),
+    fe_write_idle_q
+  };
 
-  // READ CHANNELS
-  // Reads are not issued yet, and read data is always taken.
-  assign m_axi_arid          = '0;
-  assign m_axi_araddr        = '0;
-  assign m_axi_arlen         = '0;
-  assign m_axi_arsize        = AXI_SIZE_BEAT;
-  assign m_axi_arburst       = AXI_BURST_INCR;
-  assign m_axi_arlock        = 1'b0;
-  assign m_axi_arcache       = AXI_CACHE_MODIFIABLE;
-  assign m_axi_arprot        = 3'b000;
-  assign m_axi_arqos         = 4'b0000;
-  assign m_axi_arvalid       = 1'b0;
-  assign m_axi_rready        = active_q;
+  // READ PATH
+  // The Doppler fetch (client 1) and the angle fetch (client 3) share it.
+  ctg_cube_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active_q),
+      .seq_be_abort(seq_be_abort),
+      .seq_cube_buffer(seq_cube_buffer),
+      .dfft_cube_rd_req_valid(dfft_cube_rd_req_valid),
+      .dfft_cube_rd_req_ready(dfft_cube_rd_req_ready),
+      .dfft_cube_rd_req(dfft_cube_rd_req),
+      .cube_dfft_rd_beat_valid(cube_dfft_rd_beat_valid),
+      .cube_dfft_rd_beat(cube_dfft_rd_beat),
+      .aoa_cube_rd_req_valid(aoa_cube_rd_req_valid),
+      .aoa_cube_rd_req_ready(aoa_cube_rd_req_ready),
+      .aoa_cube_rd_req(aoa_cube_rd_req),
+      .cube_aoa_rd_beat_valid(cube_aoa_rd_beat_valid),
+      .cube_aoa_rd_beat(cube_aoa_rd_beat),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .read_error(cube_seq_axi_read_error),
+      .read_error_client(cube_seq_axi_read_error_client),
+      .read_error_resp(cube_seq_axi_read_error_resp),
+      .read_idle(read_idle),
+      .read_outstanding(read_outstanding)
+  );
+
+  assign cube_seq_read_idle         = read_idle;
+  assign m_axi_arid                 = '0;
+  assign m_axi_arsize               = AXI_SIZE_BEAT;
+  assign m_axi_arburst              = AXI_BURST_INCR;
+  assign m_axi_arlock               = 1'b0;
+  assign m_axi_arcache              = AXI_CACHE_MODIFIABLE;
+  assign m_axi_arprot               = 3'b000;
+  assign m_axi_arqos                = 4'b0000;
+
+  // lint_off reason: the arbiter idle and the read count are seen by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_levels;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_levels = ^{arb_idle, read_outstanding};
 
 endmodule

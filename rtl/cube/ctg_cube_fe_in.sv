@@ -13,6 +13,8 @@ module ctg_cube_fe_in
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       seq_cube_drop,
     input  logic            [FRAME_W-1:0]              seq_cube_drop_frame,
+    input  logic            [  GEN_W-1:0]              seq_cube_drop_gen,
+    input  logic            [  GEN_W-1:0]              seq_cube_committed,
     input  logic                                       bfp_cube_chirp_valid,
     output logic                                       bfp_cube_chirp_ready,
     input  ctg_chirp_t                                 bfp_cube_chirp,
@@ -42,6 +44,8 @@ module ctg_cube_fe_in
   logic       [INDEX_W-1:0] step_q;
   logic       [        1:0] drop_valid_q;
   logic       [FRAME_W-1:0] drop_frame_q                              [2];
+  logic       [  GEN_W-1:0] drop_gen_q                                [2];
+  logic       [        1:0] drop_match;
   logic       [FRAME_W-1:0] frame_number_q                            [2];
   logic                     report_done_q;
   logic                     report_drop_q;
@@ -63,8 +67,7 @@ module ctg_cube_fe_in
   assign chirp_buffer = bfp_cube_chirp.desc.frame[0];
   assign chirp_log2_chirps = seq_cube_buffer[chirp_buffer].log2_chirps;
   assign chirp_num_slots = seq_cube_buffer[chirp_buffer].num_slots;
-  assign chirp_dropped = drop_valid_q[chirp_buffer]
-      && (drop_frame_q[chirp_buffer] == bfp_cube_chirp.desc.frame);
+  assign chirp_dropped = drop_match[chirp_buffer];
 
   // Record (p, t, k) has index (p S + t) Nc + k. Nc is a power of two, so the chirp start
   // t Nc + k and the pair step S Nc are shifts, and later pairs add the step.
@@ -133,24 +136,35 @@ module ctg_cube_fe_in
 
   // DROPPED FRAMES
   // One entry per buffer parity, because the next frame can be dropped while records of
-  // the previous one are still arriving. An entry is forgotten once a later frame of its
-  // parity shows up.
+  // the previous one are still arriving. A chirp matches by frame number and generation.
+  // Frame numbers restart after an ADC-domain reset but the engine then needs a new APPLY,
+  // so a chirp of a new run never carries the generation of an older dropped frame. The
+  // entry is retired once a newer generation is committed, because that commit waits for
+  // every chirp of older generations to leave the front end, so a wrapped generation number
+  // can never meet it either. A later frame of the parity also retires it.
   for (genvar b = 0; b < 2; b++) begin : g_drop
-    logic drop_here;
-    logic forget_here;
+    logic             drop_here;
+    logic             forget_here;
+    logic             retire_here;
+    logic [GEN_W-1:0] committed_ahead;
 
+    assign drop_match[b] = drop_valid_q[b] && (drop_frame_q[b] == bfp_cube_chirp.desc.frame)
+        && (drop_gen_q[b] == bfp_cube_chirp.desc.generation);
     assign drop_here = seq_cube_drop && (seq_cube_drop_frame[0] == b[0]);
-    assign forget_here = chirp_take && (chirp_buffer == b[0])
-        && (bfp_cube_chirp.desc.frame != drop_frame_q[b]);
+    assign forget_here = chirp_take && (chirp_buffer == b[0]) && !drop_match[b];
+    assign committed_ahead = seq_cube_committed - drop_gen_q[b];
+    assign retire_here = (committed_ahead != '0) && !committed_ahead[GEN_W-1];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drop_valid_q[b] <= 1'b0;
         drop_frame_q[b] <= '0;
+        drop_gen_q[b]   <= '0;
       end else if (drop_here) begin
         drop_valid_q[b] <= 1'b1;
         drop_frame_q[b] <= seq_cube_drop_frame;
-      end else if (forget_here) begin
+        drop_gen_q[b]   <= seq_cube_drop_gen;
+      end else if (forget_here || retire_here) begin
         drop_valid_q[b] <= 1'b0;
       end
     end

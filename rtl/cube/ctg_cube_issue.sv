@@ -2,7 +2,9 @@
 module ctg_cube_issue
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
-(
+#(
+    parameter ctg_client_e CLIENT = CLIENT_FRONT_END
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  discard,
@@ -114,6 +116,7 @@ module ctg_cube_issue
   always_comb begin
     if (aw_step_q == '0) begin
       issue_aw_entry = '{
+          client: CLIENT,
           addr: mant_addr_q,
           len: AXI_LEN_RECORD,
           size: AXI_SIZE_BEAT,
@@ -121,6 +124,7 @@ module ctg_cube_issue
       };
     end else begin
       issue_aw_entry = '{
+          client: CLIENT,
           addr: exp_addr_q,
           len: AXI_LEN_SINGLE,
           size: AXI_SIZE_BYTE,

@@ -4,8 +4,13 @@ package ctg_cube_pkg;
   import ctg_pkg::*;
 
   // SIZES
-  localparam int unsigned BUFFER_RECORDS = 512;  // 32 KB of records
-  localparam int unsigned OUTSTANDING_MAX = 32;  // front-end write bursts in flight
+  localparam int unsigned BUFFER_RECORDS = 1024;  // 64 KB of records
+  localparam int unsigned OUTSTANDING_MAX = 64;  // front-end write bursts in flight
+  localparam int unsigned BE_OUTSTANDING_MAX = 64;  // back-end write bursts in flight per client
+  localparam int unsigned READ_OUTSTANDING_MAX = 16;
+  localparam int unsigned READ_COUNT_W = $clog2(READ_OUTSTANDING_MAX + 1);
+  localparam int unsigned BURST_BEATS_MAX = 8;
+  localparam int unsigned ORDER_DEPTH = 4;  // granted bursts whose data is still to go
   localparam int unsigned INDEX_W = 21;  // record index (p S + t) Nc + k
   localparam int unsigned OUTSTANDING_W = 8;  // per-client outstanding bursts
   localparam int unsigned NUM_CLIENTS = 4;
@@ -19,6 +24,7 @@ package ctg_cube_pkg;
   localparam logic [2:0] AXI_SIZE_BEAT = 3'd5;
   localparam logic [7:0] AXI_LEN_RECORD = 8'd1;
   localparam logic [7:0] AXI_LEN_SINGLE = 8'd0;
+  localparam int unsigned PAGE_BEATS = 128;  // 4 KB of 32-byte beats
 
   // One record in the write buffer
   typedef struct packed {
@@ -37,6 +43,7 @@ package ctg_cube_pkg;
 
   // Write address channel entry
   typedef struct packed {
+    ctg_client_e           client;
     logic [AXI_ADDR_W-1:0] addr;
     logic [7:0]            len;
     logic [2:0]            size;
@@ -49,5 +56,11 @@ package ctg_cube_pkg;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
   } ctg_cube_w_t;
+
+  // Read burst on its way to the address channel
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [2:0]            len;
+  } ctg_cube_ar_t;
 
 endpackage

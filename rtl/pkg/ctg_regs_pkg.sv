@@ -90,6 +90,7 @@ package ctg_regs_pkg;
   localparam int unsigned CTRL_APPLY = 1;
   localparam int unsigned CTRL_ABORT = 2;
   localparam int unsigned CTRL_CUBE_HOLD = 3;
+  localparam int unsigned CTRL_BACKEND_PAUSE = 4;
 
   // STATUS FIELDS
   localparam int unsigned STATUS_RUNNING = 0;

@@ -100,7 +100,18 @@ module ctg_seq
     input  logic                            cube_seq_axi_error_buffer,
     output ctg_cube_cfg_t [            1:0] seq_cube_buffer,
     output logic                            seq_cube_drop,
-    output logic          [    FRAME_W-1:0] seq_cube_drop_frame
+    output logic          [    FRAME_W-1:0] seq_cube_drop_frame,
+    output logic          [      GEN_W-1:0] seq_cube_drop_gen,
+    output logic          [      GEN_W-1:0] seq_cube_committed,
+
+    // LAST SAMPLE BEAT OF A FRAME
+    input logic      tmg_ifm_desc_take,
+    input ctg_desc_t tmg_ifm_desc,
+    input logic      adc_ifm_beat_last,
+
+    // BACK END
+    output ctg_seq_be_out_t seq_be,
+    input  ctg_seq_be_in_t  be_seq
 );
 
   // ADC-DOMAIN RESET AS THE CORE SEES IT
@@ -160,6 +171,7 @@ module ctg_seq
   ctg_client_e                   cube_axi_client_q;
   ctg_axi_resp_e                 cube_axi_resp_q;
   logic                          cube_axi_buffer_q;
+  logic            [        2:1] cube_be_write_idle_q;
 
   logic                          delivered;
 
@@ -185,6 +197,7 @@ module ctg_seq
       fe_idle_q         <= 1'b0;
       cube_frame_done_q <= 1'b0;
       cube_axi_error_q  <= 1'b0;
+      cube_be_write_idle_q <= '0;
     end else begin
       tmg_adopt_q       <= tmg_seq_adopt;
       tmg_abort_done_q  <= tmg_seq_abort_done;
@@ -202,6 +215,7 @@ module ctg_seq
       fe_idle_q         <= fe_idle;
       cube_frame_done_q <= FULL && cube_seq_frame_done;
       cube_axi_error_q  <= FULL && cube_seq_axi_error;
+      cube_be_write_idle_q <= cube_seq_write_idle[2:1];
     end
   end
 
@@ -282,7 +296,7 @@ module ctg_seq
     assign end_drop = cube_seq_chirp_drop;
     assign end_chirp = cube_seq_chirp;
     assign fe_idle = ifm_seq_idle && rfft_seq_idle && bfp_seq_idle && cube_seq_idle
-        && &cube_seq_write_idle;
+        && cube_seq_write_idle[CLIENT_FRONT_END];
 
     // lint_off reason: the stream packetizer is absent from the full build
     /* verilator lint_off UNUSEDSIGNAL */
@@ -311,6 +325,12 @@ module ctg_seq
       cube_seq_axi_error_buffer
     };
   end
+
+  // lint_off reason: no angle unit writes in this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_angle = cube_seq_write_idle[CLIENT_ANGLE];
 
   // lint_off reason: AXI4-Lite protection bits are ignored by the register map
   /* verilator lint_off UNUSEDSIGNAL */
@@ -377,7 +397,7 @@ module ctg_seq
   logic [   AXIL_DATA_W-1:0]                  table_regs_addr;
   logic                                       regs_table_access;
   logic                                       regs_table_write;
-  logic [  TABLE_WORD_W-1:0]                  regs_table_wdata;
+  logic [   AXIL_DATA_W-1:0]                  regs_table_wdata;
   logic                                       table_regs_done;
   logic [   AXIL_DATA_W-1:0]                  table_regs_rdata;
   logic [               1:0]                  table_regs_resp;
@@ -405,6 +425,16 @@ module ctg_seq
   logic [       FRAME_W-1:0]                  frames_start_number;
   logic [         GEN_W-1:0]                  frames_start_gen;
   logic                                       frames_active;
+
+  logic [              10:0]                  be_status;
+  logic [ CYCLE_COUNT_W-1:0]                  be_doppler_cycles;
+  logic [ CYCLE_COUNT_W-1:0]                  be_aoa_cycles;
+  logic [ CYCLE_COUNT_W-1:0]                  be_list_cycles;
+  logic                                       regs_backend_pause;
+  logic [ CYCLE_COUNT_W-1:0]                  be_latency_cycles;
+  logic [       FRAME_W-1:0]                  be_list_frame;
+  logic [  LIST_COUNT_W-1:0]                  be_list_count;
+  logic [   OVERWRITE_W-1:0]                  be_list_overwrites;
 
   ctg_seq_regmap #(
       .FULL(FULL)
@@ -465,9 +495,18 @@ module ctg_seq
       .table_regs_resp(table_regs_resp),
       .ifm_regs_hits(ifm_seq_hits),
       .regs_cube_hold(regs_cube_hold),
+      .regs_backend_pause(regs_backend_pause),
       .regs_cube_release(regs_cube_release),
       .regs_cube_release_mask(regs_cube_release_mask),
-      .cube_regs_status(cube_regs_status)
+      .cube_regs_status(cube_regs_status),
+      .be_regs_status(be_status),
+      .be_regs_doppler_cycles(be_doppler_cycles),
+      .be_regs_aoa_cycles(be_aoa_cycles),
+      .be_regs_list_cycles(be_list_cycles),
+      .be_regs_latency_cycles(be_latency_cycles),
+      .be_regs_list_frame(be_list_frame),
+      .be_regs_list_count(be_list_count),
+      .be_regs_list_overwrites(be_list_overwrites)
   );
 
   // SHADOW SET AND BANKS
@@ -476,6 +515,7 @@ module ctg_seq
   logic                  commit_shadow_take;
   logic      [GEN_W-1:0] commit_shadow_generation;
   ctg_bank_t [      1:0] shadow_bank;
+  ctg_seq_be_bank_t [1:0] shadow_be_bank;
 
   ctg_seq_shadow #(
       .FULL(FULL)
@@ -492,7 +532,8 @@ module ctg_seq
       .commit_shadow_generation(commit_shadow_generation),
       .shadow_commit_valid(shadow_commit_valid),
       .shadow_commit_settled(shadow_commit_settled),
-      .shadow_bank(shadow_bank)
+      .shadow_bank(shadow_bank),
+      .shadow_be_bank(shadow_be_bank)
   );
 
   // COMMIT
@@ -548,6 +589,18 @@ module ctg_seq
   assign cfg_bank0    = shadow_bank[0].fe;
   assign cfg_bank1    = shadow_bank[1].fe;
 
+  // BACK-END STATE
+  logic           be_idle;
+  logic           be_table_busy;
+  logic           be_aoa_table_busy;
+  logic           be_irq_detections;
+  logic           be_err_list_overflow;
+  // lint_off reason: the table fields of the registered copy go unused, because the table
+  // port takes its answers directly
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctg_seq_be_in_t be_in_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ABORT
   ctg_seq_abort u_abort (
       .clk(core_clk),
@@ -555,7 +608,7 @@ module ctg_seq
       .regs_abort_request(regs_abort),
       .regs_abort_run(regs_run),
       .adc_in_reset(adc_in_reset),
-      .fe_abort_idle(fe_idle_q),
+      .fe_abort_idle(fe_idle_q && be_idle),
       .tmg_abort_done(tmg_abort_done_q),
       .abort_tmg_toggle(seq_tmg_abort_toggle),
       .abort_tmg_run(seq_tmg_run),
@@ -579,6 +632,7 @@ module ctg_seq
   logic       frames_irq_done;
   logic       frames_err_aborted;
   logic       frames_err_dropped;
+  ctg_seq_frame_t frames_end_record;
 
   assign fe_empty = fe_idle_q && commit_inflight[0] == '0 && commit_inflight[1] == '0;
 
@@ -613,6 +667,8 @@ module ctg_seq
       .frames_cube_end_done(frames_cube_end_done),
       .frames_cube_drop(seq_cube_drop),
       .frames_cube_drop_frame(seq_cube_drop_frame),
+      .frames_cube_drop_gen(seq_cube_drop_gen),
+      .frames_end_record(frames_end_record),
       .frames_status(frames_status),
       .frames_number(frames_number),
       .frames_time(frames_time),
@@ -626,8 +682,15 @@ module ctg_seq
       .frames_err_dropped(frames_err_dropped)
   );
 
-  // CUBE BUFFERS
+  // CUBE BUFFERS AND BACK END
+
   if (FULL) begin : g_cube
+    ctg_be_cfg_t [1:0] buffer_be_cfg;
+    logic        [1:0] be_held;
+    logic        [1:0] be_release;
+    logic              cube_be_write_error;
+    logic              cube_be_read_error;
+
     ctg_seq_cube u_cube (
         .clk(core_clk),
         .rst_n(core_rst_n),
@@ -642,11 +705,72 @@ module ctg_seq
         .regs_cube_release(regs_cube_release),
         .regs_cube_release_mask(regs_cube_release_mask),
         .cube_regs_status(cube_regs_status),
+        .be_held(be_held),
+        .be_release(be_release),
         .cfg_bank({shadow_bank[1].fe, shadow_bank[0].fe}),
-        .seq_cube_buffer(seq_cube_buffer)
+        .be_bank(shadow_be_bank),
+        .seq_cube_buffer(seq_cube_buffer),
+        .buffer_be_cfg(buffer_be_cfg)
     );
+
+    // The frame's BAD flag follows the error reports of ctg_cube directly, so it rises in the
+    // cycle after the report, as the list writer expects.
+    assign cube_be_write_error = cube_seq_axi_error && cube_seq_axi_error_client != CLIENT_FRONT_END;
+    assign cube_be_read_error = be_seq.cube_read_error;
+
+    ctg_seq_backend u_backend (
+        .clk(core_clk),
+        .rst_n(core_rst_n),
+        .frames_cube_end(frames_cube_end),
+        .frames_cube_end_buffer(frames_cube_end_buffer),
+        .frames_cube_end_done(frames_cube_end_done),
+        .frames_end_record(frames_end_record),
+        .buffer_be_cfg(buffer_be_cfg),
+        .tmg_ifm_desc_take(tmg_ifm_desc_take),
+        .tmg_ifm_desc(tmg_ifm_desc),
+        .adc_ifm_beat_last(adc_ifm_beat_last),
+        .abort_busy(abort_busy),
+        .regs_backend_pause(regs_backend_pause),
+        .be_idle(be_idle),
+        .be_in(be_in_q),
+        .cube_write_idle(cube_be_write_idle_q[CLIENT_DOPPLER]),
+        .cube_list_write_idle(cube_be_write_idle_q[CLIENT_LIST]),
+        .cube_be_write_error(cube_be_write_error),
+        .cube_be_read_error(cube_be_read_error),
+        .be_cfg(seq_be.cfg),
+        .be_frame(seq_be.frame),
+        .be_dfft_start(seq_be.dfft_start),
+        .be_cfar_start(seq_be.cfar_start),
+        .be_aoa_start(seq_be.aoa_start),
+        .be_out_start(seq_be.out_start),
+        .be_abort(seq_be.be_abort),
+        .be_table_busy(be_table_busy),
+        .be_aoa_table_busy(be_aoa_table_busy),
+        .be_held(be_held),
+        .be_release(be_release),
+        .be_status(be_status),
+        .be_doppler_cycles(be_doppler_cycles),
+        .be_aoa_cycles(be_aoa_cycles),
+        .be_list_cycles(be_list_cycles),
+        .be_latency_cycles(be_latency_cycles),
+        .be_list_frame(be_list_frame),
+        .be_list_count(be_list_count),
+        .be_list_overwrites(be_list_overwrites),
+        .be_irq_detections(be_irq_detections),
+        .be_err_list_overflow(be_err_list_overflow)
+    );
+
+    // Unit reports are registered once like every other input. Table read data keeps its
+    // own timing through the table port.
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        be_in_q <= '0;
+      end else begin
+        be_in_q <= be_seq;
+      end
+    end
   end else begin : g_no_cube
-    // lint_off reason: the head build gives no frame a cube buffer
+    // lint_off reason: the head build gives no frame a cube buffer and has no back end
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_buffers;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -657,14 +781,45 @@ module ctg_seq
       frames_cube_end,
       frames_cube_end_buffer,
       frames_cube_end_done,
+      frames_end_record,
       regs_cube_hold,
       regs_cube_release,
-      regs_cube_release_mask
+      regs_cube_release_mask,
+      regs_backend_pause,
+      shadow_be_bank,
+      tmg_ifm_desc_take,
+      tmg_ifm_desc,
+      adc_ifm_beat_last,
+      be_seq,
+      cube_be_write_idle_q
     };
     assign cube_frames_held = '0;
     assign cube_regs_status = '0;
     assign seq_cube_buffer = '0;
+    assign be_in_q = '0;
+    assign be_idle = 1'b1;
+    assign be_table_busy = 1'b0;
+    assign be_aoa_table_busy = 1'b0;
+    assign be_aoa_cycles = '0;
+    assign be_irq_detections = 1'b0;
+    assign be_err_list_overflow = 1'b0;
+    assign be_status = '0;
+    assign be_doppler_cycles = '0;
+    assign be_list_cycles = '0;
+    assign be_latency_cycles = '0;
+    assign be_list_frame = '0;
+    assign be_list_count = '0;
+    assign be_list_overwrites = '0;
+    assign seq_be.cfg = '0;
+    assign seq_be.frame = '0;
+    assign seq_be.dfft_start = 1'b0;
+    assign seq_be.cfar_start = 1'b0;
+    assign seq_be.aoa_start = 1'b0;
+    assign seq_be.out_start = 1'b0;
+    assign seq_be.be_abort = 1'b0;
   end
+
+  assign seq_cube_committed = commit_committed;
 
   // TABLE PORT
   ctg_seq_table u_table (
@@ -694,18 +849,51 @@ module ctg_seq
       .seq_ifm_table_wdata(seq_ifm_table_wdata),
       .ifm_seq_busy(ifm_seq_busy),
       .ifm_seq_table_rvalid(ifm_seq_table_rvalid),
-      .ifm_seq_table_rdata(ifm_seq_table_rdata)
+      .ifm_seq_table_rdata(ifm_seq_table_rdata),
+      .be_tables(FULL),
+      .be_table_busy(be_table_busy),
+      .seq_dfft_table_req(seq_be.dfft_table_req),
+      .seq_dfft_table_write(seq_be.dfft_table_write),
+      .seq_dfft_table_index(seq_be.dfft_table_index),
+      .seq_dfft_table_wdata(seq_be.dfft_table_wdata),
+      .dfft_seq_busy(be_seq.dfft_busy),
+      .dfft_seq_table_rvalid(be_seq.dfft_table_rvalid),
+      .dfft_seq_table_rdata(be_seq.dfft_table_rdata),
+      .seq_cfar_table_req(seq_be.cfar_table_req),
+      .seq_cfar_table_write(seq_be.cfar_table_write),
+      .seq_cfar_table_index(seq_be.cfar_table_index),
+      .seq_cfar_table_wdata(seq_be.cfar_table_wdata),
+      .cfar_seq_busy(be_seq.cfar_busy),
+      .cfar_seq_table_rvalid(be_seq.cfar_table_rvalid),
+      .cfar_seq_table_rdata(be_seq.cfar_table_rdata),
+      .aoa_table_busy(be_aoa_table_busy),
+      .seq_aoa_table_req(seq_be.aoa_table_req),
+      .seq_aoa_table_write(seq_be.aoa_table_write),
+      .seq_aoa_table_select(seq_be.aoa_table_select),
+      .seq_aoa_table_index(seq_be.aoa_table_index),
+      .seq_aoa_table_wdata(seq_be.aoa_table_wdata),
+      .aoa_seq_busy(be_seq.aoa_busy),
+      .aoa_seq_table_rvalid(be_seq.aoa_table_rvalid),
+      .aoa_seq_table_rdata(be_seq.aoa_table_rdata)
   );
 
   // INTERRUPTS AND ERRORS
   logic              [NUM_IRQ-1:0] event_irq;
   ctg_seq_err_incr_t               event_err;
+  ctg_client_e                     axi_info_client;
+  ctg_axi_resp_e                   axi_info_resp;
+
+  // A write error and a read error of one cycle are both counted, and the write error is
+  // the one AXI_ERR_INFO records.
+  assign axi_info_client = cube_axi_error_q ? cube_axi_client_q : be_in_q.cube_read_error_client;
+  assign axi_info_resp = cube_axi_error_q ? cube_axi_resp_q : be_in_q.cube_read_error_resp;
 
   always_comb begin
     event_irq                     = '0;
     event_irq[IRQ_FRAME_START]    = frames_irq_start;
     event_irq[IRQ_FRAME_DONE]     = frames_irq_done;
     event_irq[IRQ_CONFIG_APPLIED] = commit_applied;
+    event_irq[IRQ_DETECTIONS]     = be_irq_detections;
 
     event_err                     = '0;
     event_err[ERR_CHIRP_OVERRUN]  = 2'(rfft_overrun_q);
@@ -713,7 +901,8 @@ module ctg_seq
     event_err[ERR_FRAME_OVERRUN]  = 2'(tmg_event_q.frame_overrun);
     event_err[ERR_FRAME_DROPPED]  = 2'(frames_err_dropped);
     event_err[ERR_FRAME_ABORTED]  = 2'(frames_err_aborted);
-    event_err[ERR_AXI_ERROR]      = 2'(cube_axi_error_q);
+    event_err[ERR_AXI_ERROR]      = 2'(cube_axi_error_q) + 2'(be_in_q.cube_read_error);
+    event_err[ERR_LIST_OVERFLOW]  = 2'(be_err_list_overflow);
     event_err[ERR_CONFIG_REFUSED] = 2'(commit_refused) + 2'(table_refused);
     event_err[ERR_SYNC_TIMEOUT]   = 2'(tmg_event_q.sync_timeout);
   end
@@ -732,8 +921,8 @@ module ctg_seq
       .regs_err_count_clear(regs_err_count_clear),
       .event_irq(event_irq),
       .event_err(event_err),
-      .event_axi_client(cube_axi_client_q),
-      .event_axi_resp(cube_axi_resp_q),
+      .event_axi_client(axi_info_client),
+      .event_axi_resp(axi_info_resp),
       .events_irq_status(events_irq_status),
       .events_irq_enable(events_irq_enable),
       .events_err_status(events_err_status),

@@ -1,6 +1,7 @@
 // Cube buffer ownership and the configuration latched with each buffer (full build).
 module ctg_seq_cube
   import ctg_pkg::*;
+  import ctg_seq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,14 +21,21 @@ module ctg_seq_cube
     input  logic [1:0] regs_cube_release_mask,
     output logic [3:0] cube_regs_status,
 
+    // BACK END
+    input  logic [1:0] be_held,
+    input  logic [1:0] be_release,
+
     // BANKS
-    input  ctg_fe_cfg_t   [1:0] cfg_bank,
-    output ctg_cube_cfg_t [1:0] seq_cube_buffer
+    input  ctg_fe_cfg_t      [1:0] cfg_bank,
+    input  ctg_seq_be_bank_t [1:0] be_bank,
+    output ctg_cube_cfg_t    [1:0] seq_cube_buffer,
+    output ctg_be_cfg_t      [1:0] buffer_be_cfg
 );
 
   logic          [1:0] writing_q;
   logic          [1:0] kept_q;
   ctg_cube_cfg_t [1:0] buffer_cfg_q;
+  ctg_be_cfg_t   [1:0] buffer_be_cfg_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     logic start_here;
@@ -49,11 +57,17 @@ module ctg_seq_cube
 
     // KEPT FOR SOFTWARE
     // A release acts on the hold as it stood before the cycle, so one that meets the end of
-    // the frame's writes leaves the buffer kept.
+    // the frame's writes leaves the buffer kept. A frame that goes through the back end is
+    // kept from the end of its back end instead.
+    logic keep_here;
+
+    assign keep_here = (end_here && frames_cube_end_done && !buffer_be_cfg_q[b].enable)
+        || be_release[b];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         kept_q[b] <= 1'b0;
-      end else if (end_here && frames_cube_end_done && regs_cube_hold) begin
+      end else if (keep_here && regs_cube_hold) begin
         kept_q[b] <= 1'b1;
       end else if (release_here) begin
         kept_q[b] <= 1'b0;
@@ -68,10 +82,20 @@ module ctg_seq_cube
         buffer_cfg_q[b] <= cfg_bank[frames_cube_start_parity].cube;
       end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_be_cfg_q[b] <= '0;
+      end else if (start_here) begin
+        buffer_be_cfg_q[b] <= be_bank[frames_cube_start_parity].cfg;
+        buffer_be_cfg_q[b].list_base <= be_bank[frames_cube_start_parity].list_base[b];
+      end
+    end
   end
 
-  assign cube_frames_held = writing_q | kept_q;
-  assign cube_regs_status = {writing_q, writing_q | kept_q};
+  assign cube_frames_held = writing_q | kept_q | be_held;
+  assign cube_regs_status = {writing_q, writing_q | kept_q | be_held};
   assign seq_cube_buffer  = buffer_cfg_q;
+  assign buffer_be_cfg    = buffer_be_cfg_q;
 
 endmodule

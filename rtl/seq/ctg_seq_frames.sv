@@ -42,6 +42,8 @@ module ctg_seq_frames
     output logic               frames_cube_end_done,
     output logic               frames_cube_drop,
     output logic [FRAME_W-1:0] frames_cube_drop_frame,
+    output logic [  GEN_W-1:0] frames_cube_drop_gen,
+    output ctg_seq_frame_t     frames_end_record,
 
     // REPORTS
     output logic [             15:0] frames_status,
@@ -314,6 +316,7 @@ module ctg_seq_frames
   logic err_dropped_q;
   logic drop_q;
   logic [FRAME_W-1:0] drop_frame_q;
+  logic [GEN_W-1:0] drop_gen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,8 +337,10 @@ module ctg_seq_frames
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_frame_q <= '0;
+      drop_gen_q   <= '0;
     end else if (drop) begin
       drop_frame_q <= tmg_frames_number;
+      drop_gen_q   <= tmg_frames_gen;
     end
   end
 
@@ -348,6 +353,8 @@ module ctg_seq_frames
   assign frames_cube_end_done     = end_kind == FRAME_END_DONE;
   assign frames_cube_drop         = drop_q;
   assign frames_cube_drop_frame   = drop_frame_q;
+  assign frames_cube_drop_gen     = drop_gen_q;
+  assign frames_end_record        = end_record;
 
   assign frames_status            = status_q;
   assign frames_number            = number_q;

@@ -12,10 +12,10 @@ package ctg_seq_pkg;
   localparam int unsigned NUM_CLIENTS = 4;
   localparam int unsigned STRB_W = AXIL_DATA_W / 8;
 
-  // Shadow words cover 0x100 to 0x2FC, one word per address
+  // Shadow words cover 0x100 to 0x344, one word per address
   localparam int unsigned SHADOW_BASE = 'h100;
-  localparam int unsigned SHADOW_WORDS = 128;
-  localparam int unsigned SHADOW_INDEX_W = 7;
+  localparam int unsigned SHADOW_WORDS = 146;
+  localparam int unsigned SHADOW_INDEX_W = 8;
 
   // Indirect table port
   localparam int unsigned TABLE_INDEX_W = 16;
@@ -25,6 +25,16 @@ package ctg_seq_pkg;
   localparam int unsigned TAPER_INDEX_W = 4;
   localparam int unsigned WINDOW_ENTRIES = 1024;
   localparam int unsigned TAPER_ENTRIES = 16;
+  localparam int unsigned DWIN_INDEX_W = 8;
+  localparam int unsigned WEIGHT_INDEX_W = 5;
+  localparam int unsigned DWIN_ENTRIES = 256;
+  localparam int unsigned WEIGHT_ENTRIES = 32;
+  localparam int unsigned AOA_SELECT_W = 2;  // TABLE - 4
+  localparam int unsigned AOA_INDEX_W = 16;
+  localparam int unsigned AOA_WORD_W = 32;
+  localparam int unsigned CALIBRATION_ENTRIES = 192;
+  localparam int unsigned STEERING_ENTRIES = 49152;
+  localparam int unsigned PHASE_STEP_ENTRIES = 12;
 
   typedef logic [SHADOW_WORDS-1:0][AXIL_DATA_W-1:0] ctg_seq_shadow_words_t;
 
@@ -50,6 +60,63 @@ package ctg_seq_pkg;
     logic                     ifm_hit;
     logic                     bad;
   } ctg_seq_frame_t;
+
+  // Back-end part of a bank, with the list base of either cube buffer
+  typedef struct packed {
+    ctg_be_cfg_t                cfg;
+    logic [1:0][AXI_ADDR_W-1:0] list_base;
+  } ctg_seq_be_bank_t;
+
+  // Sequencer outputs toward the back-end units
+  typedef struct packed {
+    ctg_be_cfg_t                 cfg;
+    ctg_be_frame_t               frame;
+    logic                        dfft_start;
+    logic                        cfar_start;
+    logic                        aoa_start;
+    logic                        out_start;
+    logic                        be_abort;
+    logic                        dfft_table_req;
+    logic                        dfft_table_write;
+    logic [DWIN_INDEX_W-1:0]     dfft_table_index;
+    logic [TABLE_WORD_W-1:0]     dfft_table_wdata;
+    logic                        cfar_table_req;
+    logic                        cfar_table_write;
+    logic [WEIGHT_INDEX_W-1:0]   cfar_table_index;
+    logic [TABLE_WORD_W-1:0]     cfar_table_wdata;
+    logic                        aoa_table_req;
+    logic                        aoa_table_write;
+    logic [AOA_SELECT_W-1:0]     aoa_table_select;
+    logic [AOA_INDEX_W-1:0]      aoa_table_index;
+    logic [AOA_WORD_W-1:0]       aoa_table_wdata;
+  } ctg_seq_be_out_t;
+
+  // Back-end unit reports toward the sequencer
+  typedef struct packed {
+    logic                    dfft_done;
+    logic                    dfft_idle;
+    logic                    dfft_busy;
+    logic                    dfft_table_rvalid;
+    logic [TABLE_WORD_W-1:0] dfft_table_rdata;
+    logic                    cfar_done;
+    logic                    cfar_idle;
+    logic                    cfar_busy;
+    logic                    cfar_table_rvalid;
+    logic [TABLE_WORD_W-1:0] cfar_table_rdata;
+    logic [LIST_COUNT_W-1:0] cfar_count;
+    logic [OVERWRITE_W-1:0]  cfar_overwrites;
+    logic                    aoa_done;
+    logic                    aoa_idle;
+    logic                    aoa_busy;
+    logic                    aoa_table_rvalid;
+    logic [AOA_WORD_W-1:0]   aoa_table_rdata;
+    logic                    out_done;
+    logic                    out_idle;
+    logic                    cube_read_idle;
+    logic                    cube_read_error;
+    ctg_client_e             cube_read_error_client;
+    ctg_axi_resp_e           cube_read_error_resp;
+  } ctg_seq_be_in_t;
 
   typedef enum logic [1:0] {
     FRAME_END_DONE    = 2'd0,
@@ -106,6 +173,18 @@ package ctg_seq_pkg;
     if (full && in_block(address, REG_CUBE_A_MANT, 32)) begin
       return (address & 'h4) != 0 ? 32'h0000_00FF : 32'hFFFF_F000;
     end
+    if (full) begin
+      if (address == REG_BACKEND) return 32'h0000_0001;
+      if (address == REG_DOPPLER_CTRL) return 32'h001F_0F01;
+      if (address == REG_CFAR_CTRL) return 32'h0000_3F73;
+      if (address == REG_CFAR_RANGE || address == REG_CFAR_DOPPLER) return 32'h0000_1F1F;
+      if (address == REG_CFAR_SCALE) return 32'hFFFF_FFFF;
+      if (address == REG_LIST_DEPTH) return 32'h0000_07FF;
+      if (address == REG_LIST_A_BASE || address == REG_LIST_B_BASE) return 32'hFFFF_FFE0;
+      if (address == REG_LIST_A_BASE + 4 || address == REG_LIST_B_BASE + 4) return 32'h0000_00FF;
+      if (address == REG_AOA_CTRL) return 32'h0000_1F01;
+      if (address == REG_AOA_GRID) return 32'h03FF_03FF;
+    end
     return '0;
   endfunction
 
@@ -143,6 +222,19 @@ package ctg_seq_pkg;
     if (address == REG_CUBE_B_MANT + 4) return 32'(RESET_CUBE_B_MANT[39:32]);
     if (address == REG_CUBE_B_EXP) return RESET_CUBE_B_EXP[31:0];
     if (address == REG_CUBE_B_EXP + 4) return 32'(RESET_CUBE_B_EXP[39:32]);
+    if (address == REG_BACKEND) return RESET_BACKEND;
+    if (address == REG_DOPPLER_CTRL) return RESET_DOPPLER_CTRL;
+    if (address == REG_CFAR_CTRL) return RESET_CFAR_CTRL;
+    if (address == REG_CFAR_RANGE) return RESET_CFAR_RANGE;
+    if (address == REG_CFAR_DOPPLER) return RESET_CFAR_DOPPLER;
+    if (address == REG_CFAR_SCALE) return RESET_CFAR_SCALE;
+    if (address == REG_LIST_DEPTH) return RESET_LIST_DEPTH;
+    if (address == REG_LIST_A_BASE) return RESET_LIST_A_BASE[31:0];
+    if (address == REG_LIST_A_BASE + 4) return 32'(RESET_LIST_A_BASE[39:32]);
+    if (address == REG_LIST_B_BASE) return RESET_LIST_B_BASE[31:0];
+    if (address == REG_LIST_B_BASE + 4) return 32'(RESET_LIST_B_BASE[39:32]);
+    if (address == REG_AOA_CTRL) return RESET_AOA_CTRL;
+    if (address == REG_AOA_GRID) return RESET_AOA_GRID;
     return '0;
   endfunction
 

@@ -70,7 +70,7 @@ module ctg_seq_regmap
     input  logic [ AXIL_DATA_W-1:0] table_regs_addr,
     output logic                    regs_table_access,
     output logic                    regs_table_write,
-    output logic [TABLE_WORD_W-1:0] regs_table_wdata,
+    output logic [ AXIL_DATA_W-1:0] regs_table_wdata,
     input  logic                    table_regs_done,
     input  logic [ AXIL_DATA_W-1:0] table_regs_rdata,
     input  logic [             1:0] table_regs_resp,
@@ -80,9 +80,20 @@ module ctg_seq_regmap
 
     // CUBE BUFFERS
     output logic       regs_cube_hold,
+    output logic       regs_backend_pause,
     output logic       regs_cube_release,
     output logic [1:0] regs_cube_release_mask,
-    input  logic [3:0] cube_regs_status
+    input  logic [3:0] cube_regs_status,
+
+    // BACK-END REPORTS
+    input logic [             10:0] be_regs_status,
+    input logic [CYCLE_COUNT_W-1:0] be_regs_doppler_cycles,
+    input logic [CYCLE_COUNT_W-1:0] be_regs_aoa_cycles,
+    input logic [CYCLE_COUNT_W-1:0] be_regs_list_cycles,
+    input logic [CYCLE_COUNT_W-1:0] be_regs_latency_cycles,
+    input logic [      FRAME_W-1:0] be_regs_list_frame,
+    input logic [ LIST_COUNT_W-1:0] be_regs_list_count,
+    input logic [  OVERWRITE_W-1:0] be_regs_list_overwrites
 );
 
   typedef enum logic [4:0] {
@@ -109,6 +120,14 @@ module ctg_seq_regmap
     KIND_IFM_HITS,
     KIND_CUBE_RELEASE,
     KIND_CUBE_STATUS,
+    KIND_BE_STATUS,
+    KIND_DOPPLER_CYCLES,
+    KIND_AOA_CYCLES,
+    KIND_LIST_CYCLES,
+    KIND_LATENCY_CYCLES,
+    KIND_LIST_FRAME,
+    KIND_LIST_COUNT,
+    KIND_LIST_OVERWRITES,
     KIND_SHADOW
   } reg_kind_e;
 
@@ -147,6 +166,14 @@ module ctg_seq_regmap
     end
     if (FULL && word == REG_CUBE_RELEASE) return KIND_CUBE_RELEASE;
     if (FULL && word == REG_CUBE_STATUS) return KIND_CUBE_STATUS;
+    if (FULL && word == REG_BE_STATUS) return KIND_BE_STATUS;
+    if (FULL && word == REG_DOPPLER_CYCLES) return KIND_DOPPLER_CYCLES;
+    if (FULL && word == REG_AOA_CYCLES) return KIND_AOA_CYCLES;
+    if (FULL && word == REG_LIST_CYCLES) return KIND_LIST_CYCLES;
+    if (FULL && word == REG_LATENCY_CYCLES) return KIND_LATENCY_CYCLES;
+    if (FULL && word == REG_LIST_FRAME) return KIND_LIST_FRAME;
+    if (FULL && word == REG_LIST_COUNT) return KIND_LIST_COUNT;
+    if (FULL && word == REG_LIST_OVERWRITES) return KIND_LIST_OVERWRITES;
     return KIND_NONE;
   endfunction
 
@@ -156,6 +183,7 @@ module ctg_seq_regmap
   logic      [            1:0] resp_q;
   logic                        run_q;
   logic                        cube_hold_q;
+  logic                        backend_pause_q;
 
   logic      [AXIL_ADDR_W-1:0] address;
   logic      [AXIL_DATA_W-1:0] wdata;
@@ -219,17 +247,21 @@ module ctg_seq_regmap
   if (FULL) begin : g_cube_hold
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cube_hold_q <= 1'b0;
+        cube_hold_q     <= 1'b0;
+        backend_pause_q <= 1'b0;
       end else if (ctrl_write) begin
-        cube_hold_q <= wdata[CTRL_CUBE_HOLD];
+        cube_hold_q     <= wdata[CTRL_CUBE_HOLD];
+        backend_pause_q <= wdata[CTRL_BACKEND_PAUSE];
       end
     end
   end else begin : g_no_cube_hold
-    assign cube_hold_q = 1'b0;
+    assign cube_hold_q     = 1'b0;
+    assign backend_pause_q = 1'b0;
   end
 
   assign regs_run              = run_q;
   assign regs_cube_hold        = cube_hold_q;
+  assign regs_backend_pause    = backend_pause_q;
 
   // WRITE STROBES TO THE SUBMODULES
   // Write-1 bits act only where their byte strobe is set.
@@ -254,7 +286,7 @@ module ctg_seq_regmap
   assign regs_table_addr_strb   = strb[2:0];
   assign regs_table_access      = perform && kind == KIND_TABLE_DATA;
   assign regs_table_write       = axil_regs_access.write;
-  assign regs_table_wdata       = wdata[TABLE_WORD_W-1:0];
+  assign regs_table_wdata       = wdata;
 
   assign regs_cube_release      = FULL && write && kind == KIND_CUBE_RELEASE && strb[0];
   assign regs_cube_release_mask = wdata[1:0];
@@ -274,6 +306,7 @@ module ctg_seq_regmap
     ctrl_value[CTRL_APPLY]     = commit_apply_request || commit_pending;
     ctrl_value[CTRL_ABORT]     = abort_busy;
     ctrl_value[CTRL_CUBE_HOLD] = cube_hold_q;
+    ctrl_value[CTRL_BACKEND_PAUSE] = backend_pause_q;
   end
 
   always_comb begin
@@ -310,6 +343,14 @@ module ctg_seq_regmap
       KIND_TABLE_ADDR:    read_value = table_regs_addr;
       KIND_IFM_HITS:      read_value = AXIL_DATA_W'(ifm_regs_hits[lane]);
       KIND_CUBE_STATUS:   read_value = AXIL_DATA_W'(cube_regs_status);
+      KIND_BE_STATUS:     read_value = AXIL_DATA_W'(be_regs_status);
+      KIND_DOPPLER_CYCLES: read_value = be_regs_doppler_cycles;
+      KIND_AOA_CYCLES:    read_value = be_regs_aoa_cycles;
+      KIND_LIST_CYCLES:   read_value = be_regs_list_cycles;
+      KIND_LATENCY_CYCLES: read_value = be_regs_latency_cycles;
+      KIND_LIST_FRAME:    read_value = be_regs_list_frame;
+      KIND_LIST_COUNT:    read_value = AXIL_DATA_W'(be_regs_list_count);
+      KIND_LIST_OVERWRITES: read_value = AXIL_DATA_W'(be_regs_list_overwrites);
       KIND_SHADOW:        read_value = shadow_regs_rdata;
       default:            read_value = '0;
     endcase

@@ -24,7 +24,8 @@ module ctg_seq_shadow
     output logic             shadow_commit_settled,
 
     // BANKS
-    output ctg_bank_t [1:0] shadow_bank
+    output ctg_bank_t        [1:0] shadow_bank,
+    output ctg_seq_be_bank_t [1:0] shadow_be_bank
 );
 
   // WORD POSITIONS
@@ -51,6 +52,18 @@ module ctg_seq_shadow
   localparam int unsigned W_CUBE_A_EXP = shadow_index(REG_CUBE_A_EXP);
   localparam int unsigned W_CUBE_B_MANT = shadow_index(REG_CUBE_B_MANT);
   localparam int unsigned W_CUBE_B_EXP = shadow_index(REG_CUBE_B_EXP);
+  localparam int unsigned W_BACKEND = shadow_index(REG_BACKEND);
+  localparam int unsigned W_DOPPLER_CTRL = shadow_index(REG_DOPPLER_CTRL);
+  localparam int unsigned W_CFAR_CTRL = shadow_index(REG_CFAR_CTRL);
+  localparam int unsigned W_CFAR_RANGE = shadow_index(REG_CFAR_RANGE);
+  localparam int unsigned W_CFAR_DOPPLER = shadow_index(REG_CFAR_DOPPLER);
+  localparam int unsigned W_CFAR_SCALE = shadow_index(REG_CFAR_SCALE);
+  localparam int unsigned W_LIST_DEPTH = shadow_index(REG_LIST_DEPTH);
+  localparam int unsigned W_LIST_A_BASE = shadow_index(REG_LIST_A_BASE);
+  localparam int unsigned W_LIST_B_BASE = shadow_index(REG_LIST_B_BASE);
+  localparam int unsigned W_AOA_CTRL = shadow_index(REG_AOA_CTRL);
+  localparam int unsigned W_AOA_GRID = shadow_index(REG_AOA_GRID);
+  localparam int unsigned STEERING_MAX = 512;
   localparam int unsigned WORDS_PER_BLOCK = PROFILE_STRIDE / 4;
 
   localparam int unsigned NUM_SLOTS_MIN = 1;
@@ -63,6 +76,7 @@ module ctg_seq_shadow
   localparam int unsigned PACKET_PAIRS_MAX = 64;
   localparam int unsigned WINDOW_LEN_W = 20;
   localparam int unsigned RANGE_END_W = COUNT_W + 1;
+  localparam int unsigned SETTLE_CYCLES = FULL ? 4 : 2;  // depth of the validity check
 
   function automatic ctg_bank_t bank_from_words(input ctg_seq_shadow_words_t words,
                                                 input logic [GEN_W-1:0] generation);
@@ -136,10 +150,41 @@ module ctg_seq_shadow
     return bank;
   endfunction
 
+  function automatic ctg_seq_be_bank_t be_bank_from_words(input ctg_seq_shadow_words_t words);
+    ctg_seq_be_bank_t bank;
+    bank = '0;
+    bank.cfg.enable = words[W_BACKEND][0];
+    bank.cfg.num_slots = words[W_FRAME_SIZE][3:0];
+    bank.cfg.log2_chirps = words[W_FRAME_SIZE][11:8];
+    bank.cfg.first_bin = words[W_RANGE_SEL][BIN_W-1:0];
+    bank.cfg.bin_count = words[W_RANGE_SEL][16+:COUNT_W];
+    bank.cfg.window_en = words[W_DOPPLER_CTRL][0];
+    bank.cfg.doppler_shift = words[W_DOPPLER_CTRL][11:8];
+    bank.cfg.nci_shift = words[W_DOPPLER_CTRL][20:16];
+    bank.cfg.range_mode = ctg_range_mode_e'(words[W_CFAR_CTRL][1:0]);
+    bank.cfg.doppler_mode = ctg_doppler_mode_e'(words[W_CFAR_CTRL][6:4]);
+    bank.cfg.os_rank = words[W_CFAR_CTRL][13:8];
+    bank.cfg.range_guard = words[W_CFAR_RANGE][4:0];
+    bank.cfg.range_train = words[W_CFAR_RANGE][12:8];
+    bank.cfg.doppler_guard = words[W_CFAR_DOPPLER][4:0];
+    bank.cfg.doppler_train = words[W_CFAR_DOPPLER][12:8];
+    bank.cfg.range_scale = words[W_CFAR_SCALE][15:0];
+    bank.cfg.doppler_scale = words[W_CFAR_SCALE][31:16];
+    bank.cfg.list_depth = words[W_LIST_DEPTH][LIST_COUNT_W-1:0];
+    bank.cfg.aoa.enable = words[W_AOA_CTRL][0];
+    bank.cfg.aoa.beam_shift = words[W_AOA_CTRL][12:8];
+    bank.cfg.aoa.az_count = words[W_AOA_GRID][9:0];
+    bank.cfg.aoa.el_count = words[W_AOA_GRID][25:16];
+    bank.list_base[0] = {words[W_LIST_A_BASE+1][7:0], words[W_LIST_A_BASE]};
+    bank.list_base[1] = {words[W_LIST_B_BASE+1][7:0], words[W_LIST_B_BASE]};
+    return bank;
+  endfunction
+
   ctg_seq_shadow_words_t                    words_q;
   logic                  [SHADOW_WORDS-1:0] exists;
-  logic                  [             1:0] written_q;
+  logic                  [SETTLE_CYCLES-1:0] written_q;
   ctg_bank_t             [             1:0] bank_q;
+  ctg_seq_be_bank_t      [             1:0] be_bank_q;
   logic                  [ AXIL_DATA_W-1:0] strobe_mask;
 
   for (genvar b = 0; b < STRB_W; b++) begin : g_strobe
@@ -174,8 +219,10 @@ module ctg_seq_shadow
     end
   end
 
-  assign shadow_regs_rdata  = words_q[regs_shadow_index];
-  assign shadow_regs_exists = exists[regs_shadow_index];
+  assign shadow_regs_rdata = (regs_shadow_index < SHADOW_INDEX_W'(SHADOW_WORDS))
+      ? words_q[regs_shadow_index] : '0;
+  assign shadow_regs_exists = (regs_shadow_index < SHADOW_INDEX_W'(SHADOW_WORDS))
+      && exists[regs_shadow_index];
 
   // VALIDITY, STAGE 1
   logic [      SLOT_W-1:0] num_slots;
@@ -197,6 +244,8 @@ module ctg_seq_shadow
   logic [NUM_PROFILES-1:0] profile_ok_q;
   logic [NUM_PROFILES-1:0] profile_used_q;
   logic                    valid_q;
+  logic                    backend_ok_d;
+  logic                    backend_ok_q;
 
   assign num_slots = words_q[W_FRAME_SIZE][3:0];
   assign log2_chirps = words_q[W_FRAME_SIZE][11:8];
@@ -247,15 +296,95 @@ module ctg_seq_shadow
     assign profile_used_d[p] = |named;
   end
 
+  // Back-end settings, checked only in the full build with BACKEND.ENABLE set
+  if (FULL) begin : g_backend_check
+    logic [            3:0] doppler_shift;
+    logic [LIST_COUNT_W-1:0] list_depth;
+    logic [            1:0] range_mode;
+    logic [            2:0] doppler_mode;
+    logic [            5:0] os_rank;
+    logic [CFAR_WIN_W-1:0]  range_guard;
+    logic [CFAR_WIN_W-1:0]  range_train;
+    logic [CFAR_WIN_W-1:0]  doppler_guard;
+    logic [CFAR_WIN_W-1:0]  doppler_train;
+    logic [            5:0] range_span;
+    logic [            5:0] doppler_span;
+    logic [   COUNT_W-1:0] range_cells;
+    logic [            9:0] doppler_cells;
+    logic [            9:0] chirps;
+    logic                   shift_ok;
+    logic                   depth_ok;
+    logic                   range_arm_ok;
+    logic                   doppler_arm_ok;
+    logic [            9:0] az_count;
+    logic [            9:0] el_count;
+    logic                   grid_ok_d;
+    logic                   grid_ok_q;
+    logic [           19:0] grid_q;
+    logic                   aoa_enable_q;
+
+    assign doppler_shift = words_q[W_DOPPLER_CTRL][11:8];
+    assign list_depth = words_q[W_LIST_DEPTH][LIST_COUNT_W-1:0];
+    assign range_mode = words_q[W_CFAR_CTRL][1:0];
+    assign doppler_mode = words_q[W_CFAR_CTRL][6:4];
+    assign os_rank = words_q[W_CFAR_CTRL][13:8];
+    assign range_guard = words_q[W_CFAR_RANGE][4:0];
+    assign range_train = words_q[W_CFAR_RANGE][12:8];
+    assign doppler_guard = words_q[W_CFAR_DOPPLER][4:0];
+    assign doppler_train = words_q[W_CFAR_DOPPLER][12:8];
+    assign range_span = 6'(range_guard) + 6'(range_train);
+    assign doppler_span = 6'(doppler_guard) + 6'(doppler_train);
+    assign range_cells = (COUNT_W'(range_span) << 1) + COUNT_W'(1);
+    assign doppler_cells = (10'(doppler_span) << 1) + 10'(1);
+    assign chirps = 10'(1) << log2_chirps[3:0];
+
+    assign shift_ok = 5'(doppler_shift) <= 5'(log2_chirps) + 5'(1);
+    assign depth_ok = list_depth != '0 && list_depth <= LIST_COUNT_W'(LIST_DEPTH_MAX);
+    assign range_arm_ok = range_mode == ARM_OFF
+        || (range_train != '0 && range_span <= 6'(16) && bin_count >= range_cells);
+    assign doppler_arm_ok = doppler_mode == DOPPLER_ARM_OFF
+        || (doppler_mode <= DOPPLER_ARM_OS && doppler_train != '0 && doppler_span <= 6'(16)
+            && doppler_cells <= chirps
+            && (doppler_mode != DOPPLER_ARM_OS
+                || (os_rank != '0 && 7'(os_rank) <= (7'(doppler_train) << 1))));
+
+    // The steering grid product gets a register stage of its own, so the angle check trails
+    // the others by one cycle and the take waits for it through the settle count.
+    assign az_count = words_q[W_AOA_GRID][9:0];
+    assign el_count = words_q[W_AOA_GRID][25:16];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grid_q       <= '0;
+        aoa_enable_q <= 1'b0;
+        grid_ok_q    <= 1'b0;
+      end else begin
+        grid_q       <= az_count * el_count;
+        aoa_enable_q <= words_q[W_AOA_CTRL][0];
+        grid_ok_q    <= grid_ok_d;
+      end
+    end
+
+    assign grid_ok_d = !aoa_enable_q
+        || (grid_q != '0 && grid_q <= 20'(STEERING_MAX));
+
+    assign backend_ok_d = !words_q[W_BACKEND][0]
+        || (shift_ok && depth_ok && range_arm_ok && doppler_arm_ok && grid_ok_q);
+  end else begin : g_no_backend_check
+    assign backend_ok_d = 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       range_ok_q     <= 1'b0;
       profile_ok_q   <= '0;
       profile_used_q <= '0;
+      backend_ok_q   <= 1'b0;
     end else begin
       range_ok_q     <= range_ok_d;
       profile_ok_q   <= profile_ok_d;
       profile_used_q <= profile_used_d;
+      backend_ok_q   <= backend_ok_d;
     end
   end
 
@@ -264,22 +393,22 @@ module ctg_seq_shadow
     if (!rst_n) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= range_ok_q && &(profile_ok_q | ~profile_used_q);
+      valid_q <= range_ok_q && backend_ok_q && &(profile_ok_q | ~profile_used_q);
     end
   end
 
-  // The check trails the words by two cycles, so a take waits until two cycles have passed
-  // without a shadow write.
+  // The check trails the words by two cycles (four in the full build, for the steering grid
+  // product), so a take waits until that many cycles have passed without a shadow write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= 2'b11;
+      written_q <= '1;
     end else begin
-      written_q <= {written_q[0], regs_shadow_write};
+      written_q <= {written_q[SETTLE_CYCLES-2:0], regs_shadow_write};
     end
   end
 
   assign shadow_commit_valid   = valid_q;
-  assign shadow_commit_settled = written_q == 2'b00;
+  assign shadow_commit_settled = written_q == '0;
 
   // BANKS
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -290,8 +419,21 @@ module ctg_seq_shadow
         bank_q[b] <= bank_from_words(words_q, commit_shadow_generation);
       end
     end
+
+    if (FULL) begin : g_be
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          be_bank_q[b] <= '0;
+        end else if (commit_shadow_take && commit_shadow_generation[0] == b[0]) begin
+          be_bank_q[b] <= be_bank_from_words(words_q);
+        end
+      end
+    end else begin : g_no_be
+      assign be_bank_q[b] = '0;
+    end
   end
 
-  assign shadow_bank = bank_q;
+  assign shadow_bank    = bank_q;
+  assign shadow_be_bank = be_bank_q;
 
 endmodule

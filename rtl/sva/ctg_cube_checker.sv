@@ -26,8 +26,30 @@ module ctg_cube_checker
     input logic                                             m_axi_bvalid,
     input logic                                             m_axi_bready,
     input logic                                             m_axi_arvalid,
+    input logic                                             m_axi_arready,
+    input logic        [ AXI_ADDR_W-1:0]                    m_axi_araddr,
+    input logic        [            7:0]                    m_axi_arlen,
+    input logic                                             m_axi_rvalid,
+    input logic                                             m_axi_rready,
     input logic                                             tag_out_valid,
-    input logic        [NUM_CLIENTS-1:0][OUTSTANDING_W-1:0] outstanding_q
+    input logic        [NUM_CLIENTS-1:0][OUTSTANDING_W-1:0] outstanding_q,
+    input logic        [   READ_COUNT_W-1:0]                read_outstanding,
+    input logic                                             grant,
+    input ctg_client_e                                      grant_client,
+    input logic        [                2:0]                arb_aw_valid,
+    input logic        [                2:0]                arb_aw_allowed,
+    input logic                                             dfft_cube_rd_req_valid,
+    input logic                                             dfft_cube_rd_req_ready,
+    input ctg_cube_rd_req_t                                 dfft_cube_rd_req,
+    input logic                                             dfft_cube_wb_valid,
+    input logic                                             dfft_cube_wb_ready,
+    input ctg_cube_wb_t                                     dfft_cube_wb,
+    input logic                                             out_cube_list_aw_valid,
+    input logic                                             out_cube_list_aw_ready,
+    input ctg_cube_list_aw_t                                out_cube_list_aw,
+    input logic                                             out_cube_list_w_valid,
+    input logic                                             out_cube_list_w_ready,
+    input ctg_cube_list_w_t                                 out_cube_list_w
 );
 
   localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3;
@@ -79,6 +101,56 @@ module ctg_cube_checker
       .data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
   );
 
+  ctg_handshake_checker #(
+      .WIDTH(AXI_ADDR_W + 8)
+  ) u_ar_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .data ({m_axi_araddr, m_axi_arlen})
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_cube_rd_req_t))
+  ) u_read_request_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dfft_cube_rd_req_valid),
+      .ready(dfft_cube_rd_req_ready),
+      .data (dfft_cube_rd_req)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_cube_wb_t))
+  ) u_write_back_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(dfft_cube_wb_valid),
+      .ready(dfft_cube_wb_ready),
+      .data (dfft_cube_wb)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_cube_list_aw_t))
+  ) u_list_aw_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(out_cube_list_aw_valid),
+      .ready(out_cube_list_aw_ready),
+      .data (out_cube_list_aw)
+  );
+
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_cube_list_w_t))
+  ) u_list_w_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(out_cube_list_w_valid),
+      .ready(out_cube_list_w_ready),
+      .data (out_cube_list_w)
+  );
+
   // The reset only disables the properties here and is never sampled by a flop.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -98,16 +170,33 @@ module ctg_cube_checker
   else $error("port active in reset or in the cycle after release");
 
   // BURST SHAPE
+  logic        cube_client;
+  logic [12:0] list_end;
+
+  assign cube_client = m_axi_awid != AXI_ID_W'(CLIENT_LIST);
+  assign list_end = 13'(m_axi_awaddr[11:0]) + ((13'(m_axi_awlen) + 13'd1) << 5);
+
   a_record_burst_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && m_axi_awlen != 8'd0 |-> m_axi_awlen == AXI_LEN_RECORD
+    m_axi_awvalid && cube_client && m_axi_awlen != 8'd0 |-> m_axi_awlen == AXI_LEN_RECORD
         && m_axi_awsize == AXI_SIZE_BEAT && m_axi_awaddr[RECORD_SHIFT-1:0] == '0)
   else $error("record burst not a 64-byte aligned pair of beats");
 
   a_single_byte :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && m_axi_awlen == 8'd0 |-> m_axi_awsize == AXI_SIZE_BYTE)
+    m_axi_awvalid && cube_client && m_axi_awlen == 8'd0 |-> m_axi_awsize == AXI_SIZE_BYTE)
   else $error("single write is not a byte write");
+
+  a_list_burst_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !cube_client |-> m_axi_awsize == AXI_SIZE_BEAT
+        && m_axi_awlen < 8'(BURST_BEATS_MAX) && m_axi_awaddr[4:0] == '0 && list_end <= 13'd4096)
+  else $error("list burst longer than eight beats, unaligned or across 4 KB");
+
+  a_write_client_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awid <= AXI_ID_W'(CLIENT_LIST))
+  else $error("write from an unknown client");
 
   a_strobe_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -115,6 +204,44 @@ module ctg_cube_checker
       m_axi_wstrb
   ))
   else $error("write strobe neither full nor one byte");
+
+  // READS
+  logic [12:0] read_end;
+
+  assign read_end = 13'(m_axi_araddr[11:0]) + ((13'(m_axi_arlen) + 13'd1) << 5);
+
+  a_read_burst_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen < 8'(BURST_BEATS_MAX) && m_axi_araddr[4:0] == '0
+        && read_end <= 13'd4096)
+  else $error("read burst longer than eight beats, unaligned or across 4 KB");
+
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_outstanding <= READ_COUNT_W'(READ_OUTSTANDING_MAX))
+  else $error("more than the allowed reads outstanding");
+
+  a_read_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && m_axi_rready |-> read_outstanding != '0)
+  else $error("read data without an outstanding read");
+
+  a_rready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_q |-> m_axi_rready)
+  else $error("read data not taken");
+
+  // WRITE PRIORITY
+  // Front end, then write-back, then list, decided burst by burst.
+  logic [2:0] eligible;
+
+  assign eligible = arb_aw_valid & arb_aw_allowed;
+
+  a_priority :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant |-> (grant_client == CLIENT_FRONT_END && eligible[0])
+        || (grant_client == CLIENT_DOPPLER && eligible[1] && !eligible[0])
+        || (grant_client == CLIENT_LIST && eligible[2] && eligible[1:0] == '0))
+  else $error("write burst granted out of priority");
 
   // RESPONSES
   assign b_take = m_axi_bvalid && m_axi_bready;

@@ -64,7 +64,16 @@ module ctg_seq_checker
     input logic ifm_seq_table_rvalid,
 
     // CUBE BUFFERS
-    input logic seq_cube_drop
+    input logic seq_cube_drop,
+
+    // BACK END
+    // lint_off reason: each build checks a different part of these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic            [10:0] be_status,
+    input ctg_seq_be_out_t        seq_be,
+    input logic                   regs_backend_pause,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                   be_irq_detections
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -240,6 +249,83 @@ module ctg_seq_checker
     else $error("drop pulse longer than a cycle");
   end
 
+  // BACK END
+  if (FULL) begin : g_backend
+    ctg_phase_e phase;
+    ctg_phase_e phase_before_q;
+    logic       abort_before_q;
+
+    assign phase = ctg_phase_e'(be_status[1:0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        phase_before_q <= PHASE_IDLE;
+        abort_before_q <= 1'b0;
+      end else begin
+        phase_before_q <= phase;
+        abort_before_q <= abort_busy;
+      end
+    end
+
+    a_phase_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase != phase_before_q |-> (phase_before_q == PHASE_IDLE && phase == PHASE_DOPPLER)
+          || (phase_before_q == PHASE_DOPPLER && phase == PHASE_AOA)
+          || (phase_before_q == PHASE_AOA && phase == PHASE_LIST)
+          || (phase == PHASE_IDLE && (phase_before_q == PHASE_LIST || abort_before_q)))
+    else $error("back-end phases out of order");
+
+    a_no_start_in_abort_or_pause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase_before_q == PHASE_IDLE && phase == PHASE_DOPPLER
+          |-> !abort_before_q && !$past(regs_backend_pause))
+    else $error("DOPPLER started during an abort or a pause");
+
+    a_starts_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_be.dfft_start == seq_be.cfar_start
+          && (seq_be.dfft_start == (phase == PHASE_DOPPLER && phase_before_q == PHASE_IDLE)))
+    else $error("Doppler and CFAR starts not at the entry to DOPPLER");
+
+    a_aoa_start_at_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_be.aoa_start == (phase == PHASE_AOA && phase_before_q == PHASE_DOPPLER))
+    else $error("angle start not at the entry to AOA");
+
+    a_config_steady :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase != PHASE_IDLE && phase_before_q != PHASE_IDLE |-> $stable(seq_be.cfg))
+    else $error("back-end configuration changed inside a frame");
+
+    a_frame_steady :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase != PHASE_IDLE && phase_before_q != PHASE_IDLE |-> $stable(seq_be.frame.frame)
+          && $stable(seq_be.frame.timestamp) && $stable(seq_be.frame.buffer)
+          && (!$past(seq_be.frame.bad) || seq_be.frame.bad))
+    else $error("frame facts changed inside a frame, or BAD fell");
+
+    a_doppler_tables_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_be.dfft_table_req || seq_be.cfar_table_req |-> phase != PHASE_DOPPLER)
+    else $error("Doppler or CFAR table request in DOPPLER");
+
+    a_angle_tables_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_be.aoa_table_req |-> phase != PHASE_AOA)
+    else $error("angle table request in AOA");
+
+    a_detections_after_list :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      be_irq_detections |-> phase_before_q == PHASE_LIST || $past(phase_before_q) == PHASE_LIST)
+    else $error("DETECTIONS outside the end of LIST");
+  end else begin : g_no_backend
+    a_back_end_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      be_status == '0 && !seq_be.dfft_start && !seq_be.aoa_start && !seq_be.out_start
+          && !be_irq_detections)
+    else $error("back-end activity in the head build");
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -294,5 +380,9 @@ bind ctg_seq ctg_seq_checker #(
     .seq_ifm_table_write(seq_ifm_table_write),
     .ifm_seq_busy(ifm_seq_busy),
     .ifm_seq_table_rvalid(ifm_seq_table_rvalid),
-    .seq_cube_drop(seq_cube_drop)
+    .seq_cube_drop(seq_cube_drop),
+    .be_status(be_status),
+    .seq_be(seq_be),
+    .regs_backend_pause(regs_backend_pause),
+    .be_irq_detections(be_irq_detections)
 );

@@ -1,6 +1,7 @@
 // Front end shared by both builds: timing, sample path, compression and registers.
 module ctg_rsp_front
   import ctg_pkg::*;
+  import ctg_seq_pkg::*;
 #(
     parameter bit FULL = 1'b0
 ) (
@@ -80,7 +81,13 @@ module ctg_rsp_front
     input  logic                        cube_seq_axi_error_buffer,
     output ctg_cube_cfg_t [        1:0] seq_cube_buffer,
     output logic                        seq_cube_drop,
-    output logic          [FRAME_W-1:0] seq_cube_drop_frame
+    output logic          [FRAME_W-1:0] seq_cube_drop_frame,
+    output logic          [  GEN_W-1:0] seq_cube_drop_gen,
+    output logic          [  GEN_W-1:0] seq_cube_committed,
+
+    // BACK END (full build)
+    output ctg_seq_be_out_t seq_be,
+    input  ctg_seq_be_in_t  be_seq
 );
 
 
@@ -396,7 +403,14 @@ module ctg_rsp_front
       .cube_seq_axi_error_buffer(cube_seq_axi_error_buffer),
       .seq_cube_buffer(seq_cube_buffer),
       .seq_cube_drop(seq_cube_drop),
-      .seq_cube_drop_frame(seq_cube_drop_frame)
+      .seq_cube_drop_frame(seq_cube_drop_frame),
+      .seq_cube_drop_gen(seq_cube_drop_gen),
+      .seq_cube_committed(seq_cube_committed),
+      .tmg_ifm_desc_take(tmg_ifm_desc_valid && tmg_ifm_desc_ready),
+      .tmg_ifm_desc(tmg_ifm_desc),
+      .adc_ifm_beat_last(adc_ifm_valid && adc_ifm_ready && adc_ifm_beat.last),
+      .seq_be(seq_be),
+      .be_seq(be_seq)
   );
 
 endmodule

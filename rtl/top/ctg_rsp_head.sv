@@ -133,7 +133,11 @@ module ctg_rsp_head
       .cube_seq_axi_error_buffer(1'b0),
       .seq_cube_buffer(),
       .seq_cube_drop(),
-      .seq_cube_drop_frame()
+      .seq_cube_drop_frame(),
+      .seq_cube_drop_gen(),
+      .seq_cube_committed(),
+      .seq_be(),
+      .be_seq('0)
   );
 
   // STREAM PACKETIZER

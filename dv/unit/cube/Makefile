@@ -5,15 +5,17 @@ BUILD ?= $(ROOT)/build/unit_cube
 BUILD := $(abspath $(BUILD))
 
 VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
 RTL ?= $(ROOT)/rtl
 RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/cube/ctg_cube_pkg.sv $(wildcard $(RTL)/common/*.sv) \
-	$(RTL)/cube/ctg_cube_fe_in.sv $(RTL)/cube/ctg_cube_issue.sv $(RTL)/cube/ctg_cube.sv
+	$(RTL)/cube/ctg_cube_fe_in.sv $(RTL)/cube/ctg_cube_issue.sv $(RTL)/cube/ctg_cube_queue.sv $(RTL)/cube/ctg_cube_wb_in.sv \
+	$(RTL)/cube/ctg_cube_read.sv $(RTL)/cube/ctg_cube_write_arb.sv $(RTL)/cube/ctg_cube.sv
 CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
 	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_cube_checker.sv \
 	$(RTL)/sva/ctg_common_bind.sv $(RTL)/sva/ctg_cube_bind.sv
 
-VFLAGS := --cc --exe --build --build-jobs 2 --no-timing --assert \
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -24,13 +26,18 @@ TESTS := \
 	abort:+test=abort+seed=3 \
 	reset:+test=reset+seed=4 \
 	default_stall:+test=default_stall+seed=5+stall_offset=0 \
-	default_stall_late:+test=default_stall+seed=6+stall_offset=5000
+	default_stall_late:+test=default_stall+seed=6+stall_offset=5000 \
+	read:+test=read+seed=7 \
+	read_abort:+test=read_abort+seed=8 \
+	clients:+test=clients+seed=9 \
+	angle_read:+test=angle_read+seed=11 \
+	default_stall_random:+test=default_stall_random+seed=10+stall_offset=1728
 
-.PHONY: mutant-test test build lint clean
+.PHONY: mutant-case test build lint clean stall-model stall-random-sweep
 
 test: build
 	@passed=0; failed=0; \
-	for entry in $(TESTS); do \
+	for entry in $(SELECTED); do \
 	  name=$${entry%%:*}; args=$${entry#*:}; \
 	  if $(BUILD)/run $(RUN_FLAGS) +verilator+seed+$$(( $${#name} + 21 )) \
 	       $$(echo "$$args" | sed 's/+/ +/g') > $(BUILD)/$$name.log 2>&1; then \
@@ -59,8 +66,28 @@ lint:
 	  --top-module ctg_cube
 	slang --quiet $(RTL_SV) $(CHECKER_SV) --top ctg_cube
 
+# Backlog model of the random-stall case, about 100 s for 5,000 default frames
+stall-model:
+	@mkdir -p $(BUILD)
+	$(CC) -O2 -Wall -o $(BUILD)/stall_backlog stall_backlog.c
+	$(BUILD)/stall_backlog 5000
+
+# Default frames with a random stall point per chirp period on more seeds, outside CI
+SWEEP_SEEDS ?= 20 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35
+stall-random-sweep: build
+	@failed=0; for seed in $(SWEEP_SEEDS); do \
+	  $(BUILD)/run +verilator+rand+reset+2 +test=default_stall_random +seed=$$seed \
+	    +stall_offset=$$((seed * 577)) > $(BUILD)/sweep_$$seed.log 2>&1 || failed=$$((failed + 1)); \
+	  tail -n 2 $(BUILD)/sweep_$$seed.log; \
+	done; echo "$$failed seeds failed"; test $$failed -eq 0
+
 clean:
 	rm -rf $(BUILD)
 
-# The mutant runs use the whole unit set
-mutant-test: test
+# One case for a mutant row: make mutant-case CASE=NAME
+SELECTED = $(if $(CASE),$(filter $(CASE):%,$(TESTS)),$(TESTS))
+
+mutant-case:
+	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL $(CASE): no such case"; exit 2; }
+	@$(MAKE) --no-print-directory build || { echo "FAIL cube_$(CASE): run was not built"; exit 2; }
+	@$(MAKE) --no-print-directory test CASE=$(CASE)

@@ -43,6 +43,7 @@ struct TestSpec {
   uint64_t chirp_period;  // 0 for back-to-back chirps
   bool stall_per_chirp;
   uint64_t stall_offset;  // stall start within the chirp period
+  bool stall_random;      // a new random offset in every period
   bool no_backpressure;
   int abort_frame;  // -1 for none
   int reset_frame;  // -1 for none
@@ -286,9 +287,14 @@ void CubeBench::drive_source() {
 void CubeBench::drive_memory() {
   // One 20 us stall of both write channels in every chirp period, at a fixed offset
   if (spec_.stall_per_chirp && cycle_ >= next_stall_) {
-    stall_until_ = cycle_ + kStallCycles;
+    stall_until_ = std::max(stall_until_, cycle_ + kStallCycles);
     ++stalls_;
-    next_stall_ += spec_.chirp_period;
+    if (spec_.stall_random) {
+      const uint64_t period = cycle_ / spec_.chirp_period + 1;
+      next_stall_ = period * spec_.chirp_period + rng_() % spec_.chirp_period;
+    } else {
+      next_stall_ += spec_.chirp_period;
+    }
   }
   const bool stalled = cycle_ < stall_until_;
   top_->m_axi_awready = !stalled && chance(spec_.ready_rate);
@@ -529,6 +535,17 @@ int CubeBench::run() {
   top_->rst_n = 1;
   top_->seq_fe_flush = 0;
   top_->seq_fe_abort = 0;
+  top_->seq_be_abort = 0;
+  top_->seq_cube_drop_gen = 0;
+  top_->seq_cube_committed = 0;
+  top_->chirp_generation = 0;
+  top_->rd_req_valid = 0;
+  top_->rd_req_angle = 0;
+  top_->wb_valid = 0;
+  top_->list_aw_valid = 0;
+  top_->list_w_valid = 0;
+  top_->m_axi_arready = 0;
+  top_->m_axi_rvalid = 0;
   top_->eval();
   top_->rst_n = 0;
   top_->eval();
@@ -610,6 +627,472 @@ int CubeBench::run() {
   return errors_;
 }
 
+
+// BACK-END CLIENTS: reads, Doppler write-back and list writes against a memory model
+
+struct ReadRequest {
+  int buffer, exponent, pair, slot, loop, half, beats;
+};
+
+struct ReadBurst {
+  uint64_t addr;
+  int len;
+  uint64_t ready_cycle;
+  int error_beat;  // -1 for none
+};
+
+struct BackendSpec {
+  std::string name;
+  int slots;
+  int log2_chirps;
+  int pairs;
+  int reads;
+  int write_backs;
+  int list_bursts;
+  double ready_rate;
+  bool abort;
+  bool errors;
+  bool angle;  // requests on the angle-fetch port
+};
+
+class BackendBench {
+ public:
+  BackendBench(VerilatedContext& context, const BackendSpec& spec, uint32_t seed)
+      : top_(new Vctg_cube_tb{&context}), spec_(spec), rng_(seed) {}
+  int run();
+
+ private:
+  static constexpr uint64_t kMant[2] = {0x10'0000'0000ull, 0x20'0000'0000ull};
+  static constexpr uint64_t kExp[2] = {0x18'0000'0000ull, 0x28'0000'0000ull};
+  static constexpr uint64_t kList = 0x30'0000'0000ull;
+
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  bool chance(double p) { return std::bernoulli_distribution(p)(rng_); }
+  uint64_t index(int pair, int slot, int loop) const {
+    return ((static_cast<uint64_t>(pair) * spec_.slots + slot) << spec_.log2_chirps) + loop;
+  }
+  static uint32_t memory_word(uint64_t beat_addr, int word) {
+    return static_cast<uint32_t>(mix(beat_addr * 8 + word));
+  }
+  void set_config();
+  void drive();
+  void clock();
+  void store(uint64_t addr, uint8_t value);
+
+  std::unique_ptr<Vctg_cube_tb> top_;
+  BackendSpec spec_;
+  std::mt19937_64 rng_;
+  int errors_ = 0;
+  uint64_t cycle_ = 0;
+
+  // Reads
+  std::deque<ReadRequest> read_plan_;
+  std::deque<std::pair<uint64_t, bool>> expected_beats_;  // address, last of request
+  std::deque<ReadBurst> read_bursts_;
+  std::deque<bool> beat_errors_;  // per read beat, in return order
+  uint64_t error_beats_returned_ = 0;
+  int reads_outstanding_ = 0;
+  int max_reads_outstanding_ = 0;
+  uint64_t beats_checked_ = 0;
+  uint64_t read_bursts_seen_ = 0;
+  uint64_t error_beats_ = 0;
+  uint64_t read_error_events_ = 0;
+  bool abort_active_ = false;
+  bool abort_done_ = false;
+  uint64_t abort_start_ = 0;
+  uint64_t ar_after_abort_ = 0;
+
+  // Writes
+  int wb_sent_ = 0;
+  int list_sent_ = 0;
+  int list_beats_left_ = 0;
+  std::deque<std::pair<uint64_t, int>> list_pending_aw_;
+  std::deque<std::vector<uint32_t>> list_pending_w_;
+  std::map<uint64_t, uint8_t> expected_bytes_;
+  std::map<uint64_t, int> written_bytes_;
+  std::deque<AddressBurst> aw_queue_;
+  std::deque<DataBeat> w_queue_;
+  std::deque<Response> b_queue_;
+  uint64_t write_bursts_[4] = {0, 0, 0, 0};
+  uint32_t wb_data_[16];
+};
+
+constexpr uint64_t BackendBench::kMant[2];
+constexpr uint64_t BackendBench::kExp[2];
+
+void BackendBench::fail(const char* format, ...) {
+  if (errors_ < 10) {
+    std::printf("ERROR cycle %" PRIu64 ": ", cycle_);
+    va_list args;
+    va_start(args, format);
+    std::vprintf(format, args);
+    va_end(args);
+    std::printf("\n");
+  }
+  ++errors_;
+}
+
+void BackendBench::set_config() {
+  top_->cfg_num_slots = static_cast<uint32_t>(spec_.slots) * 0x11u;
+  top_->cfg_log2_chirps = static_cast<uint32_t>(spec_.log2_chirps) * 0x11u;
+  auto set_base = [&](VlWide<3>& pair, int buffer, uint64_t base) {
+    for (int bit = 0; bit < 40; ++bit) {
+      const int position = 40 * buffer + bit;
+      const uint32_t mask = 1u << (position % 32);
+      if ((base >> bit) & 1) {
+        pair[position / 32] |= mask;
+      } else {
+        pair[position / 32] &= ~mask;
+      }
+    }
+  };
+  for (int b = 0; b < 2; ++b) {
+    set_base(top_->cfg_mant_base, b, kMant[b]);
+    set_base(top_->cfg_exp_base, b, kExp[b]);
+  }
+}
+
+void BackendBench::store(uint64_t addr, uint8_t value) {
+  if (++written_bytes_[addr] > 1) fail("byte 0x%010" PRIx64 " written twice", addr);
+  const auto expected = expected_bytes_.find(addr);
+  if (expected == expected_bytes_.end()) {
+    fail("unexpected write to 0x%010" PRIx64, addr);
+  } else if (expected->second != value) {
+    fail("byte 0x%010" PRIx64 " is 0x%02x, expected 0x%02x", addr, value, expected->second);
+  }
+}
+
+void BackendBench::drive() {
+  // Read requests, held until taken
+  if (!top_->rd_req_valid && !read_plan_.empty() && !abort_active_ && chance(0.3)) {
+    const ReadRequest& request = read_plan_.front();
+    top_->rd_req_valid = 1;
+    top_->rd_req_angle = spec_.angle;
+    top_->rd_req_buffer = request.buffer;
+    top_->rd_req_exponent_plane = request.exponent;
+    top_->rd_req_pair = request.pair;
+    top_->rd_req_slot = request.slot;
+    top_->rd_req_loop = request.loop;
+    top_->rd_req_half = request.half;
+    top_->rd_req_beats = request.beats;
+  }
+
+  // Write-back records
+  if (!top_->wb_valid && wb_sent_ < spec_.write_backs && !abort_active_ && chance(0.2)) {
+    top_->wb_valid = 1;
+    // Every record once, in the order the Doppler unit writes a segment
+    const int loops = 1 << spec_.log2_chirps;
+    top_->wb_buffer = wb_sent_ & 1;
+    top_->wb_loop = (wb_sent_ / 2) % loops;
+    top_->wb_slot = (wb_sent_ / 2 / loops) % spec_.slots;
+    top_->wb_pair = spec_.pairs - 1 - (wb_sent_ / 2 / loops / spec_.slots) % spec_.pairs;
+    top_->wb_exponents = rng_() & 0xFF;
+    for (int word = 0; word < 16; ++word) top_->wb_data[word] = static_cast<uint32_t>(rng_());
+  }
+
+  // List bursts: address and data offered independently
+  if (!top_->list_aw_valid && list_sent_ < spec_.list_bursts && !abort_active_ && chance(0.2)) {
+    const int len = rng_() % 8;
+    uint64_t addr = kList + 32 * static_cast<uint64_t>(list_sent_) * 8;
+    const uint64_t page_end = (addr | 0xFFF) + 1;
+    const int fits = static_cast<int>((page_end - addr) / 32);
+    const int beats = std::min(len + 1, fits);
+    top_->list_aw_valid = 1;
+    top_->list_aw_addr = addr;
+    top_->list_aw_len = beats - 1;
+    std::vector<uint32_t> words;
+    for (int beat = 0; beat < beats; ++beat) {
+      for (int word = 0; word < 8; ++word) {
+        const uint32_t value = static_cast<uint32_t>(rng_());
+        words.push_back(value);
+        for (int byte = 0; byte < 4; ++byte) {
+          expected_bytes_[addr + 32 * beat + 4 * word + byte] = static_cast<uint8_t>(value >> (8 * byte));
+        }
+      }
+    }
+    list_pending_w_.push_back(words);
+    ++list_sent_;
+  }
+  if (!top_->list_w_valid && !list_pending_w_.empty() && chance(0.5)) {
+    std::vector<uint32_t>& words = list_pending_w_.front();
+    if (list_beats_left_ == 0) list_beats_left_ = static_cast<int>(words.size() / 8);
+    top_->list_w_valid = 1;
+    for (int word = 0; word < 8; ++word) top_->list_w_data[word] = words[word];
+    top_->list_w_last = list_beats_left_ == 1;
+  }
+
+  // Memory
+  top_->m_axi_awready = chance(spec_.ready_rate);
+  top_->m_axi_wready = chance(spec_.ready_rate);
+  top_->m_axi_arready = chance(spec_.ready_rate);
+  top_->m_axi_bvalid = 0;
+  if (!b_queue_.empty() && b_queue_.front().ready_cycle <= cycle_) {
+    top_->m_axi_bvalid = 1;
+    top_->m_axi_bid = b_queue_.front().id;
+    top_->m_axi_bresp = b_queue_.front().resp;
+  }
+  top_->m_axi_rvalid = 0;
+  if (!read_bursts_.empty() && read_bursts_.front().ready_cycle <= cycle_ && chance(0.8)) {
+    const ReadBurst& burst = read_bursts_.front();
+    const uint64_t beat_addr = burst.addr;
+    top_->m_axi_rvalid = 1;
+    top_->m_axi_rlast = burst.len == 0;
+    const bool error = burst.error_beat == 0;
+    top_->m_axi_rresp = error ? 2 + (rng_() & 1) : 0;
+    for (int word = 0; word < 8; ++word) top_->m_axi_rdata[word] = memory_word(beat_addr, word);
+  }
+}
+
+void BackendBench::clock() {
+  const bool rd_take = top_->rd_req_valid && top_->rd_req_ready;
+  const bool wb_take = top_->wb_valid && top_->wb_ready;
+  const bool list_aw_take = top_->list_aw_valid && top_->list_aw_ready;
+  const bool list_w_take = top_->list_w_valid && top_->list_w_ready;
+  const bool ar_take = top_->m_axi_arvalid && top_->m_axi_arready;
+  const bool r_take = top_->m_axi_rvalid && top_->m_axi_rready;
+  const bool aw_take = top_->m_axi_awvalid && top_->m_axi_awready;
+  const bool w_take = top_->m_axi_wvalid && top_->m_axi_wready;
+  const bool b_take = top_->m_axi_bvalid && top_->m_axi_bready;
+
+  if (rd_take) {
+    const ReadRequest request = read_plan_.front();
+    read_plan_.pop_front();
+    const uint64_t record = index(request.pair, request.slot, request.loop);
+    const uint64_t start = request.exponent ? ((kExp[request.buffer] + record) & ~31ull)
+                                            : kMant[request.buffer] + 64 * record + 32 * request.half;
+    for (int beat = 0; beat < request.beats; ++beat) {
+      expected_beats_.push_back({start + 32ull * beat, beat == request.beats - 1});
+    }
+  }
+  if (wb_take) {
+    const uint64_t record = index(top_->wb_pair, top_->wb_slot, top_->wb_loop);
+    const int buffer = top_->wb_buffer;
+    for (int byte = 0; byte < 64; ++byte) {
+      expected_bytes_[kMant[buffer] + 64 * record + byte] =
+          static_cast<uint8_t>(top_->wb_data[byte / 4] >> (8 * (byte % 4)));
+    }
+    expected_bytes_[kExp[buffer] + record] = top_->wb_exponents;
+    ++wb_sent_;
+  }
+  if (list_w_take) {
+    --list_beats_left_;
+    if (list_beats_left_ == 0) {
+      list_pending_w_.pop_front();
+    } else {
+      std::vector<uint32_t>& words = list_pending_w_.front();
+      words.erase(words.begin(), words.begin() + 8);
+    }
+  }
+  if (ar_take) {
+    const uint64_t addr = top_->m_axi_araddr;
+    const int len = top_->m_axi_arlen;
+    if (len > 7) fail("read burst of %d beats", len + 1);
+    if ((addr & 31) != 0) fail("read at 0x%010" PRIx64 " not on a beat", addr);
+    if ((addr >> 12) != ((addr + 32ull * (len + 1) - 1) >> 12)) {
+      fail("read at 0x%010" PRIx64 " crosses 4 KB", addr);
+    }
+    if (top_->m_axi_arsize != 5 || top_->m_axi_arid != 0) fail("read size or ID wrong");
+    if (abort_active_ && cycle_ > abort_start_ + 1) ++ar_after_abort_;
+    ++reads_outstanding_;
+    max_reads_outstanding_ = std::max(max_reads_outstanding_, reads_outstanding_);
+    ++read_bursts_seen_;
+    int error_beat = -1;
+    if (spec_.errors && chance(0.05)) error_beat = static_cast<int>(rng_() % (len + 1));
+    const uint64_t ready = cycle_ + 20 + rng_() % 100;
+    for (int beat = 0; beat <= len; ++beat) {
+      read_bursts_.push_back({addr + 32ull * beat, len - beat, ready, error_beat == beat ? 0 : -1});
+    }
+  }
+  if (r_take) {
+    beat_errors_.push_back(top_->m_axi_rresp >= 2);
+    if (top_->m_axi_rresp >= 2) ++error_beats_returned_;
+    if (read_bursts_.front().len == 0) --reads_outstanding_;
+    read_bursts_.pop_front();
+  }
+  if (top_->rd_beat_valid) {
+    const bool error = !beat_errors_.empty() && beat_errors_.front();
+    if (beat_errors_.empty()) fail("beat delivered without read data");
+    if (!beat_errors_.empty()) beat_errors_.pop_front();
+    if (abort_active_) {
+      // Beats of requests cut by the abort are still delivered and are not checked.
+    } else if (expected_beats_.empty()) {
+      fail("read beat without a request");
+    } else {
+      const auto expected = expected_beats_.front();
+      expected_beats_.pop_front();
+      if (top_->rd_beat_angle != spec_.angle) fail("beat delivered to the wrong client");
+      if (top_->rd_beat_last != expected.second) fail("last flag wrong at 0x%010" PRIx64, expected.first);
+      if (top_->rd_beat_error != error) fail("error flag wrong at 0x%010" PRIx64, expected.first);
+      for (int word = 0; word < 8; ++word) {
+        const uint32_t want = error ? 0 : memory_word(expected.first, word);
+        if (top_->rd_beat_data[word] != want) {
+          fail("read data wrong at 0x%010" PRIx64 " word %d", expected.first, word);
+          break;
+        }
+      }
+      if (error) ++error_beats_;
+      ++beats_checked_;
+    }
+  }
+  if (top_->read_error) {
+    ++read_error_events_;
+    if (top_->read_error_angle != spec_.angle) fail("read error reported for the wrong client");
+  }
+  if (aw_take) {
+    aw_queue_.push_back({top_->m_axi_awaddr, top_->m_axi_awlen, top_->m_axi_awsize, top_->m_axi_awid});
+    if (top_->m_axi_awid < 4) ++write_bursts_[top_->m_axi_awid];
+  }
+  if (w_take) {
+    DataBeat beat;
+    for (int word = 0; word < 8; ++word) beat.words[word] = top_->m_axi_wdata[word];
+    beat.strb = top_->m_axi_wstrb;
+    beat.last = top_->m_axi_wlast;
+    w_queue_.push_back(beat);
+  }
+  if (b_take) b_queue_.pop_front();
+
+  top_->clk = 1;
+  top_->eval();
+  top_->clk = 0;
+  top_->eval();
+  ++cycle_;
+
+  if (rd_take) top_->rd_req_valid = 0;
+  if (wb_take) top_->wb_valid = 0;
+  if (list_aw_take) top_->list_aw_valid = 0;
+  if (list_w_take) top_->list_w_valid = 0;
+
+  while (!aw_queue_.empty() && w_queue_.size() > static_cast<size_t>(aw_queue_.front().len)) {
+    const AddressBurst burst = aw_queue_.front();
+    aw_queue_.pop_front();
+    for (int beat = 0; beat <= burst.len; ++beat) {
+      const DataBeat& data = w_queue_[beat];
+      if (data.last != (beat == burst.len)) fail("WLAST wrong on beat %d", beat);
+      const uint64_t beat_addr = burst.addr + (static_cast<uint64_t>(beat) << burst.size);
+      const uint64_t lane_base = beat_addr & ~31ull;
+      for (int lane = 0; lane < 32; ++lane) {
+        if ((data.strb >> lane) & 1) {
+          store(lane_base + lane, static_cast<uint8_t>(data.words[lane / 4] >> (8 * (lane % 4))));
+        }
+      }
+    }
+    w_queue_.erase(w_queue_.begin(), w_queue_.begin() + burst.len + 1);
+    b_queue_.push_back({burst.id, 0, cycle_ + 5 + rng_() % 40, false});
+  }
+}
+
+int BackendBench::run() {
+  top_->clk = 0;
+  top_->rst_n = 1;
+  top_->seq_fe_flush = 0;
+  top_->seq_fe_abort = 0;
+  top_->seq_be_abort = 0;
+  top_->seq_cube_drop = 0;
+  top_->seq_cube_drop_gen = 0;
+  top_->seq_cube_committed = 0;
+  top_->chirp_generation = 0;
+  top_->chirp_valid = 0;
+  top_->record_valid = 0;
+  top_->rd_req_valid = 0;
+  top_->rd_req_angle = 0;
+  top_->wb_valid = 0;
+  top_->list_aw_valid = 0;
+  top_->list_w_valid = 0;
+  top_->m_axi_rvalid = 0;
+  top_->m_axi_bvalid = 0;
+  set_config();
+  top_->eval();
+  top_->rst_n = 0;
+  top_->eval();
+  for (int count = 0; count < 4; ++count) {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+  }
+  top_->rst_n = 1;
+  top_->eval();
+
+  // Requests over the whole cube, some starting just short of a 4 KB boundary
+  const int loops = 1 << spec_.log2_chirps;
+  for (int request = 0; request < spec_.reads; ++request) {
+    ReadRequest r{};
+    r.buffer = rng_() & 1;
+    r.exponent = chance(0.3);
+    r.pair = rng_() % spec_.pairs;
+    r.slot = rng_() % spec_.slots;
+    r.loop = rng_() % loops;
+    r.half = r.exponent ? 0 : rng_() & 1;
+    r.beats = 1 + rng_() % (request % 4 == 0 ? 512 : 24);
+    read_plan_.push_back(r);
+  }
+
+  const uint64_t limit = 3'000'000;
+  uint64_t abort_end = 0;
+  while (errors_ == 0 && cycle_ < limit) {
+    const bool sources_done = read_plan_.empty() && wb_sent_ >= spec_.write_backs &&
+                              list_sent_ >= spec_.list_bursts && list_pending_w_.empty() &&
+                              !top_->rd_req_valid && !top_->wb_valid && !top_->list_aw_valid &&
+                              !top_->list_w_valid;
+    if (sources_done && top_->read_idle && top_->write_idle == 0xF && b_queue_.empty() &&
+        read_bursts_.empty() && !abort_active_) {
+      break;
+    }
+    // Abort with reads in flight, then a second batch of requests after it
+    if (spec_.abort && !abort_active_ && !abort_done_ && reads_outstanding_ >= 8) {
+      abort_active_ = true;
+      abort_start_ = cycle_;
+      // A request on offer stays on offer and is taken and dropped under the abort.
+      read_plan_.erase(read_plan_.begin() + (top_->rd_req_valid ? 1 : 0), read_plan_.end());
+    }
+    if (abort_active_ && cycle_ > abort_start_ + 4 && top_->read_idle) {
+      abort_active_ = false;
+      abort_done_ = true;
+      abort_end = cycle_;
+      if (reads_outstanding_ != 0) fail("read idle with %d bursts outstanding", reads_outstanding_);
+      // A second batch after the abort must be read exactly.
+      expected_beats_.clear();
+      for (int request = 0; request < 40; ++request) {
+        read_plan_.push_back({static_cast<int>(rng_() & 1), 0, static_cast<int>(rng_() % spec_.pairs),
+                              static_cast<int>(rng_() % spec_.slots),
+                              static_cast<int>(rng_() % (1 << spec_.log2_chirps)), 1,
+                              1 + static_cast<int>(rng_() % 40)});
+      }
+    }
+    top_->seq_be_abort = abort_active_;
+    drive();
+    top_->eval();
+    clock();
+  }
+  if (cycle_ >= limit) fail("time limit with %zu requests left", read_plan_.size());
+  if (errors_ == 0) {
+    if (!expected_beats_.empty()) fail("%zu read beats missing", expected_beats_.size());
+    if (max_reads_outstanding_ > 16) fail("%d reads outstanding", max_reads_outstanding_);
+    // The one burst already in the address register may still be taken.
+    if (ar_after_abort_ > 1) fail("%" PRIu64 " read bursts issued during the abort", ar_after_abort_);
+    if (read_error_events_ != error_beats_returned_) {
+      fail("%" PRIu64 " read errors reported, %" PRIu64 " error beats", read_error_events_,
+           error_beats_returned_);
+    }
+    for (const auto& entry : expected_bytes_) {
+      if (!written_bytes_.count(entry.first)) {
+        fail("byte 0x%010" PRIx64 " never written", entry.first);
+        break;
+      }
+    }
+    if (top_->write_idle != 0xF || !top_->read_idle) fail("unit not idle at the end");
+  }
+  std::printf("  %" PRIu64 " cycles, %" PRIu64 " read bursts (at most %d outstanding), %" PRIu64
+              " beats checked, %" PRIu64 " error beats, write bursts %" PRIu64 " front end, %" PRIu64
+              " write-back, %" PRIu64 " list%s\n",
+              cycle_, read_bursts_seen_, max_reads_outstanding_, beats_checked_, error_beats_,
+              write_bursts_[0], write_bursts_[1], write_bursts_[2],
+              spec_.abort ? (abort_done_ ? ", abort drained" : ", abort not seen") : "");
+  (void)abort_end;
+  top_->final();
+  return errors_;
+}
+
 std::string plus_arg(VerilatedContext& context, const char* name, const char* fallback) {
   const std::string key = std::string(name) + "=";
   const std::string match = context.commandArgsPlusMatch(key.c_str());
@@ -624,6 +1107,26 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   const std::string test = plus_arg(*context, "test", "small");
   const uint32_t seed = static_cast<uint32_t>(std::stoul(plus_arg(*context, "seed", "1")));
+
+  if (test == "read" || test == "read_abort" || test == "clients" || test == "angle_read") {
+    BackendSpec backend{};
+    backend.name = test;
+    backend.slots = 3;
+    backend.log2_chirps = 6;
+    backend.pairs = 64;
+    backend.reads = test == "clients" ? 20 : 120;
+    // The abort drops write-back records it meets, so that test writes only list bursts.
+    backend.write_backs = test == "clients" ? 300 : 0;
+    backend.list_bursts = test == "read" ? 0 : 60;
+    backend.ready_rate = 0.7;
+    backend.abort = test == "read_abort";
+    backend.errors = test != "clients";
+    backend.angle = test == "angle_read";
+    BackendBench bench(*context, backend, seed);
+    const int errors = bench.run();
+    std::printf("cube %s seed %u: %s\n", test.c_str(), seed, errors == 0 ? "pass" : "fail");
+    return errors == 0 ? 0 : 1;
+  }
 
   TestSpec spec{};
   spec.name = test;
@@ -641,6 +1144,14 @@ int main(int argc, char** argv) {
     }
     if (test == "abort") spec.abort_frame = 2;
     if (test == "reset") spec.reset_frame = 2;
+  } else if (test == "drain") {
+    // Records back to back and a port that never waits: the write rate of the unit
+    spec.slots = 3;
+    spec.log2_chirps = 5;
+    spec.bins = 64;
+    spec.frames = 1;
+    spec.ready_rate = 1.0;
+    spec.record_gap = 1;
   } else if (test == "medium") {
     spec.slots = 3;
     spec.log2_chirps = 5;
@@ -648,7 +1159,7 @@ int main(int argc, char** argv) {
     spec.frames = 3;
     spec.ready_rate = 0.8;
     spec.dropped = {1};
-  } else if (test == "default_stall") {
+  } else if (test == "default_stall" || test == "default_stall_random") {
     // Default sizes: 12 slots, 64 loops, 512 bins, one 20 us write stall per chirp
     spec.slots = 12;
     spec.log2_chirps = 6;
@@ -660,6 +1171,7 @@ int main(int argc, char** argv) {
     spec.stall_per_chirp = true;
     spec.no_backpressure = true;
     spec.stall_offset = std::stoull(plus_arg(*context, "stall_offset", "0")) % kChirpPeriod;
+    spec.stall_random = test == "default_stall_random";
   } else {
     std::printf("unknown test %s\n", test.c_str());
     return 1;

@@ -1,0 +1,110 @@
+// Write channel arbiter of ctg_cube: fixed client priority at burst granularity.
+module ctg_cube_write_arb
+  import ctg_pkg::*;
+  import ctg_cube_pkg::*;
+#(
+    parameter int unsigned CLIENTS = 3
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // CLIENT BURSTS, LOWEST INDEX FIRST
+    input  logic            [CLIENTS-1:0]          client_aw_valid,
+    input  logic            [CLIENTS-1:0]          client_aw_allowed,
+    output logic            [CLIENTS-1:0]          client_aw_ready,
+    input  ctg_cube_aw_t    [CLIENTS-1:0]          client_aw,
+    input  logic            [CLIENTS-1:0]          client_w_valid,
+    output logic            [CLIENTS-1:0]          client_w_ready,
+    input  ctg_cube_w_t     [CLIENTS-1:0]          client_w,
+    output logic                                   grant,
+    output ctg_cube_aw_t                           grant_aw,
+    output logic                                   arb_idle,
+    // AXI4 WRITE CHANNELS
+    output logic                                   aw_valid,
+    input  logic                                   aw_ready,
+    output ctg_cube_aw_t                           aw_entry,
+    output logic                                   w_valid,
+    input  logic                                   w_ready,
+    output ctg_cube_w_t                            w_entry
+);
+
+  localparam int unsigned CLIENT_W = $clog2(CLIENTS);
+  localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
+
+  logic                         aw_valid_q;
+  ctg_cube_aw_t                 aw_q;
+  logic         [CLIENTS-1:0]   eligible;
+  logic         [CLIENTS-1:0]   pick;
+  logic         [CLIENT_W-1:0]  pick_index;
+  logic                         order_in_ready;
+  logic                         order_out_valid;
+  logic         [CLIENT_W-1:0]  order_out_client;
+  logic         [ORDER_LEVEL_W-1:0] order_level;
+  logic                         aw_free;
+  logic                         w_take;
+
+  // GRANT
+  // The order queue entry is made with the grant, so each burst's beats are due from that
+  // cycle whether or not the slave has taken its address.
+  assign eligible = client_aw_valid & client_aw_allowed;
+  assign aw_free  = !aw_valid_q || aw_ready;
+  assign grant    = aw_free && order_in_ready && (eligible != '0);
+
+  always_comb begin
+    pick       = '0;
+    pick_index = '0;
+    for (int c = CLIENTS - 1; c >= 0; c--) begin
+      if (eligible[c]) begin
+        pick       = CLIENTS'(1) << c;
+        pick_index = CLIENT_W'(c);
+      end
+    end
+  end
+
+  assign client_aw_ready = grant ? pick : '0;
+  assign grant_aw = client_aw[pick_index];
+
+  // ADDRESS REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_free) begin
+      aw_valid_q <= grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      aw_q <= grant_aw;
+    end
+  end
+
+  assign aw_valid = aw_valid_q;
+  assign aw_entry = aw_q;
+
+  // DATA IN ADDRESS ORDER
+  ctg_cube_queue #(
+      .WIDTH(CLIENT_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant),
+      .in_ready(order_in_ready),
+      .in_data(pick_index),
+      .out_valid(order_out_valid),
+      .out_ready(w_take && w_entry.last),
+      .out_data(order_out_client),
+      .level(order_level)
+  );
+
+  assign w_valid = order_out_valid && client_w_valid[order_out_client];
+  assign w_entry = client_w[order_out_client];
+  assign w_take  = w_valid && w_ready;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_w_ready
+    assign client_w_ready[c] = order_out_valid && (order_out_client == CLIENT_W'(c)) && w_ready;
+  end
+
+  assign arb_idle = !aw_valid_q && (order_level == '0);
+
+endmodule
