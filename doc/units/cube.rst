@@ -1,7 +1,7 @@
 ctg_cube
 ========
 
-ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit addresses. It takes the compressed records of the front end into a 64 KB write buffer and writes them to the range cube. In the back end it reads cube segments for the Doppler unit, writes its Doppler records back in place, and forwards the bursts of the detection-list writer. Everything runs on ``core_clk``.
+ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit addresses. It takes the compressed records of the front end into a 64 KB write buffer and writes them to the range cube. In the back end it reads cube segments for the Doppler unit and detection beats for the angle unit, writes the Doppler records back in place, and forwards the bursts of the detection-list writer. Everything runs on ``core_clk``.
 
 Ports
 -----
@@ -71,10 +71,10 @@ Pulses toward ctg_seq come from flops, and the AXI address and read-data payload
      - out
      - 1
      - no read request is held and no read burst is outstanding, formed from flops
-   * - ``cube_seq_read_error``, ``cube_seq_read_error_client``, ``cube_seq_read_error_resp``
+   * - ``cube_seq_axi_read_error``, ``cube_seq_axi_read_error_client``, ``cube_seq_axi_read_error_resp``
      - out
      - 1 pulse, ``ctg_client_e``, ``ctg_axi_resp_e``
-     - a read beat was SLVERR or DECERR. The client is the Doppler fetch (1) in this release.
+     - a read beat was SLVERR or DECERR, client 1 (Doppler fetch) or 3 (angle fetch)
    * - ``cube_seq_axi_error``
      - out
      - 1 pulse
@@ -127,6 +127,10 @@ Pulses toward ctg_seq come from flops, and the AXI address and read-data payload
      - out
      - ``ctg_cube_rd_beat_t``
      - read beats in request order, one cycle after RVALID, ``last`` on the last beat of a request, data zero on an error beat
+   * - ``aoa_cube_rd_req_valid``, ``aoa_cube_rd_req_ready``, ``aoa_cube_rd_req``, ``cube_aoa_rd_beat_valid``, ``cube_aoa_rd_beat``
+     - 
+     - as the Doppler fetch
+     - angle fetch, read client 3. A Doppler request offered in the same cycle goes first.
    * - ``dfft_cube_wb_valid``, ``dfft_cube_wb_ready``, ``dfft_cube_wb``
      - in, out, in
      - ``ctg_cube_wb_t``
@@ -185,7 +189,7 @@ Responses
 
 The front end writes with one ID, so its responses return in issue order. A tag queue of 64 entries keeps the buffer bit and the frame-last mark of each front-end burst, and a front-end burst is granted only while the tag queue has room. At most 64 front-end bursts are therefore outstanding. The frame-last mark sits on the exponent write of the frame's last record, which is the last front-end burst of the frame, so ``cube_seq_frame_done`` follows its response. An error response is reported with its client and response, and for the front end with the buffer from the tag. The write still counts as returned.
 
-Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back and the list may each hold 32 bursts open. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
+Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back is granted while fewer than 54 of its bursts are open and the list while fewer than 60 are, so with what their queues and intake stages can hold neither client ever has more than 64 bursts taken and not answered. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
 
 Write arbiter
 ~~~~~~~~~~~~~
@@ -197,7 +201,7 @@ Write-back records take the same shapes as front-end records. An intake of two s
 Read path
 ~~~~~~~~~
 
-A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue to their last beat, and a 16-entry queue marks the last burst of each request. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. Only the Doppler fetch reads in this release. The angle fetch will share the path, since the two never run in the same phase.
+A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue to their last beat, and a 16-entry queue marks the last burst of each request. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
 
 Dropped frames
 ~~~~~~~~~~~~~~
@@ -257,6 +261,9 @@ Verification
    * - default_stall_random
      - 12, 64, 512
      - as default_stall with a new random stall point in every period, so stalls can join
+   * - angle_read
+     - 3, 64, 128
+     - the read case through the angle-fetch port: beats and errors must reach client 3
    * - read
      - 3, 64, 128
      - 120 read requests of 1 to 512 beats on both planes and buffers, read latency 20 to 119 cycles, ready at 70 %, about 5 % of bursts with one SLVERR or DECERR beat. Every beat's address (from its data), ``last`` flag, error flag and zeroed data is checked, and every burst's length, alignment and 4 KB boundary.
@@ -276,4 +283,3 @@ Open points
 -----------
 
 * A stall pattern that joins more than about five stalls in a row (over 40 us of continuous stall) can still fill the buffer and back-pressure the range FFT. The requirement names one 20 us stall per chirp, and no figure is given for chains.
-* The angle fetch (read client 3) is not built, and its read requests will need a second request port.

@@ -154,7 +154,11 @@ module ctg_cube
   logic                                                     fe_write_idle_q;
 
   localparam int unsigned ARB_CLIENTS = 3;
-  localparam int unsigned BE_COUNT_LIMIT = BE_OUTSTANDING_MAX;
+  // Grants stop early enough that the bursts granted and those still queued inside ctg_cube
+  // never exceed BE_OUTSTANDING_MAX per client. A write-back record can sit in the two intake
+  // stages and the issue stage, two bursts each, besides the address queue.
+  localparam int unsigned WB_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH - 6;
+  localparam int unsigned LIST_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH;
 
   logic            [    ARB_CLIENTS-1:0]                    arb_aw_valid;
   logic            [    ARB_CLIENTS-1:0]                    arb_aw_allowed;
@@ -417,17 +421,16 @@ module ctg_cube
   assign out_cube_list_w_ready  = list_w_ready && active_q;
 
   // WRITE ARBITER
-  // Front end first, then the write-back, then the list. Each back-end client keeps at most
-  // BE_OUTSTANDING_MAX bursts open, so its count never wraps.
+  // Front end first, then the write-back, then the list.
   assign arb_aw_valid[CLIENT_FRONT_END]   = aw_out_valid;
   assign arb_aw[CLIENT_FRONT_END]         = aw_out_entry;
   assign arb_w_valid[CLIENT_FRONT_END]    = w_out_valid;
   assign arb_w[CLIENT_FRONT_END]          = w_out_entry;
   assign arb_aw_allowed[CLIENT_FRONT_END] = tag_push_ready;
   assign arb_aw_allowed[CLIENT_DOPPLER]   = outstanding_q[CLIENT_DOPPLER]
-      != OUTSTANDING_W'(BE_COUNT_LIMIT);
+      < OUTSTANDING_W'(WB_COUNT_LIMIT);
   assign arb_aw_allowed[CLIENT_LIST]      = outstanding_q[CLIENT_LIST]
-      != OUTSTANDING_W'(BE_COUNT_LIMIT);
+      < OUTSTANDING_W'(LIST_COUNT_LIMIT);
 
   ctg_cube_write_arb #(
       .CLIENTS(ARB_CLIENTS)
