@@ -273,11 +273,14 @@ Verification
    * - clients
      - 3, 64, 128
      - 300 write-back records, 60 list bursts of one to eight beats and 20 reads at once, ready at 70 %. Every byte must be written once with its value.
+   * - priority
+     - 3, 32, 64
+     - two front-end frames and 200 list bursts of one to eight beats at once, ready at 70 %. Every front-end and list byte must be written once with its value, and the checker asserts the grant order.
    * - drain
      - 3, 32, 64
      - records back to back with the port always ready: the write rate (not part of the CI set)
 
-The checker also asserts the read burst shape, at most 16 reads outstanding, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The front end and the back-end clients are not run at the same time in this bench, so the priority between them is checked by the assertion only where the clients test makes them meet (write-back against list).
+The checker also asserts the read burst shape, at most 16 reads outstanding, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
 Open points
 -----------

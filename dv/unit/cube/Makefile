@@ -31,6 +31,7 @@ TESTS := \
 	read_abort:+test=read_abort+seed=8 \
 	clients:+test=clients+seed=9 \
 	angle_read:+test=angle_read+seed=11 \
+	priority:+test=priority+seed=12 \
 	default_stall_random:+test=default_stall_random+seed=10+stall_offset=1728
 
 .PHONY: mutant-case test build lint clean stall-model stall-random-sweep

@@ -47,6 +47,7 @@ struct TestSpec {
   bool no_backpressure;
   int abort_frame;  // -1 for none
   int reset_frame;  // -1 for none
+  int list_bursts;  // detection-list bursts offered alongside the front end
 };
 
 struct Chirp {
@@ -123,6 +124,7 @@ class CubeBench {
   void write_byte(uint64_t addr, uint8_t value);
   void reset_dut();
   void final_checks();
+  void drive_list();
 
   VerilatedContext& context_;
   std::unique_ptr<Vctg_cube_tb> top_;
@@ -166,7 +168,47 @@ class CubeBench {
   uint64_t bursts_ = 0;
   std::vector<std::pair<int, bool>> expected_errors_;  // resp, buffer
   std::vector<std::pair<int, bool>> seen_errors_;
+
+  // Detection-list client running alongside
+  int list_sent_ = 0;
+  int list_beats_left_ = 0;
+  std::deque<std::vector<uint32_t>> list_pending_w_;
+  std::map<uint64_t, uint8_t> list_expected_;
+  std::map<uint64_t, int> list_written_;
+  uint64_t list_bursts_seen_ = 0;
+  uint64_t list_grants_waiting_ = 0;  // list bursts taken while a front-end burst was queued
 };
+
+constexpr uint64_t kListBase = 0x70'0000'0000ull;
+
+void CubeBench::drive_list() {
+  if (!top_->list_aw_valid && list_sent_ < spec_.list_bursts && chance(0.05)) {
+    const uint64_t addr = kListBase + 256ull * list_sent_;
+    const int beats = 1 + static_cast<int>(rng_() % 8);
+    top_->list_aw_valid = 1;
+    top_->list_aw_addr = addr;
+    top_->list_aw_len = beats - 1;
+    std::vector<uint32_t> words;
+    for (int beat = 0; beat < beats; ++beat) {
+      for (int word = 0; word < 8; ++word) {
+        const uint32_t value = static_cast<uint32_t>(rng_());
+        words.push_back(value);
+        for (int byte = 0; byte < 4; ++byte) {
+          list_expected_[addr + 32 * beat + 4 * word + byte] = static_cast<uint8_t>(value >> (8 * byte));
+        }
+      }
+    }
+    list_pending_w_.push_back(words);
+    ++list_sent_;
+  }
+  if (!top_->list_w_valid && !list_pending_w_.empty() && chance(0.5)) {
+    const std::vector<uint32_t>& words = list_pending_w_.front();
+    if (list_beats_left_ == 0) list_beats_left_ = static_cast<int>(words.size() / 8);
+    top_->list_w_valid = 1;
+    for (int word = 0; word < 8; ++word) top_->list_w_data[word] = words[word];
+    top_->list_w_last = list_beats_left_ == 1;
+  }
+}
 
 void CubeBench::fail(const char* format, ...) {
   if (errors_ < 10) {
@@ -335,6 +377,12 @@ void CubeBench::write_byte(uint64_t addr, uint8_t value) {
       return;
     }
   }
+  const auto list = list_expected_.find(addr);
+  if (list != list_expected_.end()) {
+    if (++list_written_[addr] > 1) fail("list byte 0x%010" PRIx64 " written twice", addr);
+    if (list->second != value) fail("list byte 0x%010" PRIx64 " has a wrong value", addr);
+    return;
+  }
   fail("write to 0x%010" PRIx64 " outside every plane", addr);
 }
 
@@ -386,6 +434,8 @@ void CubeBench::reset_dut() {
 void CubeBench::sample_and_clock() {
   const bool chirp_take = top_->chirp_valid && top_->chirp_ready;
   const bool record_take = top_->record_valid && top_->record_ready;
+  const bool list_aw_take = top_->list_aw_valid && top_->list_aw_ready;
+  const bool list_w_take = top_->list_w_valid && top_->list_w_ready;
   const bool aw_take = top_->m_axi_awvalid && top_->m_axi_awready;
   const bool w_take = top_->m_axi_wvalid && top_->m_axi_wready;
   const bool b_take = top_->m_axi_bvalid && top_->m_axi_bready;
@@ -398,7 +448,11 @@ void CubeBench::sample_and_clock() {
 
   if (aw_take) {
     if (top_->m_axi_awburst != 1) fail("burst type %d", top_->m_axi_awburst);
-    if (top_->m_axi_awid != 0) fail("front-end write with ID %d", top_->m_axi_awid);
+    if (top_->m_axi_awid == 2 && spec_.list_bursts > 0) {
+      ++list_bursts_seen_;
+    } else if (top_->m_axi_awid != 0) {
+      fail("front-end write with ID %d", top_->m_axi_awid);
+    }
     // Fixed write attributes of the interface specification
     if (top_->m_axi_awlock != 0) fail("locked write");
     if (top_->m_axi_awcache != 0x3) fail("write cache attribute %d", top_->m_axi_awcache);
@@ -450,6 +504,18 @@ void CubeBench::sample_and_clock() {
   top_->clk = 0;
   top_->eval();
   ++cycle_;
+
+  // List client state
+  if (list_aw_take) top_->list_aw_valid = 0;
+  if (list_w_take) {
+    top_->list_w_valid = 0;
+    if (--list_beats_left_ == 0) {
+      list_pending_w_.pop_front();
+    } else {
+      std::vector<uint32_t>& words = list_pending_w_.front();
+      words.erase(words.begin(), words.begin() + 8);
+    }
+  }
 
   // Source state
   if (chirp_take) {
@@ -513,6 +579,13 @@ void CubeBench::final_checks() {
     fail("%zu AXI errors reported, %zu expected", seen_errors_.size(), expected_errors_.size());
   }
   if (!top_->idle || top_->write_idle != 0xF) fail("unit not idle at the end");
+  if (list_sent_ != spec_.list_bursts || !list_pending_w_.empty()) fail("list bursts not all sent");
+  for (const auto& entry : list_expected_) {
+    if (!list_written_.count(entry.first)) {
+      fail("list byte 0x%010" PRIx64 " never written", entry.first);
+      break;
+    }
+  }
   if (spec_.no_backpressure && source_wait_cycles_ != 0) {
     fail("records waited %" PRIu64 " cycles for the write buffer", source_wait_cycles_);
   }
@@ -561,7 +634,8 @@ int CubeBench::run() {
 
   const uint64_t limit = spec_.chirp_period ? 50'000'000 : 2'000'000;
   while (errors_ == 0 && cycle_ < limit) {
-    const bool source_done = chirp_index_ >= chirps_.size();
+    const bool source_done = chirp_index_ >= chirps_.size() && list_sent_ >= spec_.list_bursts &&
+                             list_pending_w_.empty() && !top_->list_aw_valid && !top_->list_w_valid;
     if (source_done && top_->idle && b_queue_.empty() && aw_queue_.empty()) break;
 
     // Abort: flush held until the unit reports idle, as ctg_seq does
@@ -614,6 +688,7 @@ int CubeBench::run() {
     }
 
     drive_source();
+    drive_list();
     drive_memory();
     top_->eval();
     sample_and_clock();
@@ -1152,6 +1227,14 @@ int main(int argc, char** argv) {
     spec.frames = 1;
     spec.ready_rate = 1.0;
     spec.record_gap = 1;
+  } else if (test == "priority") {
+    // Front-end records and detection-list bursts at once, every burst checked
+    spec.slots = 3;
+    spec.log2_chirps = 5;
+    spec.bins = 64;
+    spec.frames = 2;
+    spec.ready_rate = 0.7;
+    spec.list_bursts = 200;
   } else if (test == "medium") {
     spec.slots = 3;
     spec.log2_chirps = 5;
