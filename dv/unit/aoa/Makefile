@@ -5,6 +5,7 @@ BUILD ?= $(ROOT)/build/unit_aoa
 BUILD := $(abspath $(BUILD))
 
 VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
 RTL ?= $(ROOT)/rtl
 MODEL := $(ROOT)/dv/model
 RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/fft/ctg_fft_twiddle_pkg.sv $(RTL)/aoa/ctg_aoa_pkg.sv \
@@ -18,7 +19,7 @@ CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_check
 MODEL_CPP := $(MODEL)/angle.cpp $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp \
 	$(MODEL)/fft.cpp $(MODEL)/output.cpp
 
-VFLAGS := --cc --exe --build --build-jobs 4 --no-timing --assert \
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2 -CFLAGS -I$(MODEL)
 RUN_FLAGS := +verilator+rand+reset+2
 

@@ -5,6 +5,7 @@ BUILD ?= $(ROOT)/build/unit_dfft
 BUILD := $(abspath $(BUILD))
 
 VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
 SLANG ?= slang
 RTL ?= $(ROOT)/rtl
 MODEL := $(ROOT)/dv/model
@@ -19,7 +20,7 @@ CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_check
 	$(RTL)/sva/ctg_dfft_checker.sv $(RTL)/sva/ctg_dfft_bind.sv
 TB_CPP := $(abspath ctg_dfft_test.cpp) $(MODEL)/fft.cpp $(MODEL)/bfp.cpp
 
-VFLAGS := --cc --exe --build --build-jobs 4 --no-timing --assert \
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17 -I$(MODEL)"
 RUN_FLAGS := +verilator+rand+reset+2
 
