@@ -573,7 +573,17 @@ FullRun full_frames(Bench& bench, const model::Config& config, const scene::Scen
   program(dut, run);
   if (before_apply) before_apply(dut);
   const size_t before = frame_starts(dut).size();
-  harness::AxilHandle commit = dut.host.post_write(reg::kCtrl, reg::kRun | reg::kApply | ctrl_extra);
+
+  // An idle engine that holds a generation may start one frame with it when
+  // RUN and APPLY come together, so RUN follows the commit there
+  harness::AxilHandle commit;
+  if (dut.host.read(reg::kStatus) & reg::kConfigured) {
+    dut.host.write(reg::kCtrl, reg::kApply | ctrl_extra);
+    wait_commit(dut);
+    commit = dut.host.post_write(reg::kCtrl, reg::kRun | ctrl_extra);
+  } else {
+    commit = dut.host.post_write(reg::kCtrl, reg::kRun | reg::kApply | ctrl_extra);
+  }
   dut.host.wait(commit);
   wait_frame_starts(dut, before + 1, 1000);
   FullRun result;

@@ -130,6 +130,26 @@ int64_t loop_cycles(const model::Config& config) {
   return cycles;
 }
 
+// Scales near the mean of each arm's estimate, so noise cells pass often
+// and a frame gives many detections: the range weights carry the mean,
+// the Doppler CA sum holds 2 Td cells, GO and SO compare sums of Td cells
+// and OS picks one cell
+void busy_scales(model::BackendConfig& config, std::mt19937_64& random) {
+  const double k = 1.0 + 0.3 * double(random() % 1000) / 1000.0;
+  config.range_scale = uint16_t(256.0 * k);
+  double cells = 1.0;
+  if (config.doppler_mode == model::kCfarCa) cells = 2.0 * config.doppler_train;
+  if (config.doppler_mode == model::kCfarGo || config.doppler_mode == model::kCfarSo) cells = config.doppler_train;
+  config.doppler_scale = uint16_t(std::max(1.0, std::floor(256.0 * k / cells + 0.5)));
+}
+
+// A Doppler shift that keeps strong peaks out of saturation and the noise
+// above the map's LSB
+unsigned quiet_shift(const model::Config& config, std::mt19937_64& random) {
+  const unsigned low = config.log2_chirps > 3 ? config.log2_chirps - 3 : 0;
+  return low + unsigned(random() % 2);
+}
+
 void size_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned log2_fft, unsigned bin_count) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -141,8 +161,9 @@ void size_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned 
   model::BackendConfig backend = backend_of(config);
   backend.window_en = random() % 2;
   doppler_hann(backend);
-  backend.doppler_shift = std::min(log2_chirps + 1, unsigned(random() % (log2_chirps + 2)));
-  backend.nci_shift = 4 + unsigned(random() % 12);
+  backend.doppler_shift = std::min(log2_chirps + 1, quiet_shift(config, random));
+  backend.nci_shift = unsigned(random() % 4);
+  busy_scales(backend, random);
   ctx.note(format("S %u, Nc %u, N %u, bins %u+%u, Doppler window %d, DOPPLER_SHIFT %u, NCI_SHIFT %u", slots,
                   1u << log2_chirps, 1u << log2_fft, config.first_bin, bin_count, backend.window_en,
                   backend.doppler_shift, backend.nci_shift));
@@ -200,9 +221,9 @@ void cfar_sweep(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned
     backend.doppler_guard = setting.doppler_guard;
     backend.doppler_train = setting.doppler_train;
     backend.list_depth = setting.list_depth;
-    backend.nci_shift = 6;
-    backend.range_scale = uint16_t(0x100 + random() % 0x300);
-    backend.doppler_scale = uint16_t(0x100 + random() % 0x300);
+    backend.doppler_shift = quiet_shift(config, random);
+    backend.nci_shift = unsigned(random() % 3);
+    busy_scales(backend, random);
     mean_weights(backend);
     if (setting.random_weights)
       for (unsigned j = 0; j < setting.range_train; ++j) {
