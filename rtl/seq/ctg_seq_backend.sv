@@ -288,7 +288,7 @@ module ctg_seq_backend
     end else if (start) begin
       buffer_q      <= start_buffer;
       cfg_q         <= buffer_be_cfg[start_buffer];
-      frame_stamp_q <= entry_stamp_q[start_buffer];
+      frame_stamp_q <= entry_stamp_q[start_buffer] - CYCLE_COUNT_W'(1);
     end
   end
 
@@ -355,7 +355,8 @@ module ctg_seq_backend
 
   // REPORTS
   // The registers take the frame's figures in the cycle after the header's response is
-  // seen, and DETECTIONS follows one cycle later.
+  // seen, and DETECTIONS follows one cycle later. The stamp is kept less one, so the latency
+  // up to the DETECTIONS cycle is a single subtraction.
   logic [CYCLE_COUNT_W-1:0] doppler_cycles_q;
   logic [CYCLE_COUNT_W-1:0] aoa_cycles_q;
   logic [CYCLE_COUNT_W-1:0] list_cycles_q;
@@ -379,7 +380,7 @@ module ctg_seq_backend
       doppler_cycles_q  <= doppler_pending_q;
       aoa_cycles_q      <= aoa_pending_q;
       list_cycles_q     <= phase_cycles_q;
-      latency_q         <= cycle_q + CYCLE_COUNT_W'(1) - frame_stamp_q;
+      latency_q         <= cycle_q - frame_stamp_q;
       list_frame_q      <= frame_q.frame;
       list_count_q      <= count_q;
       list_overwrites_q <= overwrites_q;
