@@ -445,3 +445,6 @@ What other units must do
 * ``adc_rst_n`` at ctg_seq is the output of the ADC-domain reset synchronizer, so the core sees the release only once the ADC logic runs.
 * Every unit reports a chirp's drop or delivery no later than the cycle its idle level rises.
 * In the full build ctg_cube reports every chirp of a dropped frame with ``cube_seq_chirp_drop``. ctg_out and ctg_cube never raise done and drop in the same cycle.
+* ctg_dfft raises ``dfft_seq_done`` no earlier than the cycle its last write-back record is taken by ctg_cube, and ctg_cfar keeps ``cfar_out_count`` and ``cfar_out_overwrites`` steady from ``cfar_seq_done`` to the next start.
+* Every back-end unit answers ``seq_be_abort`` by raising its idle level within a bounded time and keeping it up while nothing of its own is in flight, because the abort ends only after all of them have been idle together for three cycles.
+* ctg_aoa answers ``seq_aoa_start`` with ``aoa_seq_done`` also when AOA_CTRL.ENABLE is clear, and ctg_out raises ``out_seq_done`` only for the header's own response.
