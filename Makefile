@@ -11,7 +11,7 @@ YOSYS ?= yosys
 
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
-.PHONY: all lint elab test long target1 target2 target3 sweep mutants mutants-draw synth clean \
+.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
 all: lint elab test
@@ -45,6 +45,10 @@ unit-test model-test top-test:
 
 long target1 target2:
 	$(MAKE) -C dv/tests $@ BUILD=$(BUILD)/harness
+
+# Latency from the last ADC sample to the detection interrupt, default frame with 1,024 detections
+target4:
+	$(MAKE) -C dv/tests target4 BUILD=$(BUILD)/harness
 
 # The target is measured on the range FFT core's 18-bit output, which only its unit testbench sees.
 target3:

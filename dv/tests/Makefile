@@ -69,6 +69,11 @@ include $(ROOT)/dv/tests/backend.mk
 FULL_TESTS += $(BACKEND_FULL_TESTS)
 LONG_FULL += $(BACKEND_LONG_TESTS)
 
+# Angle cases
+include $(ROOT)/dv/tests/angle.mk
+FULL_TESTS += $(ANGLE_FULL_TESTS)
+LONG_FULL += $(ANGLE_LONG_TESTS)
+
 # Mutants of ctg_seq run both builds, others the head build, which holds every other unit under test here
 MUTANT_UNIT ?=
 ifeq ($(MUTANT_UNIT),seq)
@@ -79,7 +84,7 @@ mutant-test:
 	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(HEAD_BIN) $(HEAD_TESTS)
 endif
 
-.PHONY: all head full builds test long target1 target2 target3 list clean FORCE
+.PHONY: all head full builds test long target1 target2 target3 target4 list clean FORCE
 
 all: head
 
@@ -133,6 +138,10 @@ target2:
 target3:
 	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
 	@$(RUN) $(SEED) $(BUILD)/logs/target3 --bin $(HEAD_BIN) target3_sqnr
+
+target4:
+	@$(MAKE) --no-print-directory full || rm -f $(FULL_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/target4 --bin $(FULL_BIN) $(ANGLE_TARGET4)
 
 list:
 	@echo "head: $(HEAD_TESTS)"
