@@ -74,27 +74,25 @@ Decimation
 
 Each halfband stage keeps the odd-indexed samples of the chirp in a 16-entry line and the even ones in an 8-entry line. Because the odd taps other than the centre are zero, an output needs the eight symmetric pairs of the odd line and one even sample (u\ :sub:`2m-14`) for the centre tap, which is one half. The first sample of a chirp loads the even line and clears everything else, which gives u\ :sub:`j` = 0 for j < 0.
 
-The multipliers are shared in time. An output is due after every odd input, and the odd line holds still until the next odd input, so the eight pairs are spread over the phases in between:
+Both stages share one filter per lane and component. The coefficients are constants, so the filter has no multipliers. Each product is the pre-added pair shifted and added or subtracted once for every non-zero canonical signed digit of h\ :sub:`2p`, which makes 40 terms over the eight pairs and at most six for one pair. ``scripts/gen_halfband.py`` writes the digits into ``ctg_halfband_pkg`` next to the coefficients, and the filter stops elaboration when the digits of a pair do not add up to its coefficient.
+
+An output is due after every odd input, which is every other ADC cycle for stage 1 and every fourth for stage 2, so one filter serves both and is idle a quarter of the time at D = 4. A stage requests a read of its lines in the cycle after its odd input. Stage 1 always wins and never requests in two consecutive cycles. The stage 2 lines hold still for two cycles, so a stage 2 request that loses waits exactly one cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Input spacing
-     - Phases
-     - Multipliers per lane and component
-   * - 1
-     - 1 ADC cycle
-     - 2
-     - 4
-   * - 2
-     - 2 ADC cycles
-     - 4
-     - 2
+   * - Register
+     - Contents
+   * - p1
+     - the eight pre-added pairs (17 bits), the centre sample plus one, the stage and the chirp flags
+   * - p2
+     - two 34-bit partial sums, pairs 0 to 3 with the centre term (u\ :sub:`2m-14` + 1) 2\ :sup:`16`, and pairs 4 to 7
+   * - p3
+     - the total shifted right by 17 and saturated to 16 bits
 
-That makes 192 multipliers of 17 x 18 bits for the 32 lane components. The stage pipeline is pre-add, multiply, pair sums, accumulate over the phases, then round and saturate, one register each. The centre term and the rounding half enter as (u\ :sub:`2m-14` + 1) 2\ :sup:`16` through the first product, so the final stage only shifts by 17 and saturates. Every partial sum fits in 34 bits.
+The centre term carries the rounding half, so the last register only shifts and saturates. Sums are taken modulo 2\ :sup:`34` and the exact total fits in 34 bits, so a partial sum may wrap without changing the result. A result of stage 1 whose chirp runs at D = 4 becomes an input sample of stage 2.
 
-D = 1 bypasses both stages, D = 2 uses stage 1, and D = 4 feeds stage 1 into stage 2. The three paths meet in one beat register.
+D = 1 bypasses the filter, D = 2 takes the results of stage 1, and D = 4 those of stage 2. The direct path and the filter output meet in one beat register.
 
 Chirp framing
 -------------
@@ -106,25 +104,21 @@ A window of N D cycles gives exactly N beats. A window cut short (ABORT) can hav
 Latency
 -------
 
-Latency is counted from the ``adc_clk`` edge that samples the pins to the FIFO write, and was measured in the unit testbench up to the beat at ``adc_ifm_valid`` with the core reading at once.
+Latency is counted in the RTL from the ``adc_clk`` edge that samples the pins to the FIFO write. It was not measured in a testbench.
 
 .. list-table::
    :header-rows: 1
 
    * - D
      - ADC cycles to the FIFO write
-     - to ``adc_ifm_valid``
    * - 1
      - 2
-     - 51 ns
    * - 2
-     - 9
-     - 191 ns
+     - 6
    * - 4
-     - 18
-     - 372 ns
+     - 10, or 11 when the stage 2 read waits for stage 1
 
-The D = 4 path is 16 cycles longer than the direct path. Windows are at least 16 idle cycles apart (IDLE >= 16 and the window ends before the chirp does), so a chirp at D = 1 after one at D = 4 still leaves the beat register after it, with one cycle to spare. The checker asserts that two paths never deliver in the same cycle.
+A window cut short adds the zero sample of each stage, at most three more cycles. Windows are at least 16 idle cycles apart (IDLE >= 16 and the window ends before the chirp does), so a chirp at D = 1 after one at D = 4 still leaves the beat register after it. The checker asserts that the direct path and the filter never deliver in the same cycle.
 
 Crossing and events
 -------------------
@@ -144,6 +138,7 @@ Checker
 ``ctg_adc_checker`` is bound to the unit and asserts:
 
 * at most one decimation path delivers per cycle;
+* a stage 1 read is granted in the cycle of its request, and a stage 2 read by the second cycle;
 * a first beat opens a chirp and every other beat falls inside one;
 * each chirp closes after ceil(L / D) beats for its window of L cycles;
 * overflow events are at least two ADC cycles apart.

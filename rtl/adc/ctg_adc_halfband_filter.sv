@@ -195,9 +195,8 @@ module ctg_adc_halfband_filter
       for (int s = 0; s < PARTIALS; s++) begin
         partial[s] = (s == 0) ? (ACC_W'(center_p1) <<< CENTER_SHIFT) : '0;
         for (int j = 0; j < PAIRS_PER_PARTIAL; j++) begin
-          partial[s] = partial[s] + pair_product(
-              pair_p1[s*PAIRS_PER_PARTIAL+j], PAIR_INDEX_W'(s * PAIRS_PER_PARTIAL + j)
-          );
+          partial[s] = partial[s] + pair_product(pair_p1[s*PAIRS_PER_PARTIAL+j],
+                                                 PAIR_INDEX_W'(s * PAIRS_PER_PARTIAL + j));
         end
       end
     end

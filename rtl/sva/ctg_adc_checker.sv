@@ -74,8 +74,8 @@ module ctg_adc_checker
   ) <= 1)
   else $error("two decimation paths delivered in one cycle");
 
-  // The stage 1 line changes in the cycle after its read request and the stage 2 line in
-  // the second cycle, so a late read would take a shifted line.
+  // The stage 1 lines shift at the end of the request cycle and the stage 2 lines one cycle
+  // later, so a later read would take shifted lines.
   a_stage1_read_at_once :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     stage1_read_valid |-> stage1_read_grant)
