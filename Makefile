@@ -2,8 +2,13 @@
 
 BUILD ?= $(CURDIR)/build
 BUILDS := head full
-JOBS ?= 4
-export BUILD
+JOBS ?= $(shell nproc)
+export BUILD JOBS
+
+# One compiler cache for the tests and the mutant copies, inside the build folder
+ifneq ($(shell command -v ccache),)
+export CCACHE_DIR ?= $(BUILD)/ccache
+endif
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -11,7 +16,7 @@ YOSYS ?= yosys
 
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
-.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth clean \
+.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth place clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
 all: lint elab test
@@ -63,7 +68,7 @@ sweep:
 mutants-draw:
 	scripts/mutants_draw.sh $(UNIT) $(CONTROL) $(DATA) $(SUITE)
 
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh $(BUILD)/mutants
@@ -72,6 +77,12 @@ mutants:
 
 synth:
 	syn/run.sh synth $(BUILD)/syn
+
+# One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
+PLACE_UNIT ?= ctg_adc
+
+place:
+	DESIGN_NAME=$(PLACE_UNIT) syn/run.sh place $(BUILD)/place/$(PLACE_UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -45,6 +45,18 @@ export SYNTH_MEMORY_MAX_BITS = 8704
 # them to ABC.
 export ADDER_MAP_FILE =
 
+# UNITS
+# A build keeps each unit as its own module through synthesis, so the cell statistics give
+# cells and area per unit. Slang names a module after its instance, and a name that does not
+# exist stops synthesis.
+CTG_FRONT_UNITS := tmg adc ifm rfft bfp seq
+CTG_END_UNITS := $(if $(filter ctg_rsp_full,$(DESIGN_NAME)),cube,out)
+ifneq ($(filter ctg_rsp_head ctg_rsp_full,$(DESIGN_NAME)),)
+  export SYNTH_KEEP_MODULES = \
+    $(foreach unit,$(CTG_FRONT_UNITS),ctg_$(unit)$$$(DESIGN_NAME).u_front.u_$(unit)) \
+    $(foreach unit,$(CTG_END_UNITS),ctg_$(unit)$$$(DESIGN_NAME).u_$(unit))
+endif
+
 # RAM MACROS
 # Every macro that the RAM wrappers can choose is listed, used or not, so a change of RAM
 # shape never needs an edit here.

@@ -1,18 +1,30 @@
 # CLOCKS
 # ASAP7 Liberty time is in picoseconds. The flow hands the first clock period in this file
 # to ABC, so core_clk comes first and its period stays a literal.
-create_clock -name core_clk -period 2604 [get_ports core_clk]
-create_clock -name adc_clk -period 20000 [get_ports adc_clk]
+# The same file constrains the whole build and each unit run on its own. ctg_bfp and ctg_out
+# name their core clock port clk, and units without an ADC side have no adc_clk port.
+set ctg_design [current_design]
+set core_clock_port [expr {[llength [get_ports -quiet core_clk]] ? "core_clk" : "clk"}]
+set has_adc_clock [expr {[llength [get_ports -quiet adc_clk]] > 0}]
+
+create_clock -name core_clk -period 2604 [get_ports $core_clock_port]
+if {$has_adc_clock} {
+  create_clock -name adc_clk -period 20000 [get_ports adc_clk]
+}
 
 set core_period [get_property [get_clocks core_clk] period]
-set adc_period [get_property [get_clocks adc_clk] period]
+set adc_period 20000.0
 
 # The two clocks come from unrelated sources. The groups carry -allow_paths because OpenSTA
 # otherwise drops every set_max_delay between them, and every crossing is bounded below.
-set_clock_groups -asynchronous -allow_paths -group core_clk -group adc_clk
+if {$has_adc_clock} {
+  set adc_period [get_property [get_clocks adc_clk] period]
+  set_clock_groups -asynchronous -allow_paths -group core_clk -group adc_clk
+}
 
 # PORT GROUPS
-# Ports not named as ADC-domain ports belong to the core domain.
+# Ports not named as ADC-domain ports belong to the core domain. The tmg_adc ports are the
+# ADC side of ctg_tmg and ctg_adc in unit runs.
 proc ctg_ports_matching {ports patterns} {
   set matched {}
   foreach port $ports {
@@ -36,8 +48,11 @@ proc ctg_ports_except {ports patterns} {
   return $kept
 }
 
-set adc_port_patterns {adc_lane_i* adc_lane_q* time_ns* sync_in sync_out mmic_*}
-set reset_port_patterns {adc_rst_n core_rst_n}
+set adc_port_patterns {}
+if {$has_adc_clock} {
+  set adc_port_patterns {adc_lane_i* adc_lane_q* time_ns* sync_in sync_out mmic_* tmg_adc_*}
+}
+set reset_port_patterns {adc_rst_n core_rst_n rst_n}
 
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
@@ -55,10 +70,12 @@ set core_outputs [ctg_ports_except $outputs $adc_port_patterns]
 set io_max 0.30
 set io_min 0.05
 
-set_input_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_inputs
-set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] $adc_inputs
-set_output_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_outputs
-set_output_delay -clock adc_clk -min 0.0 $adc_outputs
+if {$has_adc_clock} {
+  set_input_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_inputs
+  set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] $adc_inputs
+  set_output_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_outputs
+  set_output_delay -clock adc_clk -min 0.0 $adc_outputs
+}
 
 set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_inputs
 set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] $core_inputs
@@ -66,17 +83,20 @@ set_output_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_outp
 set_output_delay -clock core_clk -min 0.0 $core_outputs
 
 # The reset ports take delays like every other port. The exception under RESETS removes
-# their paths.
-set_input_delay -clock adc_clk -max [expr {$io_max * $adc_period}] [get_ports adc_rst_n]
-set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] [get_ports adc_rst_n]
-set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] [get_ports core_rst_n]
-set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] [get_ports core_rst_n]
+# their paths. ctg_seq samples the ADC reset as data in the core domain.
+set reset_ports [get_ports -quiet {adc_rst_n core_rst_n rst_n}]
+foreach port $reset_ports {
+  set clock [expr {([get_full_name $port] eq "adc_rst_n" && $has_adc_clock) ? "adc_clk" : "core_clk"}]
+  set period [expr {$clock eq "adc_clk" ? $adc_period : $core_period}]
+  set_input_delay -clock $clock -max [expr {$io_max * $period}] $port
+  set_input_delay -clock $clock -min [expr {$io_min * $period}] $port
+}
 
 # RESETS
 # Both resets assert asynchronously and are released through the reset synchronizer of their
 # own domain. Where the other domain sees a reset, it samples it through a synchronizer too.
 # No path from the reset ports has a cycle relationship to either clock.
-set_false_path -from [get_ports {adc_rst_n core_rst_n}]
+set_false_path -from $reset_ports
 
 # CROSSINGS
 # Every crossing ends in a two-flop synchronizer or in a register loaded by a synchronized
@@ -85,37 +105,64 @@ set_false_path -from [get_ports {adc_rst_n core_rst_n}]
 # well inside the synchronizer delay of its control. Hold is meaningless between unrelated
 # clocks and is not checked across. OpenSTA has no -datapath_only, and -ignore_clock_latency
 # with the hold false paths gives the same bound.
-set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks adc_clk]
-set_max_delay -ignore_clock_latency $core_period -from [get_clocks adc_clk] -to [get_clocks core_clk]
-set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]
-set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks core_clk]
+if {$has_adc_clock} {
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks adc_clk]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks adc_clk] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]
+  set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks core_clk]
+}
 
 # The buses below cross without a synchronizer. Each is held stable from before its control
 # is launched until the destination loads it, more than one ADC period later, so one ADC
 # period bounds them. Synthesis names a register after the net it drives, so the exceptions
 # take the registers of one module instance itself and leave out the synchronizers below
-# it. An instance without registers stops the flow, so no exception lapses silently.
+# it. A build keeps each unit as a module, so the boundary of the unit instance may appear
+# as a hierarchy divider, escaped or not, instead of a dot. An instance without registers
+# stops the flow, so no exception lapses silently.
 proc ctg_own_registers {instance} {
-  set registers {}
-  foreach cell [get_cells -quiet "$instance.*"] {
-    set local [string range [get_full_name $cell] [string length "$instance."] end]
-    if {[string first . $local] < 0} {
-      lappend registers $cell
+  set prefixes [list $instance]
+  set dots [regexp -all -indices -inline {\.} $instance]
+  foreach dot $dots {
+    set position [lindex $dot 0]
+    foreach divider {/ \\/} {
+      lappend prefixes [string replace $instance $position $position $divider]
     }
   }
-  if {[llength $registers] == 0} {
-    error "constraint.sdc: no registers in $instance"
+  set registers {}
+  foreach prefix $prefixes {
+    set plain [string map {\\ {}} $prefix]
+    foreach cell [get_cells -quiet "$prefix.*"] {
+      set name [string map {\\ {}} [get_full_name $cell]]
+      set local [string range $name [string length "$plain."] end]
+      if {[string first . $local] < 0 && [string first / $local] < 0} {
+        lappend registers $cell
+      }
+    }
+    if {[llength $registers] > 0} {
+      return $registers
+    }
   }
-  return $registers
+  error "constraint.sdc: no registers in $instance"
 }
 
-# The configuration bank is frozen while APPLY is pending, and the receiver copies it once
-# the apply toggle has passed its synchronizer.
-set_max_delay -ignore_clock_latency $adc_period -from [get_clocks core_clk] \
-  -to [ctg_own_registers u_front.u_tmg.u_receiver]
+# The timing engine is u_front.u_tmg in a build and the top in a ctg_tmg unit run. Other
+# unit runs have no such buses.
+set tmg_prefix ""
+set has_tmg_buses [expr {$ctg_design eq "ctg_tmg"}]
+if {[string match ctg_rsp_* $ctg_design]} {
+  set tmg_prefix u_front.u_tmg.
+  set has_tmg_buses 1
+}
 
-# The frame report and engine generation are loaded an ADC cycle before their event toggles
-# and hold until the next event. The core loads them once the toggle has passed its
-# synchronizer.
-set_max_delay -ignore_clock_latency $adc_period -from [get_clocks adc_clk] \
-  -to [ctg_own_registers u_front.u_tmg.u_report]
+if {$has_tmg_buses} {
+  # The configuration bank is frozen while APPLY is pending, and the receiver copies it once
+  # the apply toggle has passed its synchronizer.
+  set_max_delay -ignore_clock_latency $adc_period -from [get_clocks core_clk] \
+    -to [ctg_own_registers ${tmg_prefix}u_receiver]
+
+  # The frame report and engine generation are loaded an ADC cycle before their event toggles
+  # and hold until the next event. The core loads them once the toggle has passed its
+  # synchronizer.
+  set_max_delay -ignore_clock_latency $adc_period -from [get_clocks adc_clk] \
+    -to [ctg_own_registers ${tmg_prefix}u_report]
+}

@@ -28,15 +28,49 @@ echo "timing: OpenSTA on the synthesized netlist at WC and BC, ideal clocks, no 
 echo "not run: floorplan, placement, clock tree, routing, timing after layout"
 
 # CELLS AND MACROS
-cells=$(awk '/^ *[0-9]+ +[0-9.eE+-]+ +cells$/ {print $1; exit}' "$stat")
-area=$(awk '/^ *Chip area for (top )?module/ {print $NF; exit}' "$stat")
+# A build keeps its units as modules, and the totals are then in the design hierarchy
+# section of the statistics. A flat netlist has one section.
+if grep -q '^=== design hierarchy ===' "$stat"; then
+  totals=$(sed -n '/^=== design hierarchy ===/,$p' "$stat")
+else
+  totals=$(cat "$stat")
+fi
+cells=$(echo "$totals" | awk '/^ *[0-9]+ +[0-9.eE+-]+ +cells$/ {print $1; exit}')
+area=$(echo "$totals" | awk '/^ *Chip area for (top )?module/ {print $NF; exit}')
 [ -n "$cells" ] || fail "no cell count in $stat"
 [ -n "$area" ] || fail "no chip area in $stat"
-macros=$(awk '$NF ~ /^fake(ram|regfile)/ {count += $1} END {print count + 0}' "$stat")
+macros=$(echo "$totals" | awk '$NF ~ /^fake(ram|regfile)/ {count += $1} END {print count + 0}')
 echo "cells: $cells"
 echo "area: $area um^2"
 echo "macros: $macros"
-awk '$NF ~ /^fake(ram|regfile)/ {printf "  %s x %s\n", $NF, $1}' "$stat"
+echo "$totals" | awk '$NF ~ /^fake(ram|regfile)/ {printf "  %s x %s\n", $NF, $1}'
+
+# PER UNIT
+# Cells and area of each kept unit including everything below it, and its macros. The rest
+# is the top-level glue (reset synchronizers, crossings of the front end, port logic).
+if grep -q '^=== design hierarchy ===' "$stat"; then
+  echo "per unit: instance, module, cells, area um^2, macros"
+  awk '
+    /^=== design hierarchy ===/ {hier = 1; block = 0; next}
+    /^=== / {hier = 0; split($2, name, "$"); module = $2; next}
+    !hier && $NF ~ /^fake(ram|regfile)/ {macros[module] += $1}
+    hier && /\+----------Count/ {block++; next}
+    hier && block == 1 && /^ *[0-9]+ +[0-9.eE+-]+ +[^ ]+$/ {
+      order[++count] = $3; unit_cells[$3] = $1; unit_area[$3] = $2
+    }
+    END {
+      top = order[1]
+      for (k = 2; k <= count; k++) {
+        module = order[k]; split(module, part, "$")
+        instance = part[2]; sub(/^[^.]*\./, "", instance)
+        printf "  %-14s %-10s %10d %12.1f %6d\n", instance, part[1], unit_cells[module],
+          unit_area[module], macros[module]
+        rest_cells += unit_cells[module]; rest_area += unit_area[module]
+      }
+      printf "  %-14s %-10s %10d %12.1f %6d\n", ".", "top level", unit_cells[top] - rest_cells,
+        unit_area[top] - rest_area, macros[top]
+    }' "$stat"
+fi
 
 # MEMORIES
 if grep -q '^ram' "$sta/memories.txt"; then

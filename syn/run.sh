@@ -2,7 +2,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: syn/run.sh synth|timing BUILD_DIR" >&2
+  echo "usage: syn/run.sh synth|timing|place BUILD_DIR" >&2
   exit 2
 }
 
@@ -18,7 +18,7 @@ file_list=${CTG_FILE_LIST:-$root/rtl/head.f}
 [ -f "$file_list" ] || { echo "syn: file list $file_list not found" >&2; exit 1; }
 
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" NUM_CORES=3
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" NUM_CORES="${NUM_CORES:-3}"
   DESIGN_NAME="$design" CTG_FILE_LIST="$file_list")
 
 flow_var() {
@@ -111,7 +111,8 @@ close $file
 # Module instance that holds a flop, macro or port, from the flattened name
 proc owner {pin} {
   global owners design
-  set parts [split [regsub {/[^/]*$} [get_full_name $pin] {}] .]
+  set name [string map {\\ {}} [regsub {/[^/]*$} [get_full_name $pin] {}]]
+  set parts [split [string map {/ .} $name] .]
   for {set count [expr {[llength $parts] - 1}]} {$count > 0} {incr count -1} {
     set prefix [join [lrange $parts 0 [expr {$count - 1}]] .]
     if {[dict exists $owners $prefix]} {
@@ -231,11 +232,39 @@ EOF
   "$root/syn/report.sh" "$sta" | tee "$out/summary.txt"
 }
 
+# PLACEMENT
+# Floorplan, global placement, repair_design, detailed placement and the flow's
+# repair_timing after placement, then timing with placement parasitics. Clocks are still
+# ideal, because no clock tree is built.
+run_place() {
+  local start results
+  mkdir -p "$out/place"
+  start=$(date +%s)
+  "${flow[@]}" clean_synth clean_floorplan clean_place > "$out/make_place.log" 2>&1
+  if ! "${flow[@]}" place_repair_timing >> "$out/make_place.log" 2>&1; then
+    tail -40 "$out/make_place.log"
+    echo "syn: placement of $design failed, see $out/make_place.log" >&2
+    exit 1
+  fi
+  results=$(flow_var RESULTS_DIR)
+  [ -f "$results/3_6_place_repair_timing.odb" ] || { echo "syn: no placed design" >&2; exit 1; }
+  echo "place_seconds $(($(date +%s) - start))" > "$out/place/run_time.txt"
+  if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/place_timing.tcl" RUN_LOG_NAME_STEM=place_timing \
+    > "$out/place/timing.rpt" 2>&1; then
+    tail -20 "$out/place/timing.rpt"
+    echo "syn: timing after placement failed, see $out/place/timing.rpt" >&2
+    exit 1
+  fi
+  cp "$(flow_var REPORTS_DIR)/synth_stat.txt" "$out/place/synth_stat.txt"
+  "$root/syn/report_place.sh" "$out/place" | tee "$out/place_summary.txt"
+}
+
 case $mode in
   synth)
     run_synth
     run_timing
     ;;
   timing) run_timing ;;
+  place) run_place ;;
   *) usage ;;
 esac

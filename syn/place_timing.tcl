@@ -1,0 +1,100 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 3_6_place_repair_timing.odb 3_place.sdc
+estimate_parasitics -placement
+
+# The reset nets are only buffered as signal nets here, and their paths are false paths in
+# the SDC from the ports, so recovery and removal are left out as before placement.
+set sta_recovery_removal_checks_enabled 0
+
+proc worst {selection corner delay} {
+  set paths [find_timing_paths {*}$selection -corner $corner -path_delay $delay \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+
+# Cells that drive a net along the path, counted from the launching register
+proc logic_levels {path} {
+  set levels 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output"} {
+      incr levels
+    }
+  }
+  return [expr {max($levels - 1, 0)}]
+}
+
+proc largest_fanout {path} {
+  set largest 0
+  foreach point [get_property $path points] {
+    set net [get_nets -quiet -of_objects [get_property $point pin]]
+    if {[llength $net] == 1} {
+      set largest [expr {max($largest, [llength [get_pins -of_objects $net]] - 1)}]
+    }
+  }
+  return $largest
+}
+
+set clocks [lmap clock [all_clocks] {get_name $clock}]
+set groups {}
+foreach clock $clocks {
+  lappend groups $clock [list -path_group $clock]
+}
+foreach from $clocks {
+  foreach to $clocks {
+    if {$from ne $to} {
+      lappend groups "$from->$to" [list -from [get_clocks $from] -to [get_clocks $to]]
+    }
+  }
+}
+
+puts "== design"
+puts "design $::env(DESIGN_NAME)"
+puts "instances [llength [get_cells *]]"
+report_design_area
+
+puts "== clocks"
+foreach clock [all_clocks] {
+  puts "clock [get_name $clock] [get_property $clock period]"
+}
+
+puts "== setup"
+foreach {name selection} $groups {
+  foreach corner {WC BC} {
+    puts "setup $name $corner [worst $selection $corner max]"
+  }
+}
+
+puts "== hold"
+foreach {name selection} $groups {
+  foreach corner {WC BC} {
+    puts "hold $name $corner [worst $selection $corner min]"
+  }
+}
+
+puts "== failing setup paths"
+set failing [find_timing_paths -corner WC -path_delay max -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+set shown 0
+foreach path $failing {
+  if {$shown == 200} {
+    break
+  }
+  incr shown
+  puts [format "failing %.1f | %s | %s | levels %d | fanout %d" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]] \
+    [logic_levels $path] [largest_fanout $path]]
+}
+puts "failing_count [llength $failing]"
+
+puts "== critical paths"
+foreach {name selection} $groups {
+  puts "critical $name"
+  report_checks {*}$selection -corner WC -path_delay max -group_path_count 1 \
+    -format full -fields {fanout cap slew} -digits 1
+}
+
+puts "== end"

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+[ $# -eq 1 ] || { echo "usage: syn/report_place.sh PLACE_DIR" >&2; exit 2; }
+dir=$1
+timing=$dir/timing.rpt
+status=0
+
+fail() {
+  echo "FAIL: $*"
+  status=1
+}
+
+for file in "$timing" "$dir/run_time.txt" "$dir/synth_stat.txt"; do
+  [ -s "$file" ] || fail "missing or empty $file"
+done
+[ $status -eq 0 ] || exit 1
+for section in design clocks setup hold "failing setup paths" "critical paths" end; do
+  grep -qx "== $section" "$timing" || fail "timing report has no section '$section'"
+done
+
+# RUN
+design=$(awk '/^design / {print $2}' "$timing")
+echo "design: $design ($(awk '/^place_seconds/ {print $2}' "$dir/run_time.txt") s to placement)"
+echo "run: synthesis, floorplan, global placement, repair_design, detailed placement, repair_timing"
+echo "timing: placement parasitics, ideal clocks, WC and BC"
+echo "not run: clock tree, routing"
+
+# SIZE
+cells=$(awk '/^ *[0-9]+ +[0-9.eE+-]+ +cells$/ {print $1; exit}' "$dir/synth_stat.txt")
+area=$(awk '/^ *Chip area for (top )?module/ {print $NF; exit}' "$dir/synth_stat.txt")
+[ -n "$cells" ] && [ -n "$area" ] || fail "no cell count or area in $dir/synth_stat.txt"
+echo "synthesized cells: $cells, area $area um^2"
+echo "placed instances: $(awk '/^instances / {print $2}' "$timing")"
+grep '^Design area' "$timing" || fail "no design area after placement"
+
+# SLACK
+clocks=$(awk '/^clock / {print $2}' "$timing")
+[ -n "$clocks" ] || fail "no clocks in $timing"
+groups=$clocks
+for from in $clocks; do
+  for to in $clocks; do
+    [ "$from" = "$to" ] || groups="$groups $from->$to"
+  done
+done
+for kind in setup hold; do
+  for group in $groups; do
+    for corner in WC BC; do
+      slack=$(awk -v kind=$kind -v group="$group" -v corner=$corner \
+        '$1 == kind && $2 == group && $3 == corner {print $4}' "$timing")
+      case $kind:$group:$slack in
+        hold:*-\>*:none) echo "worst hold slack $group $corner: not checked across clocks" ;;
+        *:none) echo "worst $kind slack $group $corner: no path" ;;
+        *:) fail "no $kind slack for $group at $corner" ;;
+        *) echo "worst $kind slack $group $corner: $slack ps" ;;
+      esac
+    done
+  done
+done
+
+failing=$(awk '/^failing_count/ {print $2}' "$timing")
+[ -n "$failing" ] || fail "failing path count missing"
+echo "failing setup endpoints at WC: ${failing:-unknown}"
+grep '^failing -' "$timing" | head -10 || true
+
+exit $status
