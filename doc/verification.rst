@@ -1,7 +1,7 @@
 Verification
 ============
 
-We check the block against one bit-true C++ transaction model written from :doc:`interface`, :doc:`datapath` and :doc:`fft`, never from the RTL. The model predicts the MMIC event schedule to the ADC cycle, every decimated and blanked sample, the range FFT output, every record and exponent byte, every stream packet of the head build and every cube write of the full build. For the back end of the full build it predicts the Doppler cube, the RD map, the CFAR facts of every cell, the detection list and the list header, from :doc:`backend`. A scene generator builds the ADC input from point targets, noise and interfering chirps. NumPy checks the model's exports against float64 spectra and against the scene's physics, so the model itself is checked by an independent implementation.
+We check the block against one bit-true C++ transaction model written from :doc:`interface`, :doc:`datapath` and :doc:`fft`, never from the RTL. The model predicts the MMIC event schedule to the ADC cycle, every decimated and blanked sample, the range FFT output, every record and exponent byte, every stream packet of the head build and every cube write of the full build. For the back end of the full build it predicts the Doppler cube, the RD map, the CFAR facts of every cell, the detection list with its angle fields and the list header, from :doc:`backend`. A scene generator builds the ADC input from point targets, noise and interfering chirps. NumPy checks the model's exports against float64 spectra and against the scene's physics, so the model itself is checked by an independent implementation.
 
 Everything here lives under ``dv/``:
 
@@ -201,6 +201,8 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
      - every packet header field, size and padding, or every cube write address (each written once), and every decoded record against the float64 DFT within the BFP rounding
    * - ``check_backend.py``
      - from the model's cube writes, float64 Doppler spectra of the decoded channels and the float RD map against the model within an error budget, the write-back records against its own BFP encoder, A and P exactly from the model's z, and its own integer CFAR, local maximum and list on the model's map against the model's list, records and header byte for byte
+   * - ``check_angle.py``
+     - from the model's Doppler records, its own integer calibration, TDM correction, beams, peak and neighbours against bytes 12 to 31 of every kept record, the float64 beamformer of the same decoded channels within an error bound for every beam, the float peak, and the nearest steering vector of each scene target
 
 ``run_checks.py`` drives these on fixed scenes and seeds: the scene alone, a reduced frame with decimation by 2 and dither, two default frames with different dither, head build packets with a Hann window and range selection, full build cube writes with saturation, interference mitigation, the range FFT at 1,024 points, and the back end on three settings (CA arms with Hann windows, OS and GO arms with a list of three that overflows, and the chapter example below). Two cases damage one bit of a packet file and pass only when ``check_stream.py`` fails, one passes a wrong slope to ``check_scene.py`` and one a wrong Doppler scale to ``check_backend.py``, so the checks are shown to catch errors.
 
@@ -260,3 +262,107 @@ The chapter example
 With the Hann window every -6 dBFS cell has a minimum of 80.1 dB or more. A further 3,000 tones at -6 dBFS, a third of each placement, gave a minimum of 81.31 dB, a 1st percentile of 82.56 dB and a median of 85.04 dB. Over all 4,200 tones at -6 dBFS, table cells included, the minimum is 81.31 dB and the median 85.03 dB, so every tone meets the 72 dB target and the sweep exits with status 0. It exits non-zero if any of the 4,200 tones falls below 72 dB.
 
 Aligned to one E, the same 3,000 tones gave 71.29 dB at minimum with 3 below 72 dB. The second rounding to 18 bits at E caused that loss, and the single rounding of the cube conversion removes it. The unit test ``fft_tone_sqnr_with_per_bin_exponents`` keeps 300 tones at -6 dBFS at 80 dB or more.
+
+Angle estimation
+----------------
+
+The model's angle path (``dv/model/angle.h``) follows the angle estimation rules of :doc:`backend` step for step: the decoded sample of each virtual channel, the calibration product, the TDM phase correction with the four-quadrant twiddle, the exact beam sums, the beam rounding, the powers, the peak and its four neighbours. ``Backend::frame`` fills bytes 12 to 31 of every kept record when AOA_CTRL.ENABLE is set, so every list that the harness compares carries the angle fields. ``Angle::estimate`` returns every intermediate value of one detection (x, c, z, y, u and B), which is what a unit bench needs for debugging. AOA_CTRL, AOA_GRID and tables 4 to 7 are part of the model's configuration and of its text form. Zero words of tables 5 and 6 are left out of a written file, because reading starts from zero.
+
+Array and grid
+~~~~~~~~~~~~~~
+
+The angle tests use the array of the scene generator (see Array above) with transmitter t alone in slot t and phase code 0, so channel v = 16 t + r sits at the sum of the two positions, and with S = 12 the 192 channels fill a 24 x 8 grid at half-wavelength pitch. The steering grid and the table contents are our own choices, not requirements:
+
+* AZ_COUNT directions evenly over u\ :sub:`x` = cos(el) sin(az) from -0.75 to 0.75, and EL_COUNT over u\ :sub:`z` = sin(el) from -0.5 to 0.5, each at the centre of its cell, vector a = el AZ_COUNT + az;
+* W\ :sub:`a,v` = round(32767 exp(+2 pi j p\ :sub:`v` . u\ :sub:`a`)), the conjugate of the phase the scene gives the element at p\ :sub:`v`;
+* unity calibration (16384) unless a case says otherwise, and STEP\ :sub:`t` = round(65536 t / (Nc S)) with one profile in every slot and dither off, so the slots are evenly spaced.
+
+Every u-space grid step is at most half the null-to-null beam width of the array, and the array is a full rectangle for S = 1 to 6 and 12, so the peak of a target off the grid lands on the nearest vector in each axis. The cases place targets within 0.3 of a grid step of a vector.
+
+Model and NumPy checks
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test_angle.cpp`` in ``dv/unit/model`` checks the register fields and the grid rule, the twiddle of all four quadrants against the FFT's table and against float64 (within 0.5 LSB), ds and q\ :sub:`t` with wrap-around and truncation, the rounding (half up) and saturation of the calibration and correction products, the decoding of exponents above 8, a beam worked out by hand with its rounding and power, a beam at full scale (B = 2\ :sup:`31`), the tie rule for the peak, the neighbours in the middle, at the corners and on a grid of one row, the TDM correction of a tone at positive and negative Doppler bins, the record bytes, zero fields with ENABLE clear, the text form round trip and the cycle figures.
+
+``check_angle.py`` decodes the detection's channels from the model's Doppler records in the ``CTGBEF01`` export and computes the angle fields again with its own integer arithmetic, written from the specification, against bytes 12 to 31 of every kept record. It then runs the float64 beamformer of the same channels, with the exact phase ds STEP\ :sub:`t` / 65536 turns, and requires every unsaturated beam u\ :sub:`a` to lie within
+
+  sum over v of \|W\ :sub:`a,v`\| (sqrt 2 + \|c\ :sub:`v`\| (2 pi / 1,024 + 2\ :sup:`-16`)) / 2\ :sup:`BEAM_SHIFT` + sqrt(1/2)
+
+of the float beam. The terms are the two roundings per channel, the phase truncated to 1/1,024 turn, the twiddle table and the beam rounding. The peak's float power must be within the two beams' tolerances of the float maximum. With ``--expect`` it also requires the given detections to peak at the nearest vector of the scene target, computed in Python from the same grid.
+
+``run_checks.py`` runs ten angle cases through ``ctg_model`` and ``check_angle.py``: three moving targets with S = 12 and 32 x 8 vectors, the TDM correction with six slots at Doppler bins 7 and -6 of 16 (each target sits on a grid direction, and the slot phase without the steps would move it by 0.78 and 0.67 of a grid step), peaks in the corners of a 16 x 4 grid, and random scenes at five sizes from S = 1 with 16 x 1 vectors to S = 12 with 32 x 16 vectors (tables 5 and 6 both in use) and S = 12 with Nc = 256, each with calibration and steps drawn at random. Two cases must fail and do: a wrong BEAM_SHIFT given to the check, and the six-slot scene with every STEP\ :sub:`t` at zero, whose targets then peak one vector off. ``make -C dv/unit/model test`` ran 113 C++ tests and 29 NumPy cases, all passing.
+
+Top-level cases
+~~~~~~~~~~~~~~~
+
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first seven run in the CI set and the rest with ``make long``. Times are for one run on this machine at seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Time (s)
+   * - ``angle_registers_and_tables``
+     - reset values of AOA_CTRL and AOA_GRID, grids of 0 x 4, 4 x 0, 513 x 1 and 32 x 17 refused at APPLY, the last entry of tables 4 to 7 written and read back (table 7 keeps 16 bits), one past it refused, and a write to each of tables 4 to 7 during AOA refused with INDEX unmoved and CONFIG_REFUSED raised, the list still equal to the model (512 vectors, 40 detections)
+     - 16
+   * - ``angle_point_targets_s12``
+     - S = 12, Nc = 16, R = 32, 32 x 8 vectors, three moving targets off the grid directions
+     - 40
+   * - ``angle_tdm_moving_targets_s6``
+     - S = 6, targets on grid directions at Doppler bins 7 and -6
+     - 27
+   * - ``angle_random_s1_nc16_16x1``
+     - two frames, random targets, calibration, steps, BEAM_SHIFT and M
+     - 14
+   * - ``angle_dr1_fetch_after_write_back``
+     - S = 4, M = 1, one target in bin pair 0 with the write-back responses of that pair held for twice the phase: every read of the detection's bytes after their write-back is issued after its response (12 such reads, none early)
+     - 16
+   * - ``angle_target4_reduced``
+     - latency on a reduced frame (below)
+     - 29
+   * - ``angle_dr5_fetch_queue``
+     - latency at the DR5 sizes (below)
+     - 38
+   * - ``angle_grid_edges_s4``
+     - peaks in the corners of a 16 x 4 grid
+     - 38
+   * - ``angle_calibration_phase_codes``
+     - random transmitter phase codes taken out by table 4 with a random common gain, peaks at the nearest vector
+     - 24
+   * - ``angle_random_s3_nc64_5x3``, ``angle_random_s12_nc16_32x16``, ``angle_random_s2_nc256_1x1``
+     - random scenes as above, the second with 512 vectors
+     - 44, 97, 78
+   * - ``angle_target4_default``
+     - target 4 on the default frame (below), also ``make target4``
+     -
+
+Latency
+~~~~~~~
+
+Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt, count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high, and also read LATENCY_CYCLES, which must not exceed that figure. Both CFAR arms are off and the noise is at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The memory model runs at 8 GB/s with 150 ns read latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sizes
+     - Detections
+     - Bound
+     - Measured
+     - LATENCY_CYCLES
+     - DOPPLER / AOA / LIST cycles
+   * - ``angle_target4_reduced``
+     - R = 128, S = 4, Nc = 16, 16 x 4 vectors
+     - 152
+     - 113,491
+     - 91,227 (80.4 %)
+     - 91,197
+     - 69,169 / 19,574 / 303
+   * - ``angle_dr5_fetch_queue``
+     - N = R = 1,024, S = 1, Nc = 16, 16 vectors
+     - 1,024
+     - 182,202
+     - 164,992 (90.6 %)
+     - 164,962
+     - 134,705 / 16,493 / 1,757

@@ -2,6 +2,7 @@ ANGLE_FULL_TESTS := \
 	angle_registers_and_tables \
 	angle_point_targets_s12 \
 	angle_tdm_moving_targets_s6 \
+	angle_dr1_fetch_after_write_back \
 	angle_random_s1_nc16_16x1 \
 	angle_target4_reduced \
 	angle_dr5_fetch_queue

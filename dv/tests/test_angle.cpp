@@ -326,6 +326,70 @@ CTG_TEST(angle_calibration_phase_codes) {
     expect_peak(ctx, run.frames[0], point.range_bin, unsigned((point.doppler_bin + 16) % 16), point.az, point.el);
 }
 
+// DR1, second half: one target in bin pair 0, M = 1, and every write-back
+// of that pair held in its response for twice the phase. The angle fetch of
+// the detection's record and exponent byte must follow the write-back
+// responses of those bytes, and the angles must equal the model.
+CTG_TEST(angle_dr1_fetch_after_write_back) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  const model::Config config = angle_front(random, 4, 4, 7, 64);
+  model::BackendConfig backend = angle_backend(config, 16, 4, 19);
+  backend.list_depth = 1;
+  scene::Scene scene = quiet_scene(random);
+  const auto [azimuth, elevation] = grid_direction(backend, 5, 2, 0.1, -0.1);
+  scene.targets.push_back(angle_target(config, scene, 1, 4, azimuth, elevation, -20.0));
+  const int64_t hold = 2 * int64_t(model::Angle::doppler_cycles(config.bin_count, config.num_slots,
+                                                                 config.chirps_per_slot()));
+  const uint64_t pair_bytes = uint64_t(config.num_slots) * config.chirps_per_slot() * 64;
+  dut.memory.hold_response(reg::kClientDoppler, backend.cube_mant[0], backend.cube_mant[0] + pair_bytes - 1, hold);
+  dut.memory.hold_response(reg::kClientDoppler, backend.cube_exp[0], backend.cube_exp[0] + pair_bytes / 64 - 1,
+                           hold);
+  const AngleRun run = run_angles(ctx, bench, config, backend, scene, 1, 0);
+  expect_peak(ctx, run.frames[0], 1, 4, 5, 2);
+
+  // Bytes of the detection that the angle fetch needs: the half record of
+  // its bin and its exponent byte, in every slot
+  const model::Detection& detection = run.frames[0].result.list.at(0);
+  const unsigned pair = detection.row / 2;
+  const unsigned half = detection.row % 2;
+  const unsigned buffer = run.frames[0].buffer;
+  size_t fetched = 0;
+  size_t early = 0;
+  for (unsigned t = 0; t < config.num_slots; ++t) {
+    const uint64_t record = backend.record_address(buffer, pair, t, detection.doppler_bin) + 32 * half;
+    const uint64_t exponent = backend.exponent_address(buffer, pair, t, detection.doppler_bin);
+    for (const auto& [first, last] : std::vector<std::pair<uint64_t, uint64_t>>{{record, record + 31},
+                                                                                  {exponent, exponent}}) {
+      int64_t issued = -1;
+      int64_t answered = -1;
+      for (const harness::WriteBurst& burst : dut.memory.bursts())
+        if (burst.id == reg::kClientDoppler && burst.address <= last &&
+            burst.address + uint64_t(burst.length) * (1u << burst.size) > first) {
+          issued = burst.address_cycle;
+          answered = burst.response_cycle;
+        }
+      if (issued < 0) throw Failure(format("no write-back of 0x%llx", (unsigned long long)first));
+      for (const harness::ReadBurstLog& read : dut.memory.reads()) {
+        const uint64_t end = read.address + 32ull * read.length;
+        if (read.address > last || end <= first || read.address_cycle < issued) continue;
+        ++fetched;
+        if (answered < 0 || read.address_cycle <= answered) ++early;
+      }
+    }
+  }
+  ctx.note(format("detection (%u, %u): %zu reads of its bytes after their write-back, %zu before the response",
+                  detection.range_bin, detection.doppler_bin, fetched, early));
+  ctx.check(fetched >= 2 * config.num_slots, format("%zu angle reads of the detection, at least %u expected", fetched,
+                                                    2 * config.num_slots));
+  ctx.check(early == 0, format("%zu reads of the detection issued before their write-back response", early));
+  const uint32_t doppler = dut.host.read(reg::kDopplerCycles);
+  ctx.check(int64_t(doppler) > hold, format("DOPPLER_CYCLES %u within the %lld-cycle hold", doppler, (long long)hold));
+}
+
 // RANDOM SCENES AT SEVERAL SIZES
 
 namespace {
