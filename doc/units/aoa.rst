@@ -278,7 +278,7 @@ Storage
 Verification
 ------------
 
-The unit testbench (dv/unit/aoa) drives the unit with a memory model that answers each request after a random or fixed latency in request order, a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case.
+The unit testbench drives the unit with a memory model that answers each request after a random or fixed latency in request order, a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case.
 
 .. list-table::
    :header-rows: 1
