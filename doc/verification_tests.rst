@@ -249,7 +249,7 @@ The runs below were made with the RTL of the current tree, each test in its own 
    * - ``target3_sqnr``, seed 1
      - see below
 
-Target 3, tone at 2.154 MHz and -6 dBFS, RANGE_SHIFT 10, 16 chirps of 16 lanes each:
+Target 3, tone at 2.154 MHz and -6 dBFS, RANGE_SHIFT 10, 16 chirps of 16 lanes each, run at b73c5eb with the range FFT that keeps each bin's exponent:
 
 .. list-table::
    :header-rows: 1
@@ -257,17 +257,17 @@ Target 3, tone at 2.154 MHz and -6 dBFS, RANGE_SHIFT 10, 16 chirps of 16 lanes e
    * - Output
      - Unity (dB)
      - Hann (dB)
-   * - model, 18-bit FFT output
-     - 79.0
-     - 78.7
+   * - model, 18-bit FFT output with each bin's exponent
+     - 86.0
+     - 81.4
    * - model, 16-bit cube samples
-     - 61.8
-     - 71.7
+     - 62.0
+     - 71.8
    * - RTL stream, BFP decoded
-     - 49.2
+     - 49.3
      - 48.2
-   * - RTL stream, groups with exponent 0 (97 % and 99.6 % of groups)
-     - 61.8
-     - 72.2
+   * - RTL stream, groups with exponent 0 (97.4 % and 99.6 % of groups)
+     - 62.0
+     - 72.3
 
 The RTL stream equals the model's packets for every chirp of both runs, and its exactly coded bins give the model's cube figure. The Hann cube figure is the higher one because the window's far sidelobes fall below half an LSB, so most bins round to zero with an error well under the rounding step.

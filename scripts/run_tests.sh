@@ -5,14 +5,15 @@ build=${1:-build}
 group=${2:-all}
 known_file=dv/tests/known_issues.txt
 
-unit_suites="dv/unit/common dv/unit/bfp dv/unit/cube dv/unit/fft"
+# Every folder under dv/unit with a Makefile is a suite, so new units join without a change here.
+unit_suites=$(for makefile in dv/unit/*/Makefile; do dirname "$makefile"; done | grep -vx dv/unit/model)
 model_suites="dv/unit/model"
 top_suites="dv/tests"
 case $group in
   unit-test) suites=$unit_suites ;;
   model-test) suites=$model_suites ;;
   top-test) suites=$top_suites ;;
-  *) suites="$unit_suites $model_suites $top_suites" ;;
+  *) suites="$top_suites $unit_suites $model_suites" ;;
 esac
 
 known=()
@@ -34,17 +35,36 @@ total_known=0
 status=0
 mkdir -p "$build/logs"
 
-# Suites run side by side, each logging to its own file, and are read in order afterwards.
+# BUILD SETTINGS
+# Verilator's makefiles compile through ccache when it is installed, with the cache in the build folder.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+export JOBS=${JOBS:-$(nproc)}
+slots=${SUITE_JOBS:-$(nproc)}
+
+# Suites run side by side, at most one per core, each logging to its own file, and are read in
+# order afterwards. The top-level suite is listed first because it takes longest.
 declare -A exit_code
 declare -A process
+declare -A suite_of
 for suite in $suites; do
   name=$(echo "$suite" | tr '/' '_')
   [ -f "$suite/Makefile" ] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n -p done_pid
+    exit_code[${suite_of[$done_pid]}]=$?
+  done
   make --no-print-directory -C "$suite" test BUILD="$build/$name" > "$build/logs/$name.log" 2>&1 &
   process[$suite]=$!
+  suite_of[$!]=$suite
 done
 for suite in $suites; do
   [ -n "${process[$suite]:-}" ] || continue
+  [ -n "${exit_code[$suite]:-}" ] && continue
   wait "${process[$suite]}"
   exit_code[$suite]=$?
 done

@@ -17,9 +17,22 @@ export CTG_SQNR_SCRIPT := $(ROOT)/dv/tests/sqnr.py
 HEAD_BIN := $(BUILD)/head/ctg_head_tests
 FULL_BIN := $(BUILD)/full/ctg_full_tests
 
-CXX_FLAGS := -std=c++17 -O2 -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/scene
-VERILATOR_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -O3 \
-	-CFLAGS "$(CXX_FLAGS)"
+# BUILD FLAGS
+# -O1 builds in about 60 % of the CPU time of -O2 and runs about 15 % slower, which is the shorter
+# total for the CI set and for each mutant build.
+JOBS ?= $(shell nproc)
+CXX_OPT ?= -O1
+CXX_FLAGS := -std=c++17 $(CXX_OPT) -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/scene
+VERILATOR_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -O3 --output-groups 0 -CFLAGS "$(CXX_FLAGS)"
+
+# Verilator's makefile compiles through OBJCACHE, and the cache sits in the build folder.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # Bound checkers of each build
 HEAD_SVA_F ?= $(ROOT)/rtl/sva_head.f
@@ -74,17 +87,17 @@ include $(ROOT)/dv/tests/angle.mk
 FULL_TESTS += $(ANGLE_FULL_TESTS)
 LONG_FULL += $(ANGLE_LONG_TESTS)
 
-# Mutants of ctg_seq run both builds, others the head build, which holds every other unit under test here
-MUTANT_UNIT ?=
-ifeq ($(MUTANT_UNIT),seq)
-mutant-test: test
-else
-mutant-test:
-	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
-	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(HEAD_BIN) $(HEAD_TESTS)
-endif
+# One case for a mutant row, CASE=head:NAME or full:NAME, on the one build that holds it
+MUTANT_BUILD = $(firstword $(subst :, ,$(CASE)))
+MUTANT_NAME = $(word 2,$(subst :, ,$(CASE)))
+MUTANT_BIN = $(BUILD)/$(MUTANT_BUILD)/ctg_$(MUTANT_BUILD)_tests
 
-.PHONY: all head full builds test long target1 target2 target3 target4 list clean FORCE
+mutant-case:
+	@case "$(MUTANT_BUILD)" in head|full) ;; *) echo "FAIL $(CASE): no such build"; exit 2 ;; esac
+	@$(MAKE) --no-print-directory $(MUTANT_BUILD) || rm -f $(MUTANT_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(MUTANT_BIN) $(MUTANT_NAME)
+
+.PHONY: all head full builds test long target1 target2 target3 target4 list clean mutant-case FORCE
 
 all: head
 

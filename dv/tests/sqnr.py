@@ -16,10 +16,10 @@ def load(path):
     for _ in range(chirps * 16):
         x = words[at:at + 2 * points].reshape(points, 2).astype(np.int64)
         at += 2 * points
-        exponent = int(words[at])
-        at += 1
-        y = words[at:at + 2 * points].reshape(points, 2).astype(np.int64)
-        at += 2 * points
+        output = words[at:at + 3 * points].reshape(points, 3).astype(np.int64)
+        at += 3 * points
+        y = output[:, :2]
+        exponent = output[:, 2]
         cube = words[at:at + 2 * points].reshape(points, 2).astype(np.int64)
         at += 2 * points
         stream = words[at:at + 3 * points].reshape(points, 3).astype(np.int64)
@@ -44,7 +44,7 @@ def figures(path):
     for x, exponent, y, cube, stream in lanes:
         fft_input = windowed(x, window)
         reference = np.fft.fft(fft_input[:, 0] + 1j * fft_input[:, 1])
-        model18 = (y[:, 0] + 1j * y[:, 1]) * 2.0 ** exponent
+        model18 = (y[:, 0] + 1j * y[:, 1]) * 2.0 ** exponent.astype(np.float64)
         scaled = reference / 2.0 ** shift
         model16 = cube[:, 0] + 1j * cube[:, 1]
         decoded = stream[:, 0] + 1j * stream[:, 1]
@@ -69,7 +69,7 @@ def main():
     unity, shift, transforms, share = figures(sys.argv[1])
     hann, _, _, hann_share = figures(sys.argv[2])
     rows = [
-        ("model, 18-bit FFT output (Y 2^E)", 0),
+        ("model, 18-bit FFT output (X_k 2^e_k)", 0),
         ("model, 16-bit cube samples", 1),
         ("RTL stream, BFP decoded", 2),
         ("RTL stream, groups with exponent 0 only", 3),

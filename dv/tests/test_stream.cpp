@@ -96,7 +96,7 @@ CTG_TEST(target2_stream_stall) { stall_run(ctx, 12, 6); }
 namespace {
 
 // Writes what the NumPy check needs: per chirp and lane the 16-bit FFT
-// input, the window, the model's aligned output and exponent, the model's
+// input, the window, the model's output with each bin's exponent, the model's
 // cube samples and the samples decoded from the stream with their group
 // exponents. Little endian int32 throughout.
 void write_sqnr_file(const std::string& path, const model::Config& config, const Expected& expected,
@@ -133,10 +133,10 @@ void write_sqnr_file(const std::string& path, const model::Config& config, const
         put(chirp.blanked.re(n, lane));
         put(chirp.blanked.im(n, lane));
       }
-      put(chirp.range.exponent[lane]);
       for (unsigned k = 0; k < points; ++k) {
         put(chirp.range.mantissa.re(k, lane));
         put(chirp.range.mantissa.im(k, lane));
+        put(chirp.range.exponent_at(k, lane));
       }
       for (unsigned k = 0; k < points; ++k) {
         put(chirp.range.bins.re(k, lane));

@@ -398,17 +398,21 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   bench.reset(4);
 
+  // CASE names the one case a mutant run needs
+  const char* only = std::getenv("CASE");
+  auto wanted = [&](const char* name) {
+    if (only && *only && std::string(only) != name) return false;
+    bench.set_test(name);
+    return true;
+  };
+
   // Full rate, then gaps and back-pressure, then a reset in mid-traffic
-  bench.set_test("bfp_encoder_full_rate");
-  bench.run_encoder(groups, 0.0, 0.0, -1);
-  bench.set_test("bfp_encoder_backpressure");
-  bench.run_encoder(groups, 0.3, 0.4, -1);
-  bench.set_test("bfp_encoder_reset");
-  bench.run_encoder(std::vector<Group>(groups.begin(), groups.begin() + 2000), 0.1, 0.3, 700);
-  bench.set_test("bfp_decoder_full_rate");
-  bench.run_decoder(records, 0.0, 0.0);
-  bench.set_test("bfp_decoder_backpressure");
-  bench.run_decoder(records, 0.3, 0.4);
+  if (wanted("bfp_encoder_full_rate")) bench.run_encoder(groups, 0.0, 0.0, -1);
+  if (wanted("bfp_encoder_backpressure")) bench.run_encoder(groups, 0.3, 0.4, -1);
+  if (wanted("bfp_encoder_reset"))
+    bench.run_encoder(std::vector<Group>(groups.begin(), groups.begin() + 2000), 0.1, 0.3, 700);
+  if (wanted("bfp_decoder_full_rate")) bench.run_decoder(records, 0.0, 0.0);
+  if (wanted("bfp_decoder_backpressure")) bench.run_decoder(records, 0.3, 0.4);
 
   std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;

@@ -5,13 +5,14 @@ BUILD ?= $(ROOT)/build/unit_common
 BUILD := $(abspath $(BUILD))
 
 VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
 RTL ?= $(ROOT)/rtl
 COMMON_SV := $(wildcard $(RTL)/common/*.sv)
 CHECKER_SV := $(RTL)/sva/ctg_fifo_sync_checker.sv $(RTL)/sva/ctg_fifo_async_checker.sv \
 	$(RTL)/sva/ctg_ram_sp_checker.sv $(RTL)/sva/ctg_ram_1r1w_checker.sv \
 	$(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_common_bind.sv
 
-VFLAGS := --cc --exe --build --build-jobs 2 --no-timing --assert \
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -29,11 +30,11 @@ TESTS := \
 
 BINARIES := async_d8 async_d2 sync_d4 sync_d5 sync_d2 toggle
 
-.PHONY: test build lint clean
+.PHONY: mutant-case test build lint clean
 
 test: build
 	@passed=0; failed=0; \
-	for entry in $(TESTS); do \
+	for entry in $(SELECTED); do \
 	  name=$${entry%%:*}; rest=$${entry#*:}; binary=$${rest%%:*}; args=$${rest#*:}; \
 	  if $(BUILD)/$$binary/run $(RUN_FLAGS) +verilator+seed+$$(( $${#name} + 11 )) \
 	       $$(echo "$$args" | sed 's/+/ +/g') > $(BUILD)/$$name.log 2>&1; then \
@@ -82,3 +83,12 @@ lint:
 
 clean:
 	rm -rf $(BUILD)
+
+# One case for a mutant row: make mutant-case CASE=NAME
+SELECTED = $(if $(CASE),$(filter $(CASE):%,$(TESTS)),$(TESTS))
+MUTANT_BINARY = $(word 2,$(subst :, ,$(SELECTED)))
+
+mutant-case:
+	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL $(CASE): no such case"; exit 2; }
+	@$(MAKE) --no-print-directory $(BUILD)/$(MUTANT_BINARY)/run || { echo "FAIL common_$(CASE): run was not built"; exit 2; }
+	@$(MAKE) --no-print-directory test CASE=$(CASE) BINARIES=$(MUTANT_BINARY)

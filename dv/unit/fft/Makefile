@@ -5,7 +5,8 @@ BUILD ?= ../../../build/unit_fft
 BUILD := $(abspath $(BUILD))
 
 VERILATOR ?= verilator
-CXX := g++
+JOBS ?= $(shell nproc)
+CXX := $(strip $(OBJCACHE) g++)
 CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 RTL ?= $(ROOT)/rtl
 FFT_PKG := $(wildcard $(RTL)/fft/*_pkg.sv)
@@ -19,7 +20,7 @@ TB_SV := ctg_fft_core_tb.sv
 TB_CPP := $(abspath ctg_fft_core_test.cpp fft_reference.cpp fft_stimulus.cpp)
 TB_H := fft_reference.h fft_stimulus.h
 
-VFLAGS := --cc --exe --build --build-jobs 2 --no-timing --assert \
+VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17"
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -45,15 +46,19 @@ TESTS := \
 	size_check_max:guard:4+11 \
 	size_check_order:guard:9+8
 
-.PHONY: mutant-test test target3 build lint clean
+.PHONY: mutant-case run-cases test target3 build lint clean
 
 # A binary that failed to build leaves its cases failing, not skipped.
 test:
 	@-$(MAKE) --no-print-directory -k build
+	@$(MAKE) --no-print-directory run-cases
+
+run-cases:
 	@passed=0; failed=0; seed=0; \
 	for entry in $(TESTS); do \
 	  name=$${entry%%:*}; rest=$${entry#*:}; binary=$${rest%%:*}; args=$${rest#*:}; \
 	  seed=$$((seed + 1)); log=$(BUILD)/$$name.log; \
+	  case " $(SELECTED) " in *" $$entry "*) ;; *) continue ;; esac; \
 	  if [ "$$binary" = model_check ]; then \
 	    command="$(BUILD)/model_check $$args $$seed"; \
 	  elif [ "$$binary" = guard ]; then \
@@ -100,5 +105,12 @@ lint:
 clean:
 	rm -rf $(BUILD)
 
-# The mutant runs use the whole unit set
-mutant-test: test
+# One case for a mutant row: make mutant-case CASE=NAME
+SELECTED = $(if $(CASE),$(filter $(CASE):%,$(TESTS)),$(TESTS))
+MUTANT_BINARY = $(word 2,$(subst :, ,$(SELECTED)))
+MUTANT_TARGET = $(if $(filter core%,$(MUTANT_BINARY)),$(BUILD)/$(MUTANT_BINARY)/run,$(if $(filter model_check,$(MUTANT_BINARY)),$(BUILD)/model_check))
+
+mutant-case:
+	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL $(CASE): no such case"; exit 2; }
+	@$(if $(MUTANT_TARGET),$(MAKE) --no-print-directory $(MUTANT_TARGET) || { echo "FAIL $(CASE): $(MUTANT_BINARY) was not built"; exit 2; })
+	@$(MAKE) --no-print-directory run-cases CASE=$(CASE)

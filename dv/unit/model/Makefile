@@ -1,7 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SHELL := /bin/bash
 BUILD ?= $(ROOT)/build/model
-CXX := g++
+CXX := $(strip $(OBJCACHE) g++)
 CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 PYTHON ?= python3
 
