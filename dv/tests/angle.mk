@@ -14,6 +14,7 @@ ANGLE_LONG_TESTS := \
 	angle_random_s3_nc64_5x3 \
 	angle_random_s12_nc16_32x16 \
 	angle_random_s2_nc256_1x1 \
+	angle_latency_s12_nc64 \
 	angle_target4_default
 
 ANGLE_TARGET4 := angle_target4_default

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <complex>
+#include <set>
 
 #include "backend_check.h"
 
@@ -555,6 +556,71 @@ CTG_TEST(angle_registers_and_tables) {
 
 namespace {
 
+// For a list that differs from the model: records whose CFAR part (bytes 0
+// to 11) or angle part differs, list cells the model did not find, and the
+// model's detections in the same stretch of the scan that the list lacks,
+// each with its 3 x 3 neighbourhood of the model's map
+void explain_list(TestContext& ctx, Device& dut, const BackendFrame& frame) {
+  const model::BackendResult& result = frame.result;
+  const harness::DetectionList seen =
+      harness::read_list(dut.memory.storage(), frame.list_base, unsigned(result.list.size()));
+  size_t cfar_part = 0;
+  size_t angle_part = 0;
+  for (size_t n = 0; n < seen.record_bytes.size(); ++n) {
+    const auto expected = result.list[n].bytes();
+    cfar_part += !std::equal(expected.begin(), expected.begin() + 12, seen.record_bytes[n].begin());
+    angle_part += !std::equal(expected.begin() + 12, expected.end(), seen.record_bytes[n].begin() + 12);
+  }
+  size_t saturated = 0;
+  for (uint32_t word : result.map) saturated += word == model::kMapWordMax;
+  ctx.note(format("records differing in bytes 0 to 11: %zu, in bytes 12 to 31: %zu; saturated map words: %zu of %zu",
+                  cfar_part, angle_part, saturated, result.map.size()));
+  if (cfar_part == 0) return;
+
+  auto scan = [&](unsigned row, unsigned bin) { return size_t(result.rows - 1 - row) * result.bins + bin; };
+  auto around = [&](unsigned row, unsigned bin) {
+    std::string text;
+    for (int dr = 1; dr >= -1; --dr) {
+      const int r = int(row) + dr;
+      text += " |";
+      for (int db = -1; db <= 1; ++db) {
+        if (r < 0 || r >= int(result.rows)) {
+          text += " -";
+          continue;
+        }
+        text += format(" %u", result.power(unsigned(r), (bin + result.bins + unsigned(db + 1) - 1) % result.bins));
+      }
+    }
+    return text;
+  };
+  std::set<std::pair<unsigned, unsigned>> found;
+  for (const model::Detection& detection : result.found) found.insert({detection.row, detection.doppler_bin});
+  std::set<std::pair<unsigned, unsigned>> listed;
+  size_t first = SIZE_MAX;
+  size_t last = 0;
+  int printed = 0;
+  for (const harness::ListRecord& record : seen.records) {
+    const unsigned row = record.range_bin - frame.result.list.front().range_bin + frame.result.list.front().row;
+    listed.insert({row, record.doppler_bin});
+    if (row >= result.rows || record.doppler_bin >= result.bins) continue;
+    first = std::min(first, scan(row, record.doppler_bin));
+    last = std::max(last, scan(row, record.doppler_bin));
+    if (!found.count({row, record.doppler_bin}) && printed++ < 8) {
+      const model::CfarCell& cell = result.cell(row, record.doppler_bin);
+      ctx.note(format("  listed, not found by the model: row %u bin %u, pass %d, local max %d, map rows i+1, i, i-1:%s",
+                      row, record.doppler_bin, cell.pass, cell.local_max, around(row, record.doppler_bin).c_str()));
+    }
+  }
+  printed = 0;
+  for (const model::Detection& detection : result.found) {
+    const size_t at = scan(detection.row, detection.doppler_bin);
+    if (at < first || at > last || listed.count({detection.row, detection.doppler_bin})) continue;
+    if (printed++ < 8)
+      ctx.note(format("  found by the model, not listed: row %u bin %u, map rows i+1, i, i-1:%s", detection.row,
+                      detection.doppler_bin, around(detection.row, detection.doppler_bin).c_str()));
+  }
+}
+
 // Last ADC sample of the frame to the rise of irq with only DETECTIONS
 // enabled, in core cycles, against 1.1 (Doppler FFT cycles + AoA MAC
 // cycles) + 20,000
@@ -573,6 +639,7 @@ void latency_case(TestContext& ctx, const model::Config& front, model::BackendCo
   const AngleRun run = [&] {
     dut.memory.storage().clear_counts();
     dut.memory.clear_log();
+    harness::RdMonitor::instance().clear();
     AngleRun result;
     // Noise well above the rounding floor, so nearly every ninth cell is a
     // local maximum
@@ -590,7 +657,13 @@ void latency_case(TestContext& ctx, const model::Config& front, model::BackendCo
     const int64_t budget = frame_budget(front, backend, result.frames[0].result.list.size());
     sim.run_until([&] { return irq_rise >= 0; }, budget, "irq with DETECTIONS");
     wait_list(dut, 0, budget);
+
+    // Doppler cube and RD map first, so a list that differs is placed
+    compare_write_back(ctx, dut, result.frames[0]);
+    compare_rd_map(ctx, result.frames[0]);
+    const int errors = ctx.report().errors();
     compare_list(ctx, dut, result.frames[0], true);
+    if (ctx.report().errors() != errors) explain_list(ctx, dut, result.frames[0]);
     return result;
   }();
 
@@ -649,6 +722,15 @@ CTG_TEST(angle_dr5_fetch_queue) {
   bench.dut().adc.set_time_start(bench.sim.random()() >> 4);
   const model::Config front = angle_front(bench.sim.random(), 1, 4, 10, 1024);
   latency_case(ctx, front, latency_backend(front, 16, 1), bench, 1024);
+}
+
+// Latency with 12 slots of 64 loops on a short range axis, 32 x 8 vectors
+CTG_TEST(angle_latency_s12_nc64) {
+  Bench bench(ctx.seed);
+  bench.power_on();
+  bench.dut().adc.set_time_start(bench.sim.random()() >> 4);
+  const model::Config front = angle_front(bench.sim.random(), 12, 6, 7, 64);
+  latency_case(ctx, front, latency_backend(front, 32, 8), bench, 300);
 }
 
 // Target 4 on the default frame sizes (12 slots, 64 loops, N = 512, D = 2,
