@@ -150,6 +150,18 @@ unsigned quiet_shift(const model::Config& config, std::mt19937_64& random) {
   return low + unsigned(random() % 2);
 }
 
+// Noise well above the map's LSB with two weak targets, so that noise
+// cells pass often and the list holds many entries
+scene::Scene busy_scene(std::mt19937_64& random, const model::Config& config) {
+  scene::Scene scene = quiet_scene(random);
+  for (int k = 0; k < 2; ++k) {
+    const double bin = 4.0 + double(random() % (config.bin_count - 8));
+    const double cycles = double(random() % 1000) / 1000.0 - 0.5;
+    scene.targets.push_back(centred_target(config, scene, bin, cycles, -30.0 - 10.0 * k));
+  }
+  return scene;
+}
+
 void size_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned log2_fft, unsigned bin_count) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -167,8 +179,12 @@ void size_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned 
   ctx.note(format("S %u, Nc %u, N %u, bins %u+%u, Doppler window %d, DOPPLER_SHIFT %u, NCI_SHIFT %u", slots,
                   1u << log2_chirps, 1u << log2_fft, config.first_bin, bin_count, backend.window_en,
                   backend.doppler_shift, backend.nci_shift));
-  run_backend(ctx, bench, config, backend, random_scene(random, config, false), 1, 0);
-  ctx.check(dut.host.read(reg::kErrStatus) == 0, format("ERR_STATUS 0x%03x", dut.host.read(reg::kErrStatus)));
+  const BackendRun run = run_backend(ctx, bench, config, backend, busy_scene(random, config), 1, 0);
+  const uint32_t wanted = run.frames[0].result.list_overflow() ? 1u << reg::err::kListOverflow : 0u;
+  const uint32_t errors = dut.host.read(reg::kErrStatus);
+  ctx.check(errors == wanted, format("ERR_STATUS 0x%03x, 0x%03x expected", errors, wanted));
+  if (wanted)
+    ctx.check(read_err_count(dut, reg::err::kListOverflow) == 1, "LIST_OVERFLOW not counted once for the frame");
   check_bursts(ctx, dut);
 }
 
@@ -232,7 +248,9 @@ void cfar_sweep(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned
       }
     const std::string rule = backend.check();
     if (!rule.empty()) throw Failure("setting breaks a rule of the model: " + rule);
-    const BackendRun run = run_backend(ctx, bench, config, backend, random_scene(random, config, false), 1, frame);
+    backend.window_en = true;
+    doppler_hann(backend);
+    const BackendRun run = run_backend(ctx, bench, config, backend, busy_scene(random, config), 1, frame);
     const BackendFrame& result = run.frames.back();
     ctx.note(format("frame %u: range mode %u Gr %u Tr %u, Doppler mode %u Gd %u Td %u k %u, M %u: %zu found, %zu "
                     "listed, %u overwritten",
