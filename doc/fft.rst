@@ -236,7 +236,7 @@ The core has no back-pressure. A block is presented as N / 2 pairs in consecutiv
 
 Smaller blocks pass the unused leading stages straight through those stages' delay lines, which is why LATENCY does not depend on N. The value is the localparam LATENCY of ``ctg_fft_core``: 5 cycles of input and output stages, and for each stage s of the built size (span h = 2\ :sup:`LOG2_MAX - 1 - s`) 4 cycles of normalization and butterfly, h + 1 cycles of commutator when s > 0, h + 1 cycles of shift lookahead when s > 0 and h <= 32, and 5 cycles of twiddle multiplication after a stage that can be a BF2II or lone stage with h > 1.
 
-The pipeline holds at most one multiplier or one wide adder per register stage. The twiddle multiplication takes the 18 x 18 products, the 37-bit sums and the rounding in separate cycles, and every RAM output is registered before use. The delay lines hold 1,160 words of 48 bits (36 data bits and a 12-bit tag) at LOG2_MAX = 10. Those longer than 8 cycles are RAMs (``ctg_ram_1r1w``), and the shorter ones are flops.
+The pipeline holds at most one multiplier or one wide adder per register stage. Wide register groups load on kept copies of their valid bit, one copy per element or product, so that no valid flop drives the enables of a whole stage. The twiddle multiplication takes the 18 x 18 products, the 37-bit sums and the rounding in separate cycles, and every RAM output is registered before use. The delay lines hold 1,160 words of 48 bits (36 data bits and a 12-bit tag) at LOG2_MAX = 10. Those longer than 8 cycles are RAMs (``ctg_ram_1r1w``), and the shorter ones are flops.
 
 Range datapath
 --------------

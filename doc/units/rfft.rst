@@ -206,4 +206,4 @@ Storage
 
 Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a word holds that sample of two neighbouring lanes, so a beat writes whole words. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1] with the exponent of its pair. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity. The cube conversion then writes bins 2p and 2p + 1 of a lane as one transpose word, and the output reads that word twice, once per bin.
 
-No RAM takes a write mask. The write address and enable of each chirp buffer lane pair, the half of its read address, and the write and read controls of each group of four transpose lanes are registered copies of their own. The copies are kept apart in synthesis, so no flop drives the macros of more than one group.
+No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable and of the read half. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.

@@ -35,6 +35,7 @@ module ctg_fft_butterfly
   ctg_fft_element_t               out_upper_q;
   ctg_fft_element_t               out_lower_q;
   logic             [SPAN_LOG2:0] out_index_q;
+  logic             [        1:0] out_load_q;  // [lower, upper element]
 
   // The lower tag repeats the upper one
   ctg_fft_tag_t                   unused_lower_tag;
@@ -89,6 +90,18 @@ module ctg_fft_butterfly
   end
 
   // SCALE OR SATURATE
+  // Kept copies of the valid bit, one for each output element
+  for (genvar c = 0; c < 2; c++) begin : g_out_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_load_q[c] <= 1'b0;
+      end else begin
+        out_load_q[c] <= in_upper.tag.valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_upper_q <= '0;
@@ -98,18 +111,23 @@ module ctg_fft_butterfly
       out_upper_q.tag       <= tag_q;
       out_lower_q.tag       <= tag_q;
       out_lower_q.tag.first <= 1'b0;
-      if (tag_q.valid) begin
+      if (out_load_q[0]) begin
         out_index_q <= index_q;
         if (scale_q) begin
           out_upper_q.tag.exponent <= tag_q.exponent + 1'b1;
-          out_lower_q.tag.exponent <= tag_q.exponent + 1'b1;
           out_upper_q.word.re      <= saturate_word(halve_round(sum_upper_re_q));
           out_upper_q.word.im      <= saturate_word(halve_round(sum_upper_im_q));
-          out_lower_q.word.re      <= saturate_word(halve_round(sum_lower_re_q));
-          out_lower_q.word.im      <= saturate_word(halve_round(sum_lower_im_q));
         end else begin
           out_upper_q.word.re <= saturate_word(sum_upper_re_q);
           out_upper_q.word.im <= saturate_word(sum_upper_im_q);
+        end
+      end
+      if (out_load_q[1]) begin
+        if (scale_q) begin
+          out_lower_q.tag.exponent <= tag_q.exponent + 1'b1;
+          out_lower_q.word.re      <= saturate_word(halve_round(sum_lower_re_q));
+          out_lower_q.word.im      <= saturate_word(halve_round(sum_lower_im_q));
+        end else begin
           out_lower_q.word.re <= saturate_word(sum_lower_re_q);
           out_lower_q.word.im <= saturate_word(sum_lower_im_q);
         end

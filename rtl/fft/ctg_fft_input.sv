@@ -15,6 +15,7 @@ module ctg_fft_input
 
   logic                           valid_q;
   logic                           first_q;
+  logic             [        1:0] out_load_q;  // [lower, upper element]
   ctg_fft_sample_t  [        1:0] data_q;
   logic             [ SIZE_W-1:0] size_q;
   logic             [SHIFT_W-1:0] shift_q;
@@ -57,6 +58,18 @@ module ctg_fft_input
   end
 
   // SHIFT
+  // Kept copies of the valid bit, one for each output element
+  for (genvar c = 0; c < 2; c++) begin : g_out_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_load_q[c] <= 1'b0;
+      end else begin
+        out_load_q[c] <= in_valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_upper_q <= '0;
@@ -66,13 +79,15 @@ module ctg_fft_input
       out_lower_q.tag.valid <= valid_q;
       out_upper_q.tag.first <= first_q;
       out_lower_q.tag.first <= 1'b0;
-      if (valid_q) begin
+      if (out_load_q[0]) begin
         out_upper_q.tag.log2_size <= size_q;
-        out_lower_q.tag.log2_size <= size_q;
         out_upper_q.tag.exponent  <= -SUB_EXP_W'(shift_q);
-        out_lower_q.tag.exponent  <= -SUB_EXP_W'(shift_q);
         out_upper_q.word.re       <= WORD_W'(data_q[0].re) <<< shift_q;
         out_upper_q.word.im       <= WORD_W'(data_q[0].im) <<< shift_q;
+      end
+      if (out_load_q[1]) begin
+        out_lower_q.tag.log2_size <= size_q;
+        out_lower_q.tag.exponent  <= -SUB_EXP_W'(shift_q);
         out_lower_q.word.re       <= WORD_W'(data_q[1].re) <<< shift_q;
         out_lower_q.word.im       <= WORD_W'(data_q[1].im) <<< shift_q;
       end

@@ -241,6 +241,7 @@ module ctg_fft_normalize
   ctg_fft_element_t               out_upper_q;
   ctg_fft_element_t               out_lower_q;
   logic             [SPAN_LOG2:0] out_index_q;
+  logic             [        1:0] out_load_q;  // [lower, upper element]
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,6 +271,18 @@ module ctg_fft_normalize
     end
   end
 
+  // Kept copies of the valid bit, one for each output element
+  for (genvar c = 0; c < 2; c++) begin : g_out_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_load_q[c] <= 1'b0;
+      end else begin
+        out_load_q[c] <= delayed_upper.tag.valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_upper_q <= '0;
@@ -278,12 +291,14 @@ module ctg_fft_normalize
     end else begin
       out_upper_q.tag <= shifted_upper_q.tag;
       out_lower_q.tag <= shifted_lower_q.tag;
-      if (shifted_upper_q.tag.valid) begin
+      if (out_load_q[0]) begin
         out_upper_q.word.re <= shifted_upper_q.word.re + WORD_W'(round_upper_q[0]);
         out_upper_q.word.im <= shifted_upper_q.word.im + WORD_W'(round_upper_q[1]);
+        out_index_q         <= shifted_index_q;
+      end
+      if (out_load_q[1]) begin
         out_lower_q.word.re <= shifted_lower_q.word.re + WORD_W'(round_lower_q[0]);
         out_lower_q.word.im <= shifted_lower_q.word.im + WORD_W'(round_lower_q[1]);
-        out_index_q         <= shifted_index_q;
       end
     end
   end

@@ -37,6 +37,8 @@ module ctg_fft_output
   pair_t                          magnitude_pair_q;
   logic         [      MAG_W-1:0] magnitude_q;
   pair_t                          need_pair_q;
+  logic         [            1:0] need_load_q;  // [element 1, element 0 and fields]
+  logic         [            1:0] out_load_q;  // [element 1, element 0 and fields]
   need_t                          need_q;
   need_t                          running_q;
   need_t                          running;
@@ -84,15 +86,36 @@ module ctg_fft_output
 
   assign magnitude_length = bit_length(magnitude_q);
 
+  // The two later stages load on kept copies of the valid bit, one per element
+  for (genvar c = 0; c < 2; c++) begin : g_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        need_load_q[c] <= 1'b0;
+        out_load_q[c]  <= 1'b0;
+      end else begin
+        need_load_q[c] <= in_upper.tag.valid;
+        out_load_q[c]  <= magnitude_pair_q.valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       need_pair_q <= '0;
       need_q      <= '0;
     end else begin
       need_pair_q.valid <= magnitude_pair_q.valid;
-      if (magnitude_pair_q.valid) begin
-        need_pair_q <= magnitude_pair_q;
+      if (need_load_q[0]) begin
+        need_pair_q.first     <= magnitude_pair_q.first;
+        need_pair_q.last      <= magnitude_pair_q.last;
+        need_pair_q.log2_size <= magnitude_pair_q.log2_size;
+        need_pair_q.exponent  <= magnitude_pair_q.exponent;
+        need_pair_q.data[0]   <= magnitude_pair_q.data[0];
         need_q <= need_t'(magnitude_pair_q.exponent) + need_t'(magnitude_length) - need_t'(MAG_W);
+      end
+      if (need_load_q[1]) begin
+        need_pair_q.data[1] <= magnitude_pair_q.data[1];
       end
     end
   end
@@ -120,8 +143,15 @@ module ctg_fft_output
       block_exponent_q <= '0;
     end else begin
       out_pair_q.valid <= need_pair_q.valid;
-      if (need_pair_q.valid) begin
-        out_pair_q <= need_pair_q;
+      if (out_load_q[0]) begin
+        out_pair_q.first     <= need_pair_q.first;
+        out_pair_q.last      <= need_pair_q.last;
+        out_pair_q.log2_size <= need_pair_q.log2_size;
+        out_pair_q.exponent  <= need_pair_q.exponent;
+        out_pair_q.data[0]   <= need_pair_q.data[0];
+      end
+      if (out_load_q[1]) begin
+        out_pair_q.data[1] <= need_pair_q.data[1];
       end
       if (need_pair_q.valid && need_pair_q.last) begin
         block_exponent_q <= block[BLOCK_EXP_W-1:0];

@@ -51,6 +51,10 @@ module ctg_fft_rotate
   ctg_fft_element_t                 staged_lower_q;
   logic             [  ANGLE_W-1:0] angle_upper_q;
   logic             [  ANGLE_W-1:0] angle_lower_q;
+  logic             [          7:0] far_offset_upper_q;  // copies for the second lookup
+  logic             [          7:0] far_offset_lower_q;
+  logic             [          7:0] far_offset_upper;
+  logic             [          7:0] far_offset_lower;
   ctg_fft_element_t                 twiddle_upper_q;
   ctg_fft_element_t                 twiddle_lower_q;
   twiddle_pair_t                    factor_upper_q;
@@ -156,6 +160,21 @@ module ctg_fft_rotate
     end
   end
 
+  // The second table lookup of each factor reads its own copy of the angle offset
+  assign far_offset_upper = 8'(ANGLE_W'(step_upper) << ANGLE_SHIFT);
+  assign far_offset_lower = 8'(ANGLE_W'(step_lower) << ANGLE_SHIFT);
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_offset_upper_q <= '0;
+      far_offset_lower_q <= '0;
+    end else if (in_upper.tag.valid) begin
+      far_offset_upper_q <= far_offset_upper;
+      far_offset_lower_q <= far_offset_lower;
+    end
+  end
+
   // TABLE LOOKUP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,10 +192,10 @@ module ctg_fft_rotate
         twiddle_lower_q.word <= staged_lower_q.word;
       end
       if (staged_load_q[2]) begin
-        factor_upper_q <= factor(angle_upper_q);
+        factor_upper_q <= factor(angle_upper_q, far_offset_upper_q);
       end
       if (staged_load_q[3]) begin
-        factor_lower_q <= factor(angle_lower_q);
+        factor_lower_q <= factor(angle_lower_q, far_offset_lower_q);
       end
     end
   end
@@ -270,15 +289,15 @@ module ctg_fft_rotate
 
   // FUNCTIONS
 
-  // W = cos - j sin from the quarter-wave table, quadrants 0 to 2
-  function automatic twiddle_pair_t factor(input logic [ANGLE_W-1:0] angle);
+  // W = cos - j sin from the quarter-wave table, quadrants 0 to 2. far_offset repeats the
+  // low bits of angle.
+  function automatic twiddle_pair_t factor(input logic [ANGLE_W-1:0] angle,
+                                           input logic [7:0] far_offset);
     twiddle_pair_t       result;
-    logic          [7:0] offset;
     twiddle_t            near_value;
     twiddle_t            far_value;
-    offset     = angle[7:0];
-    near_value = twiddle_t'(twiddle_cos({1'b0, offset}));
-    far_value  = twiddle_t'(twiddle_cos(TWIDDLE_INDEX_W'(QUARTER - int'(offset))));
+    near_value = twiddle_t'(twiddle_cos({1'b0, angle[7:0]}));
+    far_value  = twiddle_t'(twiddle_cos(TWIDDLE_INDEX_W'(QUARTER - int'(far_offset))));
     case (angle[ANGLE_W-1:8])
       2'd0: begin
         result.re = near_value;

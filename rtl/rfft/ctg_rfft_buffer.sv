@@ -92,19 +92,27 @@ module ctg_rfft_buffer
 
   // LANE SELECT
   // A one-hot pick per lane, bank and sample, each gating one lane word, keeps the select of
-  // 32 lane words to a fanout of 32.
+  // 32 lane words to a fanout of 32. Bank 0 for one sample and bank 1 for the other pick the
+  // same, so the picks are kept apart in synthesis.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       parity_q <= '0;
       lane_q   <= '0;
-      pick_q   <= '0;
     end else begin
       parity_q <= read_parity;
       lane_q   <= read_lane;
-      for (int unsigned group = 0; group < BUFFER_GROUPS; group++) begin
-        for (int unsigned bank = 0; bank < 2; bank++) begin
-          for (int unsigned lane = 0; lane < 2; lane++) begin
-            for (int unsigned sample = 0; sample < 2; sample++) begin
+    end
+  end
+
+  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_pick_group
+    for (genvar bank = 0; bank < 2; bank++) begin : g_pick_bank
+      for (genvar lane = 0; lane < 2; lane++) begin : g_pick_lane
+        for (genvar sample = 0; sample < 2; sample++) begin : g_pick_sample
+          (* keep *)
+          always_ff @(posedge core_clk or negedge core_rst_n) begin
+            if (!core_rst_n) begin
+              pick_q[group][bank][lane][sample] <= 1'b0;
+            end else begin
               pick_q[group][bank][lane][sample] <= (lane_q == LANE_W'(2 * group + lane))
                   && ((1'(bank) ^ parity_q) == 1'(sample));
             end

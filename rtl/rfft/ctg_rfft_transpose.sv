@@ -53,7 +53,6 @@ module ctg_rfft_transpose
 
   // The read address of a group of lanes
   typedef struct packed {
-    logic              enable;
     logic              half;
     logic [BIN_W-1:0]  bin;
   } group_read_t;
@@ -89,6 +88,7 @@ module ctg_rfft_transpose
   logic          [      NUM_RX-1:0][1:0]                pick_q;  // [lane][odd bin]
   group_write_t  [TRANSPOSE_GROUPS-1:0]                 write_q;
   group_read_t   [TRANSPOSE_GROUPS-1:0]                 read_q;
+  logic          [      NUM_RX-1:0]                     read_enable_q;
   ctg_bin_t                                          bin_in;
   logic                                              unused_job_level;
 
@@ -133,19 +133,31 @@ module ctg_rfft_transpose
   end
 
   // READ COPIES
-  // The bin counter and the read enable are kept once per group for the same reason.
+  // The bin counter is kept once per group and the read enable once per lane, for the same
+  // reason.
   for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_read
     (* keep *)
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         read_q[group] <= '0;
       end else if (state_q == READ_STATUS) begin
-        read_q[group].enable <= rfft_bfp_chirp_ready && !job.zero;
-        read_q[group].half   <= job.half;
-        read_q[group].bin    <= '0;
+        read_q[group].half <= job.half;
+        read_q[group].bin  <= '0;
       end else if (issue) begin
-        read_q[group].enable <= !issue_last;
-        read_q[group].bin    <= read_q[group].bin + 1'b1;
+        read_q[group].bin <= read_q[group].bin + 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_read_enable
+    (* keep *)
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        read_enable_q[lane] <= 1'b0;
+      end else if (state_q == READ_STATUS) begin
+        read_enable_q[lane] <= rfft_bfp_chirp_ready && !job.zero;
+      end else if (issue) begin
+        read_enable_q[lane] <= !issue_last;
       end
     end
   end
@@ -164,7 +176,7 @@ module ctg_rfft_transpose
         .wr_en  (write_q[GROUP].enable[lane%GROUP_LANES]),
         .wr_addr({write_q[GROUP].half, write_q[GROUP].pair}),
         .wr_data(write_q[GROUP].data),
-        .rd_en  (read_q[GROUP].enable),
+        .rd_en  (read_enable_q[lane]),
         .rd_addr({read_q[GROUP].half, read_q[GROUP].bin[BIN_W-1:1]}),
         .rd_data(bank_data[lane])
     );
