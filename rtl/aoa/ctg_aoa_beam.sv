@@ -81,16 +81,19 @@ module ctg_aoa_beam
   beat_meta_t [STAGES:1] meta_q;
   beat_meta_t meta_issue;
 
-  // Datapath
+  // Datapath, packed arrays of signed words so synthesis keeps them as flops
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [TREE_W-1:0] tree_t;
+
   ctg_aoa_complex_t [LANES-1:0] z_row;
   ctg_aoa_complex_t [LANES-1:0] steer_row;
-  logic [AOA_WORD_W-1:0] steer_rdata[LANES];
-  logic signed [PRODUCT_W-1:0] product_ii_q[LANES];
-  logic signed [PRODUCT_W-1:0] product_qq_q[LANES];
-  logic signed [PRODUCT_W-1:0] product_iq_q[LANES];
-  logic signed [PRODUCT_W-1:0] product_qi_q[LANES];
-  logic signed [TREE_W-1:0] tree_i_q[TREE_LEVELS+1][LANES];
-  logic signed [TREE_W-1:0] tree_q_q[TREE_LEVELS+1][LANES];
+  logic [LANES-1:0][AOA_WORD_W-1:0] steer_rdata;
+  product_t [LANES-1:0] product_ii_q;
+  product_t [LANES-1:0] product_qq_q;
+  product_t [LANES-1:0] product_iq_q;
+  product_t [LANES-1:0] product_qi_q;
+  tree_t [TREE_LEVELS:0][LANES-1:0] tree_i_q;
+  tree_t [TREE_LEVELS:0][LANES-1:0] tree_q_q;
   logic signed [ACC_W-1:0] acc_i_q;
   logic signed [ACC_W-1:0] acc_q_q;
   logic signed [ROUND_W-1:0] round_i_q;

@@ -50,7 +50,12 @@ module ctg_aoa_correct
     logic [LIST_INDEX_W-1:0] index;
   } slot_meta_t;
 
+  // Pipeline registers are packed arrays of signed words, so synthesis keeps them as flops.
   typedef logic signed [Z_W-1:0] sample_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [CAL_SUM_W-1:0] cal_sum_t;
+  typedef logic signed [Z_W+TWIDDLE_W-1:0] rotate_product_t;
+  typedef logic signed [ROTATE_SUM_W-1:0] rotate_sum_t;
 
   // Bank claims
   logic [BANKS-1:0] claimed_q;
@@ -71,39 +76,39 @@ module ctg_aoa_correct
   sample_t [NUM_RX-1:0] x_q_s2_q;
   logic [TURN_W-1:0] turn_s2_q;
 
-  logic [AOA_WORD_W-1:0] cal_rdata[NUM_RX];
-  logic signed [PRODUCT_W-1:0] cal_ii_s3_q[NUM_RX];
-  logic signed [PRODUCT_W-1:0] cal_qq_s3_q[NUM_RX];
-  logic signed [PRODUCT_W-1:0] cal_iq_s3_q[NUM_RX];
-  logic signed [PRODUCT_W-1:0] cal_qi_s3_q[NUM_RX];
+  logic [NUM_RX-1:0][AOA_WORD_W-1:0] cal_rdata;
+  product_t [NUM_RX-1:0] cal_ii_s3_q;
+  product_t [NUM_RX-1:0] cal_qq_s3_q;
+  product_t [NUM_RX-1:0] cal_iq_s3_q;
+  product_t [NUM_RX-1:0] cal_qi_s3_q;
   logic [1:0] quadrant_s3_q;
   logic [ctg_fft_twiddle_pkg::TWIDDLE_VALUE_W-1:0] cos_s3_q;
   logic [ctg_fft_twiddle_pkg::TWIDDLE_VALUE_W-1:0] sin_s3_q;
 
-  logic signed [CAL_SUM_W-1:0] cal_i_s4_q[NUM_RX];
-  logic signed [CAL_SUM_W-1:0] cal_q_s4_q[NUM_RX];
+  cal_sum_t [NUM_RX-1:0] cal_i_s4_q;
+  cal_sum_t [NUM_RX-1:0] cal_q_s4_q;
   logic signed [TWIDDLE_W-1:0] twiddle_i_s4_q;
   logic signed [TWIDDLE_W-1:0] twiddle_q_s4_q;
 
-  logic signed [CAL_SUM_W-1:0] cal_i_s5_q[NUM_RX];
-  logic signed [CAL_SUM_W-1:0] cal_q_s5_q[NUM_RX];
+  cal_sum_t [NUM_RX-1:0] cal_i_s5_q;
+  cal_sum_t [NUM_RX-1:0] cal_q_s5_q;
   logic signed [TWIDDLE_W-1:0] twiddle_i_s5_q;
   logic signed [TWIDDLE_W-1:0] twiddle_q_s5_q;
 
-  sample_t c_i_s6_q[NUM_RX];
-  sample_t c_q_s6_q[NUM_RX];
+  sample_t [NUM_RX-1:0] c_i_s6_q;
+  sample_t [NUM_RX-1:0] c_q_s6_q;
   logic signed [TWIDDLE_W-1:0] twiddle_i_s6_q;
   logic signed [TWIDDLE_W-1:0] twiddle_q_s6_q;
 
-  logic signed [Z_W+TWIDDLE_W-1:0] rot_ii_s7_q[NUM_RX];
-  logic signed [Z_W+TWIDDLE_W-1:0] rot_qq_s7_q[NUM_RX];
-  logic signed [Z_W+TWIDDLE_W-1:0] rot_iq_s7_q[NUM_RX];
-  logic signed [Z_W+TWIDDLE_W-1:0] rot_qi_s7_q[NUM_RX];
+  rotate_product_t [NUM_RX-1:0] rot_ii_s7_q;
+  rotate_product_t [NUM_RX-1:0] rot_qq_s7_q;
+  rotate_product_t [NUM_RX-1:0] rot_iq_s7_q;
+  rotate_product_t [NUM_RX-1:0] rot_qi_s7_q;
 
-  logic signed [ROTATE_SUM_W-1:0] rot_i_s8_q[NUM_RX];
-  logic signed [ROTATE_SUM_W-1:0] rot_q_s8_q[NUM_RX];
-  logic signed [ROTATE_SUM_W-1:0] rot_i_s9_q[NUM_RX];
-  logic signed [ROTATE_SUM_W-1:0] rot_q_s9_q[NUM_RX];
+  rotate_sum_t [NUM_RX-1:0] rot_i_s8_q;
+  rotate_sum_t [NUM_RX-1:0] rot_q_s8_q;
+  rotate_sum_t [NUM_RX-1:0] rot_i_s9_q;
+  rotate_sum_t [NUM_RX-1:0] rot_q_s9_q;
 
   ctg_aoa_complex_t [NUM_RX-1:0] z_s10_q;
   ctg_aoa_complex_t [NUM_RX-1:0] z_even_q;
