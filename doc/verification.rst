@@ -295,7 +295,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first seven run in the CI set and the rest with ``make long``. Times are for one run on this machine at seed 1.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first ten run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine.
 
 .. list-table::
    :header-rows: 1
@@ -305,42 +305,39 @@ Top-level cases
      - Time (s)
    * - ``angle_registers_and_tables``
      - reset values of AOA_CTRL and AOA_GRID, grids of 0 x 4, 4 x 0, 513 x 1 and 32 x 17 refused at APPLY, the last entry of tables 4 to 7 written and read back (table 7 keeps 16 bits), one past it refused, and a write to each of tables 4 to 7 during AOA refused with INDEX unmoved and CONFIG_REFUSED raised, the list still equal to the model (512 vectors, 40 detections)
-     - 16
+     - 2.7
    * - ``angle_point_targets_s12``
      - S = 12, Nc = 16, R = 32, 32 x 8 vectors, three moving targets off the grid directions
-     - 40
+     - 15.0
    * - ``angle_tdm_moving_targets_s6``
      - S = 6, targets on grid directions at Doppler bins 7 and -6
-     - 27
-   * - ``angle_random_s1_nc16_16x1``
-     - two frames, random targets, calibration, steps, BEAM_SHIFT and M
-     - 14
-   * - ``angle_dr1_fetch_after_write_back``
-     - S = 4, M = 1, one target in bin pair 0 with the write-back responses of that pair held for twice the phase: every read of the detection's bytes after their write-back is issued after its response (12 such reads, none early)
-     - 16
-   * - ``angle_target4_reduced``
-     - latency on a reduced frame (below)
-     - 29
-   * - ``angle_dr5_fetch_queue``
-     - latency at the DR5 sizes (below)
-     - 38
+     - 5.6
    * - ``angle_grid_edges_s4``
      - peaks in the corners of a 16 x 4 grid
-     - 38
+     - 4.9
    * - ``angle_calibration_phase_codes``
      - random transmitter phase codes taken out by table 4 with a random common gain, peaks at the nearest vector
-     - 24
-   * - ``angle_random_s3_nc64_5x3``, ``angle_random_s12_nc16_32x16``, ``angle_random_s2_nc256_1x1``
-     - random scenes as above, the second with 512 vectors
-     - 44, 97, 78
-   * - ``angle_target4_default``
-     - target 4 on the default frame (below), also ``make target4``
-     -
+     - 2.7
+   * - ``angle_dr1_fetch_after_write_back``
+     - S = 4, M = 1, one target in bin pair 0 with the write-back responses of that pair held for twice the phase: every read of the detection's bytes after their write-back is issued after its response (12 such reads, none early)
+     - 6.6
+   * - ``angle_random_s1_nc16_16x1``, ``angle_random_s3_nc64_5x3``
+     - random targets, calibration, steps, BEAM_SHIFT and M, two frames in the first
+     - 1.8, 6.2
+   * - ``angle_target4_reduced``, ``angle_dr5_fetch_queue``
+     - latency (below)
+     - 4.4, 6.0
+   * - ``angle_random_s12_nc16_32x16``, ``angle_random_s2_nc256_1x1``
+     - random scenes as above, the first with 512 vectors (tables 5 and 6)
+     - 21.8, 18.1
+   * - ``angle_latency_s12_nc64``, ``angle_target4_default``
+     - latency (below), the second also run by ``make target4``
+     - 48.4, 231
 
 Latency
 ~~~~~~~
 
-Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt, count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high, and also read LATENCY_CYCLES, which must not exceed that figure. Both CFAR arms are off and the noise is at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The memory model runs at 8 GB/s with 150 ns read latency.
+Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt and count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high. LATENCY_CYCLES, read afterwards, must not exceed that figure. Both CFAR arms are off and the noise is at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The memory model runs at 8 GB/s with 150 ns read latency. These cases also compare the Doppler cube and the RD map with the model before the list, and on a differing list they print the cells that the RTL listed and the model did not find, and the reverse.
 
 .. list-table::
    :header-rows: 1
@@ -366,3 +363,19 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 164,992 (90.6 %)
      - 164,962
      - 134,705 / 16,493 / 1,757
+   * - ``angle_latency_s12_nc64``
+     - R = 64, S = 12, Nc = 64, 32 x 8 vectors
+     - 345
+     - 1,035,450
+     - 929,878 (89.8 %)
+     - 929,848
+     - 397,157 / 530,107 / 625
+   * - ``angle_target4_default``
+     - default frame (S = 12, Nc = 64, N = R = 512, D = 2), 32 x 8 vectors
+     - 1,024
+     - 5,210,451
+     - 4,730,913 (90.8 %)
+     - 4,730,852
+     - 3,149,669 / 1,573,051 / 1,757
+
+LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1.

@@ -2,16 +2,16 @@ ANGLE_FULL_TESTS := \
 	angle_registers_and_tables \
 	angle_point_targets_s12 \
 	angle_tdm_moving_targets_s6 \
+	angle_grid_edges_s4 \
+	angle_calibration_phase_codes \
 	angle_dr1_fetch_after_write_back \
 	angle_random_s1_nc16_16x1 \
+	angle_random_s3_nc64_5x3 \
 	angle_target4_reduced \
 	angle_dr5_fetch_queue
 
-# Further sizes, grid edges and calibration, and target 4 on the default frame
+# Larger sizes and target 4 on the default frame
 ANGLE_LONG_TESTS := \
-	angle_grid_edges_s4 \
-	angle_calibration_phase_codes \
-	angle_random_s3_nc64_5x3 \
 	angle_random_s12_nc16_32x16 \
 	angle_random_s2_nc256_1x1 \
 	angle_latency_s12_nc64 \
