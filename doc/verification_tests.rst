@@ -248,7 +248,7 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - passes (176 s): 12,779,520 write-back bytes, 32,768 RD cells and a list of 10 equal to the model, every mantissa segment read before its write-back
    * - ``backend_chapter_example``, seed 1, at b73c5eb
      - passes (481 s): exactly three detections, at range and Doppler bins (8, 216), (9, 10) and (9, 164) as computed from the physics, and equal to the model
-   * - ``target2_stream_stall_random`` and ``full_write_stall_random`` with the other front-end full-build cases, seed 1, at b73c5eb
+   * - ``full_write_stall_random``, ``full_drop_pending_frame_restart`` and the other full-build front-end cases, with ``stream_stall_random_reduced`` on the head build, seed 1, at b73c5eb
      - all pass, the drop case with the cube unit that matches drops by generation
    * - ``full_write_stall_default``, seed 1
      - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s)
