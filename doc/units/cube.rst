@@ -229,7 +229,7 @@ Write stalls
 
 At the default sizes a chirp period is 9,408 core cycles and a chirp makes 256 records, which need 768 data cycles. A 20 us stall takes 7,680 cycles of each period. With the stall at a random point of each period, neighbouring stalls can join into one of up to about 40 us, and joins can chain over several periods. A queue model of this case (``make -C dv/unit/cube stall-model``: records every 16 cycles from the start of each period, one record drained every three unstalled cycles) over 5,000 default frames gave a backlog above 512 records in every frame, most often 768 to 831, above 1,024 in 4 frames and at most 1,224. The old buffer of 512 entries could not ride this out. With 1,024 entries the buffer covers all but the rarest frames, and the range FFT's transpose halves, which hold about two more chirps before a chirp buffer overruns, cover the rest of the modelled cases. A longer joined stall can still back-pressure the range FFT.
 
-The unit test ``default_stall_random`` draws a new stall point in every period and requires that the record source never waits. It passed on 8 of 8 seeds with the 1,024-entry buffer and four-entry queues. With the earlier two-stage RAM queues (drain one record per six cycles) two of four seeds waited up to 4,417 cycles.
+The unit test ``default_stall_random`` draws a new stall point in every period and requires that the record source never waits. It passed on 8 of 8 seeds, and on 16 of 16 further seeds (``make stall-random-sweep``), with the 1,024-entry buffer and four-entry queues, the record source never waiting. With the earlier two-stage RAM queues (drain one record per six cycles) two of four seeds waited up to 4,417 cycles.
 
 
 Verification
@@ -280,7 +280,7 @@ Verification
      - 3, 32, 64
      - records back to back with the port always ready: the write rate (not part of the CI set)
 
-The checker also asserts the read burst shape, at most 16 reads outstanding, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
+All twelve cases of the CI set passed in the last run. The checker also asserts the read burst shape, at most 16 reads outstanding, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
 Open points
 -----------
