@@ -105,7 +105,7 @@ For every steering vector a = 0 to AZ_COUNT x EL_COUNT - 1, with W\ :sub:`a,v` f
 
     y_a = sum over v = 0 .. 16 S - 1 of W_a,v * z_v      # exact complex sum
     u_a = sat16(rnd(y_a, BEAM_SHIFT))                     # I and Q, BEAM_SHIFT 0 to 31
-    B_a = Re u_a ^ 2 + Im u_a ^ 2                         # below 2^31
+    B_a = Re u_a ^ 2 + Im u_a ^ 2                         # at most 2^31
 
 The peak is the a with the largest B\ :sub:`a`, the smallest such a when several are equal. Its azimuth index is a mod AZ_COUNT and its elevation index a div AZ_COUNT, so vector a sits at azimuth az and elevation el with a = el AZ_COUNT + az. The record carries az, el, B of the peak, and the powers B >> 8 of the vectors at (az - 1, el), (az + 1, el), (az, el - 1) and (az, el + 1), a neighbour outside the grid giving 0.
 

@@ -746,7 +746,7 @@ The order of these writes is free. A buffer is held from its frame's start until
 Back end (full build)
 ---------------------
 
-With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is queued for the back end when its last front-end write response returns, marked BAD or not. Aborted and dropped frames are not queued. The back end takes queued frames one at a time in the order they were done, and runs three phases on each: DOPPLER, AOA and LIST. The back-end part of the configuration (BACKEND, DOPPLER_CTRL, CFAR_*, LIST_*, FRAME_SIZE, RANGE_SEL and the buffer bases) is latched with the cube buffer when the frame takes it, so a later APPLY never reaches a frame in the back end. The arithmetic is defined in :doc:`backend`.
+With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is queued for the back end when its last front-end write response returns, marked BAD or not. Aborted and dropped frames are not queued. The back end takes queued frames one at a time in the order they were done, and runs three phases on each: DOPPLER, AOA and LIST. The back-end part of the configuration (BACKEND, DOPPLER_CTRL, CFAR_*, LIST_*, AOA_CTRL, AOA_GRID, FRAME_SIZE, RANGE_SEL and the buffer bases) is latched with the cube buffer when the frame takes it, so a later APPLY never reaches a frame in the back end. The arithmetic is defined in :doc:`backend`.
 
 .. list-table::
    :header-rows: 1
@@ -837,5 +837,5 @@ CTRL.BACKEND_PAUSE (not shadowed) keeps queued frames out of DOPPLER while it is
 * The list header of frame n is written before any record of a later frame, because the back end takes one frame at a time.
 * A frame that is dropped ends at its start as dropped. An ADC-domain reset or ABORT later in that frame's time raises no FRAME_ABORTED for it.
 * The cube addresses of a buffer (bases, S and Nc) stay those of the frame that took it until the buffer is released. A dropped frame never changes them.
-* A table 4 to 7 access while the back end is in AOA is refused with SLVERR, and so is a table 2 or 3 access while it is in DOPPLER. Between frames it is accepted, and the next DOPPLER phase uses the new values.
+* A table 4 to 7 access while the back end is in AOA is refused with SLVERR, and so is a table 2 or 3 access while it is in DOPPLER. Otherwise the access is accepted, and every phase that starts after it uses the new values, the AOA phase of the frame in DOPPLER included.
 * A BACKEND.ENABLE change applies from the first frame of the generation that carries it.
