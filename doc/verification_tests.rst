@@ -242,7 +242,7 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - all pass; 16 stalls per run with 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
    * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
      - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s. Both pass again at c81a01f, with the cube unit's 64 KB write buffer.
-   * - the 17 back-end cases of the CI set, seeds 1 and 2, at c81a01f (the back end as first wired in ba4e7e6 and the commits after it)
+   * - the 17 back-end cases of the CI set, seeds 1, 2 and 3, at c81a01f (the back end as first wired in ba4e7e6 and the commits after it)
      - all pass, 3 to 28 s each with other jobs on the machine. Seed 1 at the three sizes: RD maps equal to the model over 16,384, 16,384 and 3,072 cells, write-back bytes equal and written once by each of the front end and the write-back, lists of 806, 2 and 1,024 entries (1,237 found, 213 overwritten, LIST_OVERFLOW counted once) equal record for record
    * - ``backend_size_default``, seed 1, same tree
      - passes (176 s): 12,779,520 write-back bytes, 32,768 RD cells and a list of 10 equal to the model, every mantissa segment read before its write-back
