@@ -14,7 +14,9 @@ module ctg_fft_butterfly
     input  logic             [SPAN_LOG2:0] in_index,
     output ctg_fft_element_t               out_upper,
     output ctg_fft_element_t               out_lower,
-    output logic             [SPAN_LOG2:0] out_index
+    output logic             [SPAN_LOG2:0] out_index,
+    input  logic             [        1:0] in_load,    // kept copies of the input valid
+    output logic             [        1:0] out_load    // kept copies of the output valid
 );
 
   typedef logic signed [WORD_W:0] sum_t;
@@ -64,25 +66,35 @@ module ctg_fft_butterfly
     end
   end
 
+  // in_load repeats in_upper.tag.valid, one copy for each output element
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_upper_re_q <= '0;
       sum_upper_im_q <= '0;
-      sum_lower_re_q <= '0;
-      sum_lower_im_q <= '0;
       scale_q        <= 1'b0;
       index_q        <= '0;
-    end else if (in_upper.tag.valid) begin
+    end else if (in_load[0]) begin
       scale_q <= scale;
       index_q <= in_index;
       if (active) begin
         sum_upper_re_q <= sum_t'(in_upper.word.re) + lower_re;
         sum_upper_im_q <= sum_t'(in_upper.word.im) + lower_im;
-        sum_lower_re_q <= sum_t'(in_upper.word.re) - lower_re;
-        sum_lower_im_q <= sum_t'(in_upper.word.im) - lower_im;
       end else begin
         sum_upper_re_q <= sum_t'(in_upper.word.re);
         sum_upper_im_q <= sum_t'(in_upper.word.im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_lower_re_q <= '0;
+      sum_lower_im_q <= '0;
+    end else if (in_load[1]) begin
+      if (active) begin
+        sum_lower_re_q <= sum_t'(in_upper.word.re) - lower_re;
+        sum_lower_im_q <= sum_t'(in_upper.word.im) - lower_im;
+      end else begin
         sum_lower_re_q <= sum_t'(in_lower.word.re);
         sum_lower_im_q <= sum_t'(in_lower.word.im);
       end
@@ -90,7 +102,8 @@ module ctg_fft_butterfly
   end
 
   // SCALE OR SATURATE
-  // Kept copies of the valid bit, one for each output element
+  // Kept copies of the valid bit, one for each output element here and one for each in the
+  // consumer's first register stage
   for (genvar c = 0; c < 2; c++) begin : g_out_load
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
@@ -98,6 +111,15 @@ module ctg_fft_butterfly
         out_load_q[c] <= 1'b0;
       end else begin
         out_load_q[c] <= in_upper.tag.valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_load[c] <= 1'b0;
+      end else begin
+        out_load[c] <= tag_q.valid;
       end
     end
   end

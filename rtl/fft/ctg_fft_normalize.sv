@@ -15,7 +15,8 @@ module ctg_fft_normalize
     input  ctg_fft_element_t               in_lower,
     output ctg_fft_element_t               out_upper,
     output ctg_fft_element_t               out_lower,
-    output logic             [SPAN_LOG2:0] out_index       // pair index in the parent sub-block
+    output logic             [SPAN_LOG2:0] out_index,      // pair index in the parent sub-block
+    output logic             [        1:0] out_load        // kept copies of the output valid
 );
 
   localparam int unsigned SPAN = 1 << SPAN_LOG2;
@@ -271,7 +272,8 @@ module ctg_fft_normalize
     end
   end
 
-  // Kept copies of the valid bit, one for each output element
+  // Kept copies of the valid bit, one for each output element here and one for each in the
+  // consumer's first register stage
   for (genvar c = 0; c < 2; c++) begin : g_out_load
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
@@ -279,6 +281,15 @@ module ctg_fft_normalize
         out_load_q[c] <= 1'b0;
       end else begin
         out_load_q[c] <= delayed_upper.tag.valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_load[c] <= 1'b0;
+      end else begin
+        out_load[c] <= shifted_upper_q.tag.valid;
       end
     end
   end

@@ -11,6 +11,7 @@ module ctg_fft_rotate
     input  ctg_fft_element_t               in_upper,
     input  ctg_fft_element_t               in_lower,
     input  logic             [SPAN_LOG2:0] in_index,
+    input  logic             [        1:0] in_load,  // kept copies of the input valid
     output ctg_fft_element_t               out_upper,
     output ctg_fft_element_t               out_lower
 );
@@ -104,10 +105,12 @@ module ctg_fft_rotate
     end else begin
       staged_upper_q.tag <= in_upper.tag;
       staged_lower_q.tag <= in_lower.tag;
-      if (in_upper.tag.valid) begin
+      if (in_load[0]) begin
         staged_upper_q.word <= in_upper.word;
-        staged_lower_q.word <= in_lower.word;
         angle_upper_q       <= ANGLE_W'(step_upper) << ANGLE_SHIFT;
+      end
+      if (in_load[1]) begin
+        staged_lower_q.word <= in_lower.word;
         angle_lower_q       <= ANGLE_W'(step_lower) << ANGLE_SHIFT;
       end
     end
@@ -169,9 +172,13 @@ module ctg_fft_rotate
     if (!rst_n) begin
       far_offset_upper_q <= '0;
       far_offset_lower_q <= '0;
-    end else if (in_upper.tag.valid) begin
-      far_offset_upper_q <= far_offset_upper;
-      far_offset_lower_q <= far_offset_lower;
+    end else begin
+      if (in_load[0]) begin
+        far_offset_upper_q <= far_offset_upper;
+      end
+      if (in_load[1]) begin
+        far_offset_lower_q <= far_offset_lower;
+      end
     end
   end
 

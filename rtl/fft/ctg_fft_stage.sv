@@ -27,9 +27,11 @@ module ctg_fft_stage
   ctg_fft_element_t               normal_upper;
   ctg_fft_element_t               normal_lower;
   logic             [SPAN_LOG2:0] normal_index;
+  logic             [        1:0] normal_load;
   ctg_fft_element_t               butterfly_upper;
   ctg_fft_element_t               butterfly_lower;
   logic             [SPAN_LOG2:0] butterfly_index;
+  logic             [        1:0] butterfly_load;
 
   // PAIRING
   if (STAGE > 0) begin : g_commutator
@@ -64,7 +66,8 @@ module ctg_fft_stage
       .in_lower     (paired_lower),
       .out_upper    (normal_upper),
       .out_lower    (normal_lower),
-      .out_index    (normal_index)
+      .out_index    (normal_index),
+      .out_load     (normal_load)
   );
 
   // BUTTERFLY
@@ -81,7 +84,9 @@ module ctg_fft_stage
       .in_index (normal_index),
       .out_upper(butterfly_upper),
       .out_lower(butterfly_lower),
-      .out_index(butterfly_index)
+      .out_index(butterfly_index),
+      .in_load  (normal_load),
+      .out_load (butterfly_load)
   );
 
   // TWIDDLE
@@ -95,13 +100,16 @@ module ctg_fft_stage
         .in_upper (butterfly_upper),
         .in_lower (butterfly_lower),
         .in_index (butterfly_index),
+        .in_load  (butterfly_load),
         .out_upper(out_upper),
         .out_lower(out_lower)
     );
   end else begin : g_no_rotate
     logic [SPAN_LOG2:0] unused_index;
+    logic [        1:0] unused_load;
 
     assign unused_index = butterfly_index;
+    assign unused_load  = butterfly_load;
     assign out_upper    = butterfly_upper;
     assign out_lower    = butterfly_lower;
   end
