@@ -295,7 +295,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first ten run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first ten run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine. The twelve cases other than the two longest latency cases also passed at seeds 2 to 5.
 
 .. list-table::
    :header-rows: 1
@@ -378,4 +378,4 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 4,730,852
      - 3,149,669 / 1,573,051 / 1,757
 
-LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1.
+LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1, and the default frame gave the same figures at seed 2. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.007, 1.000 and 1.006 times on the first three sizes, so the angle fetch is hidden behind the MACs.

@@ -684,6 +684,10 @@ void latency_case(TestContext& ctx, const model::Config& front, model::BackendCo
                   (long long)measured, 100.0 * double(measured) / bound, latency,
                   dut.host.read(reg::kDopplerCycles), dut.host.read(reg::kAoaCycles),
                   dut.host.read(reg::kListCycles)));
+  const int64_t outstanding = dut.memory.max_outstanding_reads();
+  ctx.note(format("at most %lld reads outstanding; AOA_CYCLES %.3f times the MAC cycles", (long long)outstanding,
+                  double(dut.host.read(reg::kAoaCycles)) / double(std::max<uint64_t>(macs, 1))));
+  ctx.check(outstanding <= 16, format("%lld reads outstanding, at most 16 allowed", (long long)outstanding));
   ctx.check(detections >= min_detections,
             format("%zu detections in the model, the case needs %u", detections, min_detections));
   ctx.check(measured > 0 && double(measured) <= bound,
