@@ -295,7 +295,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first ten run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine. The twelve cases other than the two longest latency cases also passed at seeds 2 to 5.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first twelve run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine. Twelve of the cases (not the two added last nor the two longest latency cases) also passed at seeds 2 to 5.
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +306,12 @@ Top-level cases
    * - ``angle_registers_and_tables``
      - reset values of AOA_CTRL and AOA_GRID, grids of 0 x 4, 4 x 0, 513 x 1 and 32 x 17 refused at APPLY, the last entry of tables 4 to 7 written and read back (table 7 keeps 16 bits), one past it refused, and a write to each of tables 4 to 7 during AOA refused with INDEX unmoved and CONFIG_REFUSED raised, the list still equal to the model (512 vectors, 40 detections)
      - 2.7
+   * - ``angle_disabled_fields_zero``
+     - tables loaded and AOA_CTRL.ENABLE clear: bytes 12 to 31 zero and AOA_CYCLES below 64 (4 seen)
+     - 2
+   * - ``angle_tables_written_during_doppler``
+     - tables 4 and 7 rewritten during DOPPLER are taken, and the same frame's angles use the new values (our reading, see below), the list matching the model with the new tables and not with the old
+     - 3
    * - ``angle_point_targets_s12``
      - S = 12, Nc = 16, R = 32, 32 x 8 vectors, three moving targets off the grid directions
      - 15.0
@@ -333,6 +339,8 @@ Top-level cases
    * - ``angle_latency_s12_nc64``, ``angle_target4_default``
      - latency (below), the second also run by ``make target4``
      - 48.4, 231
+
+Where :doc:`backend` and :doc:`interface` leave a point open we chose a reading and noted the question for review: AOA_CTRL and AOA_GRID are taken with the frame's generation like the other back-end registers (the cases keep them constant, so either reading passes), B may reach 2\ :sup:`31`, and tables 4 to 7 written during DOPPLER reach the same frame's angles, which the RTL also does.
 
 Latency
 ~~~~~~~

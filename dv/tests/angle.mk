@@ -1,5 +1,7 @@
 ANGLE_FULL_TESTS := \
 	angle_registers_and_tables \
+	angle_disabled_fields_zero \
+	angle_tables_written_during_doppler \
 	angle_point_targets_s12 \
 	angle_tdm_moving_targets_s6 \
 	angle_grid_edges_s4 \

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <complex>
 #include <set>
+#include <tuple>
 
 #include "backend_check.h"
 
@@ -550,6 +551,88 @@ CTG_TEST(angle_registers_and_tables) {
   ctx.note(format("AOA_CYCLES %u, MAC cycles %llu", aoa_cycles, (unsigned long long)macs));
   ctx.check(aoa_cycles >= macs, format("AOA_CYCLES %u below the %llu MAC cycles", aoa_cycles,
                                        (unsigned long long)macs));
+}
+
+// Angles off with the tables loaded: bytes 12 to 31 stay zero and AOA
+// makes no reads
+CTG_TEST(angle_disabled_fields_zero) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  const model::Config config = angle_front(random, 4, 4, 7, 32);
+  model::BackendConfig backend = angle_backend(config, 16, 4, 19);
+  backend.aoa_enable = false;
+  scene::Scene scene = quiet_scene(random);
+  const auto [azimuth, elevation] = grid_direction(backend, 3, 1, 0.0, 0.0);
+  scene.targets.push_back(angle_target(config, scene, 20, 3, azimuth, elevation, -20.0));
+  const AngleRun run = run_angles(ctx, bench, config, backend, scene, 1, 0);
+  ctx.check(!run.frames[0].result.list.empty(), "no detection, the case needs one");
+  const uint32_t cycles = dut.host.read(reg::kAoaCycles);
+  ctx.note(format("AOA_CYCLES %u with angles off", cycles));
+  ctx.check(cycles < 64, format("AOA_CYCLES %u with angles off", cycles));
+}
+
+// Tables 4 and 7 written during DOPPLER are taken, and under our reading
+// (tables read as they stand when AOA starts) the same frame's angles use
+// them
+CTG_TEST(angle_tables_written_during_doppler) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  const model::Config config = angle_front(random, 4, 4, 7, 64);
+  const model::BackendConfig before = angle_backend(config, 16, 4, 19);
+  model::BackendConfig after = before;
+  for (uint32_t& word : after.calibration) word = model::complex_word(0, 12000);  // times 0.73 j
+  for (unsigned t = 0; t < config.num_slots; ++t) after.tdm_step[t] = uint16_t(after.tdm_step[t] + 4096 * t);
+  scene::Scene scene = quiet_scene(random);
+  for (const auto& [bin, doppler, az, el] : std::vector<std::tuple<unsigned, int, unsigned, unsigned>>{
+           {40, 5, 4, 1}, {22, -3, 11, 2}}) {
+    const auto [azimuth, elevation] = grid_direction(before, az, el, 0.0, 0.0);
+    scene.targets.push_back(angle_target(config, scene, bin, doppler, azimuth, elevation, -20.0));
+  }
+
+  dut.memory.storage().clear_counts();
+  dut.memory.clear_log();
+  FullRun front = full_frames(bench, config, scene, 1, 0, 0, [&](Device& device) {
+    program_backend(device, before);
+    write_backend_tables(device, before);
+    program_angles(device, before);
+    write_angle_tables(ctx, device, before);
+  });
+  const BackendFrame expected = backend_frame(after, front.expected, 0);
+  const BackendFrame unchanged = backend_frame(before, front.expected, 0);
+  dut.host.poll(reg::kBeStatus, reg::kBePhaseMask, reg::kBePhaseDoppler,
+                frame_budget(config, before, expected.result.list.size()), "the DOPPLER phase", 8);
+  unsigned refused = 0;
+  dut.host.write(reg::kTableAddr, kTableCalibration << 16);
+  for (uint32_t word : after.calibration) refused += dut.host.write_response(reg::kTableData, word) != reg::kOkay;
+  dut.host.write(reg::kTableAddr, kTableStep << 16);
+  for (uint16_t step : after.tdm_step) refused += dut.host.write_response(reg::kTableData, step) != reg::kOkay;
+  const uint32_t phase = dut.host.read(reg::kBeStatus) & reg::kBePhaseMask;
+  ctx.note(format("tables 4 and 7 written during DOPPLER, %u refused, BE_STATUS phase %u after", refused, phase));
+  ctx.check(refused == 0 && phase == reg::kBePhaseDoppler,
+            format("%u table words refused during DOPPLER, or DOPPLER ended during the writes (phase %u)", refused,
+                   phase));
+  wait_list(dut, 0, frame_budget(config, before, expected.result.list.size()));
+
+  // Which table set the list in memory matches
+  const harness::DetectionList seen = harness::read_list(dut.memory.storage(), expected.list_base,
+                                                         unsigned(expected.result.list.size()));
+  auto matches = [&](const BackendFrame& frame) {
+    if (seen.record_bytes.size() != frame.result.list.size()) return false;
+    for (size_t n = 0; n < seen.record_bytes.size(); ++n) {
+      const auto bytes = frame.result.list[n].bytes();
+      if (!std::equal(bytes.begin(), bytes.end(), seen.record_bytes[n].begin())) return false;
+    }
+    return true;
+  };
+  ctx.note(format("list equal to the model with the new tables: %d, with the old tables: %d", matches(expected),
+                  matches(unchanged)));
+  compare_list(ctx, dut, expected, true);
 }
 
 // LATENCY
