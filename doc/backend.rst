@@ -109,7 +109,11 @@ For every steering vector a = 0 to AZ_COUNT x EL_COUNT - 1, with W\ :sub:`a,v` f
 
 The peak is the a with the largest B\ :sub:`a`, the smallest such a when several are equal. Its azimuth index is a mod AZ_COUNT and its elevation index a div AZ_COUNT, so vector a sits at azimuth az and elevation el with a = el AZ_COUNT + az. The record carries az, el, B of the peak, and the powers B >> 8 of the vectors at (az - 1, el), (az + 1, el), (az, el - 1) and (az, el + 1), a neighbour outside the grid giving 0.
 
-The MACs take 32 channels a cycle, so each detection costs ceil(16 S / 32) cycles per steering vector. The fetch runs ahead across detections with up to 16 reads outstanding, so the 2 S reads of a detection are hidden behind the MACs of the one before.
+The MACs take 32 channels a cycle, so each detection costs ceil(16 S / 32) cycles per steering vector. The fetch runs ahead across detections with up to 16 single-beat reads outstanding, so 2 S reads take at least 2 S L / 16 cycles with L the read latency in cycles (about 58 at 150 ns). A detection therefore costs the larger of V ceil(16 S / 32) and 2 S L / 16 cycles for V = AZ_COUNT x EL_COUNT vectors, and the fetch is hidden only where V ceil(16 S / 32) is at least about 7.2 S (V of 8 or more at S = 1, 15 or more at S = 12). Smaller grids with many detections make the AOA phase longer than its MAC cycles.
+
+A read beat returned with SLVERR or DECERR reaches the back end as all zero, so every mantissa it carries is 0 and every exponent byte it carries is 0, in the Doppler fetch and in the angle fetch alike. The frame is marked BAD.
+
+The calibration and the phase correction saturate to 16 bits. A strong target whose Doppler sample is near full scale clips there differently in each slot, which moves its angle, so software chooses DOPPLER_SHIFT so that the largest component of a detected cell times the largest calibration gain stays below 23,170 (full scale over the square root of two).
 
 Phases and memory ordering
 --------------------------

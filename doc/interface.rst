@@ -586,7 +586,7 @@ Collisions on one register
 * A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1. Two events of one error in the same cycle (a write error and a read error of the full build) count two, and leave it at 2 when they meet a write.
 * APPLY written while a commit is pending or an abort is in progress is queued. ABORT and APPLY in one write perform the abort and then take the APPLY.
 * A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done (after its back end ended, when the back end runs). CUBE_RELEASE and CUBE_HOLD act only on that software hold, never on a buffer that the front end is writing or that the back end holds or has queued. A CUBE_RELEASE in the cycle a frame or its back end ends acts on the hold as it stood before that cycle.
-* A write to ERR_COUNT with at least one strobe set clears it. TABLE_DATA writes bits [15:0] whatever the strobes.
+* A write to ERR_COUNT with at least one strobe set clears it. TABLE_DATA writes the whole table word whatever the strobes: bits [15:0] for tables 0 to 3 and 7, bits [31:0] for tables 4 to 6.
 * The register port performs one access at a time in arrival order, so a shadow write and an APPLY are ordered by their write responses.
 
 Interrupts and errors
@@ -764,7 +764,7 @@ With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is qu
      - writes the detection records, then the list header (client 2)
      - the header's write response returns, which raises DETECTIONS
 
-Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read that delivers a byte of the cube to the back end is issued after the write-back of that byte. An exponent-plane beat can also carry bytes of a segment already written back, which the requester does not use. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
+Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of the Doppler fetch is issued after the write-back of a byte it delivers. An exponent-plane beat can also carry bytes of a segment already written back, which the Doppler fetch does not use. The angle fetch reads only after every write-back response of the frame has returned. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
 
 The detection list of a frame in buffer A is written at LIST_A_BASE, and of a frame in buffer B at LIST_B_BASE. Record n (n = 0 to COUNT - 1) is written at BASE + 32 + 32 n, and the header at BASE as one 32-byte beat after every record's write response has returned. Records may be written in any order and in INCR bursts of up to eight beats that never cross a 4 KB boundary. The records are the kept detections in scan order (see :doc:`backend`), farthest first. Bytes are little-endian.
 
@@ -831,6 +831,8 @@ Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is i
 BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The buffer of the frame is released when DETECTIONS is raised (or held further by CUBE_HOLD). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
 
 CTRL.ABORT in a back-end phase stops new reads and writes, waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame that becomes done while the abort is in progress is not queued. DETECTIONS is not raised and the LIST_* and *_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
+
+Tables 4 to 7 are not latched with a buffer, and their contents depend on S, Nc and the slot map of the frame (the phase steps and the channel order). Software that changes those settings while frames flow clears RUN, waits until BE_STATUS shows PHASE 0 with nothing queued, loads the tables, then applies the new generation and sets RUN.
 
 CTRL.BACKEND_PAUSE (not shadowed) keeps queued frames out of DOPPLER while it is set. The frame in progress completes, and BE_STATUS.PHASE then reads 0. Software that changes tables 2 to 7 while frames are flowing sets BACKEND_PAUSE, waits for PHASE 0, writes the tables and clears it, because a table serves every frame whose phase starts after the write and the gap between two frames' phases can be too short for a table load. Frames done while the pause is set stay queued with their buffers held, so a long pause drops frames.
 
