@@ -81,6 +81,10 @@ void AxiMemory::stall_writes(int64_t core_cycles) {
   ++stalls_;
 }
 
+void AxiMemory::stall_addresses(int64_t core_cycles) {
+  address_stall_until_ = std::max(address_stall_until_, sim_.core_cycle() + core_cycles);
+}
+
 void AxiMemory::inject_error(uint64_t first, uint64_t last, unsigned response, int count) {
   errors_.push_back(ErrorRule{first, last, response, count});
 }
@@ -213,6 +217,16 @@ void AxiMemory::sample() {
   r_fire_ = r_valid_ && top_->m_axi_rready;
 }
 
+bool AxiMemory::read_error_ahead() const {
+  if (reads_.empty()) return false;
+  const ReadBurst& burst = reads_.front();
+  const uint64_t step = uint64_t(1) << burst.size;
+  const uint64_t lane_base = ((burst.address & ~(step - 1)) + step * burst.sent) & ~uint64_t(31);
+  for (const ErrorRule& rule : read_errors_)
+    if (rule.remaining != 0 && lane_base + 31 >= rule.first && lane_base <= rule.last) return true;
+  return false;
+}
+
 bool AxiMemory::take_credit() {
   if (credit_ < kBeatCost) return false;
   credit_ -= kBeatCost;
@@ -287,6 +301,7 @@ void AxiMemory::rise() {
   if (aw_fire_) {
     check_address(aw_sampled_, true);
     addresses_.push_back(aw_sampled_);
+    for (const AddressHook& hook : address_hooks_) hook(aw_sampled_.id, aw_sampled_.address, cycle - 1);
   }
   if (w_fire_) {
     beats_.push_back(w_sampled_);
@@ -326,15 +341,32 @@ void AxiMemory::rise() {
   }
   commit_writes();
 
+  // An error response and an error read beat wait for each other
+  bool b_due = !b_valid_ && !responses_.empty() && responses_.front().ready_cycle <= cycle;
+  bool r_due = !r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && credit_ >= kBeatCost;
+  if (meet_) {
+    const bool b_error = b_due && responses_.front().response != 0;
+    const bool r_error = r_due && read_error_ahead();
+    const bool b_error_waiting = !b_valid_ && !responses_.empty() && responses_.front().response != 0;
+    const bool r_error_waiting = !r_valid_ && read_error_ahead();
+    if (b_error && r_error) {
+      meet_ = false;
+      met_cycle_ = cycle;
+    } else {
+      if (b_error_waiting) b_due = false;
+      if (r_error_waiting) r_due = false;
+    }
+  }
+
   // Write response
-  if (!b_valid_ && !responses_.empty() && responses_.front().ready_cycle <= cycle) b_valid_ = true;
+  if (b_due) b_valid_ = true;
   top_->m_axi_bvalid = b_valid_;
   top_->m_axi_bid = b_valid_ ? responses_.front().id : 0;
   top_->m_axi_bresp = b_valid_ ? responses_.front().response : 0;
 
   // Read data, in order, one beat when credit allows
   bool r_fresh = false;
-  if (!r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && take_credit()) {
+  if (r_due && take_credit()) {
     r_valid_ = true;
     r_fresh = true;
   }
@@ -364,7 +396,7 @@ void AxiMemory::rise() {
   // Ready for the next cycle
   const bool stalled = cycle < stall_until_;
   const bool lucky = ready_percent_ >= 100 || unsigned(sim_.random()() % 100) < ready_percent_;
-  awready_ = !stalled && lucky && addresses_.size() < kAddressDepth;
+  awready_ = !stalled && cycle >= address_stall_until_ && lucky && addresses_.size() < kAddressDepth;
   wready_ = !stalled && lucky && beats_.size() < kBeatDepth && credit_ >= kBeatCost;
   arready_ = reads_.size() < kReadDepth;
   top_->m_axi_awready = awready_;

@@ -72,6 +72,17 @@ class AxiMemory {
   // Write channels (AW and W) held off for a time
   void stall_writes(int64_t core_cycles);
   int64_t stalls() const { return stalls_; }
+  // Write address channel alone held off for a time
+  void stall_addresses(int64_t core_cycles);
+
+  // Called for every write address taken, with its ID, address and cycle
+  using AddressHook = std::function<void(unsigned id, uint64_t address, int64_t cycle)>;
+  void on_write_address(AddressHook hook) { address_hooks_.push_back(std::move(hook)); }
+
+  // Holds the next write error response and the next read error beat until
+  // both are ready, then presents them in one cycle (once)
+  void meet_error_responses() { meet_ = true; }
+  int64_t met_cycle() const { return met_cycle_; }
 
   // The next count write bursts that touch [first, last] get this response
   void inject_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
@@ -151,6 +162,7 @@ class AxiMemory {
   void commit_writes();
   void check_address(const Address& address, bool write);
   bool take_credit();
+  bool read_error_ahead() const;
 
   Sim& sim_;
   Top* top_;
@@ -161,7 +173,11 @@ class AxiMemory {
   int64_t response_latency_ = 16;
   unsigned ready_percent_ = 100;
   int64_t stall_until_ = -1;
+  int64_t address_stall_until_ = -1;
   int64_t stalls_ = 0;
+  std::vector<AddressHook> address_hooks_;
+  bool meet_ = false;
+  int64_t met_cycle_ = -1;
   bool in_reset_ = true;
 
   // Driven values

@@ -78,6 +78,7 @@ constexpr uint32_t kRun = 1u << 0;
 constexpr uint32_t kApply = 1u << 1;
 constexpr uint32_t kAbort = 1u << 2;
 constexpr uint32_t kCubeHold = 1u << 3;
+constexpr uint32_t kBackendPause = 1u << 4;
 
 // STATUS
 constexpr uint32_t kRunning = 1u << 0;
