@@ -80,6 +80,7 @@ LONG_FULL += $(FRONTEND_LONG_FULL_TESTS)
 # Back-end cases
 include $(ROOT)/dv/tests/backend.mk
 FULL_TESTS += $(BACKEND_FULL_TESTS)
+include $(ROOT)/dv/tests/review.mk
 LONG_FULL += $(BACKEND_LONG_TESTS)
 
 # Angle cases

@@ -1,0 +1,14 @@
+REVIEW_FULL_TESTS := \
+	review_br6_stall_each_chirp_overlap \
+	review_br6_stall_random_overlap \
+	review_br1_last_write_back_queued \
+	review_br2_list_queued_last_record_slverr \
+	review_br3_release_during_doppler \
+	review_br4_write_and_read_error_same_cycle \
+	review_br7_pause_new_tables_and_size \
+	review_br7_long_pause_drops \
+	review_br8_done_during_abort \
+	review_br10_queued_frame_keeps_geometry \
+	review_br11_abort_after_header
+
+FULL_TESTS += $(REVIEW_FULL_TESTS)
