@@ -25,6 +25,55 @@ Back end
      - Reduced frame in CI, default frame with 1,024 detections in release, memory at 8 GB/s with 150 ns read latency.
      - Last ADC sample to the detection interrupt within the bound of target 4.
 
+Review findings of the back end
+-------------------------------
+
+Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR5, BR9, BR13, BR15 and BR16 have no case here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Case
+     - Configuration and stimulus
+     - Expected
+   * - BR6
+     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``
+     - N = 512, D = 2, S = 1, Nc = 16, two frames at the shortest period, so frame 0's DOPPLER runs during frame 1's acquisition. A 20 us stall of AW and W at every ramp start, or at a random point of each chirp period.
+     - Every cube byte written once by the front end and once by the write-back, equal to the model. RD maps and lists equal to the model, no CHIRP_OVERRUN or other error.
+   * - BR1
+     - ``review_br1_last_write_back_queued``
+     - S = 4, Nc = 16, R = 64. AW held low for 20,000 cycles once the second-to-last write-back burst is taken.
+     - BE_STATUS.PHASE reads DOPPLER during the stall. No list write before the last write-back response, and the results equal the model.
+   * - BR2
+     - ``review_br2_list_queued_last_record_slverr``
+     - A noisy scene with at least 17 detections. AW held low for 3,000 cycles after every list address, and SLVERR on the last record.
+     - The header is issued after every record response and carries BAD. AXI_ERR_INFO names the list client.
+   * - BR3
+     - ``review_br3_release_during_doppler``
+     - CUBE_HOLD set, five frames, and reads slowed so that frame 0 stays in DOPPLER up to frame 4. CUBE_RELEASE of A, then CUBE_HOLD cleared, during that phase.
+     - A stays held. Frames 2, 3 and 4 are dropped, every cube byte is written once by the front end, and both buffers are free after both back ends.
+   * - BR4
+     - ``review_br4_write_and_read_error_same_cycle``
+     - SLVERR on frame 1's first front-end burst and on a Doppler read beat of frame 0, presented by the memory in the same cycle.
+     - ERR_COUNT[AXI_ERROR] is 2, AXI_ERR_INFO names the write, frame 1's FRAME_STATUS and both headers carry BAD.
+   * - BR7
+     - ``review_br7_pause_new_tables_and_size``, ``review_br7_long_pause_drops``
+     - BACKEND_PAUSE set in frame 0's DOPPLER, tables 2 and 3 reloaded and Nc doubled by APPLY at PHASE 0, then the pause cleared. Also a pause over four frames.
+     - Frame 1 runs with its own settings and the new tables, frames 2 and 3 with the new settings. Under the long pause frames 0 and 1 stay queued with both buffers held, frames 2 and 3 are dropped, and 0 then 1 run when it is cleared.
+   * - BR8
+     - ``review_br8_done_during_abort``
+     - Front-end responses of frame 0 delayed by 20,000 cycles and ABORT written once every front-end burst is taken.
+     - Frame 0 ends as done, is not queued, and its buffer is released. No read, no DETECTIONS, and a new run of two frames completes.
+   * - BR10
+     - ``review_br10_queued_frame_keeps_geometry``
+     - Frame 0 queued by BACKEND_PAUSE, then APPLY of S = 4, Nc = 32 and new cube and list bases, frame 1 in B and frame 2 dropped on A.
+     - Frame 0 is fetched and written back at its own addresses, nothing is read or written at the new A addresses, and both lists equal the model.
+   * - BR11, BR12, BR14
+     - ``review_br11_abort_after_header``
+     - M = 1, two frames. Frame 1's header response held for 30,000 cycles and ABORT written while it is outstanding.
+     - No DETECTIONS. LIST_FRAME, LIST_COUNT, LIST_OVERWRITES and the cycle registers keep frame 0's values, and LIST_OVERFLOW is neither raised nor counted for frame 1.
+
 Sign-off
 --------
 
