@@ -79,10 +79,12 @@ synth:
 	syn/run.sh synth $(BUILD)/syn
 
 # One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
+# A reduced run sets top parameters: PLACE_UNIT=ctg_adc_halfband_filter PLACE_PARAMS="LANES 1"
 PLACE_UNIT ?= ctg_adc
+PLACE_PARAMS ?=
 
 place:
-	DESIGN_NAME=$(PLACE_UNIT) syn/run.sh place $(BUILD)/place/$(PLACE_UNIT)
+	DESIGN_NAME=$(PLACE_UNIT) VERILOG_TOP_PARAMS="$(PLACE_PARAMS)" syn/run.sh place $(BUILD)/place/$(PLACE_UNIT)
 
 clean:
 	rm -rf $(BUILD)

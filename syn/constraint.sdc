@@ -2,23 +2,38 @@
 # ASAP7 Liberty time is in picoseconds. The flow hands the first clock period in this file
 # to ABC, so core_clk comes first and its period stays a literal.
 # The same file constrains the whole build and each unit run on its own. ctg_bfp and ctg_out
-# name their core clock port clk, and units without an ADC side have no adc_clk port.
+# name their core clock port clk, units without an ADC side have no adc_clk port, and a
+# reduced run of the halfband filter has adc_clk alone.
 set ctg_design [current_design]
-set core_clock_port [expr {[llength [get_ports -quiet core_clk]] ? "core_clk" : "clk"}]
+set core_clock_port ""
+foreach port {core_clk clk} {
+  if {$core_clock_port eq "" && [llength [get_ports -quiet $port]] > 0} {
+    set core_clock_port $port
+  }
+}
+set has_core_clock [expr {$core_clock_port ne ""}]
 set has_adc_clock [expr {[llength [get_ports -quiet adc_clk]] > 0}]
 
-create_clock -name core_clk -period 2604 [get_ports $core_clock_port]
+if {$has_core_clock} {
+  create_clock -name core_clk -period 2604 [get_ports $core_clock_port]
+}
 if {$has_adc_clock} {
   create_clock -name adc_clk -period 20000 [get_ports adc_clk]
 }
 
-set core_period [get_property [get_clocks core_clk] period]
+set core_period 2604.0
 set adc_period 20000.0
+if {$has_core_clock} {
+  set core_period [get_property [get_clocks core_clk] period]
+}
+if {$has_adc_clock} {
+  set adc_period [get_property [get_clocks adc_clk] period]
+}
 
 # The two clocks come from unrelated sources. The groups carry -allow_paths because OpenSTA
 # otherwise drops every set_max_delay between them, and every crossing is bounded below.
-if {$has_adc_clock} {
-  set adc_period [get_property [get_clocks adc_clk] period]
+set has_crossings [expr {$has_core_clock && $has_adc_clock}]
+if {$has_crossings} {
   set_clock_groups -asynchronous -allow_paths -group core_clk -group adc_clk
 }
 
@@ -52,6 +67,9 @@ set adc_port_patterns {}
 if {$has_adc_clock} {
   set adc_port_patterns {adc_lane_i* adc_lane_q* time_ns* sync_in sync_out mmic_* tmg_adc_*}
 }
+if {!$has_core_clock} {
+  set adc_port_patterns {*}
+}
 set reset_port_patterns {adc_rst_n core_rst_n rst_n}
 
 set inputs [all_inputs -no_clocks]
@@ -77,16 +95,19 @@ if {$has_adc_clock} {
   set_output_delay -clock adc_clk -min 0.0 $adc_outputs
 }
 
-set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_inputs
-set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] $core_inputs
-set_output_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_outputs
-set_output_delay -clock core_clk -min 0.0 $core_outputs
+if {$has_core_clock} {
+  set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_inputs
+  set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] $core_inputs
+  set_output_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_outputs
+  set_output_delay -clock core_clk -min 0.0 $core_outputs
+}
 
 # The reset ports take delays like every other port. The exception under RESETS removes
 # their paths. ctg_seq samples the ADC reset as data in the core domain.
 set reset_ports [get_ports -quiet {adc_rst_n core_rst_n rst_n}]
 foreach port $reset_ports {
-  set clock [expr {([get_full_name $port] eq "adc_rst_n" && $has_adc_clock) ? "adc_clk" : "core_clk"}]
+  set clock [expr {(([get_full_name $port] eq "adc_rst_n" && $has_adc_clock) || !$has_core_clock) \
+    ? "adc_clk" : "core_clk"}]
   set period [expr {$clock eq "adc_clk" ? $adc_period : $core_period}]
   set_input_delay -clock $clock -max [expr {$io_max * $period}] $port
   set_input_delay -clock $clock -min [expr {$io_min * $period}] $port
@@ -105,7 +126,7 @@ set_false_path -from $reset_ports
 # well inside the synchronizer delay of its control. Hold is meaningless between unrelated
 # clocks and is not checked across. OpenSTA has no -datapath_only, and -ignore_clock_latency
 # with the hold false paths gives the same bound.
-if {$has_adc_clock} {
+if {$has_crossings} {
   set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks adc_clk]
   set_max_delay -ignore_clock_latency $core_period -from [get_clocks adc_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]

@@ -3,7 +3,8 @@ module ctg_adc_halfband_filter
   import ctg_pkg::*;
   import ctg_halfband_pkg::*;
 #(
-    localparam int unsigned CHANNELS = 2 * NUM_RX,
+    parameter int unsigned LANES = NUM_RX,  // fewer only for a reduced placement run
+    localparam int unsigned CHANNELS = 2 * LANES,
     localparam int unsigned ODD_TAPS = 16
 ) (
     input  logic                                           adc_clk,
@@ -26,8 +27,8 @@ module ctg_adc_halfband_filter
     output logic                                           out_first,
     output logic                                           out_last,
     output logic                                           out_tag,
-    output logic [  NUM_RX-1:0]             [SAMPLE_W-1:0] out_i,
-    output logic [  NUM_RX-1:0]             [SAMPLE_W-1:0] out_q
+    output logic [   LANES-1:0]             [SAMPLE_W-1:0] out_i,
+    output logic [   LANES-1:0]             [SAMPLE_W-1:0] out_q
 );
 
   localparam int unsigned PAIRS = ODD_TAPS / 2;  // symmetric pairs of non-zero outer taps
@@ -230,7 +231,7 @@ module ctg_adc_halfband_filter
   assign out_first  = first_p3;
   assign out_last   = last_p3;
   assign out_tag    = tag_p3;
-  assign out_i      = out_data[NUM_RX-1:0];
-  assign out_q      = out_data[CHANNELS-1:NUM_RX];
+  assign out_i      = out_data[LANES-1:0];
+  assign out_q      = out_data[CHANNELS-1:LANES];
 
 endmodule
