@@ -387,3 +387,25 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 3,149,669 / 1,573,051 / 1,757
 
 LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1, and the default frame gave the same figures at seed 2. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.007, 1.000 and 1.006 times on the first three sizes, so the angle fetch is hidden behind the MACs.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs make, g++, Python and ccache, builds a Python environment with NumPy and SciPy in ``build/venv`` and runs ``make lint elab test mutants``. Everything it writes stays under ``build/``, and the compiler cache lives in ``build/ccache``, so the run works with an empty HOME.
+
+Parallel work follows ``nproc``, so the same command suits a two-core and an eight-core machine:
+
+- ``make test`` finds every suite under ``dv/unit`` by its Makefile and runs the suites side by side, at most one per core. The top-level suite starts first because it takes longest.
+- Verilator builds use ``JOBS`` jobs (``nproc`` by default) and compile through ccache (``OBJCACHE=ccache``).
+- ``make mutants`` runs one mutant copy per core, and each copy builds with ``nproc / MUTANT_JOBS`` jobs.
+
+The top-level harness is built with ``-O1`` and ``--output-groups 0``. The C++ of the head harness took 100 CPU seconds at ``-O1`` against 173 s at ``-O2``, and ``apply_at_boundary_sweep`` ran about 15 % slower at ``-O1``, so ``-O1`` gives the shorter total for the CI set and for every mutant build. Without output groups Verilator writes one file per part of the model, and a one-line mutant changes one of them. A mutant copy then compiles that file again and takes the rest from the cache. With the cache filled, a mutant's head build took 14 s with two build jobs against 75 s without the cache.
+
+Long runs at default frame sizes are kept out of CI in ``make long``, ``target1``, ``target2`` and ``target3``.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` holds one-line faults of the RTL, each a deliberate test bug that is never applied to the sources. Each row names one case and the harness that holds it (``head:NAME``, ``full:NAME`` or ``unit/SUITE:NAME``), or an equivalence proof (``formal:NAME``). ``make mutants`` copies the tree once per row without ``build/`` and ``.git``, applies the row, lints the build that holds the file, builds the smallest harness that holds the case and runs only that case. A failed check, a failed assertion or the cycle watchdog kills the mutant. A lint or build error, a case that did not run or a wall-clock time-out is no verdict and fails the run. A row whose case passes survives, and it fails the run unless ``dv/mutants/waivers.tsv`` (at most two rows, each with its reason) or ``dv/mutants/known_survivors.tsv`` lists it.
+
+The case of each row was found by running the row's mutant against every case of the harnesses that hold its unit and taking a short case that fails. ``dv/mutants/README.rst`` describes the fields, the runner and the proof of M06.
