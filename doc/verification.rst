@@ -295,7 +295,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first twelve run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine. Twelve of the cases (not the two added last nor the two longest latency cases) also passed at seeds 2 to 5.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first twelve run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine. Every case but ``angle_target4_default`` also passed at seeds 2 to 5.
 
 .. list-table::
    :header-rows: 1
@@ -338,14 +338,14 @@ Top-level cases
      - 21.8, 18.1
    * - ``angle_latency_s12_nc64``, ``angle_target4_default``
      - latency (below), the second also run by ``make target4``
-     - 48.4, 231
+     - 48, 231
 
 Where :doc:`backend` and :doc:`interface` leave a point open we chose a reading and noted the question for review: AOA_CTRL and AOA_GRID are taken with the frame's generation like the other back-end registers (the cases keep them constant, so either reading passes), B may reach 2\ :sup:`31`, and tables 4 to 7 written during DOPPLER reach the same frame's angles, which the RTL also does.
 
 Latency
 ~~~~~~~
 
-Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt and count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high. LATENCY_CYCLES, read afterwards, must not exceed that figure. Both CFAR arms are off and the noise is at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The memory model runs at 8 GB/s with 150 ns read latency. These cases also compare the Doppler cube and the RD map with the model before the list, and on a differing list they print the cells that the RTL listed and the model did not find, and the reverse.
+Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt and count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high. LATENCY_CYCLES, read afterwards, must not exceed that figure. Both CFAR arms are off and the scene is noise alone at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The memory model runs at 8 GB/s with 150 ns read latency. These cases also compare the Doppler cube and the RD map with the model before the list, and on a differing list they print the cells that the RTL listed and the model did not find, and the reverse.
 
 .. list-table::
    :header-rows: 1
@@ -359,11 +359,11 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - DOPPLER / AOA / LIST cycles
    * - ``angle_target4_reduced``
      - R = 128, S = 4, Nc = 16, 16 x 4 vectors
-     - 152
-     - 113,491
-     - 91,227 (80.4 %)
-     - 91,197
-     - 69,169 / 19,574 / 303
+     - 222
+     - 123,347
+     - 100,304 (81.3 %)
+     - 100,274
+     - 69,169 / 28,534 / 420
    * - ``angle_dr5_fetch_queue``
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors
      - 1,024
@@ -373,11 +373,11 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 134,705 / 16,493 / 1,757
    * - ``angle_latency_s12_nc64``
      - R = 64, S = 12, Nc = 64, 32 x 8 vectors
-     - 345
-     - 1,035,450
-     - 929,878 (89.8 %)
-     - 929,848
-     - 397,157 / 530,107 / 625
+     - 472
+     - 1,250,029
+     - 1,125,162 (90.0 %)
+     - 1,125,132
+     - 397,157 / 725,179 / 837
    * - ``angle_target4_default``
      - default frame (S = 12, Nc = 64, N = R = 512, D = 2), 32 x 8 vectors
      - 1,024
@@ -386,7 +386,7 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 4,730,852
      - 3,149,669 / 1,573,051 / 1,757
 
-LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1, and the default frame gave the same figures at seed 2. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.007, 1.000 and 1.006 times on the first three sizes, so the angle fetch is hidden behind the MACs.
+LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1, the first three also at seeds 2 to 5, and the default frame gave the same figures at seed 2. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
 
 Continuous integration
 ----------------------

@@ -724,10 +724,9 @@ void latency_case(TestContext& ctx, const model::Config& front, model::BackendCo
     dut.memory.clear_log();
     harness::RdMonitor::instance().clear();
     AngleRun result;
-    // Noise well above the rounding floor, so nearly every ninth cell is a
-    // local maximum
-    scene::Scene scene = random_scene(random, front, false);
-    scene.noise_dbfs = -35.0;
+    // Noise alone, well above the rounding floor, so nearly every ninth
+    // cell is a local maximum and the count does not hang on the targets
+    scene::Scene scene = quiet_scene(random, -35.0);
     result.run = full_frames(bench, front, scene, 1, 0, 0, [&](Device& device) {
       program_backend(device, backend);
       write_backend_tables(device, backend);
