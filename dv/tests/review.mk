@@ -4,6 +4,7 @@ REVIEW_FULL_TESTS := \
 	review_br1_last_write_back_queued \
 	review_br2_list_queued_last_record_slverr \
 	review_br3_release_during_doppler \
+	review_br3_early_release_kept_hold \
 	review_br4_write_and_read_error_same_cycle \
 	review_br7_pause_new_tables_and_size \
 	review_br7_long_pause_drops \
@@ -11,4 +12,10 @@ REVIEW_FULL_TESTS := \
 	review_br10_queued_frame_keeps_geometry \
 	review_br11_abort_after_header
 
+# Write stalls with DOPPLER overlapping acquisition over the default frame
+REVIEW_LONG_TESTS := \
+	review_br6_stall_each_chirp_overlap_default \
+	review_br6_stall_random_overlap_default
+
 FULL_TESTS += $(REVIEW_FULL_TESTS)
+LONG_FULL += $(REVIEW_LONG_TESTS)

@@ -201,7 +201,7 @@ void check_errors(TestContext& ctx, Device& dut, bool overflow) {
 
 // Default-size chirps, 16 loops of one slot, two frames at the shortest
 // period, so frame 0's DOPPLER runs while frame 1 is acquired
-void overlap_stall(TestContext& ctx, bool random_points) {
+void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigned log2_chirps) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
@@ -210,8 +210,8 @@ void overlap_stall(TestContext& ctx, bool random_points) {
   dut.adc.set_time_start(random() >> 4);
 
   model::Config config = default_frame_config(random);
-  config.num_slots = 1;
-  config.log2_chirps = 4;
+  config.num_slots = slots;
+  config.log2_chirps = log2_chirps;
   config.range_shift = 9;
   config.frame_period = uint32_t(longest_frame(config) + 64);
   model::BackendConfig backend = backend_of(config);
@@ -267,10 +267,14 @@ void overlap_stall(TestContext& ctx, bool random_points) {
 }  // namespace
 
 // 20 us stall at every ramp start while frame 0's DOPPLER overlaps frame 1
-CTG_TEST(review_br6_stall_each_chirp_overlap) { overlap_stall(ctx, false); }
+CTG_TEST(review_br6_stall_each_chirp_overlap) { overlap_stall(ctx, false, 1, 4); }
 
 // The same with the stall at a random point of each chirp period
-CTG_TEST(review_br6_stall_random_overlap) { overlap_stall(ctx, true); }
+CTG_TEST(review_br6_stall_random_overlap) { overlap_stall(ctx, true, 1, 4); }
+
+// Both over the default frame
+CTG_TEST(review_br6_stall_each_chirp_overlap_default) { overlap_stall(ctx, false, 12, 6); }
+CTG_TEST(review_br6_stall_random_overlap_default) { overlap_stall(ctx, true, 12, 6); }
 
 // BR1 AND BR2: BURSTS HELD IN THE CUBE PORT QUEUE
 
@@ -405,6 +409,38 @@ CTG_TEST(review_br3_release_during_doppler) {
   wait_backend_idle(dut, 100000);
   const uint32_t cubes = dut.host.read(reg::kCubeStatus);
   ctx.check(cubes == 0, format("CUBE_STATUS 0x%x after both back ends with CUBE_HOLD clear", cubes));
+}
+
+// CUBE_HOLD kept set and CUBE_RELEASE of A written in frame 0's DOPPLER:
+// the release meets no software hold, so after both back ends A and B are
+// both held until a second CUBE_RELEASE
+CTG_TEST(review_br3_early_release_kept_hold) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  const model::Config config = review_front(random, 2, 4, 64);
+  const model::BackendConfig backend = listing_backend(config);
+  const scene::Scene scene = still_scene(random, config, 4);
+
+  clear_logs(dut);
+  const Started started = start_frames(bench, config, scene, 2, 0, reg::kCubeHold,
+                                       [&](Device& device) { load_backend(device, backend); });
+  dut.host.poll(reg::kBeStatus, reg::kBePhaseMask, reg::kBePhaseDoppler, budget(config), "frame 0's DOPPLER", 8);
+  dut.host.write(reg::kCubeRelease, 1);
+  const uint32_t during = dut.host.read(reg::kCubeStatus);
+  ctx.check(during & 1, format("CUBE_STATUS 0x%x after CUBE_RELEASE of A in its DOPPLER, A held expected", during));
+
+  const Expected front = finish_frames(bench, started);
+  size_t cell = check_frame(ctx, dut, backend, front, 0, 0, budget(config));
+  check_frame(ctx, dut, backend, front, 1, cell, budget(config));
+  wait_backend_idle(dut, 100000);
+  const uint32_t held = dut.host.read(reg::kCubeStatus);
+  ctx.check((held & 3) == 3, format("CUBE_STATUS 0x%x after both back ends with CUBE_HOLD set, 0x3 expected", held));
+  dut.host.write(reg::kCubeRelease, 3);
+  const uint32_t released = dut.host.read(reg::kCubeStatus);
+  ctx.check(released == 0, format("CUBE_STATUS 0x%x after CUBE_RELEASE of both", released));
 }
 
 // BR4: A WRITE ERROR AND A READ ERROR IN ONE CYCLE
