@@ -107,11 +107,11 @@ module ctg_fft_output
     end else begin
       need_pair_q.valid <= magnitude_pair_q.valid;
       if (need_load_q[0]) begin
-        need_pair_q.first     <= magnitude_pair_q.first;
-        need_pair_q.last      <= magnitude_pair_q.last;
+        need_pair_q.first <= magnitude_pair_q.first;
+        need_pair_q.last <= magnitude_pair_q.last;
         need_pair_q.log2_size <= magnitude_pair_q.log2_size;
-        need_pair_q.exponent  <= magnitude_pair_q.exponent;
-        need_pair_q.data[0]   <= magnitude_pair_q.data[0];
+        need_pair_q.exponent <= magnitude_pair_q.exponent;
+        need_pair_q.data[0] <= magnitude_pair_q.data[0];
         need_q <= need_t'(magnitude_pair_q.exponent) + need_t'(magnitude_length) - need_t'(MAG_W);
       end
       if (need_load_q[1]) begin

@@ -11,7 +11,7 @@ module ctg_fft_rotate
     input  ctg_fft_element_t               in_upper,
     input  ctg_fft_element_t               in_lower,
     input  logic             [SPAN_LOG2:0] in_index,
-    input  logic             [        1:0] in_load,  // kept copies of the input valid
+    input  logic             [        1:0] in_load,    // kept copies of the input valid
     output ctg_fft_element_t               out_upper,
     output ctg_fft_element_t               out_lower
 );
@@ -69,10 +69,10 @@ module ctg_fft_rotate
   sums_t                            sum_upper_q;
   sums_t                            sum_lower_q;
   ctg_fft_element_t                 out_upper_q;
-  logic             [            3:0] staged_load_q;  // twiddle words and factors
-  logic             [            7:0] twiddle_load_q;  // one per product
-  logic             [            3:0] product_load_q;  // one per sum
-  logic             [            1:0] sum_load_q;  // one per output element
+  logic             [          3:0] staged_load_q;  // twiddle words and factors
+  logic             [          7:0] twiddle_load_q;  // one per product
+  logic             [          3:0] product_load_q;  // one per sum
+  logic             [          1:0] sum_load_q;  // one per output element
   products_t                        product_upper;
   products_t                        product_lower;
   ctg_fft_element_t                 out_lower_q;
@@ -300,9 +300,9 @@ module ctg_fft_rotate
   // low bits of angle.
   function automatic twiddle_pair_t factor(input logic [ANGLE_W-1:0] angle,
                                            input logic [7:0] far_offset);
-    twiddle_pair_t       result;
-    twiddle_t            near_value;
-    twiddle_t            far_value;
+    twiddle_pair_t result;
+    twiddle_t      near_value;
+    twiddle_t      far_value;
     near_value = twiddle_t'(twiddle_cos({1'b0, angle[7:0]}));
     far_value  = twiddle_t'(twiddle_cos(TWIDDLE_INDEX_W'(QUARTER - int'(far_offset))));
     case (angle[ANGLE_W-1:8])

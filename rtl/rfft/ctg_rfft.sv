@@ -44,16 +44,16 @@ module ctg_rfft
   localparam int unsigned LANE_W = $clog2(NUM_RX);
 
   // INPUT SIDE
-  logic                                 release_valid;
-  logic                                 release_half;
+  logic                                       release_valid;
+  logic                                       release_half;
   ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] buffer_write_request;
-  ctg_beat_t                            buffer_write_beat;
-  ctg_rfft_hint_t                       hint;
-  logic                                 entry_valid;
-  logic                                 entry_ready;
-  ctg_rfft_entry_t                      entry;
-  logic                                 write_filling;
-  logic                                 entry_overflow;
+  ctg_beat_t                                  buffer_write_beat;
+  ctg_rfft_hint_t                             hint;
+  logic                                       entry_valid;
+  logic                                       entry_ready;
+  ctg_rfft_entry_t                            entry;
+  logic                                       write_filling;
+  logic                                       entry_overflow;
 
   ctg_rfft_write u_write (
       .core_clk                 (core_clk),
@@ -219,27 +219,27 @@ module ctg_rfft
   logic                                       lane_overwrite;
 
   ctg_rfft_reorder u_reorder (
-      .core_clk                   (core_clk),
-      .core_rst_n                 (core_rst_n),
-      .core_reorder_valid         (core_out_valid),
-      .core_reorder_first         (core_out_first),
-      .core_reorder_last          (core_out_last),
-      .core_reorder_log2_size     (core_out_log2_size),
-      .core_reorder_data          (core_out_data),
-      .core_reorder_exponent      (core_out_exponent),
-      .engine_job_valid           (job_valid),
-      .engine_job                 (job),
-      .job_engine_room            (job_room),
-      .reorder_engine_drained     (reorder_drained),
-      .reorder_transpose_valid    (transpose_write_valid),
-      .reorder_transpose_half     (transpose_write_half),
-      .reorder_transpose_lane     (transpose_write_lane),
-      .reorder_transpose_pair     (transpose_write_pair),
-      .reorder_transpose_data     (transpose_write_data),
-      .reorder_done_valid         (done_valid),
-      .reorder_done_job           (done_job),
-      .reorder_idle               (reorder_idle),
-      .lane_overwrite             (lane_overwrite)
+      .core_clk               (core_clk),
+      .core_rst_n             (core_rst_n),
+      .core_reorder_valid     (core_out_valid),
+      .core_reorder_first     (core_out_first),
+      .core_reorder_last      (core_out_last),
+      .core_reorder_log2_size (core_out_log2_size),
+      .core_reorder_data      (core_out_data),
+      .core_reorder_exponent  (core_out_exponent),
+      .engine_job_valid       (job_valid),
+      .engine_job             (job),
+      .job_engine_room        (job_room),
+      .reorder_engine_drained (reorder_drained),
+      .reorder_transpose_valid(transpose_write_valid),
+      .reorder_transpose_half (transpose_write_half),
+      .reorder_transpose_lane (transpose_write_lane),
+      .reorder_transpose_pair (transpose_write_pair),
+      .reorder_transpose_data (transpose_write_data),
+      .reorder_done_valid     (done_valid),
+      .reorder_done_job       (done_job),
+      .reorder_idle           (reorder_idle),
+      .lane_overwrite         (lane_overwrite)
   );
 
   // TRANSPOSE AND OUTPUT

@@ -24,17 +24,17 @@ module ctg_rfft_buffer
   localparam int unsigned LANE_W = $clog2(NUM_RX);
   localparam int unsigned GROUP_W = $clog2(BUFFER_GROUPS);
 
-  logic                                                                  read_parity;
-  logic [        1:0][ROW_W-2:0]                                         bank_row;
-  logic                                                                  parity_q;
-  logic [ LANE_W-1:0]                                                    lane_q;
-  logic [BUFFER_GROUPS-1:0][      1:0][           1:0][LANE_BITS-1:0]    bank_data;  // [group][bank][lane]
-  logic [BUFFER_GROUPS-1:0][      1:0][           1:0][            1:0]  pick_q;  // [group][bank][lane][sample]
-  logic [        1:0][LANE_BITS-1:0]                                     picked;
-  logic [        1:0][LANE_BITS-1:0]                                     read_data_q;
+  logic read_parity;
+  logic [1:0][ROW_W-2:0] bank_row;
+  logic parity_q;
+  logic [LANE_W-1:0] lane_q;
+  logic [BUFFER_GROUPS-1:0][1:0][1:0][LANE_BITS-1:0] bank_data;  // [group][bank][lane]
+  logic [BUFFER_GROUPS-1:0][1:0][1:0][1:0] pick_q;  // [group][bank][lane][sample]
+  logic [1:0][LANE_BITS-1:0] picked;
+  logic [1:0][LANE_BITS-1:0] read_data_q;
 
   // The chirp flags and bit 0 of n + N/2, which equals bit 0 of n, are not needed here
-  logic                                                                  unused_bits;
+  logic unused_bits;
 
   assign unused_bits = ^{write_beat.first, write_beat.last, read_index_high[0]};
 
@@ -74,8 +74,8 @@ module ctg_rfft_buffer
           .DEPTH       (2 * FFT_N_MAX / 2),
           .READ_LATENCY(2)
       ) u_ram (
-          .clk    (core_clk),
-          .wr_en  (write_request[group].valid && (write_parity == 1'(bank))),
+          .clk(core_clk),
+          .wr_en(write_request[group].valid && (write_parity == 1'(bank))),
           .wr_addr(write_row),
           .wr_data({
             write_beat.i[2*group+1],
@@ -83,7 +83,7 @@ module ctg_rfft_buffer
             write_beat.i[2*group],
             write_beat.q[2*group]
           }),
-          .rd_en  (group_read),
+          .rd_en(group_read),
           .rd_addr({read_half_q, bank_row[bank]}),
           .rd_data(bank_data[group][bank])
       );
@@ -107,7 +107,7 @@ module ctg_rfft_buffer
   for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_pick_group
     for (genvar bank = 0; bank < 2; bank++) begin : g_pick_bank
       for (genvar lane = 0; lane < 2; lane++) begin : g_pick_lane
-        for (genvar sample = 0; sample < 2; sample++) begin : g_pick_sample
+        for (genvar sample = 0; sample < 2; sample ++) begin : g_pick_sample
           (* keep *)
           always_ff @(posedge core_clk or negedge core_rst_n) begin
             if (!core_rst_n) begin
@@ -127,7 +127,7 @@ module ctg_rfft_buffer
     for (int unsigned group = 0; group < BUFFER_GROUPS; group++) begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
         for (int unsigned lane = 0; lane < 2; lane++) begin
-          for (int unsigned sample = 0; sample < 2; sample++) begin
+          for (int unsigned sample = 0; sample < 2; sample ++) begin
             picked[sample] = picked[sample]
                 | (bank_data[group][bank][lane] & {LANE_BITS{pick_q[group][bank][lane][sample]}});
           end

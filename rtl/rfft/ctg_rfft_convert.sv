@@ -53,15 +53,15 @@ module ctg_rfft_convert
   // COMPONENTS
   // I and Q run on their own valid copies, which keeps each enable to one component.
   for (genvar c = 0; c < 2; c++) begin : g_component
-    word_t                value;
-    logic                 shift_valid_q;
-    word_t                shift_word_q;
-    shift_t               shift_q;
-    wide_t                right_shifted;
-    logic                 scaled_valid_q;
-    wide_t                scaled_q;
-    logic                 scaled_round_q;
-    logic  [SAMPLE_W-1:0] out_q;
+    word_t                 value;
+    logic                  shift_valid_q;
+    word_t                 shift_word_q;
+    shift_t                shift_q;
+    wide_t                 right_shifted;
+    logic                  scaled_valid_q;
+    wide_t                 scaled_q;
+    logic                  scaled_round_q;
+    logic   [SAMPLE_W-1:0] out_q;
 
     assign value = (c == 1) ? in_word.re : in_word.im;
 

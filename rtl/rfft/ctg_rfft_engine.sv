@@ -70,41 +70,41 @@ module ctg_rfft_engine
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  engine_state_e                                    state_q;
-  ctg_rfft_entry_t                                  entry_q;
-  ctg_chirp_t                                       chirp_q;
-  ctg_rfft_cfg_t                                    cfg_q;
-  logic                                             next_half_q;
-  logic            [               1:0]             wait_q;
-  logic            [        LANE_W-1:0]             lane_q;
-  logic            [SAMPLE_INDEX_W-2:0]             pair_q;
-  logic                                             busy_q;
-  logic            [   LOG2_SIZE_W-1:0]             last_log2_q;
-  logic                                             size_ok;
-  logic                                             take;
-  ctg_rfft_cfg_t                                    chirp_cfg;
-  logic            [  BEAT_COUNT_W-1:0]             size;
-  logic            [SAMPLE_INDEX_W-2:0]             pair_last;
-  logic                                             late;
-  logic                                             claim;
-  logic                                             issue;
-  logic                                             lane_end;
-  logic                                             chirp_end;
-  logic            [SAMPLE_INDEX_W-1:0]             index_low;
-  logic            [SAMPLE_INDEX_W-1:0]             index_high;
-  issue_t                                           issue_in;
-  issue_t          [  READ_LATENCY-1:0]             issue_q;
-  issue_t                                           masked_q;
-  issue_t                                           product_q;
-  issue_t                                           core_q;
-  sample_t         [               1:0][       1:0] masked_data_q;  // [sample][I = 1, Q = 0]
-  logic            [               1:0][WINDOW_W:0] weight_q;
-  product_t        [               1:0][       1:0] product_data_q;
-  sample_t         [               1:0][       1:0] core_data_q;  // [sample][I = 1, Q = 0]
-  logic            [ HINT_SEGMENTS-1:0][1:0][NUM_RX-1:0] hint_pick_q;  // [segment][half][lane]
-  logic            [ HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment;
-  logic            [ HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment_q;
-  logic            [        HINT_W-1:0]             hint_magnitude_q;
+  engine_state_e state_q;
+  ctg_rfft_entry_t entry_q;
+  ctg_chirp_t chirp_q;
+  ctg_rfft_cfg_t cfg_q;
+  logic next_half_q;
+  logic [1:0] wait_q;
+  logic [LANE_W-1:0] lane_q;
+  logic [SAMPLE_INDEX_W-2:0] pair_q;
+  logic busy_q;
+  logic [LOG2_SIZE_W-1:0] last_log2_q;
+  logic size_ok;
+  logic take;
+  ctg_rfft_cfg_t chirp_cfg;
+  logic [BEAT_COUNT_W-1:0] size;
+  logic [SAMPLE_INDEX_W-2:0] pair_last;
+  logic late;
+  logic claim;
+  logic issue;
+  logic lane_end;
+  logic chirp_end;
+  logic [SAMPLE_INDEX_W-1:0] index_low;
+  logic [SAMPLE_INDEX_W-1:0] index_high;
+  issue_t issue_in;
+  issue_t [READ_LATENCY-1:0] issue_q;
+  issue_t masked_q;
+  issue_t product_q;
+  issue_t core_q;
+  sample_t [1:0][1:0] masked_data_q;  // [sample][I = 1, Q = 0]
+  logic [1:0][WINDOW_W:0] weight_q;
+  product_t [1:0][1:0] product_data_q;
+  sample_t [1:0][1:0] core_data_q;  // [sample][I = 1, Q = 0]
+  logic [HINT_SEGMENTS-1:0][1:0][NUM_RX-1:0] hint_pick_q;  // [segment][half][lane]
+  logic [HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment;
+  logic [HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment_q;
+  logic [HINT_W-1:0] hint_magnitude_q;
 
   // CHIRP PAIRING
   assign chirp_cfg = ifm_rfft_chirp.desc.generation[0] ? cfg_rfft1 : cfg_rfft0;

@@ -39,23 +39,23 @@ module ctg_rfft_reorder
   localparam int unsigned PIPE_LATENCY = READ_LATENCY + CONVERT_LATENCY;
 
   typedef struct packed {
-    logic                          valid;
-    logic                          half;
-    logic [LANE_W-1:0]             lane;
-    logic [BIN_W-2:0]              pair;
-    logic                          done;
-    logic [3:0]                    range_shift;
+    logic              valid;
+    logic              half;
+    logic [LANE_W-1:0] lane;
+    logic [BIN_W-2:0]  pair;
+    logic              done;
+    logic [3:0]        range_shift;
   } write_tag_t;
 
   // WRITE SIDE
-  logic        [LOG2_FFT_N_MAX-2:0] pair_count_q;
-  logic        [LOG2_FFT_N_MAX-2:0] pair_count;
-  logic        [LOG2_FFT_N_MAX-1:0] full_reversed;
-  logic        [LOG2_FFT_N_MAX-1:0] reversed;
-  logic        [         ROW_W-1:0] write_row;
-  logic                             write_parity;
-  logic                             write_lane_q;
-  logic        [               1:0] lane_full_q;
+  logic [LOG2_FFT_N_MAX-2:0] pair_count_q;
+  logic [LOG2_FFT_N_MAX-2:0] pair_count;
+  logic [LOG2_FFT_N_MAX-1:0] full_reversed;
+  logic [LOG2_FFT_N_MAX-1:0] reversed;
+  logic [         ROW_W-1:0] write_row;
+  logic                      write_parity;
+  logic                      write_lane_q;
+  logic [               1:0] lane_full_q;
 
   assign pair_count = core_reorder_first ? '0 : pair_count_q;
 
@@ -82,32 +82,32 @@ module ctg_rfft_reorder
   end
 
   // READ SIDE
-  logic                                                               job_valid;
-  ctg_rfft_job_t                                                      job;
-  logic                                                               job_pop;
-  logic          [$clog2(JOB_DEPTH+1)-1:0]                            job_level;
-  logic                                                               read_lane_q;
-  logic          [             LANE_W-1:0]                            lane_q;
-  logic          [              BIN_W-2:0]                            read_pair_q;
-  logic                                                               reading;
-  logic                                                               read_last;
-  logic                                                               lane_done;
-  logic                                                               chirp_done;
-  logic                                                               zero_pass;
-  logic          [            COUNT_W-1:0]                            bin_even;
-  logic          [            COUNT_W-1:0]                            bin_odd;
-  logic          [              ROW_W-1:0]                            row_even;
-  logic          [              ROW_W-1:0]                            row_odd;
-  logic          [                    3:0]                            read_bank_even;
-  logic          [                    3:0]                            read_bank_odd;
-  logic          [                    1:0][        3:0]               bank_pick_q;  // [slot] one-hot
-  write_tag_t                                                         tag_in;
-  write_tag_t                                                         tag_q          [PIPE_LATENCY];
-  logic          [       PIPE_LATENCY-1:0]                            done_pending;
-  logic          [                    3:0][ENTRY_W-1:0]               bank_data;
-  logic          [                    1:0][ENTRY_W-1:0]               slot_data;
-  logic          [                    1:0][        1:0][SAMPLE_W-1:0] converted;
-  ctg_rfft_job_t                                                      done_job_q;
+  logic job_valid;
+  ctg_rfft_job_t job;
+  logic job_pop;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_level;
+  logic read_lane_q;
+  logic [LANE_W-1:0] lane_q;
+  logic [BIN_W-2:0] read_pair_q;
+  logic reading;
+  logic read_last;
+  logic lane_done;
+  logic chirp_done;
+  logic zero_pass;
+  logic [COUNT_W-1:0] bin_even;
+  logic [COUNT_W-1:0] bin_odd;
+  logic [ROW_W-1:0] row_even;
+  logic [ROW_W-1:0] row_odd;
+  logic [3:0] read_bank_even;
+  logic [3:0] read_bank_odd;
+  logic [1:0][3:0] bank_pick_q;  // [slot] one-hot
+  write_tag_t tag_in;
+  write_tag_t tag_q[PIPE_LATENCY];
+  logic [PIPE_LATENCY-1:0] done_pending;
+  logic [3:0][ENTRY_W-1:0] bank_data;
+  logic [1:0][ENTRY_W-1:0] slot_data;
+  logic [1:0][1:0][SAMPLE_W-1:0] converted;
+  ctg_rfft_job_t done_job_q;
 
   ctg_rfft_queue #(
       .WIDTH(JOB_W),
@@ -201,13 +201,13 @@ module ctg_rfft_reorder
 
   // CONVERSION
   always_comb begin
-    tag_in                = '0;
-    tag_in.valid          = reading;
-    tag_in.half           = job.half;
-    tag_in.lane           = lane_q;
-    tag_in.pair           = read_pair_q;
-    tag_in.done           = chirp_done;
-    tag_in.range_shift    = job.range_shift;
+    tag_in             = '0;
+    tag_in.valid       = reading;
+    tag_in.half        = job.half;
+    tag_in.lane        = lane_q;
+    tag_in.pair        = read_pair_q;
+    tag_in.done        = chirp_done;
+    tag_in.range_shift = job.range_shift;
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -236,9 +236,9 @@ module ctg_rfft_reorder
   for (genvar slot = 0; slot < 2; slot++) begin : g_convert
     localparam int unsigned UPPER_W = ENTRY_W - WORD_W;  // exponent and I
 
-    ctg_fft_word_t                 word;
-    logic signed   [SUB_EXP_W-1:0] exponent;
-    logic          [          1:0] convert_valid_q;
+    ctg_fft_word_t                      word;
+    logic signed   [SUB_EXP_W-1:0]      exponent;
+    logic          [          1:0]      convert_valid_q;
     logic          [          1:0][3:0] part_pick_q;  // [upper, lower part]
 
     for (genvar part = 0; part < 2; part++) begin : g_part
@@ -267,13 +267,13 @@ module ctg_rfft_reorder
     assign {exponent, word} = slot_data[slot];
 
     ctg_rfft_convert u_convert (
-        .core_clk         (core_clk),
-        .core_rst_n       (core_rst_n),
-        .in_valid         (convert_valid_q),
-        .in_word          (word),
-        .in_exponent      (exponent),
-        .in_range_shift   (tag_q[READ_LATENCY-1].range_shift),
-        .out_sample       (converted[slot])
+        .core_clk      (core_clk),
+        .core_rst_n    (core_rst_n),
+        .in_valid      (convert_valid_q),
+        .in_word       (word),
+        .in_exponent   (exponent),
+        .in_range_shift(tag_q[READ_LATENCY-1].range_shift),
+        .out_sample    (converted[slot])
     );
   end
 

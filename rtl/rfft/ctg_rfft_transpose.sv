@@ -53,8 +53,8 @@ module ctg_rfft_transpose
 
   // The read address of a group of lanes
   typedef struct packed {
-    logic              half;
-    logic [BIN_W-1:0]  bin;
+    logic             half;
+    logic [BIN_W-1:0] bin;
   } group_read_t;
 
   typedef struct packed {
@@ -65,32 +65,32 @@ module ctg_rfft_transpose
     logic odd;
   } read_tag_t;
 
-  logic          [             1:0]                  owned_q;
-  read_state_e                                       state_q;
-  logic                                              job_valid;
-  ctg_rfft_job_t                                     job;
-  logic                                              job_pop;
-  logic          [             1:0]                  job_level;
-  logic          [     COUNT_W-1:0]                  bin_q;
-  logic                                              issue;
-  logic                                              issue_last;
-  read_tag_t                                         tag_in;
-  read_tag_t     [READ_LATENCY-1:0]                  tag_q;
-  logic          [             1:0]                  inflight_q;
-  logic          [ OUT_LEVEL_W-1:0]                  out_level;
-  logic                                              out_push;
-  logic                                              out_pop;
-  logic          [   OUT_DEPTH-1:0]                  flag_write_slot_q;
-  logic          [   OUT_DEPTH-1:0]                  flag_read_slot_q;
-  logic          [   OUT_DEPTH-1:0][1:0]             flags_q;  // first, last
-  logic          [      NUM_RX-1:0][LANE_BITS-1:0]   lane_out;
-  logic          [      NUM_RX-1:0][1:0][LANE_BITS-1:0] bank_data;  // [lane][odd bin]
-  logic          [      NUM_RX-1:0][1:0]                pick_q;  // [lane][odd bin]
-  group_write_t  [TRANSPOSE_GROUPS-1:0]                 write_q;
-  group_read_t   [TRANSPOSE_GROUPS-1:0]                 read_q;
-  logic          [      NUM_RX-1:0]                     read_enable_q;
-  ctg_bin_t                                          bin_in;
-  logic                                              unused_job_level;
+  logic          [                 1:0]                               owned_q;
+  read_state_e                                                        state_q;
+  logic                                                               job_valid;
+  ctg_rfft_job_t                                                      job;
+  logic                                                               job_pop;
+  logic          [                 1:0]                               job_level;
+  logic          [         COUNT_W-1:0]                               bin_q;
+  logic                                                               issue;
+  logic                                                               issue_last;
+  read_tag_t                                                          tag_in;
+  read_tag_t     [    READ_LATENCY-1:0]                               tag_q;
+  logic          [                 1:0]                               inflight_q;
+  logic          [     OUT_LEVEL_W-1:0]                               out_level;
+  logic                                                               out_push;
+  logic                                                               out_pop;
+  logic          [       OUT_DEPTH-1:0]                               flag_write_slot_q;
+  logic          [       OUT_DEPTH-1:0]                               flag_read_slot_q;
+  logic          [       OUT_DEPTH-1:0][          1:0]                flags_q;  // first, last
+  logic          [          NUM_RX-1:0][LANE_BITS-1:0]                lane_out;
+  logic          [          NUM_RX-1:0][          1:0][LANE_BITS-1:0] bank_data;  // [lane][odd bin]
+  logic          [          NUM_RX-1:0][          1:0]                pick_q;  // [lane][odd bin]
+  group_write_t  [TRANSPOSE_GROUPS-1:0]                               write_q;
+  group_read_t   [TRANSPOSE_GROUPS-1:0]                               read_q;
+  logic          [          NUM_RX-1:0]                               read_enable_q;
+  ctg_bin_t                                                           bin_in;
+  logic                                                               unused_job_level;
 
   // HALF OWNERSHIP
   // Claimed by the engine when it begins a chirp, free again once every bin is read.
@@ -308,7 +308,7 @@ module ctg_rfft_transpose
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      out_level        <= '0;
+      out_level         <= '0;
       flag_write_slot_q <= OUT_DEPTH'(1);
       flag_read_slot_q  <= OUT_DEPTH'(1);
     end else begin
@@ -348,9 +348,9 @@ module ctg_rfft_transpose
   end
 
   for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_out
-    logic                                 push_q;
-    logic [OUT_DEPTH-1:0]                 write_slot_q;
-    logic [OUT_DEPTH-1:0]                 read_slot_q;
+    logic                                push_q;
+    logic [OUT_DEPTH-1:0]                write_slot_q;
+    logic [OUT_DEPTH-1:0]                read_slot_q;
     logic [OUT_DEPTH-1:0][LANE_BITS-1:0] word_q;
 
     (* keep *)
