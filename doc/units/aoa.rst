@@ -245,7 +245,7 @@ A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at l
      - 4 (minimum length)
      - 5.35
 
-The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency.
+The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency. In the full-build DR5 case (R = 1,024, 1,024 detections) AOA_CYCLES read 16,493 against 16,384 MAC cycles.
 
 Storage
 -------
