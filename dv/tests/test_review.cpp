@@ -188,6 +188,36 @@ size_t check_frame(TestContext& ctx, Device& dut, const model::BackendConfig& ba
   return cell;
 }
 
+// Front-end bursts in the memory log against the model's cube writes:
+// every byte once and equal, although the write-back has since replaced it
+void compare_front_writes(TestContext& ctx, Device& dut, const Expected& expected) {
+  std::vector<std::pair<uint64_t, uint8_t>> wanted;
+  for (const model::ChirpResult& chirp : expected.chirps)
+    for (const model::CubeWrite& write : chirp.writes)
+      for (size_t b = 0; b < write.data.size(); ++b) wanted.push_back({write.address + b, write.data[b]});
+  std::sort(wanted.begin(), wanted.end());
+  std::vector<uint8_t> seen(wanted.size(), 0);
+  size_t wrong = 0;
+  size_t stray = 0;
+  for (const harness::WriteBurst& burst : dut.memory.bursts()) {
+    if (burst.id != reg::kClientFrontEnd) continue;
+    for (size_t b = 0; b < burst.bytes.size(); ++b) {
+      auto it = std::lower_bound(wanted.begin(), wanted.end(), std::make_pair(burst.bytes[b], uint8_t(0)));
+      if (it == wanted.end() || it->first != burst.bytes[b]) {
+        ++stray;
+        continue;
+      }
+      const size_t index = size_t(it - wanted.begin());
+      if (seen[index] < 255) ++seen[index];
+      wrong += it->second != burst.data[b];
+    }
+  }
+  const size_t not_once = size_t(std::count_if(seen.begin(), seen.end(), [](uint8_t count) { return count != 1; }));
+  ctx.note(format("front-end writes: %zu model bytes, %zu differ, %zu not written once, %zu written elsewhere",
+                  wanted.size(), wrong, not_once, stray));
+  ctx.check(wrong == 0 && not_once == 0 && stray == 0, "front-end cube writes differ from the model");
+}
+
 int64_t core_cycle_of_adc(Sim& sim, int64_t adc_cycle) { return sim.core_cycle_at(sim.adc_edge(adc_cycle)); }
 
 // Errors other than LIST_OVERFLOW where the model's list overflows
@@ -233,6 +263,7 @@ void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigne
   const int64_t wait_cycles = 4 * budget(config);
   size_t cell = check_frame(ctx, dut, backend, run.expected, 0, 0, wait_cycles);
   cell = check_frame(ctx, dut, backend, run.expected, 1, cell, wait_cycles);
+  compare_front_writes(ctx, dut, run.expected);
 
   // Frame 0's back end against frame 1's acquisition
   const uint64_t a_begin = backend.cube_mant[0];
