@@ -53,6 +53,9 @@ module ctg_cfar
   logic            [                    5:0]      lag_rows;
 
   logic            [             DBIN_W-1:0]      bin_q;
+  logic            [             DBIN_W-1:0]      bin_next;
+  logic                                           rotate_valid;   // stage 1, dropped by an abort
+  logic                                           column_valid;   // stage 2, dropped by an abort
   logic                                           parity_q;
   logic                                           period_zero_q;
   logic            [        LINE_SLOT_W-1:0]      cut_slot_q;
@@ -214,6 +217,17 @@ module ctg_cfar
     end
   end
 
+  // Value of bin_q in the next cycle, for the registered address copies of the line buffers
+  always_comb begin
+    if (seq_cfar_start) begin
+      bin_next = '0;
+    end else if (step_valid) begin
+      bin_next = row_end ? '0 : bin_q + 1'b1;
+    end else begin
+      bin_next = bin_q;
+    end
+  end
+
   always_comb begin
     step.valid        = step_valid;
     step.final_step   = final_step;
@@ -248,18 +262,23 @@ module ctg_cfar
     end
   end
 
+  assign rotate_valid = step_q[STAGE_ROTATE].valid && !seq_be_abort;
+  assign column_valid = step_q[STAGE_COLUMN].valid && !seq_be_abort;
+
   // LINE BUFFERS
   ctg_cfar_lines u_lines (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step_valid (step_valid),
-      .step_bin   (bin_q),
-      .write_valid(cell_take),
-      .write_slot (write_slot_q),
-      .write_power(dfft_cfar_cell.power),
-      .column_step(step_q[STAGE_COLUMN]),
-      .slot_power (slot_power),
-      .column     (column)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .step_valid     (step_valid),
+      .step_bin       (bin_q),
+      .step_bin_next  (bin_next),
+      .write_valid    (cell_take),
+      .write_slot     (write_slot_q),
+      .write_power    (dfft_cfar_cell.power),
+      .rotate_valid   (rotate_valid),
+      .rotate_cut_slot(step_q[STAGE_ROTATE].cut_slot),
+      .slot_power     (slot_power),
+      .column         (column)
   );
 
   // RANGE ARM
@@ -277,8 +296,8 @@ module ctg_cfar
       .range_train          (seq_be_cfg.range_train),
       .ring_ready           (ring_ready),
       .frame                (frame_q),
-      .rotate_valid         (step_q[STAGE_ROTATE].valid && step_q[STAGE_ROTATE].rotate),
-      .column_valid         (step_q[STAGE_COLUMN].valid),
+      .step_rotate          (step_valid && step.rotate),
+      .rotate_valid         (rotate_valid),
       .slot_power           (slot_power),
       .sum_step             (step_q[STAGE_RANGE_SUM]),
       .test_power           (power_q[STAGE_RANGE_PASS-1]),
@@ -292,6 +311,7 @@ module ctg_cfar
       .rst_n           (rst_n),
       .frame           (frame_q),
       .column_step     (step_q[STAGE_COLUMN]),
+      .column_valid    (column_valid),
       .neighbour_step  (step_q[STAGE_NEIGHBOURS]),
       .next_row_power  (column.down),
       .engine_step     (step_q[STAGE_DOPPLER_ENGINE]),
@@ -304,6 +324,9 @@ module ctg_cfar
   ctg_cfar_peak u_peak (
       .clk           (clk),
       .rst_n         (rst_n),
+      .column_valid  (column_valid),
+      .column_first  (step_q[STAGE_COLUMN].bin_first),
+      .column_second (step_q[STAGE_COLUMN].bin_second),
       .neighbour_step(step_q[STAGE_NEIGHBOURS]),
       .column        (column),
       .peak          (peak)

@@ -7,6 +7,7 @@ module ctg_cfar_doppler
     input  logic                              rst_n,
     input  ctg_cfar_frame_t                   frame,
     input  ctg_cfar_step_t                    column_step,     // stage 2
+    input  logic                              column_valid,    // stage 2, dropped by an abort
     input  ctg_cfar_step_t                    neighbour_step,  // stage 3
     input  logic            [     RD_W-1:0]   next_row_power,  // stage 3, row i - 1 at bin c
     input  ctg_cfar_step_t                    engine_step,     // stage 6
@@ -21,21 +22,26 @@ module ctg_cfar_doppler
   localparam int unsigned LAG_IN = 2;
   localparam int unsigned LAG_OUT = 3;
   localparam int unsigned FILL_DELAY = STAGE_DOPPLER_ENGINE - STAGE_NEIGHBOURS;
+  localparam int unsigned SORT_COPIES = 2;  // operand copies, one per half of the window
+  localparam int unsigned ROW_ADDR_W = DBIN_W + 1;
 
   logic [COPIES-1:0][DBIN_W-1:0]    address;
   logic [COPIES-1:0][DBIN_W-1:0]    address_q;
   logic [COPIES-1:0][RD_W-1:0]      cell_power;
+  logic [COPIES-1:0]                write_enable_q;
+  logic [COPIES-1:0][ROW_ADDR_W-1:0] write_row_q;
   logic                             fill_lead;
   logic                             fill_lag;
-  logic [FILL_DELAY-1:0][RD_W-1:0]  fill_power_q;
+  logic [FILL_DELAY-2:0][RD_W-1:0]  fill_power_q;
+  logic [SORT_COPIES-1:0][RD_W-1:0] build_power_q;
   logic [FILL_DELAY-1:0]            fill_lead_q;
   logic [FILL_DELAY-1:0]            fill_lag_q;
   logic                             data_valid_q;
-  logic                             data_valid_2q;
-  logic [RD_W-1:0]                  remove_low_q;
-  logic [RD_W-1:0]                  remove_high_q;
-  logic [RD_W-1:0]                  insert_low_q;
-  logic [RD_W-1:0]                  insert_high_q;
+  logic [SORT_COPIES:0]             data_valid_2q;  // one copy per operand group
+  logic [SORT_COPIES-1:0][RD_W-1:0] remove_low_q;
+  logic [SORT_COPIES-1:0][RD_W-1:0] remove_high_q;
+  logic [SORT_COPIES-1:0][RD_W-1:0] insert_low_q;
+  logic [SORT_COPIES-1:0][RD_W-1:0] insert_high_q;
   logic signed [DOPPLER_DIFF_W-1:0] lead_change_q;
   logic signed [DOPPLER_DIFF_W-1:0] lag_change_q;
   logic [SIDE_W-1:0]                lead_q;
@@ -71,7 +77,22 @@ module ctg_cfar_doppler
   end
 
   // ROW BUFFER
-  // Half "parity" holds the row under test and the other half takes the next row.
+  // Half "parity" holds the row under test and the other half takes the next row. Each
+  // copy has its own write controls, registered from the stage before and kept apart in
+  // synthesis, so no flop drives the address pins of all four copies.
+  for (genvar n = 0; n < COPIES; n++) begin : g_write
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_enable_q[n] <= 1'b0;
+        write_row_q[n]    <= '0;
+      end else begin
+        write_enable_q[n] <= column_valid;
+        write_row_q[n]    <= {!column_step.parity, column_step.bin};
+      end
+    end
+  end
+
   for (genvar n = 0; n < COPIES; n++) begin : g_copy
     ctg_ram_1r1w #(
         .WIDTH       (RD_W),
@@ -79,8 +100,8 @@ module ctg_cfar_doppler
         .READ_LATENCY(2)
     ) u_row (
         .clk    (clk),
-        .wr_en  (neighbour_step.valid),
-        .wr_addr({!neighbour_step.parity, neighbour_step.bin}),
+        .wr_en  (write_enable_q[n]),
+        .wr_addr(write_row_q[n]),
         .wr_data(next_row_power),
         .rd_en  (neighbour_step.valid),
         .rd_addr({neighbour_step.parity, address_q[n]}),
@@ -98,36 +119,68 @@ module ctg_cfar_doppler
       fill_lead_q  <= '0;
       fill_lag_q   <= '0;
     end else begin
-      fill_power_q <= {fill_power_q[FILL_DELAY-2:0], next_row_power};
+      fill_power_q <= {fill_power_q[FILL_DELAY-3:0], next_row_power};
       fill_lead_q  <= {fill_lead_q[FILL_DELAY-2:0], fill_lead};
       fill_lag_q   <= {fill_lag_q[FILL_DELAY-2:0], fill_lag};
+    end
+  end
+
+  // The last stage of the fill power is kept twice, once per half of the next-row window.
+  for (genvar c = 0; c < SORT_COPIES; c++) begin : g_build
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        build_power_q[c] <= '0;
+      end else begin
+        build_power_q[c] <= fill_power_q[FILL_DELAY-2];
+      end
     end
   end
 
   // CELLS IN AND OUT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_valid_q  <= 1'b0;
-      data_valid_2q <= 1'b0;
+      data_valid_q <= 1'b0;
     end else begin
-      data_valid_q  <= neighbour_step.valid;
-      data_valid_2q <= data_valid_q;
+      data_valid_q <= neighbour_step.valid;
+    end
+  end
+
+  for (genvar c = 0; c <= SORT_COPIES; c++) begin : g_data_valid
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_valid_2q[c] <= 1'b0;
+      end else begin
+        data_valid_2q[c] <= data_valid_q;
+      end
+    end
+  end
+
+  // The ordered pairs are kept once per half of the window, so each copy feeds about
+  // seventeen comparisons. The keep stops synthesis from merging the copies.
+  for (genvar c = 0; c < SORT_COPIES; c++) begin : g_pair
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        remove_low_q[c]  <= '0;
+        remove_high_q[c] <= '0;
+        insert_low_q[c]  <= '0;
+        insert_high_q[c] <= '0;
+      end else if (data_valid_2q[c]) begin
+        remove_low_q[c]  <= (cell_power[LEAD_OUT] < cell_power[LAG_OUT]) ? cell_power[LEAD_OUT] : cell_power[LAG_OUT];
+        remove_high_q[c] <= (cell_power[LEAD_OUT] < cell_power[LAG_OUT]) ? cell_power[LAG_OUT] : cell_power[LEAD_OUT];
+        insert_low_q[c]  <= (cell_power[LEAD_IN] < cell_power[LAG_IN]) ? cell_power[LEAD_IN] : cell_power[LAG_IN];
+        insert_high_q[c] <= (cell_power[LEAD_IN] < cell_power[LAG_IN]) ? cell_power[LAG_IN] : cell_power[LEAD_IN];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      remove_low_q  <= '0;
-      remove_high_q <= '0;
-      insert_low_q  <= '0;
-      insert_high_q <= '0;
       lead_change_q <= '0;
       lag_change_q  <= '0;
-    end else if (data_valid_2q) begin
-      remove_low_q  <= (cell_power[LEAD_OUT] < cell_power[LAG_OUT]) ? cell_power[LEAD_OUT] : cell_power[LAG_OUT];
-      remove_high_q <= (cell_power[LEAD_OUT] < cell_power[LAG_OUT]) ? cell_power[LAG_OUT] : cell_power[LEAD_OUT];
-      insert_low_q  <= (cell_power[LEAD_IN] < cell_power[LAG_IN]) ? cell_power[LEAD_IN] : cell_power[LAG_IN];
-      insert_high_q <= (cell_power[LEAD_IN] < cell_power[LAG_IN]) ? cell_power[LAG_IN] : cell_power[LEAD_IN];
+    end else if (data_valid_2q[SORT_COPIES]) begin
       lead_change_q <= DOPPLER_DIFF_W'(cell_power[LEAD_IN]) - DOPPLER_DIFF_W'(cell_power[LEAD_OUT]);
       lag_change_q  <= DOPPLER_DIFF_W'(cell_power[LAG_IN]) - DOPPLER_DIFF_W'(cell_power[LAG_OUT]);
     end
@@ -161,10 +214,10 @@ module ctg_cfar_doppler
       next_lag_q  <= '0;
     end else if (engine_step.valid) begin
       if (fill_lead_q[FILL_DELAY-1]) begin
-        next_lead_q <= next_lead_q + SIDE_W'(fill_power_q[FILL_DELAY-1]);
+        next_lead_q <= next_lead_q + SIDE_W'(build_power_q[0]);
       end
       if (fill_lag_q[FILL_DELAY-1]) begin
-        next_lag_q <= next_lag_q + SIDE_W'(fill_power_q[FILL_DELAY-1]);
+        next_lag_q <= next_lag_q + SIDE_W'(build_power_q[1]);
       end
     end
   end
@@ -172,7 +225,9 @@ module ctg_cfar_doppler
   // ORDERED WINDOW
   assign os_mode = frame.doppler_mode == DOPPLER_ARM_OS;
 
-  ctg_cfar_sorter u_sorter (
+  ctg_cfar_sorter #(
+      .COPIES(SORT_COPIES)
+  ) u_sorter (
       .clk        (clk),
       .rst_n      (rst_n),
       .load       (os_mode && engine_load),
@@ -183,7 +238,7 @@ module ctg_cfar_doppler
       .insert_high(insert_high_q),
       .build      (os_mode && engine_step.valid && !engine_step.bin_first
                    && (fill_lead_q[FILL_DELAY-1] || fill_lag_q[FILL_DELAY-1])),
-      .build_value(fill_power_q[FILL_DELAY-1]),
+      .build_value(build_power_q),
       .rank_index (frame.os_index),
       .rank_value (rank_value)
   );

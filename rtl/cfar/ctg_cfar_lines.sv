@@ -5,21 +5,68 @@ module ctg_cfar_lines
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  logic                                  step_valid,      // stage 0
+    input  logic                                  step_valid,       // stage 0
     input  logic             [      DBIN_W-1:0]   step_bin,
+    input  logic             [      DBIN_W-1:0]   step_bin_next,    // bin of the next cycle
     input  logic                                  write_valid,
     input  logic             [ LINE_SLOT_W-1:0]   write_slot,
     input  logic             [        RD_W-1:0]   write_power,
-    input  ctg_cfar_step_t                        column_step,     // stage 2
+    input  logic                                  rotate_valid,     // stage 1, dropped by an abort
+    input  logic             [ LINE_SLOT_W-1:0]   rotate_cut_slot,  // stage 1
     output logic             [  LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
-    output ctg_cfar_column_t                      column           // stage 3
+    output ctg_cfar_column_t                      column            // stage 3
 );
 
-  logic             [LINE_SLOTS-1:0][RD_W-1:0] ram_rdata;
-  logic             [LINE_SLOT_W-1:0]          up_slot;
-  logic             [LINE_SLOT_W-1:0]          down_slot;
-  logic             [LINE_SLOT_W-1:0]          down2_slot;
-  ctg_cfar_column_t                            column_q;
+  localparam int unsigned GROUP_SLOTS = 4;
+  localparam int unsigned GROUPS = (LINE_SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
+  localparam int unsigned ROWS = 4;  // up, cut, down, down2
+
+  logic [LINE_SLOTS-1:0][RD_W-1:0]   ram_rdata;
+  logic [    GROUPS-1:0][DBIN_W-1:0] read_bin_q;
+  logic [LINE_SLOTS-1:0]             write_enable_q;
+  logic [LINE_SLOTS-1:0][DBIN_W-1:0] write_bin_q;
+  logic [LINE_SLOTS-1:0][RD_W-1:0]   write_power_q;
+  logic [LINE_SLOTS-1:0]             cut_hot;
+  logic [      ROWS-1:0][LINE_SLOTS-1:0] row_hot;
+  logic [      ROWS-1:0][LINE_SLOTS-1:0] pick_q;
+  logic [      ROWS-1:0]             column_valid_q;
+  logic [      ROWS-1:0][RD_W-1:0]   picked;
+  ctg_cfar_column_t                  column_q;
+
+  // READ COPIES
+  // Each group of four slots has its own registered copy of the step bin, which equals
+  // step_bin in every cycle, so no flop drives the address of more than four RAMs. The
+  // keep stops synthesis from merging the copies.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_read
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_bin_q[g] <= '0;
+      end else begin
+        read_bin_q[g] <= step_bin_next;
+      end
+    end
+  end
+
+  // WRITE COPIES
+  // The write of a cell reaches its slot one cycle after the step. The column read of that
+  // step has then taken the old word, and the next read of the address is a row period on.
+  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_write
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_enable_q[s] <= 1'b0;
+        write_bin_q[s]    <= '0;
+        write_power_q[s]  <= '0;
+      end else begin
+        write_enable_q[s] <= write_valid && write_slot == LINE_SLOT_W'(s);
+        if (write_valid && write_slot == LINE_SLOT_W'(s)) begin
+          write_bin_q[s]   <= step_bin;
+          write_power_q[s] <= write_power;
+        end
+      end
+    end
+  end
 
   // ROW SLOTS
   for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_slot
@@ -29,11 +76,11 @@ module ctg_cfar_lines
         .READ_LATENCY(2)
     ) u_row (
         .clk    (clk),
-        .wr_en  (write_valid && write_slot == LINE_SLOT_W'(s)),
-        .wr_addr(step_bin),
-        .wr_data(write_power),
+        .wr_en  (write_enable_q[s]),
+        .wr_addr(write_bin_q[s]),
+        .wr_data(write_power_q[s]),
         .rd_en  (step_valid),
-        .rd_addr(step_bin),
+        .rd_addr(read_bin_q[s/GROUP_SLOTS]),
         .rd_data(ram_rdata[s])
     );
   end
@@ -41,31 +88,81 @@ module ctg_cfar_lines
   assign slot_power = ram_rdata;
 
   // NEIGHBOUR ROWS
-  // Row i + k sits in slot cut - k, modulo the slot count.
-  assign up_slot    = (column_step.cut_slot == '0) ? LINE_SLOT_W'(LINE_SLOTS - 1)
-                                                   : column_step.cut_slot - 1'b1;
-  assign down_slot  = (column_step.cut_slot == LINE_SLOT_W'(LINE_SLOTS - 1)) ? '0
-                                                   : column_step.cut_slot + 1'b1;
-  assign down2_slot = (column_step.cut_slot >= LINE_SLOT_W'(LINE_SLOTS - 2))
-                    ? column_step.cut_slot - LINE_SLOT_W'(LINE_SLOTS - 2)
-                    : column_step.cut_slot + LINE_SLOT_W'(2);
+  // Row i + k sits in slot cut - k, modulo the slot count. The four picks are one-hot,
+  // registered a stage early, and every pick bit has its own flop that gates one word.
+  always_comb begin
+    for (int s = 0; s < LINE_SLOTS; s++) begin
+      cut_hot[s] = rotate_cut_slot == LINE_SLOT_W'(s);
+    end
+    for (int s = 0; s < LINE_SLOTS; s++) begin
+      row_hot[0][s] = cut_hot[(s+1)%LINE_SLOTS];               // up, i + 1
+      row_hot[1][s] = cut_hot[s];                              // cut, i
+      row_hot[2][s] = cut_hot[(s+LINE_SLOTS-1)%LINE_SLOTS];    // down, i - 1
+      row_hot[3][s] = cut_hot[(s+LINE_SLOTS-2)%LINE_SLOTS];    // down2, i - 2
+    end
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_pick
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pick_q[r][s] <= 1'b0;
+        end else begin
+          pick_q[r][s] <= row_hot[r][s];
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        column_valid_q[r] <= 1'b0;
+      end else begin
+        column_valid_q[r] <= rotate_valid;
+      end
+    end
+
+    always_comb begin
+      picked[r] = '0;
+      for (int s = 0; s < LINE_SLOTS; s++) begin
+        picked[r] = picked[r] | (ram_rdata[s] & {RD_W{pick_q[r][s]}});
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      column_q <= '0;
-    end else if (column_step.valid) begin
-      column_q.up    <= ram_rdata[up_slot];
-      column_q.cut   <= ram_rdata[column_step.cut_slot];
-      column_q.down  <= ram_rdata[down_slot];
-      column_q.down2 <= ram_rdata[down2_slot];
+      column_q.up <= '0;
+    end else if (column_valid_q[0]) begin
+      column_q.up <= picked[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_q.cut <= '0;
+    end else if (column_valid_q[1]) begin
+      column_q.cut <= picked[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_q.down <= '0;
+    end else if (column_valid_q[2]) begin
+      column_q.down <= picked[2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_q.down2 <= '0;
+    end else if (column_valid_q[3]) begin
+      column_q.down2 <= picked[3];
     end
   end
 
   assign column = column_q;
-
-  // Fields of the shared step that the buffers do not use
-  logic unused_column_step;
-
-  assign unused_column_step = ^column_step;
 
 endmodule

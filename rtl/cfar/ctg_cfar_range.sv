@@ -22,8 +22,8 @@ module ctg_cfar_range
 
     // TEST PIPELINE
     input  ctg_cfar_frame_t                       frame,
-    input  logic                                  rotate_valid,  // stage 1
-    input  logic                                  column_valid,  // stage 2
+    input  logic                                  step_rotate,   // stage 0, valid step that moves the ring
+    input  logic                                  rotate_valid,  // stage 1, dropped by an abort
     input  logic           [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
     input  ctg_cfar_step_t                        sum_step,      // stage 9
     input  logic           [        RD_W-1:0]     test_power,    // stage 11
@@ -33,6 +33,7 @@ module ctg_cfar_range
 
   localparam int unsigned RING_STEPS = LINE_SLOTS;
   localparam int unsigned RING_COUNT_W = 6;
+  localparam int unsigned PAIRS = (LINE_SLOTS + 1) / 2;
 
   typedef enum logic [1:0] {
     RING_IDLE  = 2'd0,
@@ -43,7 +44,7 @@ module ctg_cfar_range
 
   ring_state_e                                           ring_state_q;
   logic          [          RING_COUNT_W-1:0]            ring_count_q;
-  logic          [                       1:0]            ring_fill_q;
+  logic                                                  ring_fill_q;
   logic          [                       1:0][1:0]       ring_side_q;
   logic          [                       2:0]            table_read_q;
   logic          [         CFAR_WEIGHT_W-1:0]            table_rdata_q;
@@ -59,10 +60,13 @@ module ctg_cfar_range
   ctg_cfar_tap_t [            LINE_SLOTS-1:0]            ring_q;
   ctg_cfar_tap_t                                         ring_entry;
 
+  logic          [            LINE_SLOTS-1:0]            fill_q;         // copies, one per slot
+  logic          [            LINE_SLOTS-1:0]            rotate_q;
+  logic          [            LINE_SLOTS-1:0]            tap_valid_q;
   logic          [            LINE_SLOTS-1:0][TAP_PRODUCT_W-1:0] product_q;
   logic          [            LINE_SLOTS-1:0]            product_lead_q;
   logic          [            LINE_SLOTS-1:0]            product_lag_q;
-  logic                                                  product_valid_q;
+  logic          [                       1:0][PAIRS-1:0] product_valid_q;  // [lead, lag][pair]
   logic          [            LINE_SLOTS-1:0][ARM_SUM_W-1:0] lead_terms;
   logic          [            LINE_SLOTS-1:0][ARM_SUM_W-1:0] lag_terms;
   logic          [             ARM_SUM_W-1:0]            lead_sum;
@@ -165,7 +169,7 @@ module ctg_cfar_range
       ring_fill_q <= '0;
       ring_side_q <= '0;
     end else begin
-      ring_fill_q <= {ring_fill_q[0], ring_read};
+      ring_fill_q <= ring_read;
       ring_side_q <= {ring_side_q[0], ring_in_arm ? ring_side : 2'b00};
     end
   end
@@ -175,14 +179,31 @@ module ctg_cfar_range
   assign ring_entry.lag    = ring_side_q[1][1];
 
   // TAP RING
-  // Each row period moves every tap one slot on, following the row under test.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_q <= '0;
-    end else if (ring_fill_q[1]) begin
-      ring_q <= {ring_q[LINE_SLOTS-2:0], ring_entry};
-    end else if (rotate_valid) begin
-      ring_q <= {ring_q[LINE_SLOTS-2:0], ring_q[LINE_SLOTS-1]};
+  // Each row period moves every tap one slot on, following the row under test. Every slot
+  // has its own copies of the fill and move controls and of the column valid, kept apart
+  // in synthesis, because one copy would drive the enables of all 33 slots.
+  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_slot
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_q[s]      <= 1'b0;
+        rotate_q[s]    <= 1'b0;
+        tap_valid_q[s] <= 1'b0;
+      end else begin
+        fill_q[s]      <= ring_fill_q;
+        rotate_q[s]    <= step_rotate;
+        tap_valid_q[s] <= rotate_valid;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_q[s] <= '0;
+      end else if (fill_q[s]) begin
+        ring_q[s] <= (s == 0) ? ring_entry : ring_q[(s+LINE_SLOTS-1)%LINE_SLOTS];
+      end else if (rotate_q[s]) begin
+        ring_q[s] <= ring_q[(s+LINE_SLOTS-1)%LINE_SLOTS];
+      end
     end
   end
 
@@ -193,7 +214,7 @@ module ctg_cfar_range
         product_q[s]      <= '0;
         product_lead_q[s] <= 1'b0;
         product_lag_q[s]  <= 1'b0;
-      end else if (column_valid) begin
+      end else if (tap_valid_q[s]) begin
         product_q[s]      <= TAP_PRODUCT_W'(slot_power[s]) * TAP_PRODUCT_W'(ring_q[s].weight);
         product_lead_q[s] <= ring_q[s].lead;
         product_lag_q[s]  <= ring_q[s].lag;
@@ -204,11 +225,17 @@ module ctg_cfar_range
     assign lag_terms[s]  = product_lag_q[s] ? ARM_SUM_W'(product_q[s]) : '0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      product_valid_q <= 1'b0;
-    end else begin
-      product_valid_q <= column_valid;
+  // One valid copy per first add of each tree
+  for (genvar side = 0; side < 2; side++) begin : g_side_valid
+    for (genvar k = 0; k < PAIRS; k++) begin : g_pair
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          product_valid_q[side][k] <= 1'b0;
+        end else begin
+          product_valid_q[side][k] <= tap_valid_q[2*k];
+        end
+      end
     end
   end
 
@@ -219,7 +246,7 @@ module ctg_cfar_range
   ) u_lead_tree (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(product_valid_q),
+      .in_valid(product_valid_q[0]),
       .in_terms(lead_terms),
       .out_sum (lead_sum)
   );
@@ -230,7 +257,7 @@ module ctg_cfar_range
   ) u_lag_tree (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(product_valid_q),
+      .in_valid(product_valid_q[1]),
       .in_terms(lag_terms),
       .out_sum (lag_sum)
   );

@@ -2,22 +2,27 @@
 module ctg_cfar_sorter
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  load,          // window from the next-row window, which empties
-    input  logic                  update,
-    input  logic [    RD_W-1:0]   remove_low,    // remove_low <= remove_high
-    input  logic [    RD_W-1:0]   remove_high,
-    input  logic [    RD_W-1:0]   insert_low,    // insert_low <= insert_high
-    input  logic [    RD_W-1:0]   insert_high,
-    input  logic                  build,         // add a cell to the next-row window
-    input  logic [    RD_W-1:0]   build_value,
-    input  logic [OS_INDEX_W-1:0] rank_index,
-    output logic [    RD_W-1:0]   rank_value     // one cycle after the update
+#(
+    parameter int unsigned COPIES = 2  // operand copies, each for one part of the window
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  load,         // window from the next-row window, which empties
+    input  logic                                  update,
+    input  logic            [COPIES-1:0][RD_W-1:0] remove_low,   // remove_low <= remove_high
+    input  logic            [COPIES-1:0][RD_W-1:0] remove_high,
+    input  logic            [COPIES-1:0][RD_W-1:0] insert_low,   // insert_low <= insert_high
+    input  logic            [COPIES-1:0][RD_W-1:0] insert_high,
+    input  logic                                  build,        // add a cell to the next-row window
+    input  logic            [COPIES-1:0][RD_W-1:0] build_value,
+    input  logic            [OS_INDEX_W-1:0]      rank_index,   // held through the frame
+    output logic            [    RD_W-1:0]        rank_value    // one cycle after the update
 );
 
   localparam int unsigned PAD = 2;
+  localparam int unsigned PART = (OS_CELLS + PAD + COPIES - 1) / COPIES;  // places per copy
+  localparam int unsigned RANK_BITS = 8;  // output bits per copy of the rank pick
+  localparam int unsigned RANK_COPIES = (RD_W + RANK_BITS - 1) / RANK_BITS;
 
   typedef logic [OS_VALUE_W-1:0] value_t;
 
@@ -26,11 +31,13 @@ module ctg_cfar_sorter
   value_t [OS_CELLS+PAD-1:0] current;
   value_t [OS_CELLS-1:0]     updated;
   value_t [OS_CELLS-1:0]     built;
-  value_t                    remove_1;
-  value_t                    remove_2;
-  value_t                    insert_1;
-  value_t                    insert_2;
-  value_t                    build_cell;
+  value_t [COPIES-1:0]       remove_1;
+  value_t [COPIES-1:0]       remove_2;
+  value_t [COPIES-1:0]       insert_1;
+  value_t [COPIES-1:0]       insert_2;
+  value_t [COPIES-1:0]       build_cell;
+  logic   [OS_CELLS-1:0]     rank_hot;
+  logic   [RANK_COPIES-1:0][OS_CELLS-1:0] rank_pick_q;
   logic   [OS_CELLS+PAD-1:0] at_or_above_1;  // current[j] >= remove_1
   logic   [OS_CELLS+PAD-1:0] at_or_above_1_2;  // current[j] >= remove_2
   logic   [OS_CELLS+PAD-1:0] at_or_above_2;  // position j at or past the second removal
@@ -49,16 +56,19 @@ module ctg_cfar_sorter
   value_t [OS_CELLS-1:0]     next_after;
   logic   [OS_CELLS-1:0]     build_after;
   logic   [    RD_W-1:0]     rank_q;
+  logic   [    RD_W-1:0]     rank_picked;
   logic                      unused_kept_below;
 
   // The last place never moves down past an insertion of insert_2
   assign unused_kept_below = kept_below_2[OS_CELLS-1];
 
-  assign remove_1   = {1'b0, remove_low};
-  assign remove_2   = {1'b0, remove_high};
-  assign insert_1   = {1'b0, insert_low};
-  assign insert_2   = {1'b0, insert_high};
-  assign build_cell = {1'b0, build_value};
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    assign remove_1[c]   = {1'b0, remove_low[c]};
+    assign remove_2[c]   = {1'b0, remove_high[c]};
+    assign insert_1[c]   = {1'b0, insert_low[c]};
+    assign insert_2[c]   = {1'b0, insert_high[c]};
+    assign build_cell[c] = {1'b0, build_value[c]};
+  end
   assign current    = {{PAD{OS_EMPTY}}, window_q};
 
   // REMOVAL
@@ -66,18 +76,19 @@ module ctg_cfar_sorter
   // remove_2 takes the place just after it.
   always_comb begin
     for (int j = 0; j < OS_CELLS + PAD; j++) begin
-      at_or_above_1[j] = current[j] >= remove_1;
-      below_1[j]       = current[j] < insert_1;
-      below_2[j]       = current[j] < insert_2;
+      at_or_above_1[j] = current[j] >= remove_1[j/PART];
+      below_1[j]       = current[j] < insert_1[j/PART];
+      below_2[j]       = current[j] < insert_2[j/PART];
     end
   end
 
-  assign at_or_above_2 = (remove_1 == remove_2) ? {at_or_above_1[OS_CELLS+PAD-2:0], 1'b0}
-                                                : at_or_above_1_2;
-
   always_comb begin
     for (int j = 0; j < OS_CELLS + PAD; j++) begin
-      at_or_above_1_2[j] = current[j] >= remove_2;
+      at_or_above_1_2[j] = current[j] >= remove_2[j/PART];
+    end
+    for (int j = 0; j < OS_CELLS + PAD; j++) begin
+      at_or_above_2[j] = (remove_1[j/PART] == remove_2[j/PART])
+                       ? ((j == 0) ? 1'b0 : at_or_above_1[j-1]) : at_or_above_1_2[j];
     end
   end
 
@@ -109,11 +120,11 @@ module ctg_cfar_sorter
       if (kept_below_1[k]) begin
         updated[k] = kept[k];
       end else if (after_below_1[k]) begin
-        updated[k] = insert_1;
+        updated[k] = insert_1[k/PART];
       end else if (after_below_2[k]) begin
         updated[k] = kept_after_1[k];
       end else if (after2_below_2[k]) begin
-        updated[k] = insert_2;
+        updated[k] = insert_2[k/PART];
       end else begin
         updated[k] = kept_after_2[k];
       end
@@ -123,7 +134,7 @@ module ctg_cfar_sorter
   // NEXT-ROW WINDOW
   always_comb begin
     for (int k = 0; k < OS_CELLS; k++) begin
-      build_below[k] = next_q[k] < build_cell;
+      build_below[k] = next_q[k] < build_cell[k/PART];
     end
   end
 
@@ -135,7 +146,7 @@ module ctg_cfar_sorter
       if (build_below[k]) begin
         built[k] = next_q[k];
       end else if (build_after[k]) begin
-        built[k] = build_cell;
+        built[k] = build_cell[k/PART];
       end else begin
         built[k] = next_after[k];
       end
@@ -164,11 +175,41 @@ module ctg_cfar_sorter
   end
 
   // RANK
+  // The rank is held through the frame, so its place is kept as a one-hot pick, one copy
+  // per eight output bits, kept apart in synthesis.
+  always_comb begin
+    for (int j = 0; j < OS_CELLS; j++) begin
+      rank_hot[j] = rank_index == OS_INDEX_W'(j);
+    end
+  end
+
+  for (genvar c = 0; c < RANK_COPIES; c++) begin : g_rank
+    localparam int unsigned LOW = c * RANK_BITS;
+    localparam int unsigned BITS = (RD_W - LOW < RANK_BITS) ? RD_W - LOW : RANK_BITS;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rank_pick_q[c] <= '0;
+      end else begin
+        rank_pick_q[c] <= rank_hot;
+      end
+    end
+
+    always_comb begin
+      rank_picked[LOW+:BITS] = '0;
+      for (int j = 0; j < OS_CELLS; j++) begin
+        rank_picked[LOW+:BITS] = rank_picked[LOW+:BITS]
+            | (window_q[j][LOW+:BITS] & {BITS{rank_pick_q[c][j]}});
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_q <= '0;
     end else begin
-      rank_q <= window_q[rank_index][RD_W-1:0];
+      rank_q <= rank_picked;
     end
   end
 

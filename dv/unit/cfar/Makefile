@@ -17,7 +17,7 @@ CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_check
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_cfar_checker.sv $(RTL)/sva/ctg_cfar_sorter_checker.sv \
 	$(RTL)/sva/ctg_out_list_checker.sv $(RTL)/sva/ctg_common_bind.sv $(RTL)/sva/ctg_cfar_bind.sv $(RTL)/sva/ctg_out_list_bind.sv
 MODEL_CPP := $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp $(MODEL)/fft.cpp \
-	$(MODEL)/output.cpp
+	$(MODEL)/output.cpp $(MODEL)/angle.cpp
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2 -CFLAGS -I$(MODEL)
