@@ -67,8 +67,8 @@ module ctg_dfft
   logic [HINT_WORD_W-1:0] hint_wr_data;
   logic ring_rd_en;
   logic ring_rd_half;
-  logic [RING_ROW_W-1:0] ring_rd_row;
-  logic [1:0][RING_WORD_W-1:0] ring_rd_data;
+  logic [1:0][1:0][RING_ROW_W-1:0] ring_rd_row;
+  logic [1:0][1:0][RING_WORD_W-1:0] ring_rd_data;
   logic hint_rd_en;
   logic [RING_SLOT_W-1:0] hint_rd_slot;
   logic [HINT_WORD_W-1:0] hint_rd_data;

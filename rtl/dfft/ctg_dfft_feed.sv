@@ -18,8 +18,8 @@ module ctg_dfft_feed
     input logic nci_feed_buffer_free,
     output logic ring_rd_en,
     output logic ring_rd_half,
-    output logic [RING_ROW_W-1:0] ring_rd_row,
-    input logic [1:0][RING_WORD_W-1:0] ring_rd_data,
+    output logic [1:0][1:0][RING_ROW_W-1:0] ring_rd_row,  // copies by bank and half
+    input logic [1:0][1:0][RING_WORD_W-1:0] ring_rd_data,  // [bank][half]
     output logic hint_rd_en,
     output logic [RING_SLOT_W-1:0] hint_rd_slot,
     input logic [HINT_WORD_W-1:0] hint_rd_data,
@@ -44,7 +44,7 @@ module ctg_dfft_feed
   logic [CHANNEL_W-1:0] channel_q;
   logic [PAIR_INDEX_W-1:0] index_q;
   logic [RING_ROW_W-1:0] row_base_q;
-  logic [RING_ROW_W-1:0] row_q;  // row_base_q + index_q, kept in a flop for the RAM address
+  logic [1:0][1:0][RING_ROW_W-1:0] row_q;  // row_base_q + index_q, one copy per ring RAM
   logic [RING_ROW_W-1:0] row_base_next;
   logic [RING_SLOT_W-1:0] hint_slot_q;
 
@@ -67,7 +67,15 @@ module ctg_dfft_feed
   logic [1:0] valid_f;
   logic [1:0] first_f;
   logic [1:0] segment_first_f;
-  logic [1:0][CHANNEL_W-1:0] channel_f;
+  logic [CHANNEL_W-1:0] channel_f;
+  logic [1:0][1:0][CHANNELS-1:0] lane_pick_f;  // [bank][I, Q][half and lane]
+  logic [1:0][1:0] half_pick_f;                // [bank][half]
+  logic [CHANNELS-1:0] hint_pick_f;
+  logic [HINT_WORD_W/32-1:0] hint_load_f;      // one copy per 32 hint bits
+  logic [1:0][1:0][MANT_W-1:0] lane_picked;    // [bank][I, Q]
+  logic [1:0][GEXP_W-1:0] exponent_picked;
+  logic [HINT_LEN_W-1:0] length_new;
+  logic [HINT_LEN_W-1:0] length_held;
   logic valid_s3;
   logic first_s3;
   logic [1:0][MANT_W-1:0] in_phase_s3;
@@ -116,7 +124,6 @@ module ctg_dfft_feed
       channel_q   <= '0;
       index_q     <= '0;
       row_base_q  <= '0;
-      row_q       <= '0;
       hint_slot_q <= '0;
     end else if (start) begin
       active_q    <= 1'b1;
@@ -125,14 +132,10 @@ module ctg_dfft_feed
       channel_q   <= '0;
       index_q     <= '0;
       row_base_q  <= '0;
-      row_q       <= '0;
       hint_slot_q <= '0;
     end else if (issue) begin
       index_q <= channel_end ? '0 : index_q + 1'b1;
-      if (!channel_end) begin
-        row_q <= row_q + 1'b1;
-      end else begin
-        row_q     <= segment_end ? row_base_next : row_base_q;
+      if (channel_end) begin
         channel_q <= channel_q + 1'b1;
       end
       if (segment_end) begin
@@ -149,6 +152,27 @@ module ctg_dfft_feed
       end
     end else if (abort && (index_q == '0)) begin
       active_q <= 1'b0;
+    end
+  end
+
+  // Every ring RAM has its own copy of the read row, kept apart in synthesis, so no flop
+  // drives the address pins of more than one RAM.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_row_bank
+    for (genvar half = 0; half < 2; half++) begin : g_row_half
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_q[bank][half] <= '0;
+        end else if (start) begin
+          row_q[bank][half] <= '0;
+        end else if (issue) begin
+          if (!channel_end) begin
+            row_q[bank][half] <= row_q[bank][half] + 1'b1;
+          end else begin
+            row_q[bank][half] <= segment_end ? row_base_next : row_base_q;
+          end
+        end
+      end
     end
   end
 
@@ -204,7 +228,67 @@ module ctg_dfft_feed
   always_ff @(posedge clk) begin
     first_f         <= {first_f[0], index_q == '0};
     segment_first_f <= {segment_first_f[0], segment_start};
-    channel_f       <= {channel_f[0], channel_q};
+    channel_f       <= channel_q;
+  end
+
+  // LANE PICKS
+  // The half and lane of the channel are kept as one-hot picks, one copy per bank and
+  // component and one for the hint, kept apart in synthesis, so each pick bit gates one
+  // byte and no channel flop drives the whole lane select.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_pick_bank
+    for (genvar part = 0; part < 2; part++) begin : g_pick_part
+      (* keep *)
+      always_ff @(posedge clk) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          lane_pick_f[bank][part][c] <= channel_f == CHANNEL_W'(c);
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      half_pick_f[bank] <= channel_f[CHANNEL_W-1] ? 2'b10 : 2'b01;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      hint_pick_f[c] <= channel_f == CHANNEL_W'(c);
+    end
+  end
+
+  for (genvar chunk = 0; chunk < HINT_WORD_W / 32; chunk++) begin : g_hint_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hint_load_f[chunk] <= 1'b0;
+      end else begin
+        hint_load_f[chunk] <= valid_f[0] && segment_first_f[0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int part = 0; part < 2; part++) begin
+        lane_picked[bank][part] = '0;
+        for (int c = 0; c < CHANNELS; c++) begin
+          lane_picked[bank][part] = lane_picked[bank][part]
+              | (ring_rd_data[bank][c/NUM_RX][16*(c%NUM_RX)+8*part+:8]
+                 & {8{lane_pick_f[bank][part][c]}});
+        end
+      end
+      exponent_picked[bank] =
+          (ring_rd_data[bank][0][BEAT_W+:GEXP_W] & {GEXP_W{half_pick_f[bank][0]}})
+        | (ring_rd_data[bank][1][BEAT_W+:GEXP_W] & {GEXP_W{half_pick_f[bank][1]}});
+    end
+    length_new  = '0;
+    length_held = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      length_new  = length_new | (hint_rd_data[HINT_LEN_W*c+:HINT_LEN_W] & {HINT_LEN_W{hint_pick_f[c]}});
+      length_held = length_held | (hint_q[HINT_LEN_W*c+:HINT_LEN_W] & {HINT_LEN_W{hint_pick_f[c]}});
+    end
   end
 
   // LANE SELECT
@@ -216,25 +300,23 @@ module ctg_dfft_feed
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_f[1] && segment_first_f[1]) begin
-      hint_q <= hint_rd_data;
+  for (genvar chunk = 0; chunk < HINT_WORD_W / 32; chunk++) begin : g_hint
+    always_ff @(posedge clk) begin
+      if (hint_load_f[chunk]) begin
+        hint_q[32*chunk+:32] <= hint_rd_data[32*chunk+:32];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_f[1]) begin
-      logic [     LANE_W-1:0] lane;
-      logic [HINT_WORD_W-1:0] hint;
-      lane = channel_f[1][LANE_W-1:0];
-      hint = segment_first_f[1] ? hint_rd_data : hint_q;
       for (int k = 0; k < 2; k++) begin
-        in_phase_s3[k]   <= ring_rd_data[k][16*lane+:8];
-        quadrature_s3[k] <= ring_rd_data[k][16*lane+8+:8];
-        exponent_s3[k]   <= ring_rd_data[k][BEAT_W+:GEXP_W];
+        in_phase_s3[k]   <= lane_picked[k][0];
+        quadrature_s3[k] <= lane_picked[k][1];
+        exponent_s3[k]   <= exponent_picked[k];
       end
       first_s3  <= first_f[1];
-      length_s3 <= hint[HINT_LEN_W*channel_f[1]+:HINT_LEN_W];
+      length_s3 <= segment_first_f[1] ? length_new : length_held;
     end
   end
 

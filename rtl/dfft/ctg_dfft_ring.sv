@@ -15,20 +15,52 @@ module ctg_dfft_ring
     input  logic [HINT_WORD_W-1:0]                  hint_wr_data,
     input  logic                                    ring_rd_en,
     input  logic                                    ring_rd_half,
-    input  logic [ RING_ROW_W-1:0]                  ring_rd_row,
-    output logic [            1:0][RING_WORD_W-1:0] ring_rd_data,  // 2 cycles on, by bank
+    input  logic [            1:0][1:0][RING_ROW_W-1:0] ring_rd_row,   // copies by bank and half
+    output logic [            1:0][1:0][RING_WORD_W-1:0] ring_rd_data,  // 2 cycles on, by bank and half
     input  logic                                    hint_rd_en,
     input  logic [RING_SLOT_W-1:0]                  hint_rd_slot,
     output logic [HINT_WORD_W-1:0]                  hint_rd_data   // 2 cycles on
 );
 
-  logic [1:0][1:0][RING_WORD_W-1:0] bank_data;  // [bank][half]
-  logic [1:0]                       half_q;
+
+  logic [1:0][1:0]                  write_enable_q;  // [bank][half]
+  logic [1:0][1:0][RING_ROW_W-1:0]  write_row_q;
+  logic [RING_WORD_W-1:0]           write_data_q;
+
+  // WRITE COPIES
+  // Every RAM has its own registered copy of the write enable and row, kept apart in
+  // synthesis, so no flop drives the address pins of all four. The write lands a cycle
+  // after the fetch presents it, which is still before the segment-ready pulse that lets
+  // the feed read the segment.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_write_bank
+    for (genvar half = 0; half < 2; half++) begin : g_write_half
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_enable_q[bank][half] <= 1'b0;
+          write_row_q[bank][half]    <= '0;
+        end else begin
+          write_enable_q[bank][half] <= ring_wr_en && (ring_wr_bank == 1'(bank))
+                                                   && (ring_wr_half == 1'(half));
+          if (ring_wr_en) begin
+            write_row_q[bank][half] <= ring_wr_row;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_wr_en) begin
+      write_data_q <= ring_wr_data;
+    end
+  end
 
   // RING BANKS
   // Bank 0 holds loops below Nc / 2 and bank 1 the rest, so records k and k + Nc / 2 of a
   // segment are read in one cycle. Each bank is split into the two halves of a record,
-  // which hold bins 2p and 2p + 1.
+  // which hold bins 2p and 2p + 1. Every RAM takes its own copy of the read row, and the
+  // feed picks the half of its channel from the four outputs.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar half = 0; half < 2; half++) begin : g_half
       ctg_ram_1r1w #(
@@ -37,26 +69,15 @@ module ctg_dfft_ring
           .READ_LATENCY(2)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (ring_wr_en && (ring_wr_bank == 1'(bank)) && (ring_wr_half == 1'(half))),
-          .wr_addr(ring_wr_row),
-          .wr_data(ring_wr_data),
+          .wr_en  (write_enable_q[bank][half]),
+          .wr_addr(write_row_q[bank][half]),
+          .wr_data(write_data_q),
           .rd_en  (ring_rd_en && (ring_rd_half == 1'(half))),
-          .rd_addr(ring_rd_row),
-          .rd_data(bank_data[bank][half])
+          .rd_addr(ring_rd_row[bank][half]),
+          .rd_data(ring_rd_data[bank][half])
       );
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      half_q <= '0;
-    end else begin
-      half_q <= {half_q[0], ring_rd_half};
-    end
-  end
-
-  assign ring_rd_data[0] = bank_data[0][half_q[1]];
-  assign ring_rd_data[1] = bank_data[1][half_q[1]];
 
   // HINTS
   ctg_ram_1r1w #(

@@ -35,7 +35,7 @@ module ctg_dfft_writeback
   logic         [    LOG2_LOOPS_MAX-1:0]                        read_loop_q;
   logic                                                         read_bin_q;
   logic         [                   1:0]                        read_valid_q;
-  logic         [                   1:0]                        read_bank_q;
+  logic                                                         read_bank_q;
   logic         [    LOG2_LOOPS_MAX-1:0]                        last_loop;
   logic         [       STAGE_ROW_W-1:0]                        read_row;
   logic                                                         read_bank;
@@ -43,6 +43,10 @@ module ctg_dfft_writeback
   logic                                                         read_segment_end;
   logic         [                   1:0][  NUM_RX-1:0][Z_W-1:0] stage_data;  // [bank][lane]
   logic         [           GROUP_W-1:0]                        group_data;
+  logic         [                   1:0][  NUM_RX-1:0]          write_enable_q;  // [bank][lane]
+  logic         [                   1:0][  NUM_RX-1:0][STAGE_ROW_W-1:0] write_row_q;
+  logic         [                   1:0][  NUM_RX-1:0][Z_W-1:0] write_z_q;
+  logic         [            NUM_RX-1:0][       1:0]          bank_pick_q;     // [lane][bank]
 
   // Queue and encoder
   logic                                                         queue_in_ready;
@@ -77,18 +81,36 @@ module ctg_dfft_writeback
 
   // STAGING
   // Per lane and per half of the Doppler axis, so a core pair (d, d + Nc/2) writes two
-  // banks and a group read takes one row of all sixteen lanes.
+  // banks and a group read takes one row of all sixteen lanes. Every RAM has its own
+  // registered copy of the write, kept apart in synthesis, so no flop drives the write
+  // pins of more than one RAM. The write lands a cycle after the scale output, which is
+  // still before the segment-done pulse lets the group reads of the segment start.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_enable_q[bank][lane] <= 1'b0;
+          write_row_q[bank][lane]    <= '0;
+          write_z_q[bank][lane]      <= '0;
+        end else begin
+          write_enable_q[bank][lane] <= scale_valid && (scale_lane == LANE_W'(lane));
+          if (scale_valid && (scale_lane == LANE_W'(lane))) begin
+            write_row_q[bank][lane] <= scale_stage_row;
+            write_z_q[bank][lane]   <= scale_z[bank];
+          end
+        end
+      end
+
       ctg_ram_1r1w #(
           .WIDTH       (Z_W),
           .DEPTH       (STAGE_ROWS),
           .READ_LATENCY(2)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (scale_valid && (scale_lane == LANE_W'(lane))),
-          .wr_addr(scale_stage_row),
-          .wr_data(scale_z[bank]),
+          .wr_en  (write_enable_q[bank][lane]),
+          .wr_addr(write_row_q[bank][lane]),
+          .wr_data(write_z_q[bank][lane]),
           .rd_en  (read_issue && (read_bank == 1'(bank))),
           .rd_addr(read_row),
           .rd_data(stage_data[bank][lane])
@@ -142,12 +164,25 @@ module ctg_dfft_writeback
       writeback_feed_slot_free <= 1'b0;
     end else begin
       read_valid_q             <= {read_valid_q[0], read_issue};
-      read_bank_q              <= {read_bank_q[0], read_bank};
+      read_bank_q              <= read_bank;
       writeback_feed_slot_free <= read_issue && read_segment_end;
     end
   end
 
-  assign group_data = stage_data[read_bank_q[1]];
+  // A one-hot bank pick per lane, kept apart in synthesis, gates one lane word each.
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_pick
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_pick_q[lane] <= 2'b01;
+      end else begin
+        bank_pick_q[lane] <= read_bank_q ? 2'b10 : 2'b01;
+      end
+    end
+
+    assign group_data[lane*Z_W+:Z_W] = (stage_data[0][lane] & {Z_W{bank_pick_q[lane][0]}})
+                                     | (stage_data[1][lane] & {Z_W{bank_pick_q[lane][1]}});
+  end
 
   // QUEUE
   ctg_fifo_sync #(
