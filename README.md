@@ -50,8 +50,10 @@ make lint elab test mutants
 | `make target1`, `target2`, `target3` | The measured figures below. |
 | `make long` | Default-frame top-level runs outside the CI set. |
 | `make sweep` | SQNR sweep of the model over tone frequency and level. |
-| `make mutants` | Applies the mutant table `dv/mutants/table.tsv` to copies of the tree and runs each row's test. |
+| `make mutants` | Applies each row of the mutant table `dv/mutants/table.tsv` to a copy of the tree and runs the one case or proof that the row names. |
 | `make synth` | ASAP7 synthesis and timing of the head build through the OpenROAD flow scripts. |
+
+On two cores `.ci/run` took 37 min of wall time and 29 min of CPU time, so two idle cores would need at least 15 min. It was timed on a clean clone of commit 5739552 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while other jobs kept the eight-core machine at a load average of about 30. Setup, lint, elab and test took 29 min (1,051 s of CPU time). The run stopped there on a link error of the CFAR unit suite at that commit, so `make mutants` was run next in the same clone under the same limits and took 8 min (679 s of CPU time).
 
 ## Measured results
 
