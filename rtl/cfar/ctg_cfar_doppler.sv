@@ -37,7 +37,7 @@ module ctg_cfar_doppler
   logic [FILL_DELAY-1:0]            fill_lead_q;
   logic [FILL_DELAY-1:0]            fill_lag_q;
   logic                             data_valid_q;
-  logic [SORT_COPIES:0]             data_valid_2q;  // one copy per operand group
+  logic [2*SORT_COPIES:0]           data_valid_2q;  // one copy per operand pair
   logic [SORT_COPIES-1:0][RD_W-1:0] remove_low_q;
   logic [SORT_COPIES-1:0][RD_W-1:0] remove_high_q;
   logic [SORT_COPIES-1:0][RD_W-1:0] insert_low_q;
@@ -146,7 +146,7 @@ module ctg_cfar_doppler
     end
   end
 
-  for (genvar c = 0; c <= SORT_COPIES; c++) begin : g_data_valid
+  for (genvar c = 0; c <= 2 * SORT_COPIES; c++) begin : g_data_valid
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -165,11 +165,18 @@ module ctg_cfar_doppler
       if (!rst_n) begin
         remove_low_q[c]  <= '0;
         remove_high_q[c] <= '0;
-        insert_low_q[c]  <= '0;
-        insert_high_q[c] <= '0;
-      end else if (data_valid_2q[c]) begin
+      end else if (data_valid_2q[2*c]) begin
         remove_low_q[c]  <= (cell_power[LEAD_OUT] < cell_power[LAG_OUT]) ? cell_power[LEAD_OUT] : cell_power[LAG_OUT];
         remove_high_q[c] <= (cell_power[LEAD_OUT] < cell_power[LAG_OUT]) ? cell_power[LAG_OUT] : cell_power[LEAD_OUT];
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        insert_low_q[c]  <= '0;
+        insert_high_q[c] <= '0;
+      end else if (data_valid_2q[2*c+1]) begin
         insert_low_q[c]  <= (cell_power[LEAD_IN] < cell_power[LAG_IN]) ? cell_power[LEAD_IN] : cell_power[LAG_IN];
         insert_high_q[c] <= (cell_power[LEAD_IN] < cell_power[LAG_IN]) ? cell_power[LAG_IN] : cell_power[LEAD_IN];
       end
@@ -180,7 +187,7 @@ module ctg_cfar_doppler
     if (!rst_n) begin
       lead_change_q <= '0;
       lag_change_q  <= '0;
-    end else if (data_valid_2q[SORT_COPIES]) begin
+    end else if (data_valid_2q[2*SORT_COPIES]) begin
       lead_change_q <= DOPPLER_DIFF_W'(cell_power[LEAD_IN]) - DOPPLER_DIFF_W'(cell_power[LEAD_OUT]);
       lag_change_q  <= DOPPLER_DIFF_W'(cell_power[LAG_IN]) - DOPPLER_DIFF_W'(cell_power[LAG_OUT]);
     end
