@@ -64,9 +64,9 @@ sweep:
 
 # MUTANTS
 
-# New rows only: make mutants-draw UNIT=cfar CONTROL=1 DATA=1 SUITE=dv/tests
+# New rows only: make mutants-draw UNIT=cfar CONTROL=1 DATA=1 TEST=unit/cfar:ca_ca
 mutants-draw:
-	scripts/mutants_draw.sh $(UNIT) $(CONTROL) $(DATA) $(SUITE)
+	scripts/mutants_draw.sh $(UNIT) $(CONTROL) $(DATA) $(TEST)
 
 MUTANT_JOBS ?= $(shell nproc)
 

@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
 # Draw mutant lines per unit with shuf and append the new rows to the mutant table.
 # Usage: scripts/mutants_draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST [SEED]
+# TEST names one case as scripts/mutants_run.sh reads it (head:NAME, full:NAME, unit/SUITE:NAME or
+# formal:NAME). Each new row keeps it until a run of the row against its unit's cases names a better one.
 set -euo pipefail
 unit=$1
 control_count=$2
 data_count=$3
 test_name=$4
 seed=${5:-$unit}
+case $test_name in
+  head:?* | full:?* | unit/*:?* | formal:?*) ;;
+  *) echo "TEST must name one case (head:NAME, full:NAME, unit/SUITE:NAME or formal:NAME): $test_name"; exit 2 ;;
+esac
 table=dv/mutants/table.tsv
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
