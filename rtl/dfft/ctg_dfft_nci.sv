@@ -51,6 +51,9 @@ module ctg_dfft_nci
   logic                                                              pair_done_q;
   logic         [   NCI_BUFFERS-1:0][             1:0][   NCI_W-1:0] buffer_data;  // [buffer][bank]
   logic         [               1:0][       NCI_W-1:0]               accumulate_data;
+  logic         [               1:0]                                 sum_valid_n2;   // copies by bank
+  logic         [               1:0]                                 first_n2;
+  logic         [               1:0][ NCI_BUFFERS-1:0]               buffer_pick_n2;  // [bank][buffer]
 
   // Drain
   logic         [  NCI_BUFFER_W-1:0]                                 pending_q;
@@ -128,13 +131,45 @@ module ctg_dfft_nci
     end
   end
 
-  assign accumulate_data = buffer_data[tag_n2.buffer];
+  // Each bank has its own copies of the valid, the first flag and a one-hot buffer pick,
+  // kept apart in synthesis, so no flop drives the sum of both banks.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_valid_n2[bank] <= 1'b0;
+      end else begin
+        sum_valid_n2[bank] <= valid_n1;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (valid_n1) begin
+        first_n2[bank] <= tag_n1.first;
+        for (int buffer = 0; buffer < NCI_BUFFERS; buffer++) begin
+          buffer_pick_n2[bank][buffer] <= tag_n1.buffer == NCI_BUFFER_W'(buffer);
+        end
+      end
+    end
+
+    always_comb begin
+      accumulate_data[bank] = '0;
+      for (int buffer = 0; buffer < NCI_BUFFERS; buffer++) begin
+        accumulate_data[bank] = accumulate_data[bank]
+            | (buffer_data[buffer][bank] & {NCI_W{buffer_pick_n2[bank][buffer]}});
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (sum_valid_n2[bank]) begin
+        sum_n3[bank] <= (first_n2[bank] ? '0 : accumulate_data[bank]) + NCI_W'(power_n2[bank]);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_n2) begin
-      for (int k = 0; k < 2; k++) begin
-        sum_n3[k] <= (tag_n2.first ? '0 : accumulate_data[k]) + NCI_W'(power_n2[k]);
-      end
       tag_n3 <= tag_n2;
     end
   end
