@@ -14,6 +14,8 @@ rtl/sva/ctg_bfp_checker.sv
 rtl/sva/ctg_seq_checker.sv
 rtl/sva/ctg_cube_checker.sv
 rtl/sva/ctg_cube_bind.sv
+rtl/sva/ctg_cube_write_arb_checker.sv
+rtl/sva/ctg_cube_write_arb_bind.sv
 rtl/sva/ctg_dfft_checker.sv
 rtl/sva/ctg_dfft_bind.sv
 rtl/sva/ctg_cfar_checker.sv

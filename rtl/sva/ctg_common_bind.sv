@@ -9,6 +9,7 @@ bind ctg_fifo_sync ctg_fifo_sync_checker #(
     .clear(clear),
     .in_valid(in_valid),
     .in_ready(in_ready),
+    .in_data(in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),

@@ -273,6 +273,19 @@ module ctg_cube_checker
         && bfp_cube_record.first == (pair_expected_q == '0))
   else $error("records of a chirp out of pair order");
 
+  // TEST PLAN COVER POINTS
+  c_fetch_during_acquisition :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_outstanding != '0 && outstanding_q[CLIENT_FRONT_END] != '0);
+
+  c_reads_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX));
+
+  c_list_behind_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    out_cube_list_aw_valid && !out_cube_list_aw_ready && outstanding_q[CLIENT_DOPPLER] != '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

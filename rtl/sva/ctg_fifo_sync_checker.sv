@@ -9,6 +9,7 @@ module ctg_fifo_sync_checker #(
     input logic               clear,
     input logic               in_valid,
     input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
@@ -60,6 +61,53 @@ module ctg_fifo_sync_checker #(
       out_data
   ))
   else $error("output changed while not taken");
+
+  // ORDER
+  // A copy of every word taken is kept in push order, and each word leaving must match the
+  // oldest copy. A pop in a clear cycle still delivers its word.
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+
+  logic [WIDTH-1:0] copy_q[DEPTH];
+  logic [INDEX_W-1:0] copy_wr_q;
+  logic [INDEX_W-1:0] copy_rd_q;
+  logic [1:0] empty_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wr_q <= '0;
+      copy_rd_q <= '0;
+    end else if (clear) begin
+      copy_wr_q <= '0;
+      copy_rd_q <= '0;
+    end else begin
+      if (push) copy_wr_q <= (copy_wr_q == INDEX_W'(DEPTH - 1)) ? '0 : copy_wr_q + 1'b1;
+      if (pop) copy_rd_q <= (copy_rd_q == INDEX_W'(DEPTH - 1)) ? '0 : copy_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) copy_q[copy_wr_q] <= in_data;
+  end
+
+  a_order_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == copy_q[copy_rd_q])
+  else $error("word out of order, lost or duplicated");
+
+  // OUTPUT LATENCY
+  // Cycles with words held and none offered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_wait_q <= '0;
+    end else if (clear || out_valid || level == '0) begin
+      empty_wait_q <= '0;
+    end else if (empty_wait_q != 2'd3) begin
+      empty_wait_q <= empty_wait_q + 1'b1;
+    end
+  end
+
+  a_output_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_wait_q <= 2'd1)
+  else $error("words held but none offered for two cycles");
 
   /* verilator lint_on SYNCASYNCNET */
 

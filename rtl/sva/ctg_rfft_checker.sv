@@ -195,6 +195,7 @@ bind ctg_rfft_queue ctg_fifo_sync_checker #(
     .clear    (1'b0),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),

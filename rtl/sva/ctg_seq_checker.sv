@@ -318,6 +318,19 @@ module ctg_seq_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       be_irq_detections |-> phase_before_q == PHASE_LIST || $past(phase_before_q) == PHASE_LIST)
     else $error("DETECTIONS outside the end of LIST");
+
+    // TEST PLAN COVER POINTS
+    c_pause_in_doppler :
+    cover property (@(posedge clk) disable iff (!rst_n) regs_backend_pause && phase == PHASE_DOPPLER);
+
+    c_abort_in_backend :
+    cover property (@(posedge clk) disable iff (!rst_n) abort_busy && phase != PHASE_IDLE);
+
+    c_cube_drop :
+    cover property (@(posedge clk) disable iff (!rst_n) seq_cube_drop);
+
+    c_detections :
+    cover property (@(posedge clk) disable iff (!rst_n) be_irq_detections);
   end else begin : g_no_backend
     a_back_end_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
