@@ -17,6 +17,7 @@ YOSYS ?= yosys
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
 .PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth place clean \
+        formal coverage \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
 all: lint elab test
@@ -61,6 +62,20 @@ target3:
 
 sweep:
 	$(MAKE) -C dv/unit/model sweep BUILD=$(BUILD)/model
+
+# FORMAL
+
+# SymbiYosys proofs of dv/formal, FORMAL_JOBS tasks at a time
+FORMAL_JOBS ?= 2
+
+formal:
+	dv/formal/run.sh $(BUILD)/formal $(FORMAL_JOBS)
+
+# COVERAGE
+
+# Coverage builds of the CI test set and the unit suites, in their own folders
+coverage:
+	dv/coverage/run.sh $(BUILD)/coverage
 
 # MUTANTS
 

@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Verilator with line, branch and user coverage, and a final-block writer bound to the top.
+# Lint runs pass through unchanged.
+set -euo pipefail
+here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+verilator=${CTG_VERILATOR:-verilator}
+
+top=""
+mdir=obj_dir
+build=0
+previous=""
+for word in "$@"; do
+  case $previous in
+    --top-module | --top) top=$word ;;
+    --Mdir) mdir=$word ;;
+  esac
+  case $word in
+    --lint-only) exec "$verilator" "$@" ;;
+    --exe) build=1 ;;
+  esac
+  previous=$word
+done
+if [ -z "$top" ] || [ $build -eq 0 ]; then
+  exec "$verilator" "$@"
+fi
+
+mkdir -p "$mdir"
+bind=$(cd "$mdir" && pwd)/ctg_coverage_bind.sv
+echo "bind $top ctg_coverage_dump u_coverage_dump ();" > "$bind"
+exec "$verilator" --coverage-line --coverage-user "$@" \
+  "$here/ctg_coverage_dump.sv" "$bind" "$here/ctg_coverage_dump.cpp"
