@@ -4,6 +4,7 @@ rtl/dfft/ctg_dfft_ring.sv
 rtl/dfft/ctg_dfft_window.sv
 rtl/dfft/ctg_dfft_feed.sv
 rtl/dfft/ctg_dfft_scale.sv
+rtl/dfft/ctg_dfft_queue.sv
 rtl/dfft/ctg_dfft_writeback.sv
 rtl/dfft/ctg_dfft_nci.sv
 rtl/dfft/ctg_dfft.sv

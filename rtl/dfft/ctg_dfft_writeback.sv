@@ -185,13 +185,12 @@ module ctg_dfft_writeback
   end
 
   // QUEUE
-  ctg_fifo_sync #(
+  ctg_dfft_queue #(
       .WIDTH(GROUP_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
       .in_valid (read_valid_q[1]),
       .in_ready (queue_in_ready),
       .in_data  (group_data),

@@ -25,6 +25,8 @@ bind ctg_dfft ctg_dfft_checker u_dfft_checker (
     .ring_slots(u_fetch.ring_slots),
     .writeback_queue_valid(u_writeback.read_valid_q[1]),
     .writeback_queue_ready(u_writeback.queue_in_ready),
+    .writeback_queue_level(u_writeback.queue_level),
+    .writeback_queue_copies(u_writeback.u_queue.chunk_out_valid),
     .nci_queue_valid(u_nci.cell_valid_q),
     .nci_queue_ready(u_nci.queue_in_ready),
     .nci_accumulate_valid(scale_valid),

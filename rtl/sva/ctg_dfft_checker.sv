@@ -27,6 +27,8 @@ module ctg_dfft_checker
     input logic             [  RING_SLOT_W-1:0] ring_slots,
     input logic                                 writeback_queue_valid,
     input logic                                 writeback_queue_ready,
+    input logic             [              3:0] writeback_queue_level,
+    input logic             [             15:0] writeback_queue_copies,  // out valid of every chunk
     input logic                                 nci_queue_valid,
     input logic                                 nci_queue_ready,
     input logic                                 nci_accumulate_valid,
@@ -101,6 +103,15 @@ module ctg_dfft_checker
   a_writeback_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) writeback_queue_valid |-> writeback_queue_ready)
   else $error("write-back group lost at a full queue");
+
+  a_writeback_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_queue_level <= 4'd8)
+  else $error("write-back queue level above its depth");
+
+  a_writeback_queue_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    writeback_queue_copies == '0 || writeback_queue_copies == '1)
+  else $error("write-back queue chunks disagree on their output valid");
 
   a_cell_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) nci_queue_valid |-> nci_queue_ready)
