@@ -58,8 +58,10 @@ module ctg_dfft_scale
   ctg_fft_word_t [                       1:0]                      word_o1;
   logic signed   [ctg_fft_pkg::SUB_EXP_W-1:0]                      exponent_o1;
   ctg_dfft_tag_t                                                   tag_o1;
+  logic          [                       1:0]                      shift_valid_o1;  // copies by bin
   logic                                                            valid_o2;
-  logic                                                            right_o2;
+  logic          [                       1:0]                      round_valid_o2;  // copies by bin
+  logic          [                       1:0]                      right_o2;
   logic          [                       1:0][    1:0][WIDE_W-1:0] wide_o2;  // [bin][I, Q]
   ctg_dfft_tag_t                                                   tag_o2;
   logic                                                            valid_o3;
@@ -127,6 +129,21 @@ module ctg_dfft_scale
     end
   end
 
+  // The valids of the shift and rounding stages are kept once per bin of the pair, kept
+  // apart in synthesis, so each drives the enables of one bin.
+  for (genvar k = 0; k < 2; k++) begin : g_valid_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shift_valid_o1[k] <= 1'b0;
+        round_valid_o2[k] <= 1'b0;
+      end else begin
+        shift_valid_o1[k] <= core_scale_valid;
+        round_valid_o2[k] <= shift_valid_o1[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (core_scale_valid) begin
       word_o1     <= core_scale_data;
@@ -146,20 +163,26 @@ module ctg_dfft_scale
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_o1) begin
-      logic signed [7:0] amount;
-      logic signed [7:0] negated;
-      logic        [4:0] left_shift;
-      logic        [4:0] right_shift;
-      amount      = 8'(exponent_o1) - $signed({4'd0, doppler_shift});
-      negated     = -amount;
-      left_shift  = (amount > 8'(SHIFT_MAX)) ? 5'(SHIFT_MAX) : amount[4:0];
-      right_shift = (negated > 8'(ROUND_MAX)) ? 5'(ROUND_MAX - 1) : 5'(negated - 8'sd1);
-      right_o2 <= (amount < 0);
-      for (int k = 0; k < 2; k++) begin
+  for (genvar k = 0; k < 2; k++) begin : g_shift
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (shift_valid_o1[k]) begin
+        right_o2[k] <= $signed(8'(exponent_o1)) < $signed({4'd0, doppler_shift});
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (shift_valid_o1[k]) begin
+        logic signed [       7:0] amount;
+        logic signed [       7:0] negated;
+        logic        [       4:0] left_shift;
+        logic        [       4:0] right_shift;
         logic signed [WIDE_W-1:0] re_wide;
         logic signed [WIDE_W-1:0] im_wide;
+        amount      = 8'(exponent_o1) - $signed({4'd0, doppler_shift});
+        negated     = -amount;
+        left_shift  = (amount > 8'(SHIFT_MAX)) ? 5'(SHIFT_MAX) : amount[4:0];
+        right_shift = (negated > 8'(ROUND_MAX)) ? 5'(ROUND_MAX - 1) : 5'(negated - 8'sd1);
         re_wide = WIDE_W'(word_o1[k].re);
         im_wide = WIDE_W'(word_o1[k].im);
         if (amount >= 0) begin
@@ -170,6 +193,11 @@ module ctg_dfft_scale
           wide_o2[k][1] <= im_wide >>> right_shift;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_o1) begin
       tag_o2 <= tag_o1;
     end
   end
@@ -195,11 +223,16 @@ module ctg_dfft_scale
     end
   end
 
+  for (genvar k = 0; k < 2; k++) begin : g_round
+    always_ff @(posedge clk) begin
+      if (round_valid_o2[k]) begin
+        z_o3[k] <= {finish(wide_o2[k][0], right_o2[k]), finish(wide_o2[k][1], right_o2[k])};
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_o2) begin
-      for (int k = 0; k < 2; k++) begin
-        z_o3[k] <= {finish(wide_o2[k][0], right_o2), finish(wide_o2[k][1], right_o2)};
-      end
       tag_o3 <= tag_o2;
     end
   end
