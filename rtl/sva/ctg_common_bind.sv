@@ -24,6 +24,7 @@ bind ctg_fifo_async ctg_fifo_async_checker #(
     .wr_rst_n(wr_rst_n),
     .wr_valid(wr_valid),
     .wr_ready(wr_ready),
+    .wr_data(wr_data),
     .wr_overflow(wr_overflow),
     .rd_clk(rd_clk),
     .rd_rst_n(rd_rst_n),

@@ -9,6 +9,7 @@ module ctg_fifo_async_checker #(
     input logic             wr_rst_n,
     input logic             wr_valid,
     input logic             wr_ready,
+    input logic [WIDTH-1:0] wr_data,
     input logic             wr_overflow,
     input logic             rd_clk,
     input logic             rd_rst_n,
@@ -105,6 +106,44 @@ module ctg_fifo_async_checker #(
       rd_state ^ $past(rd_state)
   ) <= 1)
   else $error("read gate state moved by two bits");
+
+  // ORDER
+  // Each side counts its own transfers and restarts with its pointer clear, so a copy of every
+  // word written must come out at the same count on the read side.
+  localparam int unsigned COPY_W = PTR_W + 1;
+
+  logic [ WIDTH-1:0] copy_q       [1 << COPY_W];
+  logic [COPY_W-1:0] copy_wr_q;
+  logic [COPY_W-1:0] copy_rd_q;
+
+  always_ff @(posedge wr_clk or negedge rst_both_n) begin
+    if (!rst_both_n) begin
+      copy_wr_q <= '0;
+    end else if (wr_clear) begin
+      copy_wr_q <= '0;
+    end else if (wr_valid && wr_ready) begin
+      copy_wr_q <= copy_wr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_valid && wr_ready) copy_q[copy_wr_q] <= wr_data;
+  end
+
+  always_ff @(posedge rd_clk or negedge rst_both_n) begin
+    if (!rst_both_n) begin
+      copy_rd_q <= '0;
+    end else if (rd_clear) begin
+      copy_rd_q <= '0;
+    end else if (rd_valid && rd_ready) begin
+      copy_rd_q <= copy_rd_q + 1'b1;
+    end
+  end
+
+  a_order_kept :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n)
+    rd_valid && rd_ready |-> rd_data == copy_q[copy_rd_q])
+  else $error("word out of order, lost or duplicated");
 
   /* verilator lint_on SYNCASYNCNET */
 
