@@ -409,3 +409,78 @@ Mutants
 The mutant table ``dv/mutants/table.tsv`` holds one-line faults of the RTL, each a deliberate test bug that is never applied to the sources. Each row names one case and the harness that holds it (``head:NAME``, ``full:NAME`` or ``unit/SUITE:NAME``), or an equivalence proof (``formal:NAME``). ``make mutants`` copies the tree once per row without ``build/`` and ``.git``, applies the row, lints the build that holds the file, builds the smallest harness that holds the case and runs only that case. A failed check, a failed assertion or the cycle watchdog kills the mutant. A lint or build error, a case that did not run or a wall-clock time-out is no verdict and fails the run. A row whose case passes survives, and it fails the run unless ``dv/mutants/waivers.tsv`` (at most two rows, each with its reason) or ``dv/mutants/known_survivors.tsv`` lists it.
 
 The case of each row was found by running the row's mutant against every case of the harnesses that hold its unit and taking a short case that fails. ``dv/mutants/README.rst`` describes the fields, the runner and the proof of M06.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every property is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too.
+
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The whole target took 57 s on two cores (``taskset -c 0,1``), most of it in the bounded check of the asynchronous FIFO.
+
+Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Block and sizes
+     - Properties
+     - Engine and kind
+     - Concurrent form
+   * - ``ctg_fifo_sync``
+     - ``ctg_fifo_sync``, 4 bits wide, depth 4 and depth 3
+     - order kept with nothing lost or duplicated, level equal to pushes less pops, no push when full, no output when empty, ``in_ready`` exactly when not full and not cleared, a held word offered within one cycle
+     - abc pdr, full proof
+     - ``ctg_fifo_sync_checker``: ``a_order_kept`` and ``a_output_within_bound`` added, the rest existed
+   * - ``ctg_fifo_async``
+     - ``ctg_fifo_async``, 1 bit wide, depth 4, both clocks free (multiclock)
+     - order kept with nothing lost or duplicated, at most depth + 1 words held (storage and read register), no output when empty, ``wr_overflow`` exactly on a refused write, each pointer equal to the count of words written or moved to the read register
+     - smtbmc yices, bounded to 36 steps
+     - ``ctg_fifo_async_checker``: ``a_order_kept`` added, the full, empty and pointer rules existed
+   * - ``ctg_sync_toggle``
+     - ``ctg_sync_toggle``, both clocks free (multiclock)
+     - no pulse without an event, each event delivered within three destination edges
+     - abc pdr, full proof
+     - ``ctg_sync_toggle_checker`` (new), with the same three rules stated on the toggle and its copy behind the edge detector, so they also hold through the single-side resets of the unit test
+   * - ``ctg_cube_read``
+     - ``ctg_cube_read`` at its built sizes
+     - no read burst across a 4 KB boundary, at most eight beats, at most 16 bursts outstanding, the count equal to the bursts given to the slave and not yet ended
+     - abc pdr, full proof
+     - ``ctg_cube_checker``: ``a_read_burst_shape`` and ``a_reads_bounded`` existed
+   * - ``ctg_cube_write_arb``
+     - ``ctg_cube_write_arb`` with three clients
+     - write addresses in grant order, write data in address order and never interleaved, at most four granted bursts awaiting data, one client granted at a time, a grant only to an eligible client, ``w_ready`` only to the client whose burst is due
+     - abc pdr, full proof
+     - ``ctg_cube_write_arb_checker`` (new)
+
+Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding or a page-end burst, so the assumptions leave the interesting states reachable.
+
+The harnesses assume the following:
+
+- Both resets of the clock-crossing blocks are asserted at the start and end together at an edge of one clock. Resets during traffic are left to simulation, because the FIFO may drop the words of the cycles before a reset is seen.
+- The toggle synchronizer gets an event only once the previous one has come out, which keeps the spacing the block requires. The bound of three destination edges holds for ideal flops, and a synchronizer flop that goes metastable can add one edge.
+- The read slave answers only bursts whose address it has taken, and read requests ask for 1 to 512 beats as the interface specifies.
+- In the write arbiter each client's data beats carry the client number, so the beat on the channel names its burst.
+
+As a check of the harnesses, we applied two faults to copies of the tree (bypass data corrupted at level 1 in ``ctg_fifo_sync``, and the order queue of the write arbiter popped on every beat instead of the last), and the proofs failed on ``a_order_kept`` and ``a_w_in_aw_order``.
+
+What is not proved:
+
+- The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
+- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. The simulations check them with ``a_response_expected`` and the idle assertions of the cube checker.
+
+Coverage
+--------
+
+``make coverage`` builds the CI test set of both builds and every unit suite under ``dv/unit`` again with Verilator's line and user coverage, runs them, merges the counters and reports them per unit. ``dv/coverage/run.sh`` does this without touching the suites. It points ``VERILATOR`` at ``dv/coverage/verilator_cov.sh``, which adds ``--coverage-line --coverage-user`` and binds ``ctg_coverage_dump`` into the testbench top. The dump module writes the model's counters from a ``final`` block, one file per model and process, because the harnesses never write them. Every suite builds into its own folder under ``$(BUILD)/coverage``, so the coverage builds never share objects with the test builds.
+
+``dv/coverage/report.py`` reads the merged file written by ``verilator_coverage`` and sums each point over instances and builds. Only sources under ``rtl/`` count, and the checkers under ``rtl/sva`` are left out. Verilator 5.052 gives two kinds of point:
+
+- line points, one per block of statements,
+- branch points, one per arm of every ``if``, ``case`` and ``?:``.
+
+A unit is a folder under ``rtl``. Its line and branch figures are compared against 90 %, and the target fails when a unit is below it, when a cover point was never hit, or when a source has no point at all and no exclusion.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv`` with a file pattern, a line range, the kinds of point and a written reason. No coverage pragma is placed in the RTL.
+
+The cover points of :doc:`test_plan` are cover properties in the checkers, listed in ``dv/coverage/cover_points.tsv`` with the case they stand for. A point is met when its property fired at least once in any run.
