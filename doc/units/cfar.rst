@@ -110,23 +110,23 @@ Each step reads a column and tests the cell at the same bin, but the local maxim
 Line buffers
 ~~~~~~~~~~~~
 
-There are 33 row slots (2 x 16 + 1), each a ``ctg_ram_1r1w`` of 256 words of 24 bits with a registered output. Row r sits in slot (R - 1 - r + L + 1) mod 33, so the row under test is in slot p mod 33 and row i + k in slot (p - k) mod 33. With L = 16 the incoming row overwrites row i + 16 bin by bin in the same cycle that the column read takes the old word, which is what the RAM returns for a read and a write of one address. Rows outside the map are never used: the range arm drops a side that reaches past the map, and the local maximum leaves out rows i + 1 above R - 1 and i - 1 below 0.
+There are 33 row slots (2 x 16 + 1), each a ``ctg_ram_1r1w`` of 256 words of 24 bits with a registered output. Row r sits in slot (R - 1 - r + L + 1) mod 33, so the row under test is in slot p mod 33 and row i + k in slot (p - k) mod 33. The cell of a step is written into its slot one cycle after the step, from a registered copy of the write kept for each slot. With L = 16 the incoming row overwrites row i + 16, and the column read of the same step has by then taken the old word. The next read of that address is a row period later. Rows outside the map are never used: the range arm drops a side that reaches past the map, and the local maximum leaves out rows i + 1 above R - 1 and i - 1 below 0.
 
-Four rows are taken out of each column with 33-to-1 multiplexers: i + 1, i, i - 1 and i - 2. Row i - 1 also fills the Doppler buffer for the next period.
+The read address of every group of four slots is a registered copy of the step bin, loaded with the bin of the next step, so it equals the step bin in every cycle. Four rows are taken out of each column: i + 1, i, i - 1 and i - 2. Each is an AND-OR of the 33 words with a one-hot pick registered in stage 1, one flop per row and slot. Row i - 1 also fills the Doppler buffer for the next period.
 
 Range arm
 ~~~~~~~~~
 
-Every slot has a tap of weight, lead flag and lag flag, and every column word is multiplied by its slot's weight in one stage. Slots on the lead side and on the lag side feed two 33-input adder trees of six stages. The taps form a ring that moves one slot per row period with the row under test. The ring is loaded at each start through its shift path in 33 cycles, from table 3 and Gr and Tr, for offsets 1 to 16, -16 to -1 and 0, so the weights follow the table at the start of the frame. The edge rule, the >> 16 and the mode take one stage, the multiply by RANGE_SCALE the next, and the comparison with P x 256 the third.
+Every slot has a tap of weight, lead flag and lag flag, and every column word is multiplied by its slot's weight in one stage. Each slot has its own copies of the ring fill and move controls and of the column valid. Slots on the lead side and on the lag side feed two 33-input adder trees of six stages. Every add of a tree has its own copy of the valid, which loads its sum and the copy of the add it feeds. The taps form a ring that moves one slot per row period with the row under test. The ring is loaded at each start through its shift path in 33 cycles, from table 3 and Gr and Tr, for offsets 1 to 16, -16 to -1 and 0, so the weights follow the table at the start of the frame. The edge rule, the >> 16 and the mode take one stage, the multiply by RANGE_SCALE the next, and the comparison with P x 256 the third.
 
 Doppler arm
 ~~~~~~~~~~~
 
-The Doppler buffer holds the row under test and the next row, in four ``ctg_ram_1r1w`` copies of 512 words of 24 bits. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
+The Doppler buffer holds the row under test and the next row, in four ``ctg_ram_1r1w`` copies of 512 words of 24 bits. Each copy has its own write enable and address, registered from stage 2, so the write stays in stage 3. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
 
 In CA, GO and SO modes the two side sums run on. The sums of cell 0 are formed while the row enters the buffer in the period before, from the bins Gd + 1 to Gd + Td and Nc - Gd - Td to Nc - Gd - 1, and are loaded at step 0. Every later step adds the change of each side (one subtraction in the stage before and one addition in the loop).
 
-In OS mode the 2 Td cells of the arm are kept sorted in 32 places, with empty places marked by a top bit and sorted to the end. Each step removes the two leaving values and inserts the two entering ones in one cycle. The first copy of each leaving value is found from the thermometer of comparisons against the current window (an equal second value takes the place after the first), the kept values close up by zero, one or two places, and the entering values, ordered beforehand, are merged in by their own thermometers. The window of cell 0 is built by insertion while the row enters the buffer and is loaded at step 0. The estimate is place OS_RANK - 1 of the window.
+In OS mode the 2 Td cells of the arm are kept sorted in 32 places, with empty places marked by a top bit and sorted to the end. Each step removes the two leaving values and inserts the two entering ones in one cycle. The first copy of each leaving value is found from the thermometer of comparisons against the current window (an equal second value takes the place after the first), the kept values close up by zero, one or two places, and the entering values, ordered beforehand, are merged in by their own thermometers. The window of cell 0 is built by insertion while the row enters the buffer and is loaded at step 0. The estimate is place OS_RANK - 1 of the window, taken with a one-hot pick that is registered from OS_RANK and kept once per 8 output bits. The ordered pairs and the fill value are kept twice, and each copy feeds the comparisons and insertions of one half of the window.
 
 Local maximum and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -142,9 +142,9 @@ Pipeline
    * - Stage
      - Work
    * - 0
-     - step, line-buffer read and write
+     - step, line-buffer read
    * - 1
-     - tap ring moves at the first step of a period
+     - tap ring moves at the first step of a period, line-buffer write of the step's cell, row picks
    * - 2
      - column registered by the RAM wrapper, tap multiplies, Doppler addresses
    * - 3
@@ -167,6 +167,34 @@ Pipeline
      - list write
 
 ``cfar_seq_done`` rises 14 cycles after the final step. From the first cell to ``cfar_seq_done``, a map takes R Nc + (L + 1) Nc + 14 cycles when ctg_dfft sends one cell per cycle. The unit testbench measured 4,814 cycles for R = 64, Nc = 64 with L = 10, 33,486 cycles for R = 512, Nc = 64 with L = 10, and 266,510 cycles for R = 1,024, Nc = 256 with L = 16, each with the input taken at one cell per cycle without a stall.
+
+Timing
+------
+
+Synthesis of the unit alone (Yosys, ``synth -flatten`` with the ASAP7 macro models) was used to count the loads of every flop-driven net. Controls that drove many enables, selects or macro pins are kept as copies in their own ``(* keep *)`` flops, because Yosys merges equal flops otherwise. The copies are loaded one stage early, so every unit output keeps its cycle, and the unit suite measured the same cycle counts as before.
+
+.. list-table:: Flop-driven nets of ctg_cfar by load count
+   :header-rows: 1
+
+   * - Loads
+     - Before
+     - After
+   * - above 32
+     - 216
+     - 386
+   * - above 64
+     - 117
+     - 1
+   * - above 128
+     - 14
+     - 0
+   * - largest
+     - 1,516 (stage 2 valid)
+     - 77 (stage 2 valid)
+
+The count above 32 rose because each copy drives 25 to 50 loads.
+
+The 29 x 16 threshold multiply of each arm and the 24 x 16 tap multiplies stay in one stage. A registered multiply alone, mapped to ASAP7 RVT cells at the slow corner without wires, had its output settle 1.80 ns (29 x 16) and 1.63 ns (24 x 16) after the clock edge, against 1.48 ns for 16 x 16, which leaves about 0.8 ns of the 2.6 ns period. No placed timing of the unit has been run.
 
 List
 ----
