@@ -27,5 +27,7 @@ fi
 mkdir -p "$mdir"
 bind=$(cd "$mdir" && pwd)/ctg_coverage_bind.sv
 echo "bind $top ctg_coverage_dump u_coverage_dump ();" > "$bind"
-exec "$verilator" --coverage-line --coverage-user "$@" \
+# The counter set-up is one function of tens of thousands of lines in a top-level build, which
+# the compiler takes many minutes over unless it is split.
+exec "$verilator" --coverage-line --coverage-user --output-split-cfuncs 1000 "$@" \
   "$here/ctg_coverage_dump.sv" "$bind" "$here/ctg_coverage_dump.cpp"
