@@ -68,6 +68,16 @@ foreach {name selection} $groups {
   }
 }
 
+# Ports of a unit run carry the budgets of the SoC boundary, which at a unit boundary also
+# apply to the unit's neighbours, so the paths between registers are given apart.
+puts "== register to register"
+foreach clock $clocks {
+  set registers [all_registers -clock $clock]
+  foreach corner {WC BC} {
+    puts "internal $clock $corner [worst [list -from $registers -to $registers] $corner max]"
+  }
+}
+
 puts "== hold"
 foreach {name selection} $groups {
   foreach corner {WC BC} {
@@ -94,6 +104,12 @@ puts "== critical paths"
 foreach {name selection} $groups {
   puts "critical $name"
   report_checks {*}$selection -corner WC -path_delay max -group_path_count 1 \
+    -format full -fields {fanout cap slew} -digits 1
+}
+foreach clock $clocks {
+  set registers [all_registers -clock $clock]
+  puts "critical internal $clock"
+  report_checks -from $registers -to $registers -corner WC -path_delay max -group_path_count 1 \
     -format full -fields {fanout cap slew} -digits 1
 }
 

@@ -25,7 +25,7 @@ done
 # RUN
 echo "make target: synth ($(awk '/^synth_seconds/ {print $2}' "$sta/run_time.txt") s of synthesis)"
 echo "timing: OpenSTA on the synthesized netlist at WC and BC, ideal clocks, no wires, data pins"
-echo "not run: floorplan, placement, clock tree, routing, timing after layout"
+echo "not run here: floorplan, placement, clock tree, routing, timing after layout (make place takes one unit through placement)"
 
 # CELLS AND MACROS
 # A build keeps its units as modules, and the totals are then in the design hierarchy

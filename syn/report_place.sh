@@ -15,7 +15,8 @@ for file in "$timing" "$dir/run_time.txt" "$dir/synth_stat.txt"; do
   [ -s "$file" ] || fail "missing or empty $file"
 done
 [ $status -eq 0 ] || exit 1
-for section in design clocks setup hold "failing setup paths" "critical paths" end; do
+for section in design clocks setup "register to register" hold "failing setup paths" \
+  "critical paths" end; do
   grep -qx "== $section" "$timing" || fail "timing report has no section '$section'"
 done
 
@@ -55,6 +56,17 @@ for kind in setup hold; do
         *) echo "worst $kind slack $group $corner: $slack ps" ;;
       esac
     done
+  done
+done
+
+for clock in $clocks; do
+  for corner in WC BC; do
+    slack=$(awk -v clock=$clock -v corner=$corner '$1 == "internal" && $2 == clock && $3 == corner {print $4}' "$timing")
+    case $slack in
+      none) echo "worst setup slack between registers $clock $corner: no path" ;;
+      "") fail "no register to register slack for $clock at $corner" ;;
+      *) echo "worst setup slack between registers $clock $corner: $slack ps" ;;
+    esac
   done
 done
 

@@ -2,7 +2,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: syn/run.sh synth|timing|place BUILD_DIR" >&2
+  echo "usage: syn/run.sh synth|timing|place|place-timing BUILD_DIR" >&2
   exit 2
 }
 
@@ -249,6 +249,10 @@ run_place() {
   results=$(flow_var RESULTS_DIR)
   [ -f "$results/3_6_place_repair_timing.odb" ] || { echo "syn: no placed design" >&2; exit 1; }
   echo "place_seconds $(($(date +%s) - start))" > "$out/place/run_time.txt"
+  run_place_timing
+}
+
+run_place_timing() {
   if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/place_timing.tcl" RUN_LOG_NAME_STEM=place_timing \
     > "$out/place/timing.rpt" 2>&1; then
     tail -20 "$out/place/timing.rpt"
@@ -266,5 +270,6 @@ case $mode in
     ;;
   timing) run_timing ;;
   place) run_place ;;
+  place-timing) run_place_timing ;;
   *) usage ;;
 esac
