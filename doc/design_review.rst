@@ -19,7 +19,7 @@ First review
      - high
      - M = 1 and one detection in bin pair 0, which the Doppler FFT handles last. Its in-place write-back is still in flight when AOA starts, and AXI does not order the read after the write, so the angle is computed from range-domain data.
      - DOPPLER ends only when ctg_cube reports every write-back response returned. ctg_cube counts outstanding write bursts per client (:doc:`backend`).
-     - Per-client outstanding counts are built in ctg_cube. The back end is not built yet, and the top-level test with a long stall on the last write-back is in the test plan.
+     - ``backend_dr1_last_write_back_stall`` and ``angle_dr1_fetch_after_write_back``
    * - DR2
      - high
      - A generation is taken at frame 0 and ``adc_rst_n`` pulses mid-frame. The back end never takes its copy, the snapshot stays frozen and the next APPLY waits for ever. ABORT and a slave without sync do the same.
@@ -34,27 +34,27 @@ First review
      - high
      - A tone 6 dB below full scale at 1,024 points gives about 71 dB with one bit of scaling per stage, below the 72 dB target.
      - Data-dependent scaling chosen by a model sweep before the RTL (:doc:`fft`).
-     - ``make target3`` on the RTL core and ``make sweep`` on the model. The scheme reaches a median of 78.8 dB but a minimum of 71.2 dB at -6 dBFS, which is listed in the README's known issues.
+     - ``make target3`` on the range output with each bin's own exponent (minimum 81.9 dB over 1,200 tones) and ``make sweep`` on the model (minimum 81.3 dB over 4,200 tones). Aligning the output to one block exponent had set a floor of 71.2 dB, so the range datapath now rounds each bin once from its own exponent (:doc:`fft`).
    * - DR5
      - high
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors, 1,024 detections. A one-deep angle prefetch pays 150 ns per detection and misses the latency bound.
      - A fetch queue with up to 16 reads outstanding across detections.
-     - ctg_aoa is not built yet. The latency test at these sizes is in the test plan.
+     - ``angle_dr5_fetch_queue`` (164,992 cycles against a bound of 182,202)
    * - DR6
      - medium
      - S = 1, Nc = 256, R = 512. A corner-turn ring of one bin pair holds one segment and every pair waits for its fetch.
      - The ring is used whole as 3,072 / Nc segment slots with look-ahead across bin pairs.
-     - ctg_dfft is not built yet. The latency test at S = 1, Nc = 256 is in the test plan.
+     - ``backend_size_s1_nc256`` and the ctg_dfft unit suite (DOPPLER within 1.05 times its FFT cycles at S = 1, Nc = 256)
    * - DR7
      - high
      - Gr + Tr = 16 at default sizes. The next pair's FFT outputs land in the NCI rows while CFAR still drains them.
      - NCI rows are double-buffered.
-     - ctg_dfft and ctg_cfar are not built yet. The RD-map test at Nc = 256 with back-to-back pairs is in the test plan.
+     - ``backend_dr7_back_to_back_pairs``
    * - DR8
      - medium
      - Nc = 64, Hann Doppler window, a strong target. The Doppler peak clips in the record format and the angle moves.
      - A programmed Doppler-scale shift with saturation before recompression.
-     - ctg_dfft is not built yet. The strong-target test is in the test plan.
+     - ``backend_dr8_strong_target_hann``
    * - DR9
      - medium
      - FRAME_OVERRUN in every frame. A sticky level crossing cannot be cleared from the core, and an edge-detected one counts once.
@@ -92,9 +92,9 @@ Second review
      - high
      - The list header could leave before the last record's write response, so a record SLVERR arriving later was missing from a header marked good.
      - The header waits until the list client has no record write outstanding (:doc:`backend`).
-     - The detection-list writer is not built yet. The rule is in the specification and the case is in the test plan.
+     - ``backend_list_record_slverr``
    * - SR5
      - medium
      - The 3 x 3 local maximum had no rule for equal cells. Two saturated cells across the Doppler wrap either both vanish or are both reported.
      - Strictly greater than earlier neighbours in scan order, greater or equal to later ones (:doc:`backend`).
-     - ctg_cfar is not built yet. The rule is in the specification and the case is in the test plan.
+     - ``backend_doppler_wrap_and_edges`` and the ctg_cfar unit suite
