@@ -275,6 +275,11 @@ Storage
      - 8 x 256
      - ``ctg_fifo_sync``
 
+Synthesis
+---------
+
+We ran the unit alone through the project's ASAP7 synthesis and pre-placement timing (ideal clocks, no wires, slow corner, 2,604 ps). It took 52 minutes and gave 219,500 um\ :sup:`2` of cell area, with every RAM above 4,096 bits on macros. The 258 failing setup endpoints (worst slack -10.9 ns) all start at one flop of the vector index in the last MAC stage, whose net has a fanout of 130 into the power RAM's write masks and the peak registers, and reach their endpoint through two gates. No endpoint fails without a net of fanout over 32. Placement and its buffering were not run.
+
 Verification
 ------------
 
