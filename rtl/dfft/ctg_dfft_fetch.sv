@@ -32,6 +32,8 @@ module ctg_dfft_fetch
   localparam int unsigned OUTSTANDING_W = 10;
   localparam int unsigned CHUNK_W = LOG2_LOOPS_MAX - 5;
   localparam int unsigned CHUNK_BEATS_W = 7;  // 0 for the exponent beat, 1 to 64 for mantissas
+  localparam int unsigned NIBBLES = 2 * BEAT_W / 8;  // exponents in an exponent beat
+  localparam int unsigned NIBBLE_W = $clog2(NIBBLES);
 
   typedef logic [1:0][NUM_RX-1:0][HINT_LEN_W-1:0] hint_acc_t;
 
@@ -82,7 +84,7 @@ module ctg_dfft_fetch
   logic beat_first_r1;  // record 0 of the segment
   logic beat_segment_end_r1;
   logic [RING_ROW_W-1:0] beat_row_r1;
-  logic [4:0] beat_byte_r1;
+  logic [NIBBLES-1:0] beat_nibble_r1;  // one-hot exponent nibble of the beat
   logic [RING_SLOT_W-1:0] beat_hint_slot_r1;
   logic [BEAT_W-1:0] beat_data_r1;
 
@@ -279,7 +281,10 @@ module ctg_dfft_fetch
       beat_segment_end_r1 <= receive_segment_end;
       beat_row_r1         <= receive_row_base_q +
                              RING_ROW_W'(receive_record & LOG2_LOOPS_MAX'(half_rows - 1'b1));
-      beat_byte_r1 <= small_segment ? {receive_parity, receive_record[3:0]} : receive_record[4:0];
+      for (int n = 0; n < NIBBLES; n++) begin
+        beat_nibble_r1[n] <= NIBBLE_W'(n) == {small_segment ? {receive_parity, receive_record[3:0]}
+                                                 : receive_record[4:0], mantissa_beat[0]};
+      end
       beat_hint_slot_r1 <= receive_hint_slot_q;
       beat_data_r1 <= cube_dfft_rd_beat.data;
     end
@@ -292,10 +297,13 @@ module ctg_dfft_fetch
     end
   end
 
+  // The nibble of byte b and half h is picked one-hot, at place 2 b + h, so the byte and
+  // half flops do not drive the whole 64-way select.
   always_comb begin
-    logic [7:0] exponent_byte;
-    exponent_byte = exponent_bytes_q[8*beat_byte_r1+:8];
-    beat_exponent = beat_half_r1 ? exponent_byte[7:4] : exponent_byte[3:0];
+    beat_exponent = '0;
+    for (int n = 0; n < NIBBLES; n++) begin
+      beat_exponent = beat_exponent | (exponent_bytes_q[4*n+:4] & {4{beat_nibble_r1[n]}});
+    end
   end
 
   // RING WRITE
