@@ -413,7 +413,7 @@ The case of each row was found by running the row's mutant against every case of
 Formal proofs
 -------------
 
-SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every property is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too.
+SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
 ``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The whole target took 57 s on two cores (``taskset -c 0,1``), most of it in the bounded check of the asynchronous FIFO.
 
@@ -451,7 +451,7 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - ``ctg_cube_write_arb`` with three clients
      - write addresses in grant order, write data in address order and never interleaved, at most four granted bursts awaiting data, one client granted at a time, a grant only to an eligible client, ``w_ready`` only to the client whose burst is due
      - abc pdr, full proof
-     - ``ctg_cube_write_arb_checker`` (new)
+     - ``ctg_cube_write_arb_checker`` (new), bound in the full build
 
 Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding or a page-end burst, so the assumptions leave the interesting states reachable.
 

@@ -7,6 +7,8 @@ bind ctg_cube_write_arb ctg_cube_write_arb_checker #(
     .rst_n(rst_n),
     .grant(grant),
     .pick_index(pick_index),
+    .client_aw_valid(client_aw_valid),
+    .client_aw_allowed(client_aw_allowed),
     .client_aw_ready(client_aw_ready),
     .client_w_ready(client_w_ready),
     .aw_valid(aw_valid),

@@ -10,6 +10,8 @@ module ctg_cube_write_arb_checker
     input logic                rst_n,
     input logic                grant,
     input logic [CLIENT_W-1:0] pick_index,
+    input logic [ CLIENTS-1:0] client_aw_valid,
+    input logic [ CLIENTS-1:0] client_aw_allowed,
     input logic [ CLIENTS-1:0] client_aw_ready,
     input logic [ CLIENTS-1:0] client_w_ready,
     input logic                aw_valid,
@@ -74,6 +76,17 @@ module ctg_cube_write_arb_checker
   a_one_aw_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_aw_ready))
   else $error("two clients granted at once");
+
+  a_grant_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (client_aw_ready & ~(client_aw_valid & client_aw_allowed)) == '0)
+  else $error("address taken from a client that was not eligible");
+
+  a_w_ready_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    client_w_ready != '0 |-> w_ptr_q != grant_ptr_q
+        && client_w_ready == (CLIENTS'(1) << granted_q[w_ptr_q]))
+  else $error("data taken from a client whose burst is not due");
 
   /* verilator lint_on SYNCASYNCNET */
 
