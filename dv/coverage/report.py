@@ -28,8 +28,11 @@ def parse_points(path):
             source = fields.get("f", "")
             at = source.rfind("rtl/")
             source = source[at:] if at >= 0 else source
+            # Specializations of one module name their page by parameters, so the page is cut
+            # back to the module name.
+            module = fields.get("page", "").split("/")[-1].split("__")[0]
             key = (source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("t", ""),
-                   fields.get("o", ""), fields.get("page", ""))
+                   fields.get("o", ""), module)
             points[key] += int(match.group(2))
     return points
 
@@ -134,7 +137,7 @@ def main():
     user = collections.Counter()
     for (source, _, _, kind, comment, page), count in points.items():
         if kind == "user":
-            user[(page.split("/")[-1], comment)] += count
+            user[(page, comment)] += count
     unmet = []
     for name, module, label, case in cover_points:
         matches = [count for (page_module, comment), count in user.items()
