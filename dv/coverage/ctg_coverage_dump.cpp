@@ -14,5 +14,8 @@ extern "C" void ctg_coverage_write() {
   if (!folder || !*folder) return;
   const std::string name = std::string(folder) + "/run_" + std::to_string(getpid()) + "_" +
                            std::to_string(count++) + ".dat";
-  Verilated::threadContextp()->coveragep()->write(name);
+  // The calling model's own context, because a test may hold several models with a context each.
+  const VerilatedScope* scope = static_cast<const VerilatedScope*>(svGetScope());
+  VerilatedContext* context = scope ? scope->contextp() : Verilated::threadContextp();
+  context->coveragep()->write(name);
 }
