@@ -14,3 +14,4 @@ Cotinga-RSP
    verification_tests
    verification_fft
    test_plan
+   synthesis

@@ -46,14 +46,17 @@ echo "macros: $macros"
 echo "$totals" | awk '$NF ~ /^fake(ram|regfile)/ {printf "  %s x %s\n", $NF, $1}'
 
 # PER UNIT
-# Cells and area of each kept unit including everything below it, and its macros. The rest
-# is the top-level glue (reset synchronizers, crossings of the front end, port logic).
+# Cells and area of each kept unit including everything below it, and its macros. A unit is
+# flattened inside, so its own chip area line holds its whole area. The rest is the top-level
+# glue (reset synchronizers and port logic).
 if grep -q '^=== design hierarchy ===' "$stat"; then
   echo "per unit: instance, module, cells, area um^2, macros"
   awk '
     /^=== design hierarchy ===/ {hier = 1; block = 0; next}
     /^=== / {hier = 0; split($2, name, "$"); module = $2; next}
     !hier && $NF ~ /^fake(ram|regfile)/ {macros[module] += $1}
+    /^ *Chip area for module/ {exact[substr($5, 3, length($5) - 4)] = $NF}
+    /^ *Chip area for top module/ {top_area = $NF}
     hier && /\+----------Count/ {block++; next}
     hier && block == 1 && /^ *[0-9]+ +[0-9.eE+-]+ +[^ ]+$/ {
       order[++count] = $3; unit_cells[$3] = $1; unit_area[$3] = $2
@@ -64,11 +67,11 @@ if grep -q '^=== design hierarchy ===' "$stat"; then
         module = order[k]; split(module, part, "$")
         instance = part[2]; sub(/^[^.]*\./, "", instance)
         printf "  %-14s %-10s %10d %12.1f %6d\n", instance, part[1], unit_cells[module],
-          unit_area[module], macros[module]
-        rest_cells += unit_cells[module]; rest_area += unit_area[module]
+          exact[module], macros[module]
+        rest_cells += unit_cells[module]; rest_area += exact[module]
       }
       printf "  %-14s %-10s %10d %12.1f %6d\n", ".", "top level", unit_cells[top] - rest_cells,
-        unit_area[top] - rest_area, macros[top]
+        top_area - rest_area, macros[top]
     }' "$stat"
 fi
 
