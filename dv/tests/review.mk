@@ -1,6 +1,7 @@
 REVIEW_FULL_TESTS := \
 	review_br6_stall_each_chirp_overlap \
 	review_br6_stall_random_overlap \
+	review_br6_stall_each_chirp_overlap_s2_nc32 \
 	review_br1_last_write_back_queued \
 	review_br2_list_queued_last_record_slverr \
 	review_br3_release_during_doppler \
@@ -12,8 +13,10 @@ REVIEW_FULL_TESTS := \
 	review_br10_queued_frame_keeps_geometry \
 	review_br11_abort_after_header
 
-# Write stalls with DOPPLER overlapping acquisition over the default frame
+# Write stalls with DOPPLER overlapping acquisition at larger sizes
 REVIEW_LONG_TESTS := \
+	review_br6_stall_each_chirp_overlap_s4_nc32 \
+	review_br6_stall_each_chirp_overlap_s2_nc32_16gbs \
 	review_br6_stall_each_chirp_overlap_default \
 	review_br6_stall_random_overlap_default
 

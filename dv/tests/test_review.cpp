@@ -151,10 +151,28 @@ Expected finish_frames(Bench& bench, const Started& started) {
 // monitor cursor, list, and memory order
 // Waits for DETECTIONS of the frame or of a later one; true when LIST_FRAME
 // still names the frame
+std::string back_end_state(Device& device) {
+  namespace r = reg;
+  return format("STATUS 0x%x, BE_STATUS 0x%x, CUBE_STATUS 0x%x, LIST_FRAME %u, FRAME_NUMBER %u, FRAME_STATUS 0x%04x, "
+                "ERR_STATUS 0x%03x, IRQ_STATUS 0x%x; memory: %zu reads, %lld read beats, %lld reads and %lld writes "
+                "outstanding, %zu write bursts",
+                device.host.read(r::kStatus), device.host.read(r::kBeStatus), device.host.read(r::kCubeStatus),
+                device.host.read(r::kListFrame), device.host.read(r::kFrameNumber), device.host.read(r::kFrameStatus),
+                device.host.read(r::kErrStatus), device.host.read(r::kIrqStatus), device.memory.reads().size(),
+                (long long)device.memory.read_beats(), (long long)device.memory.outstanding_reads(),
+                (long long)device.memory.outstanding_writes(), device.memory.bursts().size());
+}
+
 bool wait_listed(Device& device, uint32_t frame, int64_t max_core_cycles) {
   Sim& sim = device.sim();
   const int64_t limit = sim.core_cycle() + max_core_cycles;
+  int64_t next_note = sim.core_cycle() + 2000000;
   for (;;) {
+    if (sim.core_cycle() >= next_note) {
+      sim.report().note(format("cycle %lld, waiting for frame %u: %s", (long long)sim.core_cycle(), frame,
+                               back_end_state(device).c_str()));
+      next_note += 2000000;
+    }
     if (device.host.read(reg::kIrqStatus) & reg::kIrqDetections) {
       const uint32_t listed = device.host.read(reg::kListFrame);
       if (listed == frame) {
@@ -165,9 +183,8 @@ bool wait_listed(Device& device, uint32_t frame, int64_t max_core_cycles) {
       device.host.write(reg::kIrqStatus, reg::kIrqDetections);
     }
     if (sim.core_cycle() >= limit)
-      throw Failure(format("no DETECTIONS for frame %u within %lld core cycles (BE_STATUS 0x%x, LIST_FRAME %u)", frame,
-                           (long long)max_core_cycles, device.host.read(reg::kBeStatus),
-                           device.host.read(reg::kListFrame)));
+      throw Failure(format("no DETECTIONS for frame %u within %lld core cycles (%s)", frame,
+                           (long long)max_core_cycles, back_end_state(device).c_str()));
     sim.run_core_cycles(512);
   }
 }
@@ -231,7 +248,8 @@ void check_errors(TestContext& ctx, Device& dut, bool overflow) {
 
 // Default-size chirps, 16 loops of one slot, two frames at the shortest
 // period, so frame 0's DOPPLER runs while frame 1 is acquired
-void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigned log2_chirps) {
+void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigned log2_chirps,
+                   double bandwidth = 8.0e9) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
@@ -245,6 +263,7 @@ void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigne
   config.range_shift = 9;
   config.frame_period = uint32_t(longest_frame(config) + 64);
   model::BackendConfig backend = backend_of(config);
+  dut.memory.set_bandwidth(bandwidth);
 
   Device* target = &dut;
   std::unique_ptr<ChirpStallPlan> plan;
@@ -260,7 +279,8 @@ void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigne
   clear_logs(dut);
   const FullRun run = full_frames(bench, config, random_scene(random, config, false), 2, 0, 0,
                                   [&](Device& device) { load_backend(device, backend); });
-  const int64_t wait_cycles = 4 * budget(config);
+  const int64_t wait_cycles = 4 * doppler_estimate(config) + 1000000;
+  sim.set_watchdog(std::max(sim.watchdog(), 3 * budget(config)));
   size_t cell = check_frame(ctx, dut, backend, run.expected, 0, 0, wait_cycles);
   cell = check_frame(ctx, dut, backend, run.expected, 1, cell, wait_cycles);
   compare_front_writes(ctx, dut, run.expected);
@@ -302,6 +322,14 @@ CTG_TEST(review_br6_stall_each_chirp_overlap) { overlap_stall(ctx, false, 1, 4);
 
 // The same with the stall at a random point of each chirp period
 CTG_TEST(review_br6_stall_random_overlap) { overlap_stall(ctx, true, 1, 4); }
+
+// Middle sizes, where frame 0's back end outlasts frame 1's acquisition
+CTG_TEST(review_br6_stall_each_chirp_overlap_s2_nc32) { overlap_stall(ctx, false, 2, 5); }
+CTG_TEST(review_br6_stall_each_chirp_overlap_s4_nc32) { overlap_stall(ctx, false, 4, 5); }
+
+// The S = 2 case with the memory at 16 GB/s, to tell a bandwidth limit from
+// an ordering fault
+CTG_TEST(review_br6_stall_each_chirp_overlap_s2_nc32_16gbs) { overlap_stall(ctx, false, 2, 5, 16.0e9); }
 
 // Both over the default frame
 CTG_TEST(review_br6_stall_each_chirp_overlap_default) { overlap_stall(ctx, false, 12, 6); }
