@@ -77,6 +77,7 @@ module ctg_dfft_feed
   logic [HINT_LEN_W-1:0] length_new;
   logic [HINT_LEN_W-1:0] length_held;
   logic valid_s3;
+  logic [1:0] decode_valid_s3;  // copies by sample
   logic first_s3;
   logic [1:0][MANT_W-1:0] in_phase_s3;
   logic [1:0][MANT_W-1:0] quadrature_s3;
@@ -300,6 +301,19 @@ module ctg_dfft_feed
     end
   end
 
+  // Each sample of the pair has its own copy of the valid for the decode stage, kept apart
+  // in synthesis.
+  for (genvar k = 0; k < 2; k++) begin : g_decode_valid
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        decode_valid_s3[k] <= 1'b0;
+      end else begin
+        decode_valid_s3[k] <= valid_f[1];
+      end
+    end
+  end
+
   for (genvar chunk = 0; chunk < HINT_WORD_W / 32; chunk++) begin : g_hint
     always_ff @(posedge clk) begin
       if (hint_load_f[chunk]) begin
@@ -329,14 +343,19 @@ module ctg_dfft_feed
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      for (int k = 0; k < 2; k++) begin
+  for (genvar k = 0; k < 2; k++) begin : g_decode
+    always_ff @(posedge clk) begin
+      if (decode_valid_s3[k]) begin
         logic [GEXP_W-1:0] shift;
         shift = (exponent_s3[k] > GEXP_W'(8)) ? GEXP_W'(8) : exponent_s3[k];
         sample_s4[k].re <= $signed(SAMPLE_W'($signed(in_phase_s3[k]))) <<< shift;
         sample_s4[k].im <= $signed(SAMPLE_W'($signed(quadrature_s3[k]))) <<< shift;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
       first_s4  <= first_s3;
       length_s4 <= length_s3;
     end
@@ -344,9 +363,9 @@ module ctg_dfft_feed
 
   // Window data arrives in the decode cycle. With the window off every weight is unity,
   // which passes the sample through the rounding exactly.
-  always_ff @(posedge clk) begin
-    if (valid_s3) begin
-      for (int k = 0; k < 2; k++) begin
+  for (genvar k = 0; k < 2; k++) begin : g_weight
+    always_ff @(posedge clk) begin
+      if (decode_valid_s3[k]) begin
         if (!window_en || ({1'b0, window_feed_data[k]} > WINDOW_UNITY)) begin
           weight_s4[k] <= WINDOW_UNITY;
         end else begin

@@ -68,8 +68,11 @@ module ctg_dfft_nci
   logic                                                              drain_bank;
   logic         [               1:0]                                 drain_valid_q;
   ctg_rd_cell_t [               1:0]                                 drain_cell_q;
-  logic         [               1:0][NCI_BUFFER_W-1:0]               drain_buffer_pipe_q;
-  logic         [               1:0]                                 drain_bank_q;
+  logic         [  NCI_BUFFER_W-1:0]                                 drain_buffer_pipe_q;
+  logic                                                              drain_bank_q;
+  logic         [   NCI_BUFFERS-1:0][             1:0]               drain_pick_q;  // [buffer][bank]
+  logic         [               1:0]                                 power_valid_n1;  // copies by bank
+  logic         [           NCI_W-1:0]                               drain_data;
   logic                                                              shift_valid_q;
   ctg_rd_cell_t                                                      shift_cell_q;
   logic         [         NCI_W-1:0]                                 shift_sum_q;
@@ -122,11 +125,25 @@ module ctg_dfft_nci
     end
   end
 
+  for (genvar bank = 0; bank < 2; bank++) begin : g_power
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        power_valid_n1[bank] <= 1'b0;
+      end else begin
+        power_valid_n1[bank] <= scale_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (power_valid_n1[bank]) begin
+        power_n2[bank] <= POWER_W'(square_n1[bank][0]) + POWER_W'(square_n1[bank][1]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_n1) begin
-      for (int k = 0; k < 2; k++) begin
-        power_n2[k] <= POWER_W'(square_n1[k][0]) + POWER_W'(square_n1[k][1]);
-      end
       tag_n2 <= tag_n1;
     end
   end
@@ -271,8 +288,27 @@ module ctg_dfft_nci
     drain_cell_q[0].row_last  <= (drain_loop_q == last_loop);
     drain_cell_q[0].map_last  <= (drain_pair_q == '0) && drain_pair_end;
     drain_cell_q[1]           <= drain_cell_q[0];
-    drain_buffer_pipe_q       <= {drain_buffer_pipe_q[0], drain_buffer_q};
-    drain_bank_q              <= {drain_bank_q[0], drain_bank};
+    drain_buffer_pipe_q       <= drain_buffer_q;
+    drain_bank_q              <= drain_bank;
+  end
+
+  // The buffer and bank of a drained word are picked one-hot, so each pick bit gates one word.
+  always_ff @(posedge clk) begin
+    for (int buffer = 0; buffer < NCI_BUFFERS; buffer++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        drain_pick_q[buffer][bank] <= (drain_buffer_pipe_q == NCI_BUFFER_W'(buffer))
+                                   && (drain_bank_q == 1'(bank));
+      end
+    end
+  end
+
+  always_comb begin
+    drain_data = '0;
+    for (int buffer = 0; buffer < NCI_BUFFERS; buffer++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        drain_data = drain_data | (buffer_data[buffer][bank] & {NCI_W{drain_pick_q[buffer][bank]}});
+      end
+    end
   end
 
   // P = min(A >> NCI_SHIFT, 2^24 - 1), shifted in one cycle and clamped in the next
@@ -288,7 +324,7 @@ module ctg_dfft_nci
 
   always_ff @(posedge clk) begin
     if (drain_valid_q[1]) begin
-      shift_sum_q  <= buffer_data[drain_buffer_pipe_q[1]][drain_bank_q[1]] >> nci_shift;
+      shift_sum_q  <= drain_data >> nci_shift;
       shift_cell_q <= drain_cell_q[1];
     end
   end

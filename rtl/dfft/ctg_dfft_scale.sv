@@ -144,12 +144,12 @@ module ctg_dfft_scale
     end
   end
 
+  // The input registers load in every cycle and are used only under valid_o1, so the
+  // core's output valid drives no enable here.
   always_ff @(posedge clk) begin
-    if (core_scale_valid) begin
-      word_o1     <= core_scale_data;
-      exponent_o1 <= core_scale_exponent;
-      tag_o1      <= tag;
-    end
+    word_o1     <= core_scale_data;
+    exponent_o1 <= core_scale_exponent;
+    tag_o1      <= tag;
   end
 
   // SHIFT
