@@ -53,7 +53,7 @@ make lint elab test mutants
 | `make mutants` | Applies each row of the mutant table `dv/mutants/table.tsv` to a copy of the tree and runs the one case or proof that the row names. |
 | `make synth` | ASAP7 synthesis and timing of the head build through the OpenROAD flow scripts. |
 
-On two cores `.ci/run` took 37 min of wall time and 29 min of CPU time, so two idle cores would need at least 15 min. It was timed on a clean clone of commit 5739552 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while other jobs kept the eight-core machine at a load average of about 30. Setup, lint, elab and test took 29 min (1,051 s of CPU time). The run stopped there on a link error of the CFAR unit suite at that commit, so `make mutants` was run next in the same clone under the same limits and took 8 min (679 s of CPU time).
+On two cores `.ci/run` passed in 21 min of wall time and 27 min of CPU time. It was timed on a clean clone of commit e65cff0 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while other jobs kept the eight-core machine at a load average of about 24. Setup and lint took 1 min, elab 1 min, test 12 min and mutants 8 min.
 
 ## Measured results
 
