@@ -343,7 +343,8 @@ void AxiMemory::rise() {
 
   // An error response and an error read beat wait for each other
   bool b_due = !b_valid_ && !responses_.empty() && responses_.front().ready_cycle <= cycle;
-  bool r_due = !r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && credit_ >= kBeatCost;
+  const int64_t write_reserve = write_first_ && top_->m_axi_wvalid && cycle >= stall_until_ ? kBeatCost : 0;
+  bool r_due = !r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && credit_ >= kBeatCost + write_reserve;
   if (meet_) {
     const bool b_error = b_due && responses_.front().response != 0;
     const bool r_error = r_due && read_error_ahead();

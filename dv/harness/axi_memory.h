@@ -79,6 +79,9 @@ class AxiMemory {
   using AddressHook = std::function<void(unsigned id, uint64_t address, int64_t cycle)>;
   void on_write_address(AddressHook hook) { address_hooks_.push_back(std::move(hook)); }
 
+  // Read beats leave one beat of bandwidth to a write beat on offer
+  void set_write_first(bool on) { write_first_ = on; }
+
   // Holds the next write error response and the next read error beat until
   // both are ready, then presents them in one cycle (once)
   void meet_error_responses() { meet_ = true; }
@@ -177,6 +180,7 @@ class AxiMemory {
   int64_t stalls_ = 0;
   std::vector<AddressHook> address_hooks_;
   bool meet_ = false;
+  bool write_first_ = false;
   int64_t met_cycle_ = -1;
   bool in_reset_ = true;
 

@@ -17,6 +17,7 @@ REVIEW_FULL_TESTS := \
 REVIEW_LONG_TESTS := \
 	review_br6_stall_each_chirp_overlap_s4_nc32 \
 	review_br6_stall_each_chirp_overlap_s2_nc32_16gbs \
+	review_br6_stall_each_chirp_overlap_s2_nc32_write_first \
 	review_br6_stall_each_chirp_overlap_default \
 	review_br6_stall_random_overlap_default
 

@@ -249,7 +249,7 @@ void check_errors(TestContext& ctx, Device& dut, bool overflow) {
 // Default-size chirps, 16 loops of one slot, two frames at the shortest
 // period, so frame 0's DOPPLER runs while frame 1 is acquired
 void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigned log2_chirps,
-                   double bandwidth = 8.0e9) {
+                   double bandwidth = 8.0e9, bool write_first = false) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
@@ -264,6 +264,7 @@ void overlap_stall(TestContext& ctx, bool random_points, unsigned slots, unsigne
   config.frame_period = uint32_t(longest_frame(config) + 64);
   model::BackendConfig backend = backend_of(config);
   dut.memory.set_bandwidth(bandwidth);
+  dut.memory.set_write_first(write_first);
 
   Device* target = &dut;
   std::unique_ptr<ChirpStallPlan> plan;
@@ -330,6 +331,9 @@ CTG_TEST(review_br6_stall_each_chirp_overlap_s4_nc32) { overlap_stall(ctx, false
 // The S = 2 case with the memory at 16 GB/s, to tell a bandwidth limit from
 // an ordering fault
 CTG_TEST(review_br6_stall_each_chirp_overlap_s2_nc32_16gbs) { overlap_stall(ctx, false, 2, 5, 16.0e9); }
+
+// The S = 2 case at 8 GB/s with write beats served before read beats
+CTG_TEST(review_br6_stall_each_chirp_overlap_s2_nc32_write_first) { overlap_stall(ctx, false, 2, 5, 8.0e9, true); }
 
 // Both over the default frame
 CTG_TEST(review_br6_stall_each_chirp_overlap_default) { overlap_stall(ctx, false, 12, 6); }
