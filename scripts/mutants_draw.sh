@@ -3,6 +3,7 @@
 # Usage: scripts/mutants_draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST [SEED]
 # TEST names one case as scripts/mutants_run.sh reads it (head:NAME, full:NAME, unit/SUITE:NAME or
 # formal:NAME). Each new row keeps it until a run of the row against its unit's cases names a better one.
+# MUTANT_FILES, when set, narrows the draw to those files of the unit (a glob under rtl/UNIT).
 set -euo pipefail
 unit=$1
 control_count=$2
@@ -18,7 +19,9 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # A line is a candidate when it is logic (an assignment or a condition) that one operator of the list can change.
-grep -nE '(<=|=|if \(|\? )' rtl/"$unit"/*.sv \
+files=${MUTANT_FILES:-rtl/$unit/*.sv}
+# shellcheck disable=SC2086
+grep -HnE '(<=|=|if \(|\? )' $files \
   | grep -vE ':\s*//|\bfor \(|^\S+:[0-9]+:\s*(localparam|parameter|typedef|input|output|import|module|package|logic|bit|int)\b' \
   | grep -E '(==|!=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]|\+|-|&|\||~|1'"'"'b[01])' > "$work/candidates" || true
 
@@ -39,7 +42,9 @@ pick() {
 { pick control "$control_count"; pick data "$data_count"; } > "$work/drawn"
 
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\n' > "$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+# Numbers follow the highest id, because rows that left the table keep their numbers.
+last=$(tail -n +2 "$table" | cut -f1 | sed 's/^M0*//' | sort -n | tail -1)
+next=$((${last:-0} + 1))
 while IFS=$'\t' read -r class rest; do
   file=${rest%%:*}
   rest=${rest#*:}
