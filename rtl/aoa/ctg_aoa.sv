@@ -76,6 +76,8 @@ module ctg_aoa
   logic [BANK_W-1:0] beam_correct_bank;
   logic beam_peak_valid;
   ctg_aoa_beam_t beam_peak;
+  logic [1:0] beam_power_wr_en;
+  logic [1:0][VECTOR_W-1:0] beam_power_wr_vector;
   logic peak_result_valid;
   logic [LIST_INDEX_W-1:0] peak_result_index;
   ctg_angle_t peak_result_angle;
@@ -257,22 +259,26 @@ module ctg_aoa
       .beam_correct_bank   (beam_correct_bank),
       .beam_peak_valid     (beam_peak_valid),
       .beam_peak           (beam_peak),
+      .beam_power_wr_en    (beam_power_wr_en),
+      .beam_power_wr_vector(beam_power_wr_vector),
       .beam_idle           (beam_idle)
   );
 
   // PEAK AND NEIGHBOURS
   ctg_aoa_peak u_peak (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .stop             (stop),
-      .az_count         (aoa_cfg.az_count),
-      .el_count         (aoa_cfg.el_count),
-      .beam_peak_valid  (beam_peak_valid),
-      .beam_peak        (beam_peak),
-      .peak_result_valid(peak_result_valid),
-      .peak_result_index(peak_result_index),
-      .peak_result_angle(peak_result_angle),
-      .peak_idle        (peak_idle)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .stop                (stop),
+      .az_count            (aoa_cfg.az_count),
+      .el_count            (aoa_cfg.el_count),
+      .beam_peak_valid     (beam_peak_valid),
+      .beam_peak           (beam_peak),
+      .beam_power_wr_en    (beam_power_wr_en),
+      .beam_power_wr_vector(beam_power_wr_vector),
+      .peak_result_valid   (peak_result_valid),
+      .peak_result_index   (peak_result_index),
+      .peak_result_angle   (peak_result_angle),
+      .peak_idle           (peak_idle)
   );
 
   // ANGLE FIELDS BY LIST POSITION

@@ -32,8 +32,10 @@ module ctg_aoa_beam
     output logic [           BANK_W-1:0] beam_correct_bank,
 
     // BEAM POWERS
-    output logic          beam_peak_valid,
-    output ctg_aoa_beam_t beam_peak,
+    output logic                         beam_peak_valid,
+    output ctg_aoa_beam_t                beam_peak,
+    output logic [1:0]                   beam_power_wr_en,
+    output logic [1:0][VECTOR_W-1:0]     beam_power_wr_vector,
     output logic          beam_idle
 );
 
@@ -283,23 +285,138 @@ module ctg_aoa_beam
     assign steer_row[l] = steer_rdata[l];
   end
 
+  // STAGE VALID COPIES
+  // Every word of the MAC datapath loads on its own registered copy of the stage valid,
+  // because one valid per stage would enable up to 4,096 flops. The copies form a tree that
+  // follows the data: a group copy per eight lanes, a copy per product word, one per Re and
+  // Im part of each adder node, and one per part behind the tree. Each copy sits in its own
+  // kept block, since synthesis merges equal flops otherwise.
+  localparam int unsigned LANE_GROUPS = 4;
+  localparam int unsigned PRODUCT_WORDS = 4;  // ii, qq, iq, qi
+  localparam int unsigned PARTS = 2;  // Re and Im
+  localparam int unsigned FINISH_STAGES = STAGES - ACC_STAGE - 1;  // round to power
+
+  logic [LANE_GROUPS-1:0] group_load;
+  logic [LANES-1:0][PRODUCT_WORDS-1:0] product_load;
+  logic [TREE_LEVELS:0][LANES-1:0][PARTS-1:0] tree_load;
+  logic [PARTS-1:0] acc_load;
+  logic [PARTS-1:0] acc_first;
+  logic [PARTS-1:0][FINISH_STAGES-1:0] finish_load;
+
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_group_load
+    logic load_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_q <= 1'b0;
+      end else begin
+        load_q <= issue && !stop;
+      end
+    end
+
+    assign group_load[g] = load_q;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_product_load
+    for (genvar w = 0; w < PRODUCT_WORDS; w++) begin : g_word
+      logic load_q;
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          load_q <= 1'b0;
+        end else begin
+          load_q <= group_load[l/(LANES/LANE_GROUPS)] && !stop;
+        end
+      end
+
+      assign product_load[l][w] = load_q;
+    end
+  end
+
+  for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_tree_load
+    for (genvar n = 0; n < LANES; n++) begin : g_node
+      if (n < (LANES >> level)) begin : g_used
+        for (genvar h = 0; h < PARTS; h++) begin : g_part
+          logic source;
+          logic load_q;
+
+          if (level == 0) begin : g_lane
+            assign source = product_load[n][h];
+          end else begin : g_child
+            assign source = tree_load[level-1][2*n][h];
+          end
+
+          (* keep *)
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              load_q <= 1'b0;
+            end else begin
+              load_q <= source && !stop;
+            end
+          end
+
+          assign tree_load[level][n][h] = load_q;
+        end
+      end else begin : g_unused
+        assign tree_load[level][n] = '0;
+      end
+    end
+  end
+
+  for (genvar h = 0; h < PARTS; h++) begin : g_finish_load
+    logic acc_load_q;
+    logic acc_first_q;
+    logic [FINISH_STAGES-1:0] finish_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_load_q  <= 1'b0;
+        acc_first_q <= 1'b0;
+        finish_q    <= '0;
+      end else if (stop) begin
+        acc_load_q  <= 1'b0;
+        acc_first_q <= 1'b0;
+        finish_q    <= '0;
+      end else begin
+        acc_load_q  <= tree_load[TREE_LEVELS][0][h];
+        acc_first_q <= meta_q[ACC_STAGE-1].row_first;
+        finish_q    <= {finish_q[FINISH_STAGES-2:0], acc_load_q && meta_q[ACC_STAGE].row_last};
+      end
+    end
+
+    assign acc_load[h]    = acc_load_q;
+    assign acc_first[h]   = acc_first_q;
+    assign finish_load[h] = finish_q;
+  end
+
   // PRODUCTS
-  always_ff @(posedge clk) begin
-    if (meta_q[READ_STAGES].valid) begin
-      for (int l = 0; l < LANES; l++) begin
+  for (genvar l = 0; l < LANES; l++) begin : g_product
+    always_ff @(posedge clk) begin
+      if (product_load[l][0]) begin
         product_ii_q[l] <= steer_row[l].i * z_row[l].i;
+      end
+      if (product_load[l][1]) begin
         product_qq_q[l] <= steer_row[l].q * z_row[l].q;
+      end
+      if (product_load[l][2]) begin
         product_iq_q[l] <= steer_row[l].i * z_row[l].q;
+      end
+      if (product_load[l][3]) begin
         product_qi_q[l] <= steer_row[l].q * z_row[l].i;
       end
     end
   end
 
   // LANE SUMS
-  always_ff @(posedge clk) begin
-    if (meta_q[READ_STAGES+1].valid) begin
-      for (int l = 0; l < LANES; l++) begin
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_sum
+    always_ff @(posedge clk) begin
+      if (tree_load[0][l][0]) begin
         tree_i_q[0][l] <= TREE_W'(product_ii_q[l]) - TREE_W'(product_qq_q[l]);
+      end
+      if (tree_load[0][l][1]) begin
         tree_q_q[0][l] <= TREE_W'(product_iq_q[l]) + TREE_W'(product_qi_q[l]);
       end
     end
@@ -307,11 +424,13 @@ module ctg_aoa_beam
 
   // ADDER TREE
   for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_tree
-    always_ff @(posedge clk) begin
-      if (meta_q[READ_STAGES+1+level].valid) begin
-        for (int l = 0; l < (LANES >> level); l++) begin
-          tree_i_q[level][l] <= tree_i_q[level-1][2*l] + tree_i_q[level-1][2*l+1];
-          tree_q_q[level][l] <= tree_q_q[level-1][2*l] + tree_q_q[level-1][2*l+1];
+    for (genvar n = 0; n < (LANES >> level); n++) begin : g_node
+      always_ff @(posedge clk) begin
+        if (tree_load[level][n][0]) begin
+          tree_i_q[level][n] <= tree_i_q[level-1][2*n] + tree_i_q[level-1][2*n+1];
+        end
+        if (tree_load[level][n][1]) begin
+          tree_q_q[level][n] <= tree_q_q[level-1][2*n] + tree_q_q[level-1][2*n+1];
         end
       end
     end
@@ -319,26 +438,34 @@ module ctg_aoa_beam
 
   // ACCUMULATE OVER THE ROWS OF A VECTOR
   always_ff @(posedge clk) begin
-    if (meta_q[ACC_STAGE].valid) begin
-      acc_i_q <= (meta_q[ACC_STAGE].row_first ? '0 : acc_i_q) + ACC_W'(tree_i_q[TREE_LEVELS][0]);
-      acc_q_q <= (meta_q[ACC_STAGE].row_first ? '0 : acc_q_q) + ACC_W'(tree_q_q[TREE_LEVELS][0]);
+    if (acc_load[0]) begin
+      acc_i_q <= (acc_first[0] ? '0 : acc_i_q) + ACC_W'(tree_i_q[TREE_LEVELS][0]);
+    end
+    if (acc_load[1]) begin
+      acc_q_q <= (acc_first[1] ? '0 : acc_q_q) + ACC_W'(tree_q_q[TREE_LEVELS][0]);
     end
   end
 
   // ROUND, SHIFT AND SATURATE
   // rnd(y, BEAM_SHIFT) with nothing added for a shift of 0.
+  logic [ROUND_W-1:0] half;
+
+  assign half = (beam_shift == '0) ? '0 : ROUND_W'(1) << (beam_shift - 1'b1);
+
   always_ff @(posedge clk) begin
-    if (meta_q[ACC_STAGE+1].valid && meta_q[ACC_STAGE+1].row_last) begin
-      logic [ROUND_W-1:0] half;
-      half = (beam_shift == '0) ? '0 : ROUND_W'(1) << (beam_shift - 1'b1);
+    if (finish_load[0][0]) begin
       round_i_q <= ROUND_W'(acc_i_q) + $signed(half);
+    end
+    if (finish_load[1][0]) begin
       round_q_q <= ROUND_W'(acc_q_q) + $signed(half);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (meta_q[ACC_STAGE+2].valid && meta_q[ACC_STAGE+2].row_last) begin
+    if (finish_load[0][1]) begin
       shift_i_q <= round_i_q >>> beam_shift;
+    end
+    if (finish_load[1][1]) begin
       shift_q_q <= round_q_q >>> beam_shift;
     end
   end
@@ -350,24 +477,55 @@ module ctg_aoa_beam
   endfunction
 
   always_ff @(posedge clk) begin
-    if (meta_q[ACC_STAGE+3].valid && meta_q[ACC_STAGE+3].row_last) begin
+    if (finish_load[0][2]) begin
       u_i_q <= saturate(shift_i_q);
+    end
+    if (finish_load[1][2]) begin
       u_q_q <= saturate(shift_q_q);
     end
   end
 
   // POWER
   always_ff @(posedge clk) begin
-    if (meta_q[ACC_STAGE+4].valid && meta_q[ACC_STAGE+4].row_last) begin
+    if (finish_load[0][3]) begin
       square_i_q <= $unsigned(POWER_W'(u_i_q) * POWER_W'(u_i_q));
+    end
+    if (finish_load[1][3]) begin
       square_q_q <= $unsigned(POWER_W'(u_q_q) * POWER_W'(u_q_q));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (meta_q[ACC_STAGE+5].valid && meta_q[ACC_STAGE+5].row_last) begin
+    if (finish_load[0][4]) begin
       power_q <= square_i_q + square_q_q;
     end
+  end
+
+  // POWER RAM WRITES
+  // The power RAM is split by power bank, and each bank has its own registered copy of the
+  // write, equal to the last meta stage. The vector's low bit picks the word of a folded
+  // macro row, and one copy for the whole RAM drove 130 mask pins.
+  for (genvar b = 0; b < 2; b++) begin : g_power_write
+    logic                wr_en_q;
+    logic [VECTOR_W-1:0] wr_vector_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_en_q     <= 1'b0;
+        wr_vector_q <= '0;
+      end else if (stop) begin
+        wr_en_q     <= 1'b0;
+        wr_vector_q <= '0;
+      end else begin
+        wr_en_q     <= meta_q[STAGES-1].valid && meta_q[STAGES-1].row_last
+            && meta_q[STAGES-1].bank == 1'(b);
+        wr_vector_q <= meta_q[STAGES-1].vector;
+      end
+    end
+
+    assign beam_power_wr_en[b]     = wr_en_q;
+    assign beam_power_wr_vector[b] = wr_vector_q;
   end
 
   assign beam_peak_valid = meta_q[STAGES].valid && meta_q[STAGES].row_last;

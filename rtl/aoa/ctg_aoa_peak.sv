@@ -9,8 +9,10 @@ module ctg_aoa_peak
     input logic [GRID_W-1:0] az_count,
     input logic [GRID_W-1:0] el_count,
 
-    input logic          beam_peak_valid,
-    input ctg_aoa_beam_t beam_peak,
+    input logic                     beam_peak_valid,
+    input ctg_aoa_beam_t            beam_peak,
+    input logic [1:0]               beam_power_wr_en,
+    input logic [1:0][VECTOR_W-1:0] beam_power_wr_vector,
 
     output logic                    peak_result_valid,
     output logic [LIST_INDEX_W-1:0] peak_result_index,
@@ -18,7 +20,6 @@ module ctg_aoa_peak
     output logic                    peak_idle
 );
 
-  localparam int unsigned POWER_ADDR_W = VECTOR_W + 1;
   localparam int unsigned READ_LATENCY = 2;
 
   typedef struct packed {
@@ -44,7 +45,8 @@ module ctg_aoa_peak
   logic [3:0] on_grid;
   logic [3:0] on_grid_q;
   logic read_en;
-  logic [POWER_ADDR_W-1:0] read_addr;
+  logic [1:0][POWER_W-1:0] bank_rdata;
+  logic [READ_LATENCY-1:0] read_bank_q;
   logic [VECTOR_W-1:0] neighbour;
   logic [READ_LATENCY-1:0] read_pipe_q;
   logic [READ_LATENCY-1:0][1:0] read_step_q;
@@ -74,20 +76,29 @@ module ctg_aoa_peak
 
   // POWERS
   // Bank b holds the powers of every other detection, so one detection's neighbours are
-  // read while the next writes the other bank.
-  ctg_ram_1r1w #(
-      .WIDTH(POWER_W),
-      .DEPTH(2 * VECTORS_MAX),
-      .READ_LATENCY(READ_LATENCY)
-  ) u_powers (
-      .clk    (clk),
-      .wr_en  (beam_peak_valid),
-      .wr_addr({beam_peak.bank, beam_peak.vector}),
-      .wr_data(beam_peak.power),
-      .rd_en  (read_en),
-      .rd_addr(read_addr),
-      .rd_data(power_rdata)
-  );
+  // read while the next writes the other bank. Each bank is its own RAM with its own copy
+  // of the write from the beamformer.
+  for (genvar b = 0; b < 2; b++) begin : g_power_bank
+    ctg_ram_1r1w #(
+        .WIDTH(POWER_W),
+        .DEPTH(VECTORS_MAX),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_powers (
+        .clk    (clk),
+        .wr_en  (beam_power_wr_en[b]),
+        .wr_addr(beam_power_wr_vector[b]),
+        .wr_data(beam_peak.power),
+        .rd_en  (read_en && held_q.bank == 1'(b)),
+        .rd_addr(neighbour),
+        .rd_data(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    read_bank_q <= {read_bank_q[READ_LATENCY-2:0], held_q.bank};
+  end
+
+  assign power_rdata = bank_rdata[read_bank_q[READ_LATENCY-1]];
 
   // NEIGHBOUR READS
   // Steps 0 to 3 read az - 1, az + 1, el - 1 and el + 1 of the peak in consecutive cycles.
@@ -132,8 +143,7 @@ module ctg_aoa_peak
     endcase
   end
 
-  assign read_en   = reading_q;
-  assign read_addr = {held_q.bank, neighbour};
+  assign read_en = reading_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
