@@ -315,6 +315,8 @@ module ctg_cfar
       .neighbour_step  (step_q[STAGE_NEIGHBOURS]),
       .next_row_power  (column.down),
       .engine_step     (step_q[STAGE_DOPPLER_ENGINE]),
+      .early_step      (step_q[STAGE_DOPPLER_ENGINE-1]),
+      .early_valid     (step_q[STAGE_DOPPLER_ENGINE-1].valid && !seq_be_abort),
       .test_power      (power_q[STAGE_DOPPLER_PASS-1]),
       .doppler_estimate(doppler_estimate),
       .doppler_pass    (doppler_pass)

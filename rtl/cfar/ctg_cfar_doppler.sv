@@ -11,6 +11,8 @@ module ctg_cfar_doppler
     input  ctg_cfar_step_t                    neighbour_step,  // stage 3
     input  logic            [     RD_W-1:0]   next_row_power,  // stage 3, row i - 1 at bin c
     input  ctg_cfar_step_t                    engine_step,     // stage 6
+    input  ctg_cfar_step_t                    early_step,      // stage 5
+    input  logic                              early_valid,     // stage 5, dropped by an abort
     input  logic            [     RD_W-1:0]   test_power,      // stage 9
     output logic            [CFAR_EST_W-1:0]  doppler_estimate,  // stage 8
     output logic                              doppler_pass       // stage 10
@@ -232,19 +234,20 @@ module ctg_cfar_doppler
   // ORDERED WINDOW
   assign os_mode = frame.doppler_mode == DOPPLER_ARM_OS;
 
+  // The sorter registers its controls once per place, so they are formed from stage 5.
   ctg_cfar_sorter #(
       .COPIES(SORT_COPIES)
   ) u_sorter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .load       (os_mode && engine_load),
-      .update     (os_mode && engine_update),
+      .load_next  (os_mode && early_valid && early_step.bin_first),
+      .update_next(os_mode && early_valid && !early_step.bin_first),
       .remove_low (remove_low_q),
       .remove_high(remove_high_q),
       .insert_low (insert_low_q),
       .insert_high(insert_high_q),
-      .build      (os_mode && engine_step.valid && !engine_step.bin_first
-                   && (fill_lead_q[FILL_DELAY-1] || fill_lag_q[FILL_DELAY-1])),
+      .build_next (os_mode && early_valid && !early_step.bin_first
+                   && (fill_lead_q[FILL_DELAY-2] || fill_lag_q[FILL_DELAY-2])),
       .build_value(build_power_q),
       .rank_index (frame.os_index),
       .rank_value (rank_value)
@@ -308,10 +311,12 @@ module ctg_cfar_doppler
   logic unused_column_step;
   logic unused_neighbour_step;
   logic unused_engine_step;
+  logic unused_early_step;
 
   assign unused_frame = ^frame;
   assign unused_column_step = ^column_step;
   assign unused_neighbour_step = ^neighbour_step;
   assign unused_engine_step = ^engine_step;
+  assign unused_early_step = ^early_step;
 
 endmodule

@@ -7,13 +7,13 @@ module ctg_cfar_sorter
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  logic                                  load,         // window from the next-row window, which empties
-    input  logic                                  update,
+    input  logic                                  load_next,    // load a cycle on: window from the next-row window, which empties
+    input  logic                                  update_next,  // update a cycle on
     input  logic            [COPIES-1:0][RD_W-1:0] remove_low,   // remove_low <= remove_high
     input  logic            [COPIES-1:0][RD_W-1:0] remove_high,
     input  logic            [COPIES-1:0][RD_W-1:0] insert_low,   // insert_low <= insert_high
     input  logic            [COPIES-1:0][RD_W-1:0] insert_high,
-    input  logic                                  build,        // add a cell to the next-row window
+    input  logic                                  build_next,   // add a cell to the next-row window a cycle on
     input  logic            [COPIES-1:0][RD_W-1:0] build_value,
     input  logic            [OS_INDEX_W-1:0]      rank_index,   // held through the frame
     output logic            [    RD_W-1:0]        rank_value    // one cycle after the update
@@ -30,6 +30,10 @@ module ctg_cfar_sorter
   value_t [OS_CELLS-1:0]     next_q;
   value_t [OS_CELLS+PAD-1:0] current;
   value_t [OS_CELLS-1:0]     updated;
+  logic   [OS_CELLS-1:0]     window_load_q;  // copies by place
+  logic   [OS_CELLS-1:0]     window_update_q;
+  logic   [OS_CELLS-1:0]     next_load_q;
+  logic   [OS_CELLS-1:0]     next_build_q;
   value_t [OS_CELLS-1:0]     built;
   value_t [COPIES-1:0]       remove_1;
   value_t [COPIES-1:0]       remove_2;
@@ -154,23 +158,49 @@ module ctg_cfar_sorter
   end
 
   // WINDOWS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_q <= {OS_CELLS{OS_EMPTY}};
-    end else if (load) begin
-      window_q <= next_q;
-    end else if (update) begin
-      window_q <= updated;
+  // Every place has its own registered copies of the load, update and build controls,
+  // kept apart in synthesis, so no control drives the enables of all 64 places.
+  for (genvar k = 0; k < OS_CELLS; k++) begin : g_place
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_load_q[k]   <= 1'b0;
+        window_update_q[k] <= 1'b0;
+      end else begin
+        window_load_q[k]   <= load_next;
+        window_update_q[k] <= update_next;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_q <= {OS_CELLS{OS_EMPTY}};
-    end else if (load) begin
-      next_q <= {OS_CELLS{OS_EMPTY}};
-    end else if (build) begin
-      next_q <= built;
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_load_q[k]  <= 1'b0;
+        next_build_q[k] <= 1'b0;
+      end else begin
+        next_load_q[k]  <= load_next;
+        next_build_q[k] <= build_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_q[k] <= OS_EMPTY;
+      end else if (window_load_q[k]) begin
+        window_q[k] <= next_q[k];
+      end else if (window_update_q[k]) begin
+        window_q[k] <= updated[k];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_q[k] <= OS_EMPTY;
+      end else if (next_load_q[k]) begin
+        next_q[k] <= OS_EMPTY;
+      end else if (next_build_q[k]) begin
+        next_q[k] <= built[k];
+      end
     end
   end
 
