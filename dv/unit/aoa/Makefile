@@ -41,7 +41,7 @@ TESTS := \
 	fetch_bound:+test=fetch_bound+seed=14 \
 	mac_bound:+test=mac_bound+seed=15
 
-.PHONY: test build lint elab clean run-set
+.PHONY: test build lint elab clean run-set mutant-case
 
 test: build
 	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
@@ -89,3 +89,11 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# One case for a mutant row: make mutant-case CASE=NAME
+SELECTED = $(filter $(CASE):%,$(TESTS))
+
+mutant-case:
+	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL aoa_$(CASE): no such case"; exit 2; }
+	@$(MAKE) --no-print-directory build || { echo "FAIL aoa_$(CASE): run was not built"; exit 2; }
+	@$(MAKE) --no-print-directory run-set SET="$(SELECTED)"

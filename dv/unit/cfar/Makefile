@@ -56,7 +56,7 @@ TESTS := \
 LONG_TESTS := \
 	throughput_long:+test=throughput_long+seed=31
 
-.PHONY: test long seeds build lint elab clean mutant-test
+.PHONY: test long seeds build lint elab clean mutant-test mutant-case run-set
 
 test: build
 	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
@@ -131,3 +131,11 @@ clean:
 
 # The mutant runs use the whole unit set
 mutant-test: test
+
+# One case for a mutant row: make mutant-case CASE=NAME
+SELECTED = $(filter $(CASE):%,$(TESTS))
+
+mutant-case:
+	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL cfar_$(CASE): no such case"; exit 2; }
+	@$(MAKE) --no-print-directory build || { echo "FAIL cfar_$(CASE): run was not built"; exit 2; }
+	@$(MAKE) --no-print-directory run-set SET="$(SELECTED)"

@@ -38,7 +38,7 @@ TESTS := \
 	budget:+test=budget+seed=7 \
 	budget_default:+test=budget_default+seed=8
 
-.PHONY: mutant-test test build lint elab clean
+.PHONY: mutant-test mutant-case test build lint elab clean
 
 define run_suite
 	@passed=0; failed=0; \
@@ -84,6 +84,14 @@ clean:
 
 # The mutant runs use the whole unit set
 mutant-test: test
+
+# One case for a mutant row: make mutant-case CASE=NAME
+SELECTED = $(filter $(CASE):%,$(TESTS))
+
+mutant-case:
+	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL dfft_$(CASE): no such case"; exit 2; }
+	@$(MAKE) --no-print-directory build || { echo "FAIL dfft_$(CASE): run was not built"; exit 2; }
+	$(call run_suite,$(SELECTED))
 
 # Yosys elaboration of the unit alone, with the checks of the project's elab target
 elab:
