@@ -49,7 +49,6 @@ module ctg_aoa
   // Phase control
   logic running_q;
   logic halted_q;
-  logic angles_q;
   logic done_q;
   logic idle_q;
   logic stop;
@@ -129,7 +128,6 @@ module ctg_aoa
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
-      angles_q  <= 1'b0;
       done_q    <= 1'b0;
       idle_q    <= 1'b0;
       count_q   <= '0;
@@ -139,7 +137,6 @@ module ctg_aoa
       idle_q <= !running_q && !seq_aoa_start && units_idle;
       if (seq_aoa_start) begin
         running_q <= begin_work;
-        angles_q  <= aoa_cfg.enable;
         done_q    <= !begin_work;
         count_q   <= cfar_out_count;
         results_q <= '0;
@@ -305,9 +302,36 @@ module ctg_aoa
   end
 
   // A frame without angles reads zero, whatever an earlier frame left in the RAM.
-  always_ff @(posedge clk) begin
-    if (out_read_q[0]) begin
-      angle_q <= angles_q ? result_rdata : '0;
+  // Every 32-bit chunk of the fields has its own kept copy of the read and of the frame's
+  // ENABLE, because one copy of each would drive all 176 bits.
+  localparam int unsigned ANGLE_W = $bits(ctg_angle_t);
+  localparam int unsigned CHUNK_W = 32;
+  localparam int unsigned CHUNKS = (ANGLE_W + CHUNK_W - 1) / CHUNK_W;
+
+  for (genvar c = 0; c < CHUNKS; c++) begin : g_angle_chunk
+    localparam int unsigned LOW = c * CHUNK_W;
+    localparam int unsigned BITS = (ANGLE_W - LOW < CHUNK_W) ? ANGLE_W - LOW : CHUNK_W;
+
+    logic read_q;
+    logic angles_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q        <= 1'b0;
+        angles_copy_q <= 1'b0;
+      end else begin
+        read_q <= out_aoa_rd_valid;
+        if (seq_aoa_start) begin
+          angles_copy_q <= aoa_cfg.enable;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        angle_q[LOW+:BITS] <= angles_copy_q ? result_rdata[LOW+:BITS] : '0;
+      end
     end
   end
 

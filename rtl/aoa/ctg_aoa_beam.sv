@@ -112,7 +112,7 @@ module ctg_aoa_beam
   logic [STEER_ROW_W-1:0] table_row;
   logic [LANE_W-1:0] table_lane;
   logic [2:0] table_pipe_q;
-  logic [LANE_W-1:0] table_lane_q;
+  logic [LANES-1:0] table_pick_q;
   logic [AOA_WORD_W-1:0] table_word_q;
 
   // READY BANKS
@@ -549,12 +549,24 @@ module ctg_aoa_beam
     end
   end
 
+  // The lane of a read is kept as a one-hot pick, one bit per lane RAM.
+  logic [AOA_WORD_W-1:0] table_picked;
+
   always_ff @(posedge clk) begin
     if (table_req) begin
-      table_lane_q <= table_lane;
+      for (int l = 0; l < LANES; l++) begin
+        table_pick_q[l] <= table_lane == LANE_W'(l);
+      end
     end
     if (table_pipe_q[1]) begin
-      table_word_q <= steer_rdata[table_lane_q];
+      table_word_q <= table_picked;
+    end
+  end
+
+  always_comb begin
+    table_picked = '0;
+    for (int l = 0; l < LANES; l++) begin
+      table_picked = table_picked | (steer_rdata[l] & {AOA_WORD_W{table_pick_q[l]}});
     end
   end
 

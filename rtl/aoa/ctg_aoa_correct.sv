@@ -56,6 +56,7 @@ module ctg_aoa_correct
   typedef logic signed [CAL_SUM_W-1:0] cal_sum_t;
   typedef logic signed [Z_W+TWIDDLE_W-1:0] rotate_product_t;
   typedef logic signed [ROTATE_SUM_W-1:0] rotate_sum_t;
+  typedef logic signed [TWIDDLE_W-1:0] twiddle_t;
 
   // Bank claims
   logic [BANKS-1:0] claimed_q;
@@ -68,13 +69,14 @@ module ctg_aoa_correct
   // Stages
   slot_meta_t [STAGES:1] meta_q;
   logic [AXI_DATA_W-1:0] mantissas_s1_q;
-  logic [GEXP_W-1:0] exponent_s1_q;
+  logic [NUM_RX-1:0][GEXP_W-1:0] exponent_s1_q;  // one copy per receiver
   logic signed [DS_W-1:0] doppler_s1_q;
   logic signed [DS_W-1:0] doppler_s0;
 
   sample_t [NUM_RX-1:0] x_i_s2_q;
   sample_t [NUM_RX-1:0] x_q_s2_q;
   logic [TURN_W-1:0] turn_s2_q;
+  logic [7:0] turn_sine_s2_q;  // remainder within the quadrant
 
   logic [NUM_RX-1:0][AOA_WORD_W-1:0] cal_rdata;
   product_t [NUM_RX-1:0] cal_ii_s3_q;
@@ -97,8 +99,8 @@ module ctg_aoa_correct
 
   sample_t [NUM_RX-1:0] c_i_s6_q;
   sample_t [NUM_RX-1:0] c_q_s6_q;
-  logic signed [TWIDDLE_W-1:0] twiddle_i_s6_q;
-  logic signed [TWIDDLE_W-1:0] twiddle_q_s6_q;
+  twiddle_t [NUM_RX-1:0] twiddle_i_s6_q;  // one copy per receiver
+  twiddle_t [NUM_RX-1:0] twiddle_q_s6_q;
 
   rotate_product_t [NUM_RX-1:0] rot_ii_s7_q;
   rotate_product_t [NUM_RX-1:0] rot_qq_s7_q;
@@ -118,7 +120,7 @@ module ctg_aoa_correct
 
   // Table reads
   logic [2:0] table_cal_pipe_q;
-  logic [3:0] table_lane_q;
+  logic [NUM_RX-1:0] table_pick_q;  // one-hot receiver of a calibration read
   logic table_step_read_q;
   logic [STEP_W-1:0] table_step_q;
 
@@ -193,8 +195,51 @@ module ctg_aoa_correct
   always_ff @(posedge clk) begin
     if (take) begin
       mantissas_s1_q <= fetch_slot_mantissas;
-      exponent_s1_q  <= (fetch_slot_exponent > GEXP_W'(8)) ? GEXP_W'(8) : fetch_slot_exponent;
       doppler_s1_q   <= doppler_s0;
+    end
+  end
+
+  // Each receiver shifts by its own copy of the exponent, kept apart in synthesis.
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_exponent
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (take) begin
+        exponent_s1_q[r] <= (fetch_slot_exponent > GEXP_W'(8)) ? GEXP_W'(8) : fetch_slot_exponent;
+      end
+    end
+  end
+
+  // STAGE VALID COPIES
+  // Every receiver has a registered copy of the stage valids for its I part and one for its
+  // Q part, from stage 1 to stage 10, with the odd-slot flag at stage 10. One valid per
+  // stage would enable up to 2,176 flops. Each copy sits in its own kept block, since
+  // synthesis merges equal flops otherwise.
+  localparam int unsigned PARTS = 2;  // I and Q
+
+  logic [NUM_RX-1:0][PARTS-1:0][STAGES:1] load;
+  logic [NUM_RX-1:0][PARTS-1:0] odd;
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_load
+    for (genvar h = 0; h < PARTS; h++) begin : g_part
+      logic [STAGES:1] load_q;
+      logic odd_q;
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          load_q <= '0;
+          odd_q  <= 1'b0;
+        end else if (stop) begin
+          load_q <= '0;
+          odd_q  <= 1'b0;
+        end else begin
+          load_q <= {load_q[STAGES-1:1], take};
+          odd_q  <= meta_q[STAGES-1].slot[0];
+        end
+      end
+
+      assign load[r][h] = load_q;
+      assign odd[r][h]  = odd_q;
     end
   end
 
@@ -219,7 +264,8 @@ module ctg_aoa_correct
   end
 
   // STAGE 2: DECODE AND PHASE
-  // q = ((ds STEP) mod 2^16) >> 6, the low 16 bits of the product.
+  // q = ((ds STEP) mod 2^16) >> 6, the low 16 bits of the product. The cosine and sine
+  // lookups each have their own copy of q.
   always_ff @(posedge clk) begin
     if (meta_q[1].valid) begin
       logic [STEP_W-1:0] step;
@@ -227,9 +273,27 @@ module ctg_aoa_correct
       step = step_q[meta_q[1].slot];
       product = STEP_W'(doppler_s1_q) * step;
       turn_s2_q <= TURN_W'(product >> (STEP_W - TURN_W));
-      for (int r = 0; r < NUM_RX; r++) begin
-        x_i_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+:8])) <<< exponent_s1_q;
-        x_q_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+8+:8])) <<< exponent_s1_q;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (meta_q[1].valid) begin
+      logic [STEP_W-1:0] step;
+      logic [STEP_W-1:0] product;
+      step = step_q[meta_q[1].slot];
+      product = STEP_W'(doppler_s1_q) * step;
+      turn_sine_s2_q <= 8'(product >> (STEP_W - TURN_W));
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_decode
+    always_ff @(posedge clk) begin
+      if (load[r][0][1]) begin
+        x_i_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+:8])) <<< exponent_s1_q[r];
+      end
+      if (load[r][1][1]) begin
+        x_q_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+8+:8])) <<< exponent_s1_q[r];
       end
     end
   end
@@ -237,19 +301,26 @@ module ctg_aoa_correct
   // STAGE 3: CALIBRATION PRODUCTS AND TWIDDLE LOOKUP
   always_ff @(posedge clk) begin
     if (meta_q[2].valid) begin
-      logic [7:0] remainder;
-      remainder = turn_s2_q[7:0];
       quadrant_s3_q <= turn_s2_q[9:8];
-      cos_s3_q <= ctg_fft_twiddle_pkg::twiddle_cos(9'(remainder));
-      sin_s3_q <= ctg_fft_twiddle_pkg::twiddle_cos(9'd256 - 9'(remainder));
-      for (int r = 0; r < NUM_RX; r++) begin
-        logic signed [COEF_W-1:0] cal_i;
-        logic signed [COEF_W-1:0] cal_q;
-        cal_i = cal_rdata[r][COEF_W-1:0];
-        cal_q = cal_rdata[r][AOA_WORD_W-1:COEF_W];
+      cos_s3_q <= ctg_fft_twiddle_pkg::twiddle_cos(9'(turn_s2_q[7:0]));
+      sin_s3_q <= ctg_fft_twiddle_pkg::twiddle_cos(9'd256 - 9'(turn_sine_s2_q));
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_calibrate
+    logic signed [COEF_W-1:0] cal_i;
+    logic signed [COEF_W-1:0] cal_q;
+
+    assign cal_i = cal_rdata[r][COEF_W-1:0];
+    assign cal_q = cal_rdata[r][AOA_WORD_W-1:COEF_W];
+
+    always_ff @(posedge clk) begin
+      if (load[r][0][2]) begin
         cal_ii_s3_q[r] <= x_i_s2_q[r] * cal_i;
-        cal_qq_s3_q[r] <= x_q_s2_q[r] * cal_q;
         cal_iq_s3_q[r] <= x_i_s2_q[r] * cal_q;
+      end
+      if (load[r][1][2]) begin
+        cal_qq_s3_q[r] <= x_q_s2_q[r] * cal_q;
         cal_qi_s3_q[r] <= x_q_s2_q[r] * cal_i;
       end
     end
@@ -281,8 +352,15 @@ module ctg_aoa_correct
           twiddle_q_s4_q <= cosine;
         end
       endcase
-      for (int r = 0; r < NUM_RX; r++) begin
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_cal_sum
+    always_ff @(posedge clk) begin
+      if (load[r][0][3]) begin
         cal_i_s4_q[r] <= CAL_SUM_W'(cal_ii_s3_q[r]) - CAL_SUM_W'(cal_qq_s3_q[r]);
+      end
+      if (load[r][1][3]) begin
         cal_q_s4_q[r] <= CAL_SUM_W'(cal_iq_s3_q[r]) + CAL_SUM_W'(cal_qi_s3_q[r]);
       end
     end
@@ -293,79 +371,98 @@ module ctg_aoa_correct
     if (meta_q[4].valid) begin
       twiddle_i_s5_q <= twiddle_i_s4_q;
       twiddle_q_s5_q <= twiddle_q_s4_q;
-      for (int r = 0; r < NUM_RX; r++) begin
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_cal_round
+    always_ff @(posedge clk) begin
+      if (load[r][0][4]) begin
         cal_i_s5_q[r] <= cal_i_s4_q[r] + CAL_SUM_W'(1 << 13);
+      end
+      if (load[r][1][4]) begin
         cal_q_s5_q[r] <= cal_q_s4_q[r] + CAL_SUM_W'(1 << 13);
       end
     end
   end
 
   // STAGE 6: CALIBRATED SAMPLE
-  always_ff @(posedge clk) begin
-    if (meta_q[5].valid) begin
-      twiddle_i_s6_q <= twiddle_i_s5_q;
-      twiddle_q_s6_q <= twiddle_q_s5_q;
-      for (int r = 0; r < NUM_RX; r++) begin
+  // Each receiver takes its own copy of the twiddle, because one copy would feed 32
+  // multipliers.
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_calibrated
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (load[r][0][5]) begin
+        twiddle_i_s6_q[r] <= twiddle_i_s5_q;
         c_i_s6_q[r] <= saturate(ROTATE_SUM_W'(cal_i_s5_q[r] >>> 14));
+      end
+      if (load[r][1][5]) begin
+        twiddle_q_s6_q[r] <= twiddle_q_s5_q;
         c_q_s6_q[r] <= saturate(ROTATE_SUM_W'(cal_q_s5_q[r] >>> 14));
       end
     end
   end
 
   // STAGE 7: ROTATION PRODUCTS
-  always_ff @(posedge clk) begin
-    if (meta_q[6].valid) begin
-      for (int r = 0; r < NUM_RX; r++) begin
-        rot_ii_s7_q[r] <= c_i_s6_q[r] * twiddle_i_s6_q;
-        rot_qq_s7_q[r] <= c_q_s6_q[r] * twiddle_q_s6_q;
-        rot_iq_s7_q[r] <= c_i_s6_q[r] * twiddle_q_s6_q;
-        rot_qi_s7_q[r] <= c_q_s6_q[r] * twiddle_i_s6_q;
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_rotate
+    always_ff @(posedge clk) begin
+      if (load[r][0][6]) begin
+        rot_ii_s7_q[r] <= c_i_s6_q[r] * twiddle_i_s6_q[r];
+        rot_iq_s7_q[r] <= c_i_s6_q[r] * twiddle_q_s6_q[r];
+      end
+      if (load[r][1][6]) begin
+        rot_qq_s7_q[r] <= c_q_s6_q[r] * twiddle_q_s6_q[r];
+        rot_qi_s7_q[r] <= c_q_s6_q[r] * twiddle_i_s6_q[r];
       end
     end
   end
 
-  // STAGE 8: ROTATION SUMS
-  always_ff @(posedge clk) begin
-    if (meta_q[7].valid) begin
-      for (int r = 0; r < NUM_RX; r++) begin
+  // STAGES 8 TO 10: ROTATION SUMS, ROUNDING AND CORRECTED SAMPLE
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_rotate_sum
+    always_ff @(posedge clk) begin
+      if (load[r][0][7]) begin
         rot_i_s8_q[r] <= ROTATE_SUM_W'(rot_ii_s7_q[r]) - ROTATE_SUM_W'(rot_qq_s7_q[r]);
+      end
+      if (load[r][1][7]) begin
         rot_q_s8_q[r] <= ROTATE_SUM_W'(rot_iq_s7_q[r]) + ROTATE_SUM_W'(rot_qi_s7_q[r]);
       end
-    end
-  end
-
-  // STAGE 9: ROTATION ROUNDING
-  always_ff @(posedge clk) begin
-    if (meta_q[8].valid) begin
-      for (int r = 0; r < NUM_RX; r++) begin
+      if (load[r][0][8]) begin
         rot_i_s9_q[r] <= rot_i_s8_q[r] + ROTATE_SUM_W'(1 << 15);
+      end
+      if (load[r][1][8]) begin
         rot_q_s9_q[r] <= rot_q_s8_q[r] + ROTATE_SUM_W'(1 << 15);
       end
-    end
-  end
-
-  // STAGE 10: CORRECTED SAMPLE
-  always_ff @(posedge clk) begin
-    if (meta_q[9].valid) begin
-      for (int r = 0; r < NUM_RX; r++) begin
-        z_s10_q[r] <= '{i: saturate(rot_i_s9_q[r] >>> 16), q: saturate(rot_q_s9_q[r] >>> 16)};
+      if (load[r][0][STAGES-1]) begin
+        z_s10_q[r].i <= saturate(rot_i_s9_q[r] >>> 16);
+      end
+      if (load[r][1][STAGES-1]) begin
+        z_s10_q[r].q <= saturate(rot_q_s9_q[r] >>> 16);
       end
     end
   end
 
   // Z ROWS
   // Slots 2c and 2c + 1 share row c. An odd slot count leaves the upper lanes of the last
-  // row zero, so those MAC lanes add nothing.
-  always_ff @(posedge clk) begin
-    if (meta_q[STAGES].valid && !meta_q[STAGES].slot[0]) begin
-      z_even_q <= z_s10_q;
+  // row zero, so those MAC lanes add nothing. The even sample waits per part on the part's
+  // own stage-10 copies.
+  for (genvar r = 0; r < NUM_RX; r++) begin : g_z_row
+    always_ff @(posedge clk) begin
+      if (load[r][0][STAGES] && !odd[r][0]) begin
+        z_even_q[r].i <= z_s10_q[r].i;
+      end
+      if (load[r][1][STAGES] && !odd[r][1]) begin
+        z_even_q[r].q <= z_s10_q[r].q;
+      end
     end
+
+    assign correct_z_wr_data[r].i = odd[r][0] ? z_even_q[r].i : z_s10_q[r].i;
+    assign correct_z_wr_data[r].q = odd[r][1] ? z_even_q[r].q : z_s10_q[r].q;
+    assign correct_z_wr_data[NUM_RX+r].i = odd[r][0] ? z_s10_q[r].i : '0;
+    assign correct_z_wr_data[NUM_RX+r].q = odd[r][1] ? z_s10_q[r].q : '0;
   end
 
   assign correct_z_wr_en = meta_q[STAGES].valid && (meta_q[STAGES].slot[0] || meta_q[STAGES].last);
   assign correct_z_wr_addr = Z_ROW_ADDR_W'(meta_q[STAGES].slot[SLOT_W-1:1])
       + bank_row(meta_q[STAGES].bank);
-  assign correct_z_wr_data = meta_q[STAGES].slot[0] ? {z_s10_q, z_even_q} : {{NUM_RX{32'd0}}, z_s10_q};
 
   assign correct_beam_ready = meta_q[STAGES].valid && meta_q[STAGES].last;
   assign correct_beam_bank = meta_q[STAGES].bank;
@@ -391,7 +488,9 @@ module ctg_aoa_correct
 
   always_ff @(posedge clk) begin
     if (table_cal_req) begin
-      table_lane_q <= table_index[3:0];
+      for (int r = 0; r < NUM_RX; r++) begin
+        table_pick_q[r] <= table_index[3:0] == 4'(r);
+      end
     end
     if (table_step_req) begin
       table_step_q <= step_q[table_index[SLOT_W-1:0]];
@@ -401,9 +500,18 @@ module ctg_aoa_correct
   // The calibration word is taken from its RAM two cycles after the request.
   logic [AOA_WORD_W-1:0] table_cal_q;
 
+  logic [AOA_WORD_W-1:0] table_cal_picked;
+
+  always_comb begin
+    table_cal_picked = '0;
+    for (int r = 0; r < NUM_RX; r++) begin
+      table_cal_picked = table_cal_picked | (cal_rdata[r] & {AOA_WORD_W{table_pick_q[r]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (table_cal_pipe_q[1]) begin
-      table_cal_q <= cal_rdata[table_lane_q];
+      table_cal_q <= table_cal_picked;
     end
   end
 
