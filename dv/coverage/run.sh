@@ -33,6 +33,9 @@ for suite in $suites; do
   echo "started $suite"
 done
 
+# A failed case counts unless the known-issue list names it, because its counters may be missing.
+known=$(grep -vE '^\s*(#|$)' dv/tests/known_issues.txt 2> /dev/null | awk '{print $1}')
+
 status=0
 for suite in $suites; do
   name=$(echo "$suite" | tr '/' '_')
@@ -41,11 +44,19 @@ for suite in $suites; do
   closing=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$build/logs/$name.log" | tail -1)
   files=$(find "$build/data/$name" -name '*.dat' | wc -l)
   echo "$suite: exit $rc, ${closing:-no closing line}, $files coverage files"
-  grep -E '^FAIL ' "$build/logs/$name.log" | sed 's/^/  /'
-  if [ "$files" -eq 0 ]; then
-    echo "ERROR $suite wrote no coverage data, see $build/logs/$name.log"
+  if [ "$files" -eq 0 ] || [ -z "$closing" ]; then
+    echo "ERROR $suite wrote no coverage data or no closing line, see $build/logs/$name.log"
     status=1
   fi
+  while read -r _ case _; do
+    [ -n "$case" ] || continue
+    if echo "$known" | grep -qx "$case"; then
+      echo "  KNOWN ISSUE $case"
+    else
+      echo "  FAIL $case"
+      status=1
+    fi
+  done < <(grep -E '^FAIL ' "$build/logs/$name.log")
 done
 
 # MERGE AND REPORT
