@@ -37,7 +37,10 @@ module ctg_aoa_checker
     input logic         [     BANKS-1:0] beam_ready,
     input logic                          peak_handoff,
     input logic                          peak_reading,
-    input logic         [           1:0] peak_step
+    input logic         [           1:0] peak_step,
+    input logic                          beam_copies_agree,
+    input logic                          correct_copies_agree,
+    input logic                          power_write_agrees
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -135,6 +138,20 @@ module ctg_aoa_checker
   a_angle_reads_outside :
   assert property (@(posedge clk) disable iff (!rst_n) out_aoa_rd_valid |-> !aoa_seq_busy && !seq_aoa_start)
   else $error("angle fields read during the phase");
+
+  // REGISTERED COPIES
+  // The kept copies that split the large loads must equal the signal they copy.
+  a_beam_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) beam_copies_agree)
+  else $error("beamformer valid copy differs from its stage valid");
+
+  a_correct_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) correct_copies_agree)
+  else $error("correction valid copy differs from its stage valid");
+
+  a_power_write_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) power_write_agrees)
+  else $error("power RAM write copy differs from the beam power");
 
   /* verilator lint_on SYNCASYNCNET */
 
