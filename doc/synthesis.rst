@@ -148,7 +148,7 @@ Each unit was run with ``make place`` on one core. The slack is the worst setup 
      - 
    * - ctg_ifm
      - whole unit
-     - not finished (floorplan)
+     - stopped in macro placement
      - 
      - 
      - 
@@ -156,7 +156,7 @@ Each unit was run with ``make place`` on one core. The slack is the worst setup 
      - 
    * - ctg_rfft
      - whole unit, commit b871c9b
-     - not finished (floorplan)
+     - stopped in macro placement
      - 
      - 
      - 
@@ -170,6 +170,6 @@ What was not run
 
 * Clock tree synthesis, routing and timing after routing were not run for any unit, so there is no ``make pnr`` target.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
-* ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last and had reached the stage in the table when this note was written.
+* ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.
 * The head build was synthesized once, at the halfband change. The synthesis time is not comparable with the earlier 65 minutes, because the machine was shared with other jobs.
 * A variant of the filter with offset-binary terms (every term a narrow unsigned value and one constant) cut the filter from 200,405 to 177,077 generic gates before technology mapping, 12% fewer. It was not taken further.
