@@ -115,6 +115,8 @@ Corner-turn ring
 
 The ring holds 3,072 records of 64 bytes with the exponent nibble of each half, and is used whole as 3,072 / Nc segment slots (12 at Nc = 256, 192 at Nc = 16). Record k of a segment in slot s sits in bank k[L-1] at row s Nc/2 + (k mod Nc/2), so records k and k + Nc/2 are in different banks and one cycle reads both. Each bank is split into the two 32-byte halves of a record, which are the two bins of the pair, and a channel of bin b reads only half b. The word of a half carries its 4-bit exponent next to the 256 data bits, so the feed decodes a sample from one word.
 
+Each of the four RAMs takes its own registered copy of the write enable and row, so a write lands one cycle after the fetch presents it. The segment-ready pulse follows the last write by one cycle, so the feed still reads only rows already written. The feed keeps its own copy of the read row for each RAM, and all four RAMs return their words. The feed picks the half and receiver of its channel from them with one-hot picks registered a cycle ahead.
+
 The fetch asks for a chunk of 32 records as its exponent beat followed by its mantissa beats. The exponent beat is kept in a register and gives each mantissa beat that follows its nibble, so the exponent plane needs no storage of its own. At Nc = 16 one exponent beat holds two segments, and a read must start on a beat boundary. The request for an odd segment then names the segment before it with loop 0, and the fetch takes the upper 16 bytes. That beat is read once for each of the two segments, and only the bytes of the asking segment are used.
 
 While the mantissa beats of a segment arrive, the fetch keeps, for each of its 32 channels, the largest len(mag) of the decoded samples. The length needs no decoded sample, because len(mag(m 2\ :sup:`e`)) is len(mag(m)) + e for mag(m) > 0, e for m = -1 and 0 for m = 0. The 32 lengths go into the hint RAM at the segment's slot when its last beat arrives, and the feed presents 2\ :sup:`len` - 1 to the core, which has the same length as the OR of the magnitudes and therefore gives the same input shift.
@@ -153,7 +155,7 @@ Output side
 
 Result pair i of a channel holds bins d = rev(2i) and d + Nc/2. The Doppler scale takes three cycles: the input register, s = e - DOPPLER_SHIFT with the shift, then the rounding and sat\ :sub:`16`. A left shift is clamped at 16 and a right shift at 18, which changes no result. The scaled pair is written into the staging and enters the integration in the same cycle.
 
-The write-back staging has one RAM per receiver and half of the Doppler axis, 512 words of 16-bit I and Q each, used as 512 / Nc segment slots. Bin d of channel (b, r) sits in the RAM of receiver r and half d[L-1], at row s Nc + b Nc/2 + (d mod Nc/2). A core pair writes two RAMs, and the write-back reads one group, bin b of record d of all 16 receivers, from one row of 16 RAMs. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. A staging slot is free again when its last group has been read.
+The write-back staging has one RAM per receiver and half of the Doppler axis, 512 words of 16-bit I and Q each, used as 512 / Nc segment slots. Bin d of channel (b, r) sits in the RAM of receiver r and half d[L-1], at row s Nc + b Nc/2 + (d mod Nc/2). A core pair writes two RAMs, and the write-back reads one group, bin b of record d of all 16 receivers, from one row of 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. A staging slot is free again when its last group has been read.
 
 The integration squares I and Q in one cycle, adds them in the next and adds the power to the row word in the third, A = 0 + power for the first channel of a row (t = 0, r = 0) and A + power otherwise. Each buffer holds the two rows of a pair in two banks by d[L-1], so a core pair updates both banks in one cycle. A bin of a row is updated again Nc/2 cycles later at the earliest (8 at Nc = 16), after the previous write, so the read-modify-write needs no bypass. There are three buffers. When the last channel of slot S - 1 has been added, the pair is handed to the drain, which reads row 2p + 1 and then row 2p, shifts each word by NCI_SHIFT, clamps it to 24 bits and queues the cell. The buffer is free again when its last word has been read. Accumulation and drain always use different buffers, so each RAM has one reader at a time.
 
@@ -252,7 +254,33 @@ Storage
      - see :doc:`../fft`
      -
 
-Every RAM goes through ``ctg_ram_1r1w`` with a registered output (READ_LATENCY 2), so arrays over 4,096 bits are tiled onto ASAP7 macros. No synthesis of the unit has been run. The ring's read row and the staging's read row each drive every macro of their tiling, which is the kind of fan-out that failed timing in the range FFT, so the address registers may need to be duplicated per macro group.
+Every RAM goes through ``ctg_ram_1r1w`` with a registered output (READ_LATENCY 2), so arrays over 4,096 bits are tiled onto ASAP7 macros.
+
+Timing
+------
+
+Synthesis of the unit alone, core included (Yosys, ``synth -flatten`` with the ASAP7 macro models), was used to count the loads of every flop-driven net. The staging writes and the ring rows drove every macro of their tiling, up to 2,049 loads on one flop, and the 512-bit group queue of the write-back took its read slot from one 3-bit pointer (1,028 loads). These controls are now kept as copies per RAM, per lane or per 32-bit chunk in their own ``(* keep *)`` flops, because Yosys merges equal flops otherwise. Selects that fanned out over wide words (channel lane and half, hint length, exponent nibble, group half, integration buffer and bank) are registered one-hot picks. The write-back queue is ``ctg_dfft_queue``, which keeps the stages and the cycle behaviour of ``ctg_fifo_sync`` but copies its control for every chunk. The budget cases of the unit suite measured the same DOPPLER cycles as in the table above.
+
+.. list-table:: Flop-driven nets of ctg_dfft by load count, without the FFT core and the encoder
+   :header-rows: 1
+
+   * - Loads
+     - Before
+     - After
+   * - above 32
+     - 383
+     - 595
+   * - above 64
+     - 111
+     - 44
+   * - above 128
+     - 27
+     - 1
+   * - largest
+     - 2,049 (staging write row)
+     - 141 (scale valid)
+
+The count above 32 rose because each copy drives 30 to 64 loads. Of the 44 nets above 64 after the change, 32 are the word bit of the staging write rows at 65 loads, because the macro wrapper drives the write mask of both halves of a folded row from it. The others are the scale output valid (141), the rounding flags of the scale (100 and 103), the valid of its shift stage (97 and 70), the read pointer of the map-cell FIFO (``ctg_fifo_sync``, 83 to 94), the feed valids of the window and rounding stages (68 to 75) and the ring write half (67). The FFT core keeps 29 nets above 64 (largest 102), and the shared encoder ``ctg_bfp_encoder`` drives its 512 mantissa selects from its exponent flops (514 loads). Neither is part of this unit's RTL. The core's input valid has 68 loads. No placed timing of the unit has been run.
 
 Verification
 ------------
