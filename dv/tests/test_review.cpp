@@ -339,6 +339,52 @@ CTG_TEST(review_br6_stall_each_chirp_overlap_s2_nc32_write_first) { overlap_stal
 CTG_TEST(review_br6_stall_each_chirp_overlap_default) { overlap_stall(ctx, false, 12, 6); }
 CTG_TEST(review_br6_stall_random_overlap_default) { overlap_stall(ctx, true, 12, 6); }
 
+// Front end alone, default chirps, one 300 us stall of the write channels
+// from frame 0's second ramp: chirps overrun and lose beats, and both frames
+// must still end and free their buffers
+CTG_TEST(review_overflow_frame_ends) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  model::Config config = default_frame_config(random);
+  config.num_slots = 1;
+  config.log2_chirps = 4;
+  config.range_shift = 9;
+  config.frame_period = uint32_t(longest_frame(config) + 64);
+  Device* target = &dut;
+  int ramps = 0;
+  dut.mmic.on_cycle([target, &ramps](int64_t, const model::MmicOutputs& value) {
+    if (value.ramp_start && ++ramps == 2) target->memory.stall_writes(300 * kMicrosecond);
+  });
+
+  const Started started = start_frames(bench, config, random_scene(random, config, false), 2, 0, 0, {});
+  finish_frames(bench, started);
+  const int64_t limit = 4 * frame_core_cycles(config) + 400000;
+  FrameReport report;
+  try {
+    report = wait_frame_report(dut, 1, limit);
+  } catch (const Failure&) {
+    ctx.note("state: " + back_end_state(dut));
+    ctx.note(format("front-end bursts taken: %zu, CHIRP_OVERRUN count %u, FIFO_OVERFLOW count %u",
+                    dut.memory.bursts().size(), read_err_count(dut, reg::err::kChirpOverrun),
+                    read_err_count(dut, reg::err::kFifoOverflow)));
+    throw;
+  }
+  const uint32_t errors = dut.host.read(reg::kErrStatus);
+  ctx.note(format("frame 1 report: FRAME_STATUS 0x%04x; ERR_STATUS 0x%03x, CHIRP_OVERRUN count %u, FIFO_OVERFLOW "
+                  "count %u",
+                  report.status, errors, read_err_count(dut, reg::err::kChirpOverrun),
+                  read_err_count(dut, reg::err::kFifoOverflow)));
+  ctx.check(errors & (1u << reg::err::kChirpOverrun), "no CHIRP_OVERRUN under a 300 us stall");
+  bench.sim.run_core_cycles(20000);
+  const uint32_t status = dut.host.read(reg::kStatus);
+  const uint32_t cubes = dut.host.read(reg::kCubeStatus);
+  ctx.check(!(status & reg::kFrameActive) && cubes == 0,
+            format("STATUS 0x%x, CUBE_STATUS 0x%x after both frames", status, cubes));
+}
+
 // BR1 AND BR2: BURSTS HELD IN THE CUBE PORT QUEUE
 
 // AW held low for 20,000 cycles once the second-to-last write-back burst is
