@@ -181,7 +181,7 @@ Synthesis of the unit alone (Yosys, ``synth -flatten`` with the ASAP7 macro mode
      - After
    * - above 32
      - 216
-     - 386
+     - 388
    * - above 64
      - 117
      - 1
