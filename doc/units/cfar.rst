@@ -126,7 +126,7 @@ The Doppler buffer holds the row under test and the next row, in four ``ctg_ram_
 
 In CA, GO and SO modes the two side sums run on. The sums of cell 0 are formed while the row enters the buffer in the period before, from the bins Gd + 1 to Gd + Td and Nc - Gd - Td to Nc - Gd - 1, and are loaded at step 0. Every later step adds the change of each side (one subtraction in the stage before and one addition in the loop).
 
-In OS mode the 2 Td cells of the arm are kept sorted in 32 places, with empty places marked by a top bit and sorted to the end. Each step removes the two leaving values and inserts the two entering ones in one cycle. The first copy of each leaving value is found from the thermometer of comparisons against the current window (an equal second value takes the place after the first), the kept values close up by zero, one or two places, and the entering values, ordered beforehand, are merged in by their own thermometers. The window of cell 0 is built by insertion while the row enters the buffer and is loaded at step 0. The estimate is place OS_RANK - 1 of the window, taken with a one-hot pick that is registered from OS_RANK and kept once per 8 output bits. The ordered pairs and the fill value are kept twice, and each copy feeds the comparisons and insertions of one half of the window.
+In OS mode the 2 Td cells of the arm are kept sorted in 32 places, with empty places marked by a top bit and sorted to the end. Each step removes the two leaving values and inserts the two entering ones in one cycle. The first copy of each leaving value is found from the thermometer of comparisons against the current window (an equal second value takes the place after the first), the kept values close up by zero, one or two places, and the entering values, ordered beforehand, are merged in by their own thermometers. The window of cell 0 is built by insertion while the row enters the buffer and is loaded at step 0. The estimate is place OS_RANK - 1 of the window, taken with a one-hot pick that is registered from OS_RANK and kept once per 8 output bits. The ordered pairs and the fill value are kept twice, and each copy feeds the comparisons and insertions of one half of the window. The load, update and build controls of both windows are registered once per place from stage 5.
 
 Local maximum and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
