@@ -111,18 +111,18 @@ module ctg_dfft_nci
     end
   end
 
+  // The square stage loads in every cycle and is used only under valid_n1, so the scale
+  // valid drives no enable here.
   always_ff @(posedge clk) begin
-    if (scale_valid) begin
-      for (int k = 0; k < 2; k++) begin
-        logic signed [SAMPLE_W-1:0] in_phase;
-        logic signed [SAMPLE_W-1:0] quadrature;
-        in_phase   = scale_z[k][SAMPLE_W+:SAMPLE_W];
-        quadrature = scale_z[k][0+:SAMPLE_W];
-        square_n1[k][0] <= SQUARE_W'(in_phase * in_phase);
-        square_n1[k][1] <= SQUARE_W'(quadrature * quadrature);
-      end
-      tag_n1 <= tag_n0;
+    for (int k = 0; k < 2; k++) begin
+      logic signed [SAMPLE_W-1:0] in_phase;
+      logic signed [SAMPLE_W-1:0] quadrature;
+      in_phase   = scale_z[k][SAMPLE_W+:SAMPLE_W];
+      quadrature = scale_z[k][0+:SAMPLE_W];
+      square_n1[k][0] <= SQUARE_W'(in_phase * in_phase);
+      square_n1[k][1] <= SQUARE_W'(quadrature * quadrature);
     end
+    tag_n1 <= tag_n0;
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_power

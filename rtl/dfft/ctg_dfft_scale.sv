@@ -61,7 +61,7 @@ module ctg_dfft_scale
   logic          [                       1:0]                      shift_valid_o1;  // copies by bin
   logic                                                            valid_o2;
   logic          [                       1:0]                      round_valid_o2;  // copies by bin
-  logic          [                       1:0]                      right_o2;
+  logic          [                       1:0][    1:0]             right_o2;  // [bin][I, Q]
   logic          [                       1:0][    1:0][WIDE_W-1:0] wide_o2;  // [bin][I, Q]
   ctg_dfft_tag_t                                                   tag_o2;
   logic                                                            valid_o3;
@@ -164,10 +164,12 @@ module ctg_dfft_scale
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_shift
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (shift_valid_o1[k]) begin
-        right_o2[k] <= $signed(8'(exponent_o1)) < $signed({4'd0, doppler_shift});
+    for (genvar part = 0; part < 2; part++) begin : g_right
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (shift_valid_o1[k]) begin
+          right_o2[k][part] <= $signed(8'(exponent_o1)) < $signed({4'd0, doppler_shift});
+        end
       end
     end
 
@@ -226,7 +228,7 @@ module ctg_dfft_scale
   for (genvar k = 0; k < 2; k++) begin : g_round
     always_ff @(posedge clk) begin
       if (round_valid_o2[k]) begin
-        z_o3[k] <= {finish(wide_o2[k][0], right_o2[k]), finish(wide_o2[k][1], right_o2[k])};
+        z_o3[k] <= {finish(wide_o2[k][0], right_o2[k][0]), finish(wide_o2[k][1], right_o2[k][1])};
       end
     end
   end
