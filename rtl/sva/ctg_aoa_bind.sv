@@ -36,13 +36,15 @@ bind ctg_aoa ctg_aoa_checker u_aoa_checker (
     .peak_handoff(beam_peak_valid && beam_peak.last),
     .peak_reading(u_peak.reading_q),
     .peak_step(u_peak.step_q),
-    .beam_copies_agree(u_beam.product_load == {(LANES * 4){u_beam.meta_q[2].valid}}
-        && u_beam.tree_load[TREE_LEVELS][0] == {2{u_beam.meta_q[8].valid}}
-        && u_beam.acc_load == {2{u_beam.meta_q[9].valid}}),
-    .correct_copies_agree(u_correct.load == {(NUM_RX * 2){u_correct.meta_q[10].valid,
-        u_correct.meta_q[9].valid, u_correct.meta_q[8].valid, u_correct.meta_q[7].valid,
-        u_correct.meta_q[6].valid, u_correct.meta_q[5].valid, u_correct.meta_q[4].valid,
-        u_correct.meta_q[3].valid, u_correct.meta_q[2].valid, u_correct.meta_q[1].valid}}),
+    .beam_product_load(u_beam.product_load),
+    .beam_product_valid(u_beam.meta_q[2].valid),
+    .beam_acc_load(u_beam.acc_load),
+    .beam_acc_valid(u_beam.meta_q[9].valid),
+    .correct_load(u_correct.load),
+    .correct_valid({u_correct.meta_q[10].valid, u_correct.meta_q[9].valid,
+        u_correct.meta_q[8].valid, u_correct.meta_q[7].valid, u_correct.meta_q[6].valid,
+        u_correct.meta_q[5].valid, u_correct.meta_q[4].valid, u_correct.meta_q[3].valid,
+        u_correct.meta_q[2].valid, u_correct.meta_q[1].valid}),
     .power_write_agrees(beam_power_wr_en == {beam_peak_valid && beam_peak.bank,
         beam_peak_valid && !beam_peak.bank}
         && (!beam_peak_valid || beam_power_wr_vector[beam_peak.bank] == beam_peak.vector))

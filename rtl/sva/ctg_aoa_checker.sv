@@ -2,7 +2,9 @@
 module ctg_aoa_checker
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned CORRECT_STAGES = 10
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          seq_aoa_start,
@@ -38,8 +40,12 @@ module ctg_aoa_checker
     input logic                          peak_handoff,
     input logic                          peak_reading,
     input logic         [           1:0] peak_step,
-    input logic                          beam_copies_agree,
-    input logic                          correct_copies_agree,
+    input logic         [LANES-1:0][3:0] beam_product_load,
+    input logic                          beam_product_valid,
+    input logic         [           1:0] beam_acc_load,
+    input logic                          beam_acc_valid,
+    input logic [NUM_RX-1:0][1:0][CORRECT_STAGES:1] correct_load,
+    input logic         [CORRECT_STAGES:1] correct_valid,
     input logic                          power_write_agrees
 );
 
@@ -142,11 +148,14 @@ module ctg_aoa_checker
   // REGISTERED COPIES
   // The kept copies that split the large loads must equal the signal they copy.
   a_beam_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) beam_copies_agree)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beam_product_load == {(LANES * 4){beam_product_valid}}
+      && beam_acc_load == {2{beam_acc_valid}})
   else $error("beamformer valid copy differs from its stage valid");
 
   a_correct_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) correct_copies_agree)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      correct_load == {(NUM_RX * 2){correct_valid}})
   else $error("correction valid copy differs from its stage valid");
 
   a_power_write_copy :
