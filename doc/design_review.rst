@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan followed. Each finding below was shown with a failing case and fixed in the plan or the specification. The last column names the test or run that covers it, or says plainly that the unit is not built yet.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan followed, and the back end and the angle estimation were reviewed when their specifications were written. Each finding below was shown with a failing case and fixed in the plan or the specification. The last column names the test or run that covers it, or says plainly that none does.
 
 First review
 ------------
@@ -98,3 +98,148 @@ Second review
      - The 3 x 3 local maximum had no rule for equal cells. Two saturated cells across the Doppler wrap either both vanish or are both reported.
      - Strictly greater than earlier neighbours in scan order, greater or equal to later ones (:doc:`backend`).
      - ``backend_doppler_wrap_and_edges`` and the ctg_cfar unit suite
+
+Back-end review
+---------------
+
+The specification of the back end (registers, list format, arithmetic and unit channels) was reviewed in the same way once it was written, while its units were being designed. The findings were fixed in the specification and the units followed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - BR1
+     - high
+     - The write-idle level of the write-back and list clients counted only bursts issued on AXI. With ``m_axi_awready`` low after the second-to-last write-back burst, DOPPLER could end with the last record still queued in ctg_cube, which is DR1 again.
+     - A client is idle only with nothing queued and nothing issued without its response, and the level falls in the cycle after the client's handshake (:doc:`units`).
+     - ``review_br1_last_write_back_queued``
+   * - BR2
+     - high
+     - ctg_out had no way to see an error of the last record before it built the header, because the frame facts were fixed for the whole phase.
+     - ``seq_be_frame.bad`` is a sticky level set in the cycle after an error report, and the list writer takes it no earlier than two cycles after the list client goes idle.
+     - ``review_br2_list_queued_last_record_slverr``, ``backend_list_record_slverr``
+   * - BR3
+     - high
+     - Clearing CUBE_HOLD or writing CUBE_RELEASE could free a buffer that the back end was still reading, and a later frame could write into it.
+     - CUBE_HOLD and CUBE_RELEASE act only on the software hold that follows the back end.
+     - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``
+   * - BR4
+     - high
+     - A front-end write error and a Doppler read error in the same cycle shared one report port, so one was lost and ERR_COUNT rose by one.
+     - Separate write and read error ports, both counted, the write error first in AXI_ERR_INFO.
+     - ``review_br4_write_and_read_error_same_cycle``
+   * - BR5
+     - medium
+     - The 8-bit outstanding counts of the back-end write clients could wrap with 1,024 single-beat list bursts and late responses.
+     - Each client has at most 64 bursts accepted and unanswered, and ctg_cube stops taking its requests there.
+     - The bound checker of ctg_cube and ``make formal`` (cube write arbiter). No top-level case holds 64 responses.
+   * - BR6
+     - medium
+     - With DOPPLER of one frame overlapping the acquisition of the next and a 20 us write stall per chirp, a shared write buffer filled and chirps overran.
+     - The front end has priority at every write burst and its own 64 KB buffer. Back-end writes only slow their own phase.
+     - ``review_br6_stall_each_chirp_overlap`` and ``review_br6_stall_random_overlap`` pass. ``review_br6_stall_each_chirp_overlap_s2_nc32`` fails on seed 1 at 8 GB/s, because the Doppler fetch's reads take the bandwidth the front end needs to drain its backlog, and is a known issue.
+   * - BR7
+     - medium
+     - Tables 2 and 3 are not part of a generation, and the gap between two frames' DOPPLER phases is too short to reload them.
+     - CTRL.BACKEND_PAUSE keeps queued frames out of DOPPLER while software loads the tables.
+     - ``review_br7_pause_new_tables_and_size``, ``review_br7_long_pause_drops``
+   * - BR8
+     - medium
+     - A frame that became done during an abort had no defined outcome.
+     - It ends as done, is not queued and its buffer is released.
+     - ``review_br8_done_during_abort``
+   * - BR9
+     - medium
+     - The text claimed that a plateau of equal cells yields exactly one detection, which the 3 x 3 rule does not give for a plateau wider than one neighbourhood.
+     - The claim was removed, and the 3 x 3 rule alone defines the result.
+     - The model's unit cases and the NumPy check of the list.
+   * - BR10
+     - medium
+     - A dropped frame could reload the cube addresses of a buffer whose frame was still queued for the back end.
+     - A buffer keeps the addresses of the frame that took it until it is released.
+     - ``review_br10_queued_frame_keeps_geometry``
+   * - BR11
+     - medium
+     - During an abort a receiver could stop taking a transfer that its sender had to keep presenting, and ctg_dfft had no idle level.
+     - Receivers take and discard during an abort, and ctg_dfft reports idle.
+     - ``review_br11_abort_after_header``, ``backend_abort_mid_doppler`` and the unit suites' abort cases
+   * - BR12
+     - low
+     - An abort in LIST after the header was issued left DETECTIONS and the list registers undefined.
+     - No DETECTIONS, and the list registers keep their values.
+     - ``review_br11_abort_after_header``
+   * - BR13
+     - low
+     - After an abort or core reset in LIST, memory can hold an older header over a mix of records.
+     - Software takes a list only after its DETECTIONS event, which the specification states. No hardware change.
+     - Specification only.
+   * - BR14
+     - low
+     - When LIST_OVERFLOW was raised was not defined.
+     - With DETECTIONS, and not for a discarded frame.
+     - ``review_br11_abort_after_header``, ``backend_list_fill_at_m``
+   * - BR15
+     - low
+     - The DOPPLER time bound had no number that a test could check.
+     - 1.05 R S 16 Nc / 2 + (Gr + Tr + 4) Nc + 4,096 cycles.
+     - The ctg_dfft unit suite (ratios 1.0002 to 1.049 of the FFT cycles) and the ctg_cfar unit figures.
+   * - BR16
+     - low
+     - At Nc = 16 one exponent beat holds two segments, so a byte-level order check flagged a harmless read.
+     - The rule covers only the bytes the Doppler fetch uses.
+     - The order check of the back-end top-level cases.
+
+Angle review
+------------
+
+The angle-estimation plan was reviewed after its specification was written and while ctg_aoa was designed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - AR1
+     - medium
+     - With a small steering grid, 2 S single-beat reads at 16 outstanding and 150 ns take longer than the MACs (S = 12 with one vector and 1,024 detections), so the text's claim that the fetch is hidden was false and target 4 can be missed there.
+     - :doc:`backend` gives the cost of a detection as the larger of its MAC cycles and its fetch time. No hardware change.
+     - Not measured. Listed in the README's known issues.
+   * - AR2
+     - medium
+     - The terms of target 4 were not defined where software and tests read them.
+     - The README states the bound with its terms and the make target that measures it.
+     - ``angle_target4_reduced``, ``angle_dr5_fetch_queue``, ``make target4``
+   * - AR3
+     - medium
+     - Tables 4 and 7 depend on S, Nc and the slot map, which a new generation can change while a frame of the old one is queued.
+     - Software reloads them with RUN clear and the back end drained, as :doc:`interface` states. The tables stay outside the generation.
+     - Specification only.
+   * - AR4
+     - low
+     - The ordering rule forbade every read after a write-back, which the angle fetch must do.
+     - The rule covers the Doppler fetch, and the angle fetch reads after every write-back response.
+     - ``angle_dr1_fetch_after_write_back``
+   * - AR5
+     - low
+     - TABLE_DATA was said to write bits [15:0] only, while tables 4 to 6 hold 32-bit words.
+     - TABLE_DATA writes the whole table word.
+     - ``angle_registers_and_tables``
+   * - AR6
+     - low
+     - The value of an error beat in the angle path was not defined.
+     - An error beat reaches the back end as all zero.
+     - The ctg_aoa unit suite (error beats). No top-level case compares angles of a frame with an error beat.
+   * - AR7
+     - low
+     - The 16-bit saturation after calibration and phase correction clips a near-full-scale sample differently in each slot and moves the angle.
+     - :doc:`backend` states the headroom that DOPPLER_SHIFT must give. No hardware change.
+     - Specification only.
