@@ -231,8 +231,8 @@ The angle-estimation plan was reviewed after its specification was written and w
    * - AR5
      - low
      - TABLE_DATA was said to write bits [15:0] only, while tables 4 to 6 hold 32-bit words.
-     - TABLE_DATA writes the whole table word.
-     - ``angle_registers_and_tables``
+     - TABLE_DATA writes the whole table word, and the register header gives the mask of each width.
+     - ``angle_registers_and_tables`` reads back table words of both widths. No case writes a table with partial strobes.
    * - AR6
      - low
      - The value of an error beat in the angle path was not defined.
