@@ -187,7 +187,7 @@ A detection takes at least four cycles of the sequencer. Shorter grids are padde
 Peak and neighbours
 -------------------
 
-The peak register takes a vector's B when it is the first of the detection or strictly larger than the peak, so the smallest index wins a tie. Every B is written into a power RAM of two banks of 512 words, the bank being the parity of the detection. With the last vector the peak and its place are copied into the read-back stage, which reads az - 1, az + 1, el - 1 and el + 1 in four consecutive cycles and writes the record into the result RAM when the last word returns. A neighbour off the grid is reported as 0. The next detection writes the other bank, and the one after it starts writing at least four cycles after this read-back began, because of the minimum detection length.
+The peak register takes a vector's B when it is the first of the detection or strictly larger than the peak, so the smallest index wins a tie. Every B is written into one of two power RAMs of 512 words, the bank being the parity of the detection. With the last vector the peak and its place are copied into the read-back stage, which reads az - 1, az + 1, el - 1 and el + 1 in four consecutive cycles and writes the record into the result RAM when the last word returns. A neighbour off the grid is reported as 0. The next detection writes the other bank, and the one after it starts writing at least four cycles after this read-back began, because of the minimum detection length.
 
 Abort
 -----
@@ -266,7 +266,7 @@ Storage
      - 24 x 1,024
      - ``ctg_ram_1r1w``
    * - beam powers
-     - 1,024 x 32
+     - 2 x (512 x 32), one per power bank
      - ``ctg_ram_1r1w``
    * - angle results
      - 1,024 x 176
@@ -279,6 +279,90 @@ Synthesis
 ---------
 
 We ran the unit alone through the project's ASAP7 synthesis and pre-placement timing (ideal clocks, no wires, slow corner, 2,604 ps). It took 52 minutes and gave 219,500 um\ :sup:`2` of cell area, with every RAM above 4,096 bits on macros. The 258 failing setup endpoints (worst slack -10.9 ns) all start at one flop of the vector index in the last MAC stage, whose net has a fanout of 130 into the power RAM's write masks and the peak registers, and reach their endpoint through two gates. No endpoint fails without a net of fanout over 32. Placement and its buffering were not run.
+
+Large loads
+-----------
+
+We then measured the fanout of every flop-driven net in a quick Yosys synthesis of the unit alone (read_slang with the ASAP7 macro define, ``synth -flatten``, no technology mapping to the library), and split the largest loads with registered copies. Each copy sits in its own ``(* keep *)`` block, because Yosys merges equal flops otherwise. The copies are equal to the signal they replace in every cycle, so the unit is unchanged cycle for cycle (the cycle counts of every unit case are identical). The checker compares the valid copies and the power RAM write copies with their originals.
+
+* The beamformer loads every word of the MAC datapath on its own copy of the stage valid: a group copy per eight lanes at stage 1, a copy per product word, one per Re and Im part of each adder node, and one per part behind the tree.
+* The correction has a copy of the stage valids per receiver and part (I or Q) for stages 1 to 10, with the odd-slot flag at stage 10, and per-receiver copies of the exponent and of the stage-6 twiddle. The cosine and sine lookups each have their own copy of the phase.
+* The power RAM is split into one RAM per power bank, and the beamformer registers a write enable and vector for each bank from the stage before the last.
+* The table read-backs pick the lane or receiver with a registered one-hot pick instead of an index.
+* Every 32-bit chunk of the angle fields has its own copy of the read and of the frame's ENABLE.
+
+.. list-table:: Flop-driven nets of the unit by fanout
+   :header-rows: 1
+
+   * - Build
+     - Nets
+     - Above 32
+     - Above 64
+     - Above 128
+     - Worst
+   * - before
+     - 32,317
+     - 3,102
+     - 163
+     - 102
+     - 4,098 (beamformer product valid)
+   * - beamformer and power RAM
+     - 32,619
+     - 3,263
+     - 162
+     - 96
+     - 2,178 (correction stage valid)
+   * - all changes
+     - 33,610
+     - 3,390
+     - 159
+     - 38
+     - 933 (mantissa queue read address)
+
+.. list-table:: Largest nets before and after
+   :header-rows: 1
+
+   * - Net
+     - Before
+     - After
+   * - beamformer stage valids
+     - 4,098
+     - 43
+   * - correction stage valids
+     - 2,178
+     - 102 (stage 2 valid), copies up to 69
+   * - twiddle at stage 6
+     - 545
+     - 39
+   * - exponent at stage 1
+     - 544
+     - 34
+   * - steering table read lane
+     - 703
+     - 34
+   * - calibration table read lane
+     - 304
+     - 33
+   * - angle field read and ENABLE
+     - 161
+     - 33
+   * - power RAM write vector
+     - 130
+     - 66
+   * - phase at stage 2
+     - 126
+     - 101
+
+The count above 32 grows because most of those nets are multiplier operands (steering and z words, calibrated samples) with 33 to 43 loads each, and every new copy adds a few more of that size. The count above 64 hardly falls, because 32 lanes of the steering RAM wrapper each keep a read bank select of 129 loads.
+
+The following nets were not changed, because they sit in the shared wrappers or need more than a copy:
+
+* The read address of the mantissa beat queue (933), its read valid (258) and the read address of the detection queue (167), in the common synchronous FIFO.
+* The read bank select of every steering RAM (129 loads per lane), in the single-port RAM macro wrapper.
+* The exponent place at the head of its queue (166), which selects a byte of the 256-bit beat.
+* A combinational net of 1,294 loads after technology mapping, which we did not trace.
+
+The full ASAP7 synthesis and timing were not rerun after these changes.
 
 Verification
 ------------
