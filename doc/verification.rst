@@ -484,3 +484,95 @@ A unit is a folder under ``rtl``. Its line and branch figures are compared again
 Exclusions are listed in ``dv/coverage/exclusions.tsv`` with a file pattern, a line range, the kinds of point and a written reason. No coverage pragma is placed in the RTL.
 
 The cover points of :doc:`test_plan` are cover properties in the checkers, listed in ``dv/coverage/cover_points.tsv`` with the case they stand for. A point is met when its property fired at least once in any run.
+
+The first full run merged 165 coverage files: 85 from the CI set of both builds (78 cases, with ``cascade_sync_and_dither`` run again after a fault of the coverage writer was fixed) and 80 from the unit suites (``cfar`` run again after its model list gained ``angle.cpp``). The figures below are points hit against points counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - adc
+     - 48 / 53
+     - 90.6
+     - 60 / 64
+     - 93.8
+   * - aoa
+     - 132 / 132
+     - 100.0
+     - 161 / 166
+     - 97.0
+   * - bfp
+     - 36 / 37
+     - 97.3
+     - 37 / 38
+     - 97.4
+   * - cfar
+     - 168 / 170
+     - 98.8
+     - 228 / 228
+     - 100.0
+   * - common
+     - 49 / 49
+     - 100.0
+     - 74 / 74
+     - 100.0
+   * - cube
+     - 74 / 74
+     - 100.0
+     - 112 / 112
+     - 100.0
+   * - dfft
+     - 255 / 257
+     - 99.2
+     - 497 / 506
+     - 98.2
+   * - fft
+     - 80 / 83
+     - 96.4
+     - 210 / 216
+     - 97.2
+   * - ifm
+     - 73 / 75
+     - 97.3
+     - 117 / 120
+     - 97.5
+   * - out
+     - 103 / 109
+     - 94.5
+     - 119 / 122
+     - 97.5
+   * - rfft
+     - 160 / 161
+     - 99.4
+     - 238 / 244
+     - 97.5
+   * - seq
+     - 255 / 259
+     - 98.5
+     - 231 / 234
+     - 98.7
+   * - tmg
+     - 87 / 88
+     - 98.9
+     - 94 / 96
+     - 97.9
+   * - top
+     - 1 / 1
+     - 100.0
+     - 2 / 2
+     - 100.0
+   * - all
+     - 1,521 / 1,548
+     - 98.3
+     - 2,180 / 2,222
+     - 98.1
+
+Every unit is above 90 % on both counts. Without the exclusion of ``ctg_seq_regmap.sv`` the seq branches read 264 of 298 (88.6 %). That exclusion covers the 64 branch points of the register decode function, because Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a function, even when it is taken. A three-line function shows the same. The other exclusions are whole files with no point at all: the macro wrappers built only for synthesis, the unused clock gate, files of instances and continuous assignments only, and the packages.
+
+Six of the seven cover points were hit. ``c_list_behind_write_back`` (a list burst held while write-back bursts are open) was never hit, and it cannot be as written, because the list starts only after the last write-back response (BR1). It must be restated, for example as a list address held by the slave (BR2).
+
+The run took 55 minutes on the eight-core machine shared with other builds (load about 20), of which 25 minutes went to one compile of the counter set-up before it was split. It was not timed on two cores. The coverage models build and run much slower than the test models, so the target belongs outside CI, and ``make formal`` (57 s on two cores) can join it.
