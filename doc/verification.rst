@@ -485,7 +485,7 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv`` with a file pattern, a l
 
 The cover points of :doc:`test_plan` are cover properties in the checkers, listed in ``dv/coverage/cover_points.tsv`` with the case they stand for. A point is met when its property fired at least once in any run.
 
-The first full run merged 165 coverage files: 85 from the CI set of both builds (78 cases, with ``cascade_sync_and_dither`` run again after a fault of the coverage writer was fixed) and 80 from the unit suites (``cfar`` run again after its model list gained ``angle.cpp``). The figures below are points hit against points counted.
+The first full run merged 165 coverage files: 85 from the CI set of both builds (78 cases, with ``cascade_sync_and_dither`` run again after a fault of the coverage writer was fixed) and 80 from the unit suites. The ``cfar`` suite passed its 26 cases but wrote no counters, because its testbench never calls the model's ``final()``, so the cfar figures come from the cases of the full build only and ``make coverage`` fails on that suite until the testbench calls it. The figures below are points hit against points counted.
 
 .. list-table::
    :header-rows: 1
@@ -575,4 +575,4 @@ Every unit is above 90 % on both counts. Without the exclusion of ``ctg_seq_regm
 
 Six of the seven cover points were hit. ``c_list_behind_write_back`` (a list burst held while write-back bursts are open) was never hit, and it cannot be as written, because the list starts only after the last write-back response (BR1). It must be restated, for example as a list address held by the slave (BR2).
 
-The run took 55 minutes on the eight-core machine shared with other builds (load about 20), of which 25 minutes went to one compile of the counter set-up before it was split. It was not timed on two cores. The coverage models build and run much slower than the test models, so the target belongs outside CI, and ``make formal`` (57 s on two cores) can join it.
+The run took 55 minutes on the eight-core machine shared with other builds (load about 20), of which 25 minutes went to one compile of the counter set-up before it was split. It was not timed on two cores, so it is kept outside CI for now. ``make formal`` took 57 s on two cores.
