@@ -764,7 +764,7 @@ With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is qu
      - writes the detection records, then the list header (client 2)
      - the header's write response returns, which raises DETECTIONS
 
-Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of the Doppler fetch is issued after the write-back of a byte it delivers. An exponent-plane beat can also carry bytes of a segment already written back, which the Doppler fetch does not use. The angle fetch reads only after every write-back response of the frame has returned. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
+Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. Back-end reads give way to front-end writes too. While the front-end write buffer holds more than 64 records (4 KB), no new read request of the Doppler or angle fetch is taken, and bursts of a request already taken still go out. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of the Doppler fetch is issued after the write-back of a byte it delivers. An exponent-plane beat can also carry bytes of a segment already written back, which the Doppler fetch does not use. The angle fetch reads only after every write-back response of the frame has returned. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
 
 The detection list of a frame in buffer A is written at LIST_A_BASE, and of a frame in buffer B at LIST_B_BASE. Record n (n = 0 to COUNT - 1) is written at BASE + 32 + 32 n, and the header at BASE as one 32-byte beat after every record's write response has returned. Records may be written in any order and in INCR bursts of up to eight beats that never cross a 4 KB boundary. The records are the kept detections in scan order (see :doc:`backend`), farthest first. Bytes are little-endian.
 

@@ -201,7 +201,7 @@ Write-back records take the same shapes as front-end records. An intake of two s
 Read path
 ~~~~~~~~~
 
-A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue to their last beat, and a 16-entry queue marks the last burst of each request. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
+A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue to their last beat, and a 16-entry queue marks the last burst of each request. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
 
 Dropped frames
 ~~~~~~~~~~~~~~

@@ -152,6 +152,9 @@ module ctg_cube
   logic                                                     axi_error_buffer_q;
   logic                                                     idle_q;
   logic                                                     fe_write_idle_q;
+  logic                                                     fe_backlog_q;
+  logic                                                     read_dfft_ready;
+  logic                                                     read_aoa_ready;
 
   localparam int unsigned ARB_CLIENTS = 3;
   // Grants stop early enough that the bursts granted and those still queued inside ctg_cube
@@ -582,6 +585,17 @@ module ctg_cube
     fe_write_idle_q
   };
 
+  // FRONT-END BACKLOG
+  // No new read request is taken while the write buffer holds a backlog, because a memory
+  // that serves reads first would otherwise leave the front end too little bandwidth.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_backlog_q <= 1'b0;
+    end else begin
+      fe_backlog_q <= buffer_level > BUFFER_LEVEL_W'(FE_BACKLOG_RECORDS);
+    end
+  end
+
   // READ PATH
   // The Doppler fetch (client 1) and the angle fetch (client 3) share it.
   ctg_cube_read u_read (
@@ -590,13 +604,13 @@ module ctg_cube
       .active(active_q),
       .seq_be_abort(seq_be_abort),
       .seq_cube_buffer(seq_cube_buffer),
-      .dfft_cube_rd_req_valid(dfft_cube_rd_req_valid),
-      .dfft_cube_rd_req_ready(dfft_cube_rd_req_ready),
+      .dfft_cube_rd_req_valid(dfft_cube_rd_req_valid && !fe_backlog_q),
+      .dfft_cube_rd_req_ready(read_dfft_ready),
       .dfft_cube_rd_req(dfft_cube_rd_req),
       .cube_dfft_rd_beat_valid(cube_dfft_rd_beat_valid),
       .cube_dfft_rd_beat(cube_dfft_rd_beat),
-      .aoa_cube_rd_req_valid(aoa_cube_rd_req_valid),
-      .aoa_cube_rd_req_ready(aoa_cube_rd_req_ready),
+      .aoa_cube_rd_req_valid(aoa_cube_rd_req_valid && !fe_backlog_q),
+      .aoa_cube_rd_req_ready(read_aoa_ready),
       .aoa_cube_rd_req(aoa_cube_rd_req),
       .cube_aoa_rd_beat_valid(cube_aoa_rd_beat_valid),
       .cube_aoa_rd_beat(cube_aoa_rd_beat),
@@ -617,6 +631,8 @@ module ctg_cube
       .read_outstanding(read_outstanding)
   );
 
+  assign dfft_cube_rd_req_ready     = read_dfft_ready && !fe_backlog_q;
+  assign aoa_cube_rd_req_ready      = read_aoa_ready && !fe_backlog_q;
   assign cube_seq_read_idle         = read_idle;
   assign m_axi_arid                 = '0;
   assign m_axi_arsize               = AXI_SIZE_BEAT;

@@ -5,6 +5,7 @@ package ctg_cube_pkg;
 
   // SIZES
   localparam int unsigned BUFFER_RECORDS = 1024;  // 64 KB of records
+  localparam int unsigned FE_BACKLOG_RECORDS = 64;  // above this, no new read requests
   localparam int unsigned OUTSTANDING_MAX = 64;  // front-end write bursts in flight
   localparam int unsigned BE_OUTSTANDING_MAX = 64;  // back-end write bursts in flight per client
   localparam int unsigned READ_OUTSTANDING_MAX = 16;

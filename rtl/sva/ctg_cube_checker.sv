@@ -49,7 +49,9 @@ module ctg_cube_checker
     input ctg_cube_list_aw_t                                out_cube_list_aw,
     input logic                                             out_cube_list_w_valid,
     input logic                                             out_cube_list_w_ready,
-    input ctg_cube_list_w_t                                 out_cube_list_w
+    input ctg_cube_list_w_t                                 out_cube_list_w,
+    input logic                                             aoa_cube_rd_req_ready,
+    input logic        [$clog2(BUFFER_RECORDS + 1)-1:0]     buffer_level
 );
 
   localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3;
@@ -281,6 +283,17 @@ module ctg_cube_checker
   c_reads_at_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
     read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX));
+
+  localparam int unsigned LEVEL_W = $clog2(BUFFER_RECORDS + 1);
+
+  a_no_read_over_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_level > LEVEL_W'(FE_BACKLOG_RECORDS) |=> !dfft_cube_rd_req_ready && !aoa_cube_rd_req_ready)
+  else $error("read request taken over a front-end write backlog");
+
+  c_reads_held_by_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dfft_cube_rd_req_valid && $past(buffer_level > LEVEL_W'(FE_BACKLOG_RECORDS)));
 
   c_list_behind_write_back :
   cover property (@(posedge clk) disable iff (!rst_n)
