@@ -269,18 +269,18 @@ Synthesis of the unit alone, core included (Yosys, ``synth -flatten`` with the A
      - After
    * - above 32
      - 383
-     - 595
+     - 599
    * - above 64
      - 111
-     - 44
+     - 41
    * - above 128
      - 27
-     - 1
+     - 0
    * - largest
      - 2,049 (staging write row)
-     - 141 (scale valid)
+     - 98 (scale input valid)
 
-The count above 32 rose because each copy drives 30 to 64 loads. Of the 44 nets above 64 after the change, 32 are the word bit of the staging write rows at 65 loads, because the macro wrapper drives the write mask of both halves of a folded row from it. The others are the scale output valid (141), the rounding flags of the scale (100 and 103), the valid of its shift stage (97 and 70), the read pointer of the map-cell FIFO (``ctg_fifo_sync``, 83 to 94), the feed valids of the window and rounding stages (68 to 75) and the ring write half (67). The FFT core keeps 29 nets above 64 (largest 102), and the shared encoder ``ctg_bfp_encoder`` drives its 512 mantissa selects from its exponent flops (514 loads). Neither is part of this unit's RTL. The core's input valid has 68 loads. No placed timing of the unit has been run.
+The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets above 64 after the change, 32 are the word bit of the staging write rows at 65 loads, because the macro wrapper drives the write mask of both halves of a folded row from it. The others are the valids of the scale input and shift stages (98 and 71, one of them merged by Yosys with a copy), the read pointer of the map-cell FIFO (``ctg_fifo_sync``, 85 to 94), the feed valids of the window, product and rounding stages (68 to 75) and the ring write half (67). The FFT core keeps 29 nets above 64 (largest 102), and the shared encoder ``ctg_bfp_encoder`` drives its 512 mantissa selects from its exponent flops (515 loads). Neither is part of this unit's RTL. The core's input valid has 68 loads. No placed timing of the unit has been run.
 
 Verification
 ------------
