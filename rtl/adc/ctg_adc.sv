@@ -30,6 +30,7 @@ module ctg_adc
   localparam int unsigned BEAT_W = $bits(ctg_beat_t);
   localparam int unsigned CHANNELS = 2 * NUM_RX;
   localparam int unsigned ODD_TAPS = 16;
+  localparam int unsigned LOST_W = 6;  // whole chirps owed a marker
 
   // AFTER DC REMOVAL
   logic                                  window_s1;
@@ -79,10 +80,19 @@ module ctg_adc
   logic                                  core_up_sync;
   logic                                  skip_q;
   logic                                  fifo_wr_valid;
+  logic                                  fifo_wr_ready;
+  ctg_beat_t                             fifo_wr_beat;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  fifo_wr_ready;  // refusals are taken from wr_overflow
+  logic                                  fifo_wr_overflow;  // writes wait for wr_ready
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  fifo_wr_overflow;
+  logic                                  beat_offered;
+  logic                                  beat_write;
+  logic                                  beat_refused;
+  logic                                  owed;
+  logic                                  owed_write;
+  logic                                  close_q;  // the open chirp is owed a closing beat
+  logic                                  tail_drop_q;  // rest of the chirp is not written
+  logic       [LOST_W-1:0]               lost_q;  // chirps owed a one-beat marker
   logic                                  overflow_seen_q;
   logic                                  overflow_event;
   logic       [BEAT_W-1:0]               fifo_rd_data;
@@ -253,7 +263,56 @@ module ctg_adc
     end
   end
 
-  assign fifo_wr_valid = beat_valid_s2 && core_up_sync && (!skip_q || beat_s2.first);
+  assign beat_offered = beat_valid_s2 && core_up_sync && (!skip_q || beat_s2.first);
+
+  // LOST BEATS
+  // Every chirp crosses as exactly one group from a first to a last beat, so ctg_ifm keeps
+  // its descriptors paired. A chirp that loses a beat writes nothing more and is owed a
+  // closing beat, and a chirp whose first beat is lost is owed a one-beat marker (first and
+  // last). Owed beats carry zero data and go ahead of new beats as soon as a slot is free.
+  assign owed = close_q || (lost_q != '0);
+  assign owed_write = owed && fifo_wr_ready;
+  assign beat_write = beat_offered && !owed && fifo_wr_ready && (beat_s2.first || !tail_drop_q);
+  assign beat_refused = beat_offered && !beat_write && (beat_s2.first || !tail_drop_q);
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      close_q     <= 1'b0;
+      tail_drop_q <= 1'b0;
+      lost_q      <= '0;
+    end else if (!core_up_sync) begin
+      close_q     <= 1'b0;
+      tail_drop_q <= 1'b0;
+      lost_q      <= '0;
+    end else begin
+      if (owed_write && close_q) begin
+        close_q <= 1'b0;
+      end else if (beat_refused && !beat_s2.first) begin
+        close_q <= 1'b1;
+      end
+
+      if (beat_offered && (beat_s2.first || !tail_drop_q)) begin
+        tail_drop_q <= beat_refused && !beat_s2.last;
+      end else if (beat_offered && beat_s2.last) begin
+        tail_drop_q <= 1'b0;
+      end
+
+      if ((owed_write && !close_q) != (beat_refused && beat_s2.first)) begin
+        lost_q <= (owed_write && !close_q) ? lost_q - 1'b1 : lost_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_wr_beat = beat_s2;
+    if (owed) begin
+      fifo_wr_beat       = '0;
+      fifo_wr_beat.first = !close_q;
+      fifo_wr_beat.last  = 1'b1;
+    end
+  end
+
+  assign fifo_wr_valid = owed_write || beat_write;
 
   // CROSSING
   ctg_fifo_async #(
@@ -264,7 +323,7 @@ module ctg_adc
       .wr_rst_n(adc_rst_n),
       .wr_valid(fifo_wr_valid),
       .wr_ready(fifo_wr_ready),
-      .wr_data(beat_s2),
+      .wr_data(fifo_wr_beat),
       .wr_overflow(fifo_wr_overflow),
       .rd_clk(core_clk),
       .rd_rst_n(core_rst_n),
@@ -278,14 +337,14 @@ module ctg_adc
   // OVERFLOW EVENT
   // One event per chirp that loses beats. The toggle synchronizer needs its events more
   // than one ADC cycle apart, and a full FIFO can refuse every beat of a chirp.
-  assign overflow_event = fifo_wr_overflow && (beat_s2.first || !overflow_seen_q);
+  assign overflow_event = beat_refused && (beat_s2.first || !overflow_seen_q);
 
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
       overflow_seen_q <= 1'b0;
-    end else if (fifo_wr_valid && beat_s2.first) begin
-      overflow_seen_q <= fifo_wr_overflow;
-    end else if (fifo_wr_overflow) begin
+    end else if (beat_offered && beat_s2.first) begin
+      overflow_seen_q <= beat_refused;
+    end else if (beat_refused) begin
       overflow_seen_q <= 1'b1;
     end
   end
