@@ -16,7 +16,14 @@ module ctg_adc_checker
     input logic       beat_valid_s2,
     input logic       beat_first,
     input logic       beat_last,
-    input logic       overflow_event
+    input logic       overflow_event,
+    input logic       core_up_sync,
+    input logic       fifo_wr_valid,
+    input logic       fifo_wr_ready,
+    input logic       fifo_wr_first,
+    input logic       fifo_wr_last,
+    input logic       beat_refused,
+    input logic       lost_full
 );
 
   // The reset only disables the properties here and clears the reference counters.
@@ -96,6 +103,34 @@ module ctg_adc_checker
     beat_valid_s2 && beat_last |-> beat_count_next == expected_q)
   else $error("chirp closed with a wrong number of beats");
 
+  // CROSSING GROUPS
+  // A core reset closes the FIFO, and the reopened FIFO starts on a first beat.
+  logic write_open_q;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      write_open_q <= 1'b0;
+    end else if (!core_up_sync) begin
+      write_open_q <= 1'b0;
+    end else if (fifo_wr_valid && fifo_wr_ready) begin
+      write_open_q <= !fifo_wr_last;
+    end
+  end
+
+  a_write_waits_for_room :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) fifo_wr_valid |-> fifo_wr_ready)
+  else $error("crossing write offered to a full FIFO");
+
+  a_write_groups :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    fifo_wr_valid |-> (fifo_wr_first != write_open_q))
+  else $error("crossing write outside a chirp group or first beat inside one");
+
+  a_lost_count_room :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    beat_refused && beat_first |-> !lost_full)
+  else $error("count of chirps owed a marker wraps");
+
   a_overflow_spacing :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) overflow_event |=> !overflow_event)
   else $error("overflow events too close for the toggle synchronizer");
@@ -119,5 +154,12 @@ bind ctg_adc ctg_adc_checker u_adc_checker (
     .beat_valid_s2(beat_valid_s2),
     .beat_first(beat_s2.first),
     .beat_last(beat_s2.last),
-    .overflow_event(overflow_event)
+    .overflow_event(overflow_event),
+    .core_up_sync(core_up_sync),
+    .fifo_wr_valid(fifo_wr_valid),
+    .fifo_wr_ready(fifo_wr_ready),
+    .fifo_wr_first(fifo_wr_beat.first),
+    .fifo_wr_last(fifo_wr_beat.last),
+    .beat_refused(beat_refused),
+    .lost_full(&lost_q)
 );
