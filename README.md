@@ -1,11 +1,11 @@
 # Cotinga-RSP
 
-Cotinga-RSP is the digital core of a 77 GHz TDM-MIMO imaging radar: 16 receivers, 12 transmitters and 192 virtual channels. It places every chirp of an FMCW frame on an exact ADC cycle, takes the 16 receive lanes, and turns each chirp into a compressed range cube. It is written in synthesizable SystemVerilog for a 384 MHz core clock and a 50 MHz ADC clock, with ASAP7 as the reference flow.
+Cotinga-RSP is the digital core of a 77 GHz TDM-MIMO imaging radar: 16 receivers, 12 transmitters and 192 virtual channels. It places every chirp of an FMCW frame on an exact ADC cycle, turns each chirp into a compressed range cube, and in the full build carries the cube through corner turn, Doppler FFT, noncoherent integration, 2D CFAR and steering-matrix angle estimation to a list of up to 1,024 time-stamped detections. It is written in synthesizable SystemVerilog for a 384 MHz core clock and a 50 MHz ADC clock, with ASAP7 as the reference flow.
 
 Two builds ship from one set of units:
 
 - **head** streams the compressed range cube as Ethernet packets over 128-bit AXI4-Stream.
-- **full** writes the compressed range cube to memory through a 256-bit AXI4 master. In this release the full build is range-cube acquisition only. The back end (corner turn, Doppler FFT, noncoherent integration, CFAR and angle estimation) is not built yet.
+- **full** writes the range cube to memory through a 256-bit AXI4 master, runs the back end on it, and writes the detection list with range, Doppler, azimuth and elevation to memory.
 
 ```
              adc_clk 50 MHz                 |                core_clk 384 MHz
@@ -15,31 +15,39 @@ Two builds ship from one set of units:
                        dither, cascade)     |                   v
  adc_lane_i/q ------> ctg_adc ----- beats (async FIFO) ----> ctg_ifm --> ctg_rfft --> ctg_bfp --+--> ctg_out  --> m_axis_* (head)
                       (DC, halfband x1/2/4) |               (blanking)  (FFT, range  (records)  |
-                                            |                            select)                 +--> ctg_cube --> m_axi_*  (full)
-                                            |
- s_axil_*, irq <----------------------------+------------- ctg_seq (registers, banks, commit, errors, interrupts)
+                                            |                            select)                 +--> ctg_cube <--> m_axi_*  (full)
+                                            |                                                          ^  |
+                                            |                      cube reads, write-back, list writes |  v
+                                            |                 ctg_out_list <-- ctg_aoa <-- ctg_cfar <-- ctg_dfft
+                                            |                 (list, header)   (angles)    (CFAR, list) (corner turn,
+                                            |                                                            Doppler FFT, NCI)
+ s_axil_*, irq <----------------------------+------------- ctg_seq (registers, banks, commit, phases, errors, interrupts)
 ```
 
 ## Features
 
 - Chirp timing engine exact to the ADC cycle: four profiles, a 12-slot TX table with per-transmitter enables and 6-bit phase codes, loop-major chirp order, one LFSR dither value per frame, frame period with the overrun rule, cascade master and slave, gPTP timestamps at every ramp start.
-- Shadowed configuration with two banks and configuration generations, so every frame runs with exactly one generation.
-- Per-lane DC removal (programmed or estimated) and halfband decimation by 1, 2 or 4.
+- Shadowed configuration with two banks and configuration generations, so every frame runs with exactly one generation. The back-end part is latched with each cube buffer.
+- Per-lane DC removal (programmed or estimated) and halfband decimation by 1, 2 or 4 with fixed-coefficient shift-and-add filters shared by both stages.
 - Interference mitigation: envelope against a running threshold, tapered blanking, per-frame hit counts.
-- Range FFT: one streaming radix-2^2 core at two samples per cycle for 16 to 1,024 points, 18-bit words with input normalization and convergent block floating point, bit reversal, range-bin selection and conversion to 16-bit cube samples.
+- Range FFT: one streaming radix-2^2 core at two samples per cycle for 16 to 1,024 points, 18-bit words with input normalization and convergent block floating point, bit reversal, range-bin selection, and conversion to 16-bit cube samples rounded once from each bin's own exponent.
 - Block floating point: 8-bit mantissas with one exponent per 16-receiver group, 64-byte records.
 - Head build: Ethernet packets with a radar header, 32 KB packet buffer.
-- Full build: 3-D stride cube addressing, 32 KB write buffer, per-client outstanding-write counts, error handling.
+- Full build memory port: 3-D stride cube addressing, 64 KB front-end write buffer, reads with up to 16 bursts outstanding, fixed write priority (front end, Doppler write-back, list), per-client outstanding counts and error reporting.
+- Corner turn and Doppler FFT: a 3,072-record ring used whole with look-ahead across bin pairs, Doppler window, the shared FFT core at 16 to 256 points, Doppler-scale shift, recompression and in-place write-back, noncoherent integration into double-buffered rows.
+- CFAR at one cell per cycle: range arm with weighted leading and lagging sides and edge doubling, Doppler arm with wrap, CA, GO and SO on each arm, OS on the Doppler arm with an insertion-sorted window, 3x3 local maximum with a scan-order tie rule, M-deep list (M from 1 to 1,024) that drops the farthest entries first.
+- Angle estimation: per-channel calibration, TDM Doppler phase correction, 32 complex MACs over up to 512 steering vectors, peak and four neighbour powers, fetch queue across detections.
+- Detection list with header, DETECTIONS interrupt after the header's write response, per-phase cycle counters and a latency counter.
 - Each clock domain can be reset alone, and no port accepts a transfer while the logic behind it is in reset.
 
-The specification is in `doc/`: `interface.rst` (ports, registers, event schedule, configuration protocol, packets and memory), `datapath.rst` and `fft.rst` (arithmetic), `units.rst` and `units/` (unit interfaces), `backend.rst` (rules fixed for the back end), `design_review.rst` and `verification.rst`. The register header is `include/ctg_rsp_regs.h`.
+The specification is in `doc/`: `interface.rst` (ports, registers, event schedule, configuration protocol, packets, memory and the back end), `datapath.rst`, `fft.rst` and `backend.rst` (arithmetic), `units.rst` and `units/` (unit interfaces), `design_review.rst`, `verification.rst`, `test_plan.rst` and `synthesis.rst`. The register header is `include/ctg_rsp_regs.h`.
 
 ## Building and testing
 
-The checks run with Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy and SciPy. `.ci/run` installs the Python packages and runs the check command:
+The checks run with Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices and Bitwuzla, g++ and Python 3 with NumPy and SciPy. `.ci/run` installs the Python packages and runs the check command:
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 | Target | What it does |
@@ -47,40 +55,52 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on each build, with and without the bound checkers. Waivers are in `rtl/lint_waivers.vlt` and in the sources, each with its reason. |
 | `make elab` | Yosys elaborates each build and fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net. |
 | `make test` | Unit tests, model tests and top-level tests on fixed seeds with assertions on and random initial state. Known issues are reported but do not fail. |
-| `make target1`, `target2`, `target3` | The measured figures below. |
+| `make target1` to `target4` | The measured figures below. |
 | `make long` | Default-frame top-level runs outside the CI set. |
 | `make sweep` | SQNR sweep of the model over tone frequency and level. |
 | `make mutants` | Applies each row of the mutant table `dv/mutants/table.tsv` to a copy of the tree and runs the one case or proof that the row names. |
-| `make synth` | ASAP7 synthesis and timing of the head build through the OpenROAD flow scripts. |
+| `make formal` | SymbiYosys proofs of the FIFOs, the toggle synchronizer and the cube read path and write arbiter. |
+| `make coverage` | Line, branch and cover-point coverage of the CI test set and the unit suites, per unit. It runs outside CI (see known issues). |
+| `make synth` | ASAP7 synthesis of the head build through the OpenROAD flow scripts, with a per-unit table and timing before placement. |
+| `make place PLACE_UNIT=...` | One unit through placement, repair and timing at both corners (see `doc/synthesis.rst`). |
 
 On two cores `.ci/run` passed in 21 min of wall time and 27 min of CPU time. It was timed on a clean clone of commit e65cff0 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while other jobs kept the eight-core machine at a load average of about 24. Setup and lint took 1 min, elab 1 min, test 12 min and mutants 8 min.
 
 ## Measured results
 
-All figures were measured on this tree with the make target named. Targets are the customer's figures.
+Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over two default frames, 0 deviations, frame timestamp equal to `time_ns` at the first ramp | `make target1` |
-| Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls, every packet equal to the model, 768 of 768 per-chirp checksums | `make target2` |
-| Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build | no sample lost or duplicated | every cube byte of a default frame written exactly once and equal to the model | `make long` (`full_write_stall_default`) |
-| Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, RTL core output against NumPy float64 | at least 72 dB | 1,200 tones: minimum 71.2 dB, median 78.8 dB; 50-tone CI set: minimum 73.4 dB | `make target3` |
-| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.0 dB, median 80.0 dB | `make target3` |
-| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 71.3 dB, 4 tones below 72 dB | `make sweep` |
-| Mutants: 23 one-line faults of the front-end units | every one caught, or proved equivalent, at most two waived | 20 killed, 2 waived (reset values never observed), 1 survivor listed below | `make mutants` |
-| Head build synthesis, ASAP7, WC corner | | 1,014,773 cells, 223,060 um2 with 338 macros (314 fakeregfile_128x64, 24 fakeregfile_32x46), 65 min | `make synth` |
-| Timing of the synthesized head build, data pins, ideal clocks, no wires, before any buffering | no negative slack at 384 MHz and 50 MHz | adc_clk +11.9 ns, crossings +2.3 ns; core_clk fails (see known issues) | `make synth` |
+| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over two default frames, 0 deviations, frame timestamp equal to `time_ns` at the first ramp (commit 7853932) | `make target1` |
+| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls, 768 of 768 per-chirp checksums equal to the model (commit 7853932) | `make target2` |
+| 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, longest joined stall about 79 us (commit c81a01f) | `make long` (`target2_stream_stall_random`) |
+| 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs (commit c81a01f) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
+| 3. Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, range output X_k 2^e_k against NumPy float64 | at least 72 dB | 1,200 tones: minimum 81.9 dB, median 85.0 dB (commit 7853932) | `make target3` |
+| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 80.0 dB, median 81.3 dB | `make target3` |
+| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.3 dB, median 85.0 dB, none below 72 dB | `make sweep` |
+| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,913 cycles against 5,210,451 (90.8%) | `make target4` |
+| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors: 100,304 against 123,347; DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 164,992 against 182,202 | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`) |
+| The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics | `make long` (`backend_chapter_example`) |
+| Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0104 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
+| Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12); 15 min 24 s on two cores with one job | `make mutants` |
+| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 11 of 11 tasks pass in 57 s on two cores: full proofs (pdr) of the synchronous FIFO at depths 4 and 3, the toggle synchronizer and the cube read path and write arbiter; the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
+| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more, 98.3% of lines and 98.1% of branches overall (one exclusion per reason in `dv/coverage/exclusions.tsv`); 6 of 7 cover points hit | `make coverage` |
+| Head build synthesis, ASAP7, WC corner | | 898,540 cells, 209,031 um2, 338 macros (commit 80dc4d6); per unit in `doc/synthesis.rst` | `make synth` |
+| Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk fails on the range FFT's fanouts of that commit (see known issues) | `make synth` |
+| Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 
 ## Known issues
 
 Work may land with these. Each has its reason.
 
-- **Target 3 is missed for a few tones.** At -6 dBFS the minimum over 1,200 tones on the RTL is 71.2 dB against the 72 dB target (median 78.8 dB). The tones that miss lie within 0.05 bin of a bin centre with the peak just above a power of two. The specified output format (an 18-bit mantissa with one block exponent per lane and chirp) is the limit: the exact DFT rounded to that format gives 71.6 dB for the worst tone, while the FFT's own error is about 10 dB lower. Two schemes were tried (one bit per stage after input normalization, 65.5 dB minimum, and the chosen input normalization with convergent block floating point on the small stages, 71.2 dB); the best figure is 71.2 dB.
-- **core_clk timing is not closed in the head build.** On the synthesized netlist before placement (`make synth`), 27,712 core_clk endpoints fail at the WC corner, and every one of them passes through an unbuffered net of fanout over 32. The worst, down to -3.2 us, are nets of about 4,099 loads from the range FFT's write index into the chirp-buffer macros and from its reorder into the transpose buffer, where the macro tiling of narrow RAMs shares one word-slot address bit across all 32 lane RAMs. Nets of fanout 64 to 129 in the range FFT's conversion and transpose add 2 to 4 ns against 0.25 to 0.6 ns of logic on the paths inspected. Whether timing closes after buffering is unknown, because no placement was run. The fan-out into the buffer macros should be cut in the RTL (address registers duplicated per group of lanes, or larger single-port macros per ping-pong half). Hold at the BC corner misses by 2 ps.
-- **Mutant M06 survives.** It changes the reset value of the cube-hold flag of ctg_seq, which is cleared in the first cycle after reset because CUBE_HOLD resets to 0, so no top-level stimulus can see it. It needs a unit test of ctg_seq or an equivalence proof, and is listed in `dv/mutants/known_survivors.tsv`.
-- **The back end is not built.** ctg_dfft, ctg_cfar, ctg_aoa and the detection-list writer of ctg_out do not exist yet, so the full build acquires the range cube only. Target 4 (latency) and the detection-list tests are not run. The rules fixed for them are in `doc/backend.rst` and the cases in `doc/test_plan.rst`.
-- **Coverage, formal proofs and place and route have not been run.** `make coverage`, `make formal` and `make pnr` do not exist yet.
-- **Cube drops are matched by frame number.** After an ADC-domain reset frame numbers restart from 0, so a frame of the new run could in principle be taken for an older dropped one in ctg_cube. No test restarts frame numbers with a drop pending.
-- **Write stalls at a random point of each chirp period were not run at the top level.** The tests place the 20 us stall at a fixed point of every chirp period. Two stalls at random points can nearly join into 40 us, and then the cube unit test saw its record source wait up to 7,859 cycles, which back-pressures the range FFT.
-- **Stream checksums repeat after a frame-number restart.** The harness keys per-chirp checksums by frame and chirp, so a test that restarts frame numbers with an ADC reset compares those packets by range instead.
+- **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is now closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and a stall long enough to fill it would still break the pairing of descriptors and chirps. No test reaches it.
+- **The cube values of a chirp that lost beats are not compared with the model.** The range datapath transforms such a chirp from the samples it has, the missing ones as zero, while the model carries every overrun chirp as all zero. The tests that lose beats check that frames end and that flags and counts are right, not those chirps' values.
+- **`review_br6_stall_each_chirp_overlap_default` was not rerun** after the fix that lets back-end reads wait for the front end's write backlog. It is still listed in `dv/tests/known_issues.txt`.
+- **Target 4 on small steering grids is not measured.** With few vectors and many detections (for example S = 12, one vector, 1,024 detections) the angle fetch, 2 S single-beat reads at 16 outstanding, takes longer than the MAC cycles that the bound counts, so the bound can be missed (`doc/design_review.rst`, AR1). The measured cases all have enough vectors to hide the fetch.
+- **core_clk timing of the whole head build after placement is not known.** The range FFT's fanouts of up to 4,098 loads were cut to at most 102 (commit b871c9b and later), and those of the Doppler, CFAR and angle units were cut likewise, but no synthesis or placement of the head or full build ran on that RTL. ctg_adc, ctg_ifm and ctg_rfft were not placed whole in the time available, and the back-end units were not synthesized, except ctg_aoa alone before its fanout cuts (258 failing endpoints, all behind one net of fanout 130). The beat FIFO of ctg_adc fails by 0.63 ns before placement between its read gate and its 514-bit output register. Hold at the BC corner of the head build before placement misses by 2 ps. `make pnr` (clock tree and routing) does not exist yet.
+- **ctg_adc is large.** After the halfband change it is 387,216 cells, the largest unit of the head build, from 32 lane components each with its own filter and sample lines.
+- **`make coverage` fails and is outside CI.** The cover point `c_list_behind_write_back` can never fire as written, because the list starts only after the last write-back response, and the ctg_cfar unit suite writes no coverage data (its testbench does not call `final()`), so ctg_cfar's figures come from the top-level cases only. The run took 55 min on a loaded eight-core machine and has no two-core figure. The seq register decode is excluded from branch coverage because Verilator 5.052 does not count an `if` arm that ends in `return` inside a function.
+- **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
+- **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end).
 - **Interference settings.** A FACTOR of 16 (unity) or less keeps every sample above IFM_MIN a hit. This is the specified arithmetic, not a fault, and software must program FACTOR above 16.
