@@ -46,7 +46,7 @@ rtl/fft/ctg_fft_output.sv
 rtl/fft/ctg_fft_core.sv
 rtl/rfft/ctg_rfft_buffer.sv
 rtl/rfft/ctg_rfft_write.sv
-rtl/rfft/ctg_rfft_window.sv
+rtl/common/ctg_window_table.sv
 rtl/rfft/ctg_rfft_engine.sv
 rtl/rfft/ctg_rfft_queue.sv
 rtl/rfft/ctg_rfft_reorder.sv
@@ -76,7 +76,6 @@ rtl/seq/ctg_seq_backend.sv
 rtl/seq/ctg_seq.sv
 rtl/dfft/ctg_dfft_fetch.sv
 rtl/dfft/ctg_dfft_ring.sv
-rtl/dfft/ctg_dfft_window.sv
 rtl/dfft/ctg_dfft_feed.sv
 rtl/dfft/ctg_dfft_scale.sv
 rtl/dfft/ctg_dfft_queue.sv

@@ -42,7 +42,7 @@ rtl/fft/ctg_fft_output.sv
 rtl/fft/ctg_fft_core.sv
 rtl/rfft/ctg_rfft_buffer.sv
 rtl/rfft/ctg_rfft_write.sv
-rtl/rfft/ctg_rfft_window.sv
+rtl/common/ctg_window_table.sv
 rtl/rfft/ctg_rfft_engine.sv
 rtl/rfft/ctg_rfft_queue.sv
 rtl/rfft/ctg_rfft_reorder.sv

@@ -7,3 +7,4 @@ rtl/common/ctg_sync_toggle.sv
 rtl/common/ctg_fifo_sync.sv
 rtl/common/ctg_fifo_async.sv
 rtl/common/ctg_clock_gate.sv
+rtl/common/ctg_window_table.sv

@@ -221,20 +221,24 @@ module ctg_dfft
   );
 
   // WINDOW TABLE
-  ctg_dfft_window u_window (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .seq_dfft_table_req    (seq_dfft_table_req),
-      .seq_dfft_table_write  (seq_dfft_table_write),
-      .seq_dfft_table_index  (seq_dfft_table_index),
-      .seq_dfft_table_wdata  (seq_dfft_table_wdata),
-      .dfft_seq_table_rvalid (dfft_seq_table_rvalid),
-      .dfft_seq_table_rdata  (dfft_seq_table_rdata),
-      .feed_window_valid     (feed_window_valid),
-      .feed_window_index_low (feed_window_index_low),
-      .feed_window_index_high(feed_window_index_high),
-      .window_feed_data      (window_feed_data),
-      .table_collision       (table_collision)
+  ctg_window_table #(
+      .DEPTH  (LOOPS_MAX),
+      .WIDTH  (WINDOW_W),
+      .INDEX_W(WINDOW_INDEX_W)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_req      (seq_dfft_table_req),
+      .table_write    (seq_dfft_table_write),
+      .table_index    (seq_dfft_table_index),
+      .table_wdata    (seq_dfft_table_wdata),
+      .table_rvalid   (dfft_seq_table_rvalid),
+      .table_rdata    (dfft_seq_table_rdata),
+      .read_valid     (feed_window_valid),
+      .read_index_low (feed_window_index_low),
+      .read_index_high(feed_window_index_high),
+      .read_data      (window_feed_data),
+      .table_collision(table_collision)
   );
 
   // FEED

@@ -1,7 +1,6 @@
 rtl/rfft/ctg_rfft_pkg.sv
 rtl/rfft/ctg_rfft_write.sv
 rtl/rfft/ctg_rfft_buffer.sv
-rtl/rfft/ctg_rfft_window.sv
 rtl/rfft/ctg_rfft_engine.sv
 rtl/rfft/ctg_rfft_convert.sv
 rtl/rfft/ctg_rfft_queue.sv

@@ -100,20 +100,24 @@ module ctg_rfft
   logic [1:0][WINDOW_W-1:0] window_data;
   logic                     table_collision;
 
-  ctg_rfft_window u_window (
-      .core_clk                (core_clk),
-      .core_rst_n              (core_rst_n),
-      .seq_rfft_table_req      (seq_rfft_table_req),
-      .seq_rfft_table_write    (seq_rfft_table_write),
-      .seq_rfft_table_index    (seq_rfft_table_index),
-      .seq_rfft_table_wdata    (seq_rfft_table_wdata),
-      .rfft_seq_table_rvalid   (rfft_seq_table_rvalid),
-      .rfft_seq_table_rdata    (rfft_seq_table_rdata),
-      .engine_window_valid     (window_read_valid),
-      .engine_window_index_low (buffer_read_low),
-      .engine_window_index_high(buffer_read_high),
-      .window_engine_data      (window_data),
-      .table_collision         (table_collision)
+  ctg_window_table #(
+      .DEPTH  (FFT_N_MAX),
+      .WIDTH  (WINDOW_W),
+      .INDEX_W(SAMPLE_INDEX_W)
+  ) u_window (
+      .clk            (core_clk),
+      .rst_n          (core_rst_n),
+      .table_req      (seq_rfft_table_req),
+      .table_write    (seq_rfft_table_write),
+      .table_index    (seq_rfft_table_index),
+      .table_wdata    (seq_rfft_table_wdata),
+      .table_rvalid   (rfft_seq_table_rvalid),
+      .table_rdata    (rfft_seq_table_rdata),
+      .read_valid     (window_read_valid),
+      .read_index_low (buffer_read_low),
+      .read_index_high(buffer_read_high),
+      .read_data      (window_data),
+      .table_collision(table_collision)
   );
 
   // ENGINE
