@@ -142,7 +142,7 @@ The specification of the back end (registers, list format, arithmetic and unit c
      - medium
      - With DOPPLER of one frame overlapping the acquisition of the next and a 20 us write stall per chirp, a shared write buffer filled and chirps overran.
      - The front end has priority at every write burst and its own 64 KB buffer. Back-end writes only slow their own phase.
-     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap`` and ``review_br6_stall_each_chirp_overlap_s2_nc32``. The last one first failed at 8 GB/s, because the Doppler fetch's reads took the bandwidth the front end needed to drain its backlog, so back-end reads now also wait while the front-end write buffer holds more than 64 records. ``review_br6_stall_each_chirp_overlap_default`` (outside CI) was not rerun after that fix.
+     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap`` and ``review_br6_stall_each_chirp_overlap_s2_nc32``. The last one first failed at 8 GB/s, because the Doppler fetch's reads took the bandwidth the front end needed to drain its backlog, so back-end reads now also wait while the front-end write buffer holds more than 64 records. ``review_br6_stall_each_chirp_overlap_default`` (outside CI, default frame) passes on seeds 1 to 3 after that fix.
    * - BR7
      - medium
      - Tables 2 and 3 are not part of a generation, and the gap between two frames' DOPPLER phases is too short to reload them.

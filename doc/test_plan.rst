@@ -40,11 +40,11 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
    * - BR6
      - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``, ``review_br6_stall_each_chirp_overlap_s2_nc32``, and outside CI ``review_br6_stall_each_chirp_overlap_s4_nc32``, ``review_br6_stall_each_chirp_overlap_s2_nc32_16gbs``, ``review_br6_stall_each_chirp_overlap_default``, ``review_br6_stall_random_overlap_default``
      - N = 512, D = 2, S = 1, Nc = 16 (also S = 2 and 4 with Nc = 32, and the default frame), two frames at the shortest period, so frame 0's DOPPLER runs during frame 1's acquisition. A 20 us stall of AW and W at every ramp start, or at a random point of each chirp period. Memory at 8 GB/s, and 16 GB/s in one case to tell a bandwidth limit from an ordering fault.
-     - Every front-end byte in the memory log and every write-back byte equal to the model, each cube byte written once by each. RD maps and lists equal to the model, no CHIRP_OVERRUN or other error. The S = 2 and S = 4 cases with Nc = 32 and the default frame stalled at every ramp start fail at present and are listed as known issues.
+     - Every front-end byte in the memory log and every write-back byte equal to the model, each cube byte written once by each. RD maps and lists equal to the model, no CHIRP_OVERRUN or other error. The S = 2 and S = 4 cases with Nc = 32 and the default frame stalled at every ramp start failed until back-end reads were made to wait for a front-end write backlog, and pass on seeds 1 to 3 since.
    * - BR6 (overrun path)
      - ``review_overflow_frame_ends``
      - Front end alone, default chirps, S = 1, Nc = 16, two frames, one 300 us stall of AW and W from frame 0's second ramp.
-     - CHIRP_OVERRUN raised, and both frames end with both buffers free. This fails at present (frame 1 never ends) and is listed as a known issue.
+     - CHIRP_OVERRUN raised, and both frames end with both buffers free. This failed (frame 1 never ended) until a chirp that loses beats at the ADC crossing was closed by a zero beat or sent as a marker, and passes since.
    * - BR1
      - ``review_br1_last_write_back_queued``
      - S = 4, Nc = 16, R = 64. AW held low for 20,000 cycles once the second-to-last write-back burst is taken.

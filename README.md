@@ -96,7 +96,6 @@ Work may land with these. Each has its reason.
 
 - **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is now closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and a stall long enough to fill it would still break the pairing of descriptors and chirps. No test reaches it.
 - **The cube values of a chirp that lost beats are not compared with the model.** The range datapath transforms such a chirp from the samples it has, the missing ones as zero, while the model carries every overrun chirp as all zero. The tests that lose beats check that frames end and that flags and counts are right, not those chirps' values.
-- **`review_br6_stall_each_chirp_overlap_default` was not rerun** after the fix that lets back-end reads wait for the front end's write backlog. It is still listed in `dv/tests/known_issues.txt`.
 - **Target 4 on small steering grids is not measured.** With few vectors and many detections (for example S = 12, one vector, 1,024 detections) the angle fetch, 2 S single-beat reads at 16 outstanding, takes longer than the MAC cycles that the bound counts, so the bound can be missed (`doc/design_review.rst`, AR1). The measured cases all have enough vectors to hide the fetch.
 - **core_clk timing of the whole head build after placement is not known.** The range FFT's fanouts of up to 4,098 loads were cut to at most 102 (commit b871c9b and later), and those of the Doppler, CFAR and angle units were cut likewise, but no synthesis or placement of the head or full build ran on that RTL. ctg_adc, ctg_ifm and ctg_rfft were not placed whole in the time available, and the back-end units were not synthesized, except ctg_aoa alone before its fanout cuts (258 failing endpoints, all behind one net of fanout 130). The beat FIFO of ctg_adc fails by 0.63 ns before placement between its read gate and its 514-bit output register. Hold at the BC corner of the head build before placement misses by 2 ps. `make pnr` (clock tree and routing) does not exist yet.
 - **ctg_adc is large.** After the halfband change it is 387,216 cells, the largest unit of the head build, from 32 lane components each with its own filter and sample lines.
