@@ -64,7 +64,7 @@ make lint elab test formal mutants
 | `make synth` | ASAP7 synthesis of the head build through the OpenROAD flow scripts, with a per-unit table and timing before placement. |
 | `make place PLACE_UNIT=...` | One unit through placement, repair and timing at both corners (see `doc/synthesis.rst`). |
 
-On two cores `.ci/run` passed in 21 min of wall time and 27 min of CPU time. It was timed on a clean clone of commit e65cff0 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while other jobs kept the eight-core machine at a load average of about 24. Setup and lint took 1 min, elab 1 min, test 12 min and mutants 8 min.
+On two cores `.ci/run` passed in 30 min of wall time and 47 min of CPU time (lint, elab, test, formal and the 30 mutants). It was timed on a clean clone of commit ab70231 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while a second `.ci/run` and a long simulation ran on the other six cores, so it is an upper figure. The same run on six cores at commit 11b8f11 took 22 min.
 
 ## Measured results
 
