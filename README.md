@@ -97,7 +97,7 @@ Work may land with these. Each has its reason.
 - **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is now closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and a stall long enough to fill it would still break the pairing of descriptors and chirps. No test reaches it.
 - **The cube values of a chirp that lost beats are not compared with the model.** The range datapath transforms such a chirp from the samples it has, the missing ones as zero, while the model carries every overrun chirp as all zero. The tests that lose beats check that frames end and that flags and counts are right, not those chirps' values.
 - **Target 4 on small steering grids is not measured.** With few vectors and many detections (for example S = 12, one vector, 1,024 detections) the angle fetch, 2 S single-beat reads at 16 outstanding, takes longer than the MAC cycles that the bound counts, so the bound can be missed (`doc/design_review.rst`, AR1). The measured cases all have enough vectors to hide the fetch.
-- **core_clk timing of the whole head build after placement is not known.** The range FFT's fanouts of up to 4,098 loads were cut to at most 102 (commit b871c9b and later), and those of the Doppler, CFAR and angle units were cut likewise, but no synthesis or placement of the head or full build ran on that RTL. ctg_adc, ctg_ifm and ctg_rfft were not placed whole in the time available, and the back-end units were not synthesized, except ctg_aoa alone before its fanout cuts (258 failing endpoints, all behind one net of fanout 130). The beat FIFO of ctg_adc fails by 0.63 ns before placement between its read gate and its 514-bit output register. Hold at the BC corner of the head build before placement misses by 2 ps. `make pnr` (clock tree and routing) does not exist yet.
+- **core_clk timing of the whole head build after placement is not known, after two attempts.** The first synthesis failed core_clk by up to -3.21 us before placement, every failing path behind an unbuffered net of fanout over 32. The best figures now are per unit after placement, where every placed unit meets core_clk (worst +0.73 ns, ctg_bfp). The range FFT's fanouts of up to 4,098 loads were cut to at most 102 (commit b871c9b and later), and those of the Doppler, CFAR and angle units were cut likewise, but no synthesis or placement of the head or full build ran on that RTL. ctg_adc, ctg_ifm and ctg_rfft were not placed whole in the time available, and the back-end units were not synthesized, except ctg_aoa alone before its fanout cuts (258 failing endpoints, all behind one net of fanout 130). The beat FIFO of ctg_adc fails by 0.63 ns before placement between its read gate and its 514-bit output register. Hold at the BC corner of the head build before placement misses by 2 ps. `make pnr` (clock tree and routing) does not exist yet, and the full build has not been synthesized.
 - **ctg_adc is large.** After the halfband change it is 387,216 cells, the largest unit of the head build, from 32 lane components each with its own filter and sample lines.
 - **`make coverage` fails and is outside CI.** The cover point `c_list_behind_write_back` can never fire as written, because the list starts only after the last write-back response, and the ctg_cfar unit suite writes no coverage data (its testbench does not call `final()`), so ctg_cfar's figures come from the top-level cases only. The run took 55 min on a loaded eight-core machine and has no two-core figure. The seq register decode is excluded from branch coverage because Verilator 5.052 does not count an `if` arm that ends in `return` inside a function.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
