@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <random>
 #include <vector>
 
 #include "backend.h"
@@ -12,6 +13,13 @@
 #include "rd_monitor.h"
 
 namespace ctg::tests {
+
+// SETUP
+
+// Front end for back-end runs: one profile in every slot, no dither, the
+// whole spectrum kept
+model::Config backend_front(std::mt19937_64& random, unsigned slots, unsigned log2_chirps, unsigned log2_fft,
+                            unsigned bin_count);
 
 // REGISTER PROCEDURES
 

@@ -97,28 +97,12 @@ std::pair<double, double> grid_direction(const model::BackendConfig& config, uns
 // no dither, so the slots are evenly spaced
 model::Config angle_front(std::mt19937_64& random, unsigned slots, unsigned log2_chirps, unsigned log2_fft,
                           unsigned bin_count) {
-  model::Config config = reduced_config(random);
-  config.num_slots = slots;
-  config.log2_chirps = log2_chirps;
-  config.log2_fft = log2_fft;
-  config.decim = 0;
-  const unsigned window = config.fft_size() * config.decimation();
-  for (auto& profile : config.profile) {
-    profile.adc_start = 1;
-    profile.ramp_len = uint16_t(window + 4);
-    profile.idle = 40;
-    profile.tx_lead = 8;
-  }
+  model::Config config = backend_front(random, slots, log2_chirps, log2_fft, bin_count);
   for (unsigned t = 0; t < unsigned(model::kSlots); ++t) {
     config.slot[t].tx_enable = uint16_t(1u << t);
     config.slot[t].profile = 0;
     std::fill(std::begin(config.slot[t].phase), std::end(config.slot[t].phase), 0);
   }
-  config.dither_en = false;
-  config.range_shift = config.log2_fft;
-  config.first_bin = 0;
-  config.bin_count = bin_count;
-  config.frame_period = uint32_t(longest_frame(config) + 64);
   return config;
 }
 

@@ -11,30 +11,6 @@ namespace {
 
 namespace reg = harness::reg;
 
-// Front end for back-end runs: one profile in every slot, no dither, the
-// whole spectrum kept unless a test narrows it
-model::Config backend_front(std::mt19937_64& random, unsigned slots, unsigned log2_chirps, unsigned log2_fft,
-                            unsigned bin_count) {
-  model::Config config = reduced_config(random);
-  config.num_slots = slots;
-  config.log2_chirps = log2_chirps;
-  config.log2_fft = log2_fft;
-  config.decim = 0;
-  const unsigned window = config.fft_size() * config.decimation();
-  for (auto& profile : config.profile) {
-    profile.adc_start = 1;
-    profile.ramp_len = uint16_t(window + 4);
-    profile.idle = 40;
-    profile.tx_lead = 8;
-  }
-  config.dither_en = false;
-  config.range_shift = config.log2_fft;
-  config.first_bin = 0;
-  config.bin_count = bin_count;
-  config.frame_period = uint32_t(longest_frame(config) + 64);
-  return config;
-}
-
 // Core cycles a frame needs: acquisition, then the Doppler phase with a
 // generous margin
 int64_t frame_budget(const model::Config& config) {
