@@ -90,8 +90,12 @@ mutants:
 
 # SYNTHESIS
 
+# make synth synthesizes the head build, make synth SYNTH_BUILD=full the full build.
+SYNTH_BUILD ?= head
+
 synth:
-	syn/run.sh synth $(BUILD)/syn
+	DESIGN_NAME=ctg_rsp_$(SYNTH_BUILD) CTG_FILE_LIST=$(CURDIR)/rtl/$(SYNTH_BUILD).f \
+	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_BUILD)
 
 # One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
 # A reduced run sets top parameters: PLACE_UNIT=ctg_adc_halfband_filter PLACE_PARAMS="LANES 1"

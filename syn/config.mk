@@ -50,7 +50,7 @@ export ADDER_MAP_FILE =
 # cells and area per unit. Slang names a module after its instance, and a name that does not
 # exist stops synthesis.
 CTG_FRONT_UNITS := tmg adc ifm rfft bfp seq
-CTG_END_UNITS := $(if $(filter ctg_rsp_full,$(DESIGN_NAME)),cube,out)
+CTG_END_UNITS := $(if $(filter ctg_rsp_full,$(DESIGN_NAME)),cube dfft cfar aoa out_list,out)
 ifneq ($(filter ctg_rsp_head ctg_rsp_full,$(DESIGN_NAME)),)
   export SYNTH_KEEP_MODULES = \
     $(foreach unit,$(CTG_FRONT_UNITS),ctg_$(unit)$$$(DESIGN_NAME).u_front.u_$(unit)) \
