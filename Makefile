@@ -16,7 +16,7 @@ YOSYS ?= yosys
 
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
-.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth place clean \
+.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth place pnr clean \
         formal coverage \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
@@ -104,6 +104,13 @@ PLACE_PARAMS ?=
 
 place:
 	DESIGN_NAME=$(PLACE_UNIT) VERILOG_TOP_PARAMS="$(PLACE_PARAMS)" syn/run.sh place $(BUILD)/place/$(PLACE_UNIT)
+
+# One unit through clock tree synthesis and routing: make pnr PNR_UNIT=ctg_bfp
+PNR_UNIT ?= ctg_bfp
+PNR_PARAMS ?=
+
+pnr:
+	DESIGN_NAME=$(PNR_UNIT) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" syn/run.sh pnr $(BUILD)/pnr/$(PNR_UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,16 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 3_6_place_repair_timing.odb 3_place.sdc
-estimate_parasitics -placement
+
+# After routing the clocks are propagated through the built tree and the parasitics are the
+# SPEF that the flow extracted with OpenRCX. After placement the clocks are still ideal.
+set routed [expr {[info exists ::env(CTG_TIMING_STAGE)] && $::env(CTG_TIMING_STAGE) eq "route"}]
+if {$routed} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  load_design 3_6_place_repair_timing.odb 3_place.sdc
+  estimate_parasitics -placement
+}
 
 # The reset nets are only buffered as signal nets here, and their paths are false paths in
 # the SDC from the ports, so recovery and removal are left out as before placement.
@@ -53,6 +63,7 @@ foreach from $clocks {
 
 puts "== design"
 puts "design $::env(DESIGN_NAME)"
+puts "stage [expr {$routed ? {route} : {place}}]"
 puts "instances [llength [get_cells *]]"
 report_design_area
 

@@ -22,10 +22,23 @@ done
 
 # RUN
 design=$(awk '/^design / {print $2}' "$timing")
-echo "design: $design ($(awk '/^place_seconds/ {print $2}' "$dir/run_time.txt") s to placement)"
-echo "run: synthesis, floorplan, global placement, repair_design, detailed placement, repair_timing"
-echo "timing: placement parasitics, ideal clocks, WC and BC"
-echo "not run: clock tree, routing"
+stage=$(awk '/^stage / {print $2}' "$timing")
+case $stage in
+  place)
+    echo "design: $design ($(awk '/^place_seconds/ {print $2}' "$dir/run_time.txt") s to placement)"
+    echo "make target: place"
+    echo "run: synthesis, floorplan, global placement, repair_design, detailed placement, repair_timing"
+    echo "timing: placement parasitics, ideal clocks, WC and BC"
+    echo "not run: clock tree, routing"
+    ;;
+  route)
+    echo "design: $design ($(awk '/^pnr_seconds/ {print $2}' "$dir/run_time.txt") s to the routed design)"
+    echo "make target: pnr"
+    echo "run: synthesis, floorplan, placement, repair, clock tree, global and detailed routing, fill"
+    echo "timing: OpenRCX parasitics, propagated clocks, WC and BC"
+    ;;
+  *) fail "no stage line in $timing" ;;
+esac
 
 # SIZE
 cells=$(awk '/^ *[0-9]+ +[0-9.eE+-]+ +cells$/ {print $1; exit}' "$dir/synth_stat.txt")

@@ -2,7 +2,7 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: syn/run.sh synth|timing|place|place-timing BUILD_DIR" >&2
+  echo "usage: syn/run.sh synth|timing|place|place-timing|pnr|pnr-timing BUILD_DIR" >&2
   exit 2
 }
 
@@ -263,6 +263,39 @@ run_place_timing() {
   "$root/syn/report_place.sh" "$out/place" | tee "$out/place_summary.txt"
 }
 
+# PLACEMENT AND ROUTING
+# The whole flow through clock tree synthesis, global and detailed routing, fill and the
+# flow's final report, which extracts parasitics with OpenRCX. Timing is then taken with the
+# propagated clock tree and the extracted SPEF.
+run_pnr() {
+  local start results
+  mkdir -p "$out/pnr"
+  start=$(date +%s)
+  "${flow[@]}" clean_all > "$out/make_pnr.log" 2>&1
+  if ! "${flow[@]}" finish >> "$out/make_pnr.log" 2>&1; then
+    tail -40 "$out/make_pnr.log"
+    echo "syn: placement and routing of $design failed, see $out/make_pnr.log" >&2
+    exit 1
+  fi
+  results=$(flow_var RESULTS_DIR)
+  for file in 6_final.odb 6_final.sdc 6_final.spef; do
+    [ -f "$results/$file" ] || { echo "syn: no $file after the flow" >&2; exit 1; }
+  done
+  echo "pnr_seconds $(($(date +%s) - start))" > "$out/pnr/run_time.txt"
+  run_pnr_timing
+}
+
+run_pnr_timing() {
+  if ! CTG_TIMING_STAGE=route "${flow[@]}" run RUN_SCRIPT="$root/syn/place_timing.tcl" \
+    RUN_LOG_NAME_STEM=pnr_timing > "$out/pnr/timing.rpt" 2>&1; then
+    tail -20 "$out/pnr/timing.rpt"
+    echo "syn: timing after routing failed, see $out/pnr/timing.rpt" >&2
+    exit 1
+  fi
+  cp "$(flow_var REPORTS_DIR)/synth_stat.txt" "$out/pnr/synth_stat.txt"
+  "$root/syn/report_place.sh" "$out/pnr" | tee "$out/pnr_summary.txt"
+}
+
 case $mode in
   synth)
     run_synth
@@ -271,5 +304,7 @@ case $mode in
   timing) run_timing ;;
   place) run_place ;;
   place-timing) run_place_timing ;;
+  pnr) run_pnr ;;
+  pnr-timing) run_pnr_timing ;;
   *) usage ;;
 esac
