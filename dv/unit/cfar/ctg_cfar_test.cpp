@@ -83,6 +83,7 @@ class Bench {
  public:
   Bench(VerilatedContext& context, const Case& spec, uint32_t seed)
       : top_(new Vctg_cfar_tb{&context}), spec_(spec), rng_(seed) {}
+  ~Bench() { top_->final(); }
 
   int run();
 
