@@ -295,9 +295,11 @@ module ctg_cube_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     dfft_cube_rd_req_valid && $past(buffer_level > LEVEL_W'(FE_BACKLOG_RECORDS)));
 
-  c_list_behind_write_back :
+  // The list never meets a write-back burst, because it starts after the last write-back
+  // response. Its wait is seen behind its own address held by the slave.
+  c_list_held_by_slave :
   cover property (@(posedge clk) disable iff (!rst_n)
-    out_cube_list_aw_valid && !out_cube_list_aw_ready && outstanding_q[CLIENT_DOPPLER] != '0);
+    m_axi_awvalid && !m_axi_awready && !cube_client && arb_aw_valid[CLIENT_LIST]);
 
   /* verilator lint_on SYNCASYNCNET */
 
