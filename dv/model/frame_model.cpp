@@ -21,6 +21,7 @@ ChirpResult FrameModel::chirp(const Config& config, const ChirpEvent& event, con
   // ADC front end and interference mitigation
   result.decimated = adc_.chirp(config, event.window, pins);
   result.blanked = result.decimated;
+  result.interference_before = ifm_;
   status.ifm_hit = ifm_.chirp(config, result.blanked);
 
   // A chirp that found no free buffer half is carried as zeros
@@ -35,6 +36,46 @@ ChirpResult FrameModel::chirp(const Config& config, const ChirpEvent& event, con
     result.packets = Packetizer::chirp(config, status, result.records);
   } else {
     result.writes = CubeWriter::chirp(config, status, result.records);
+  }
+  return result;
+}
+
+namespace {
+
+// Samples from the first lost beat on are zero
+LaneBlock cut_samples(const LaneBlock& whole, unsigned kept) {
+  const size_t values = size_t(std::min(kept, whole.points)) * kLanes;
+  LaneBlock samples(whole.points);
+  std::copy(whole.i.begin(), whole.i.begin() + values, samples.i.begin());
+  std::copy(whole.q.begin(), whole.q.begin() + values, samples.q.begin());
+  return samples;
+}
+
+}  // namespace
+
+LaneBlock FrameModel::cut_input(const Config& config, const ChirpResult& whole, unsigned kept, bool* ifm_hit) {
+  LaneBlock input = cut_samples(whole.decimated, kept);
+  InterferenceMitigator interference = whole.interference_before;
+  const bool hit = interference.chirp(config, input);
+  if (ifm_hit) *ifm_hit = hit;
+  return input;
+}
+
+ChirpResult FrameModel::cut_chirp(const Config& config, const ChirpResult& whole, unsigned kept) const {
+  ChirpResult result;
+  result.event = whole.event;
+  result.status = whole.status;
+  result.interference_before = whole.interference_before;
+  result.decimated = cut_samples(whole.decimated, kept);
+  result.blanked = cut_input(config, whole, kept, &result.status.ifm_hit);
+  result.status.chirp_overrun = true;
+
+  result.range = RangeFft::chirp(config, result.blanked);
+  result.records = BfpCodec::encode_chirp(result.range.bins);
+  if (build_ == Build::kHead) {
+    result.packets = Packetizer::chirp(config, result.status, result.records);
+  } else {
+    result.writes = CubeWriter::chirp(config, result.status, result.records);
   }
   return result;
 }

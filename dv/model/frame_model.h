@@ -25,6 +25,7 @@ struct ChirpResult {
   std::vector<Record> records;
   std::vector<Packet> packets;     // head build
   std::vector<CubeWrite> writes;   // full build
+  InterferenceMitigator interference_before;  // running state the chirp started from
 };
 
 // Totals of one frame as FRAME_STATUS and IFM_HITS report them
@@ -58,6 +59,14 @@ class FrameModel {
                     const ChirpSink& sink, const std::vector<uint32_t>& overrun_chirps = {});
 
   ChirpResult chirp(const Config& config, const ChirpEvent& event, const PinSource& pins, bool overrun = false);
+
+  // A chirp whose beats from beat kept on were lost at the ADC crossing,
+  // flagged CHIRP_OVERRUN: decimated samples kept to N - 1 are zero. Its
+  // interference mitigation starts from the state the whole chirp started
+  // from, and the model's own running state is left as it is.
+  ChirpResult cut_chirp(const Config& config, const ChirpResult& whole, unsigned kept) const;
+  // Its range-FFT input alone, and its ifm_hit flag
+  static LaneBlock cut_input(const Config& config, const ChirpResult& whole, unsigned kept, bool* ifm_hit = nullptr);
 
   // A chirp the core discards on a flush, its window cut to window_cycles
   // when an abort or reset ended it early. The DC estimate takes the cycles

@@ -25,6 +25,11 @@ int32_t cube_sample(int64_t value, int exponent, unsigned range_shift);
 class RangeFft {
  public:
   static RangeOutput chirp(const Config& config, const LaneBlock& input);
+
+  // Output of the configuration's size with every value zero, and one lane
+  // of a chirp written into it
+  static RangeOutput empty(const Config& config);
+  static void lane(const Config& config, const LaneBlock& input, int lane, RangeOutput& output);
 };
 
 }  // namespace ctg::model

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <set>
 
 namespace ctg::tests {
 
@@ -657,6 +658,168 @@ int64_t ChirpStallPlan::longest_ticks() const {
     longest = std::max(longest, last - first);
   }
   return longest;
+}
+
+// CHIRPS THAT LOST BEATS
+
+size_t CutSummary::unexplained() const {
+  return size_t(std::count_if(chirps.begin(), chirps.end(), [](const CutChirp& chirp) { return chirp.kept < 0; }));
+}
+
+std::string CutSummary::describe() const {
+  std::string text;
+  int64_t frame = -1;
+  for (const CutChirp& chirp : chirps) {
+    if (int64_t(chirp.key.frame) != frame) {
+      frame = chirp.key.frame;
+      text += format("%sframe %u:", text.empty() ? "" : "; ", chirp.key.frame);
+    }
+    const std::string kept = chirp.kept < 0 ? std::string("none") : format("%d", chirp.kept);
+    text += format(" %u.%u:%s", chirp.key.loop, chirp.key.slot, kept.c_str());
+  }
+  return text.empty() ? std::string("none") : text;
+}
+
+namespace {
+
+bool same_records(const std::vector<model::Record>& first, const std::vector<model::Record>& second) {
+  if (first.size() != second.size()) return false;
+  for (size_t r = 0; r < first.size(); ++r)
+    if (first[r].bytes != second[r].bytes || first[r].exponents != second[r].exponents) return false;
+  return true;
+}
+
+// Lane 0 of a candidate against the delivered mantissas, rounded with the
+// delivered exponents. The whole chirp is transformed only when this holds,
+// which keeps the search near one lane's cost per K.
+bool lane_agrees(const model::Config& config, const model::LaneBlock& input, const std::vector<model::Record>& delivered,
+                 model::RangeOutput& output) {
+  model::RangeFft::lane(config, input, 0, output);
+  for (size_t p = 0; p < delivered.size(); ++p) {
+    const model::Record& record = delivered[p];
+    for (unsigned half = 0; half < 2; ++half) {
+      const unsigned bin = unsigned(2 * p + half);
+      const unsigned exponent = std::min((record.exponents >> (4 * half)) & 0xfu, 8u);
+      const int32_t re = model::BfpCodec::mantissa(output.bins.re(bin, 0), exponent);
+      const int32_t im = model::BfpCodec::mantissa(output.bins.im(bin, 0), exponent);
+      if (int8_t(record.bytes[32 * half]) != re || int8_t(record.bytes[32 * half + 1]) != im) return false;
+    }
+  }
+  return true;
+}
+
+}  // namespace
+
+int find_cut(const model::FrameModel& frame_model, const model::Config& config, const model::ChirpResult& whole,
+             const std::vector<model::Record>& delivered, model::ChirpResult* cut) {
+  model::RangeOutput lane = model::RangeFft::empty(config);
+  for (unsigned kept = 0; kept <= config.fft_size(); ++kept) {
+    if (!lane_agrees(config, model::FrameModel::cut_input(config, whole, kept), delivered, lane)) continue;
+    model::ChirpResult candidate = frame_model.cut_chirp(config, whole, kept);
+    if (!same_records(candidate.records, delivered)) continue;
+    if (cut) *cut = std::move(candidate);
+    return int(kept);
+  }
+  return -1;
+}
+
+namespace {
+
+ChirpKey key_of_status(const model::ChirpStatus& status) {
+  return ChirpKey{status.frame, status.loop, status.slot, status.timestamp};
+}
+
+#if defined(CTG_BUILD_FULL)
+
+// Records of a chirp as memory holds them
+std::vector<model::Record> memory_records(Device& device, const model::Config& config,
+                                          const model::ChirpResult& chirp) {
+  const harness::SparseMemory& memory = device.memory.storage();
+  const unsigned buffer = model::CubeWriter::buffer(chirp.status.frame);
+  std::vector<model::Record> records(chirp.records.size());
+  for (unsigned p = 0; p < records.size(); ++p) {
+    const uint64_t address =
+        model::CubeWriter::record_address(config, buffer, p, chirp.status.slot, chirp.status.loop);
+    for (unsigned b = 0; b < unsigned(model::kRecordBytes); ++b) records[p].bytes[b] = memory.byte(address + b);
+    records[p].exponents =
+        memory.byte(model::CubeWriter::exponent_address(config, buffer, p, chirp.status.slot, chirp.status.loop));
+  }
+  return records;
+}
+
+#else
+
+// Records of a chirp from its packets, in packet order
+std::vector<model::Record> packet_records(const std::vector<const harness::StreamPacket*>& packets) {
+  std::vector<model::Record> records;
+  for (const harness::StreamPacket* packet : packets) {
+    const unsigned pairs = packet->header().bins / 2;
+    const size_t first = harness::PacketHeader::kBytes + 16 * ((pairs + 15) / 16);
+    if (packet->bytes.size() < first + size_t(model::kRecordBytes) * pairs) return {};
+    for (unsigned p = 0; p < pairs; ++p) {
+      model::Record record;
+      record.exponents = packet->bytes[harness::PacketHeader::kBytes + p];
+      const size_t offset = first + size_t(model::kRecordBytes) * p;
+      std::copy(packet->bytes.begin() + offset, packet->bytes.begin() + offset + model::kRecordBytes,
+                record.bytes.begin());
+      records.push_back(record);
+    }
+  }
+  return records;
+}
+
+#endif
+
+}  // namespace
+
+CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::FrameModel& frame_model,
+                             const model::Config& config, Expected& expected) {
+  CutSummary summary;
+  if (expected.chirps.empty()) return summary;
+
+  // The cut at N is the whole chirp
+  const model::ChirpResult& first = expected.chirps.front();
+  ctx.check(same_records(frame_model.cut_chirp(config, first, config.fft_size()).records, first.records),
+            "model: a chirp cut after N samples differs from the whole chirp");
+
+#if !defined(CTG_BUILD_FULL)
+  std::map<ChirpKey, std::vector<const harness::StreamPacket*>> packets;
+  std::set<ChirpKey> flagged;
+  for (const harness::StreamPacket& packet : device.stream.packets()) {
+    if (packet.truncated) continue;
+    const harness::PacketHeader header = packet.header();
+    const ChirpKey key{header.frame, header.loop, header.slot, header.timestamp};
+    packets[key].push_back(&packet);
+    if (header.flags & harness::PacketHeader::kChirpOverrun) flagged.insert(key);
+  }
+#endif
+
+  for (model::ChirpResult& chirp : expected.chirps) {
+    const ChirpKey key = key_of_status(chirp.status);
+#if defined(CTG_BUILD_FULL)
+    const std::vector<model::Record> delivered = memory_records(device, config, chirp);
+    if (same_records(delivered, chirp.records)) continue;
+#else
+    if (!flagged.count(key)) continue;
+    const std::vector<model::Record> delivered = packet_records(packets[key]);
+#endif
+    model::ChirpResult cut;
+    CutChirp entry;
+    entry.key = key;
+    entry.points = config.fft_size();
+    if (delivered.size() == chirp.records.size()) entry.kept = find_cut(frame_model, config, chirp, delivered, &cut);
+    summary.chirps.push_back(entry);
+    if (entry.kept < 0) continue;
+    chirp = std::move(cut);
+    for (model::FrameResult& frame : expected.frames)
+      if (frame.frame == key.frame) frame.chirp_overrun = true;
+  }
+
+  const size_t unexplained = summary.unexplained();
+  ctx.note(format("chirps delivered cut: %zu, no K from 0 to %u explains %zu; loop.slot:K %s", summary.chirps.size(),
+                  config.fft_size(), unexplained, summary.describe().c_str()));
+  ctx.check(unexplained == 0, format("%zu chirps match the model cut at no K", unexplained));
+  return summary;
 }
 
 // SCENES

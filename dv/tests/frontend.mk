@@ -10,7 +10,8 @@ FRONTEND_HEAD_TESTS := \
 	frontend_range_window_table \
 	size_switch_large_small_large \
 	size_switch_small_large_twice \
-	stream_stall_random_reduced
+	stream_stall_random_reduced \
+	stream_stall_lost_beats
 
 FRONTEND_FULL_TESTS := \
 	frontend_full_decim2_cube \

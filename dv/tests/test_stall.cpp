@@ -1,3 +1,5 @@
+#include <set>
+
 #include "common.h"
 
 namespace ctg::tests {
@@ -52,6 +54,64 @@ CTG_TEST(stream_stall_random_reduced) { stream_random_stall(ctx, 1, 4); }
 
 // Target 2 with the stalls at random points, over the default frame
 CTG_TEST(target2_stream_stall_random) { stream_random_stall(ctx, 12, 6); }
+
+// Default chirps, 16 loops of one slot, and one 300 us tready stall from
+// frame 0's second ramp: chirps overrun and lose beats, both frames must end,
+// and every chirp flagged CHIRP_OVERRUN must stream the model's chirp cut
+// after some number of samples
+CTG_TEST(stream_stall_lost_beats) {
+  namespace reg = harness::reg;
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 4);
+  model::Config config = stall_config(random, 1, 4);
+  config.frame_period = uint32_t(longest_frame(config) + 64);
+  config.frame_limit = 2;
+  Device* target = &dut;
+  int ramps = 0;
+  dut.mmic.on_cycle([target, &ramps](int64_t, const model::MmicOutputs& value) {
+    if (value.ramp_start && ++ramps == 2) target->stream.stall(300 * kMicrosecond);
+  });
+
+  dut.adc.set_source(std::make_shared<harness::SceneSource>(random_scene(random, config, false), config));
+  program(dut, config);
+  apply(dut);
+  wait_frame_starts(dut, 1, 1000);
+  const auto frames = master_frames(config, frame_starts(dut)[0], 0, 2, 1, time_bus(dut));
+  wait_adc_cycle(sim, frames.back().last_end + 8);
+  const int64_t limit = 4 * int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod + 400000;
+  const FrameReport report = wait_frame_report(dut, 1, limit);
+  sim.run_core_cycles(20000);
+  check_schedule(ctx, dut, frames, frames.front().start - 1, frames.back().last_end + 8, "MMIC event schedule");
+
+  // Flags and counts
+  const uint32_t errors = dut.host.read(reg::kErrStatus);
+  const uint32_t overruns = read_err_count(dut, reg::err::kChirpOverrun);
+  std::set<std::pair<uint32_t, uint32_t>> flagged;
+  for (const harness::StreamPacket& packet : dut.stream.packets()) {
+    const harness::PacketHeader header = packet.header();
+    if (header.flags & harness::PacketHeader::kChirpOverrun) flagged.insert({header.frame, header.loop});
+  }
+  ctx.note(format("frame 1 report: FRAME_STATUS 0x%04x; ERR_STATUS 0x%03x, CHIRP_OVERRUN count %u, FIFO_OVERFLOW "
+                  "count %u, %zu chirps flagged in the stream",
+                  report.status, errors, overruns, read_err_count(dut, reg::err::kFifoOverflow), flagged.size()));
+  ctx.check(errors & (1u << reg::err::kChirpOverrun), "no CHIRP_OVERRUN under a 300 us stall");
+  ctx.check(overruns == flagged.size(),
+            format("ERR_COUNT[CHIRP_OVERRUN] %u, %zu chirps flagged in the stream", overruns, flagged.size()));
+  const uint32_t status = dut.host.read(reg::kStatus);
+  ctx.check(!(status & reg::kFrameActive), format("STATUS 0x%x after both frames", status));
+
+  // Values of the flagged chirps, then the whole stream
+  model::FrameModel frame_model(model::Build::kHead);
+  Expected expected = model_frames(frame_model, config, frames, dut);
+  settle_cut_chirps(ctx, dut, frame_model, config, expected);
+  compare_stream(ctx, dut, expected, 0);
+  ctx.check(report.has(reg::kFrameChirpOverrun) == expected.frames.back().chirp_overrun,
+            format("FRAME_STATUS 0x%04x, model CHIRP_OVERRUN %d", report.status, expected.frames.back().chirp_overrun));
+}
 
 #else
 
