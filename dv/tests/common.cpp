@@ -772,8 +772,8 @@ std::vector<model::Record> packet_records(const std::vector<const harness::Strea
 
 }  // namespace
 
-CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::FrameModel& frame_model,
-                             const model::Config& config, Expected& expected) {
+CutSummary settle_cut_chirps(TestContext& ctx, const model::FrameModel& frame_model, const model::Config& config,
+                             Expected& expected, const RecordSource& source) {
   CutSummary summary;
   if (expected.chirps.empty()) return summary;
 
@@ -782,7 +782,36 @@ CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::Fram
   ctx.check(same_records(frame_model.cut_chirp(config, first, config.fft_size()).records, first.records),
             "model: a chirp cut after N samples differs from the whole chirp");
 
-#if !defined(CTG_BUILD_FULL)
+  std::vector<model::Record> delivered;
+  for (model::ChirpResult& chirp : expected.chirps) {
+    if (!source(chirp, delivered)) continue;
+    model::ChirpResult cut;
+    CutChirp entry;
+    entry.key = key_of_status(chirp.status);
+    entry.points = config.fft_size();
+    if (delivered.size() == chirp.records.size()) entry.kept = find_cut(frame_model, config, chirp, delivered, &cut);
+    summary.chirps.push_back(entry);
+    if (entry.kept < 0) continue;
+    chirp = std::move(cut);
+    for (model::FrameResult& frame : expected.frames)
+      if (frame.frame == entry.key.frame) frame.chirp_overrun = true;
+  }
+
+  const size_t unexplained = summary.unexplained();
+  ctx.note(format("chirps delivered cut: %zu, no K from 0 to %u explains %zu; loop.slot:K %s", summary.chirps.size(),
+                  config.fft_size(), unexplained, summary.describe().c_str()));
+  ctx.check(unexplained == 0, format("%zu chirps match the model cut at no K", unexplained));
+  return summary;
+}
+
+CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::FrameModel& frame_model,
+                             const model::Config& config, Expected& expected) {
+#if defined(CTG_BUILD_FULL)
+  auto source = [&](const model::ChirpResult& chirp, std::vector<model::Record>& delivered) {
+    delivered = memory_records(device, config, chirp);
+    return !same_records(delivered, chirp.records);
+  };
+#else
   std::map<ChirpKey, std::vector<const harness::StreamPacket*>> packets;
   std::set<ChirpKey> flagged;
   for (const harness::StreamPacket& packet : device.stream.packets()) {
@@ -792,34 +821,14 @@ CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::Fram
     packets[key].push_back(&packet);
     if (header.flags & harness::PacketHeader::kChirpOverrun) flagged.insert(key);
   }
-#endif
-
-  for (model::ChirpResult& chirp : expected.chirps) {
+  auto source = [&](const model::ChirpResult& chirp, std::vector<model::Record>& delivered) {
     const ChirpKey key = key_of_status(chirp.status);
-#if defined(CTG_BUILD_FULL)
-    const std::vector<model::Record> delivered = memory_records(device, config, chirp);
-    if (same_records(delivered, chirp.records)) continue;
-#else
-    if (!flagged.count(key)) continue;
-    const std::vector<model::Record> delivered = packet_records(packets[key]);
+    if (!flagged.count(key)) return false;
+    delivered = packet_records(packets[key]);
+    return true;
+  };
 #endif
-    model::ChirpResult cut;
-    CutChirp entry;
-    entry.key = key;
-    entry.points = config.fft_size();
-    if (delivered.size() == chirp.records.size()) entry.kept = find_cut(frame_model, config, chirp, delivered, &cut);
-    summary.chirps.push_back(entry);
-    if (entry.kept < 0) continue;
-    chirp = std::move(cut);
-    for (model::FrameResult& frame : expected.frames)
-      if (frame.frame == key.frame) frame.chirp_overrun = true;
-  }
-
-  const size_t unexplained = summary.unexplained();
-  ctx.note(format("chirps delivered cut: %zu, no K from 0 to %u explains %zu; loop.slot:K %s", summary.chirps.size(),
-                  config.fft_size(), unexplained, summary.describe().c_str()));
-  ctx.check(unexplained == 0, format("%zu chirps match the model cut at no K", unexplained));
-  return summary;
+  return settle_cut_chirps(ctx, frame_model, config, expected, source);
 }
 
 // SCENES

@@ -280,6 +280,12 @@ int find_cut(const model::FrameModel& frame_model, const model::Config& config, 
 CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::FrameModel& frame_model,
                              const model::Config& config, Expected& expected);
 
+// The same with the delivered records from a source, which returns false
+// for a chirp that is not to be searched
+using RecordSource = std::function<bool(const model::ChirpResult& chirp, std::vector<model::Record>& delivered)>;
+CutSummary settle_cut_chirps(TestContext& ctx, const model::FrameModel& frame_model, const model::Config& config,
+                             Expected& expected, const RecordSource& source);
+
 // SCENES
 
 scene::Scene random_scene(std::mt19937_64& random, const model::Config& config, bool interferer);

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <unordered_map>
 
 #include "backend_check.h"
 
@@ -323,8 +324,9 @@ CTG_TEST(review_br6_stall_each_chirp_overlap_default) { overlap_stall(ctx, false
 CTG_TEST(review_br6_stall_random_overlap_default) { overlap_stall(ctx, true, 12, 6); }
 
 // Front end alone, default chirps, one 300 us stall of the write channels
-// from frame 0's second ramp: chirps overrun and lose beats, and both frames
-// must still end and free their buffers
+// from frame 0's second ramp: chirps overrun and lose beats, both frames
+// must still end and free their buffers, and every chirp's cube must be the
+// model's chirp cut after some number of samples
 CTG_TEST(review_overflow_frame_ends) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -343,7 +345,7 @@ CTG_TEST(review_overflow_frame_ends) {
   });
 
   const Started started = start_frames(bench, config, random_scene(random, config, false), 2, 0, 0, {});
-  finish_frames(bench, started);
+  Expected expected = finish_frames(bench, started);
   const int64_t limit = 4 * frame_core_cycles(config) + 400000;
   FrameReport report;
   try {
@@ -366,6 +368,201 @@ CTG_TEST(review_overflow_frame_ends) {
   const uint32_t cubes = dut.host.read(reg::kCubeStatus);
   ctx.check(!(status & reg::kFrameActive) && cubes == 0,
             format("STATUS 0x%x, CUBE_STATUS 0x%x after both frames", status, cubes));
+
+  // Cube values of the chirps that lost beats
+  const model::FrameModel frame_model(model::Build::kFull);
+  const CutSummary cuts = settle_cut_chirps(ctx, dut, frame_model, started.run, expected);
+  const uint32_t overruns = read_err_count(dut, reg::err::kChirpOverrun);
+  ctx.check(cuts.chirps.size() <= overruns,
+            format("%zu chirps delivered cut, ERR_COUNT[CHIRP_OVERRUN] %u", cuts.chirps.size(), overruns));
+  ctx.check(!expected.frames.back().chirp_overrun || report.has(reg::kFrameChirpOverrun),
+            format("frame 1 has cut chirps and FRAME_STATUS 0x%04x", report.status));
+  compare_cube(ctx, dut, expected, true);
+  check_bursts(ctx, dut);
+}
+
+// DESCRIPTOR FIFO FULL
+
+namespace {
+
+// Every frame end seen in FRAME_NUMBER and FRAME_STATUS until the last
+// frame is reported, polled back to back so that ends a few hundred cycles
+// apart are all seen
+std::map<uint32_t, uint32_t> watch_frame_ends(Device& dut, uint32_t last, int64_t max_core_cycles) {
+  Sim& sim = dut.sim();
+  const int64_t limit = sim.core_cycle() + max_core_cycles;
+  std::map<uint32_t, uint32_t> ends;
+  for (;;) {
+    const uint32_t number = dut.host.read(reg::kFrameNumber);
+    const uint32_t status = dut.host.read(reg::kFrameStatus);
+    if ((status & reg::kFrameValid) && dut.host.read(reg::kFrameNumber) == number) {
+      ends[number] = status;
+      if (number == last) return ends;
+    }
+    if (sim.core_cycle() >= limit) return ends;
+  }
+}
+
+// Front-end bursts into a frame's buffer between two core cycles against
+// the model's writes of that frame: every byte once and equal
+size_t compare_frame_writes(TestContext& ctx, Device& dut, const Expected& expected, uint32_t frame, int64_t from,
+                            int64_t to) {
+  std::map<uint64_t, uint8_t> wanted;
+  for (const model::ChirpResult& chirp : expected.chirps)
+    if (chirp.status.frame == frame)
+      for (const model::CubeWrite& write : chirp.writes)
+        for (size_t b = 0; b < write.data.size(); ++b) wanted[write.address + b] = write.data[b];
+  std::map<uint64_t, unsigned> counts;
+  size_t wrong = 0;
+  for (const harness::WriteBurst& burst : dut.memory.bursts()) {
+    if (burst.id != reg::kClientFrontEnd || burst.address_cycle < from || burst.address_cycle >= to) continue;
+    for (size_t b = 0; b < burst.bytes.size(); ++b) {
+      auto it = wanted.find(burst.bytes[b]);
+      if (it == wanted.end()) continue;
+      ++counts[it->first];
+      wrong += it->second != burst.data[b];
+    }
+  }
+  size_t not_once = 0;
+  for (const auto& [address, value] : wanted) {
+    (void)value;
+    auto it = counts.find(address);
+    not_once += it == counts.end() || it->second != 1;
+  }
+  ctx.note(format("frame %u: %zu model bytes, %zu differ, %zu not written once", frame, wanted.size(), wrong,
+                  not_once));
+  ctx.check(wrong == 0 && not_once == 0, format("frame %u's cube differs from the model", frame));
+  return wrong + not_once;
+}
+
+}  // namespace
+
+// Short chirps (N = 128, 16 loops of one slot, 3.4 us apart, frames 56 us
+// apart) and one 300 us write stall from frame 0's second ramp, so many more
+// than four chirp descriptors wait for the front end. Every frame must end,
+// both buffers must be free afterwards, CHIRP_OVERRUN must be raised, and
+// the frames that start a frame period after the stall must be written
+// whole as the model gives them.
+CTG_TEST(review_descriptor_fifo_full) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 4);
+  model::Config config = review_front(random, 1, 4, 128);
+  config.frame_period = uint32_t(frame_length(config, 0) + 64);
+  const unsigned frames = 10;
+  const int64_t stall = 300 * kMicrosecond;
+
+  Device* target = &dut;
+  int ramps = 0;
+  int64_t stall_start = -1;
+  dut.mmic.on_cycle([target, &ramps, &stall_start, stall](int64_t, const model::MmicOutputs& value) {
+    if (!value.ramp_start || ++ramps != 2) return;
+    target->memory.stall_writes(stall);
+    stall_start = target->sim().core_cycle();
+  });
+  clear_logs(dut);
+
+  const Started started = start_frames(bench, config, random_scene(random, config, false), frames, 0, 0, {});
+  const int64_t period = frame_core_cycles(config);
+  const std::map<uint32_t, uint32_t> ends = watch_frame_ends(dut, frames - 1, int64_t(frames + 4) * period + stall);
+  const Expected expected = finish_frames(bench, started);
+  sim.run_core_cycles(20000);
+
+  // Every frame ends
+  std::string seen;
+  for (const auto& [number, status] : ends) seen += format(" %u:0x%04x", number, status);
+  std::string starts;
+  for (const model::FrameSchedule& frame : started.frames)
+    starts += format(" %lld", (long long)core_cycle_of_adc(sim, frame.start));
+  const uint32_t overruns = read_err_count(dut, reg::err::kChirpOverrun);
+  const uint32_t overflows = read_err_count(dut, reg::err::kFifoOverflow);
+  const uint32_t dropped = read_err_count(dut, reg::err::kFrameDropped);
+  ctx.note(format("stall from core cycle %lld for %lld cycles; frame starts at core cycles%s; frame ends "
+                  "(number:FRAME_STATUS)%s; CHIRP_OVERRUN count %u, FIFO_OVERFLOW count %u, FRAME_DROPPED count %u",
+                  (long long)stall_start, (long long)stall, starts.c_str(), seen.c_str(), overruns, overflows,
+                  dropped));
+  for (uint32_t frame = 0; frame < frames; ++frame)
+    ctx.check(ends.count(frame) != 0, format("frame %u was not seen to end", frame));
+  const uint32_t status = dut.host.read(reg::kStatus);
+  const uint32_t cubes = dut.host.read(reg::kCubeStatus);
+  ctx.check(!(status & reg::kFrameActive) && cubes == 0,
+            format("STATUS 0x%x, CUBE_STATUS 0x%x after the last frame", status, cubes));
+  ctx.check(err_status(dut, reg::err::kChirpOverrun), "no CHIRP_OVERRUN under the stall");
+
+  // Frames well after the stall, whole
+  const int64_t settled = stall_start + stall + period;
+  unsigned whole = 0;
+  for (unsigned f = 0; f < frames; ++f) {
+    const int64_t from = core_cycle_of_adc(sim, started.frames[f].start);
+    if (stall_start < 0 || from < settled) continue;
+    ++whole;
+    auto end = ends.find(f);
+    const uint32_t report = end == ends.end() ? 0 : end->second;
+    ctx.check(end != ends.end() && !(report & (reg::kFrameChirpOverrun | reg::kFrameDropped | reg::kFrameAborted |
+                                                reg::kFrameBad)),
+              format("frame %u after the stall: FRAME_STATUS 0x%04x", f, report));
+    const int64_t to = f + 2 < frames ? core_cycle_of_adc(sim, started.frames[f + 2].start) : INT64_MAX;
+    compare_frame_writes(ctx, dut, expected, f, from, to);
+  }
+  ctx.check(whole >= 2, format("%u frames start a frame period after the stall", whole));
+
+  // Frames done inside the stall: each chirp cut at some K. A frame owns its
+  // buffer from its start until the next frame on that buffer that was not
+  // dropped starts.
+  std::map<uint32_t, std::unordered_map<uint64_t, uint8_t>> images;
+  for (unsigned f = 0; f < frames; ++f) {
+    const int64_t from = core_cycle_of_adc(sim, started.frames[f].start);
+    auto end = ends.find(f);
+    if (from >= settled || end == ends.end() || (end->second & (reg::kFrameDropped | reg::kFrameAborted))) continue;
+    int64_t to = INT64_MAX;
+    for (unsigned g = f + 2; g < frames && to == INT64_MAX; g += 2) {
+      auto later = ends.find(g);
+      if (later == ends.end() || !(later->second & reg::kFrameDropped))
+        to = core_cycle_of_adc(sim, started.frames[g].start);
+    }
+    std::unordered_map<uint64_t, uint8_t>& image = images[f];
+    for (const harness::WriteBurst& burst : dut.memory.bursts())
+      if (burst.id == reg::kClientFrontEnd && burst.address_cycle >= from && burst.address_cycle < to)
+        for (size_t b = 0; b < burst.bytes.size(); ++b) image[burst.bytes[b]] = burst.data[b];
+  }
+  auto source = [&](const model::ChirpResult& chirp, std::vector<model::Record>& delivered) {
+    auto image = images.find(chirp.status.frame);
+    if (image == images.end()) return false;
+    bool missing = false;
+    auto byte = [&image, &missing](uint64_t address) {
+      auto it = image->second.find(address);
+      missing = missing || it == image->second.end();
+      return it == image->second.end() ? uint8_t(0) : it->second;
+    };
+    const unsigned buffer = model::CubeWriter::buffer(chirp.status.frame);
+    delivered.assign(chirp.records.size(), model::Record{});
+    for (unsigned p = 0; p < delivered.size(); ++p) {
+      const uint64_t address =
+          model::CubeWriter::record_address(started.run, buffer, p, chirp.status.slot, chirp.status.loop);
+      for (unsigned b = 0; b < unsigned(model::kRecordBytes); ++b) delivered[p].bytes[b] = byte(address + b);
+      delivered[p].exponents =
+          byte(model::CubeWriter::exponent_address(started.run, buffer, p, chirp.status.slot, chirp.status.loop));
+    }
+
+    // A chirp not written at all is no cut chirp
+    if (missing) {
+      delivered.clear();
+      return true;
+    }
+    for (size_t p = 0; p < delivered.size(); ++p)
+      if (delivered[p].bytes != chirp.records[p].bytes || delivered[p].exponents != chirp.records[p].exponents)
+        return true;
+    return false;
+  };
+  std::string inside;
+  for (const auto& [frame, image] : images) inside += format(" %u (%zu bytes)", frame, image.size());
+  ctx.note("frames done inside the stall:" + (inside.empty() ? std::string(" none") : inside));
+  Expected settled_expected = expected;
+  settle_cut_chirps(ctx, model::FrameModel(model::Build::kFull), started.run, settled_expected, source);
+  check_bursts(ctx, dut);
 }
 
 // BR1 AND BR2: BURSTS HELD IN THE CUBE PORT QUEUE
