@@ -10,13 +10,15 @@ ANGLE_FULL_TESTS := \
 	angle_random_s1_nc16_16x1 \
 	angle_random_s3_nc64_5x3 \
 	angle_target4_reduced \
-	angle_dr5_fetch_queue
+	angle_dr5_fetch_queue \
+	angle_ar1_fetch_s12_one_vector
 
 # Larger sizes and target 4 on the default frame
 ANGLE_LONG_TESTS := \
 	angle_random_s12_nc16_32x16 \
 	angle_random_s2_nc256_1x1 \
 	angle_latency_s12_nc64 \
-	angle_target4_default
+	angle_target4_default \
+	angle_ar1_fetch_s12_vector_sweep
 
 ANGLE_TARGET4 := angle_target4_default

@@ -788,7 +788,6 @@ CutSummary settle_cut_chirps(TestContext& ctx, const model::FrameModel& frame_mo
     model::ChirpResult cut;
     CutChirp entry;
     entry.key = key_of_status(chirp.status);
-    entry.points = config.fft_size();
     if (delivered.size() == chirp.records.size()) entry.kept = find_cut(frame_model, config, chirp, delivered, &cut);
     summary.chirps.push_back(entry);
     if (entry.kept < 0) continue;

@@ -253,17 +253,17 @@ class ChirpStallPlan {
 
 // A chirp the device delivered with fewer than N of its samples: kept is the
 // smallest K from 0 to N for which the model's chirp cut after K decimated
-// samples gives what was delivered, -1 when no K does
+// samples gives what was delivered, -1 when no K does. Compression can hide
+// the last few samples, so kept can lie below the first lost beat.
 struct CutChirp {
   ChirpKey key{};
   int kept = -1;
-  unsigned points = 0;
 };
 
 struct CutSummary {
   std::vector<CutChirp> chirps;
   size_t unexplained() const;
-  // Chirps and their K, for instance "frame 0: 1:512 2:0 3:0"
+  // Loop.slot:K of each chirp by frame, for instance "frame 0: 8.0:0 11.0:17"
   std::string describe() const;
 };
 

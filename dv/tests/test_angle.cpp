@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cmath>
 #include <complex>
+#include <map>
+#include <memory>
 #include <set>
 #include <tuple>
 
@@ -688,11 +690,23 @@ void explain_list(TestContext& ctx, Device& dut, const BackendFrame& frame) {
   }
 }
 
+struct LatencyFigures {
+  size_t detections = 0;
+  uint64_t macs = 0;
+  double bound = 0.0;
+  int64_t measured = 0;
+  uint32_t aoa_cycles = 0;
+};
+
+// Replaces the scene's ADC source before APPLY, given the scene that
+// full_frames drives
+using SourceHook = std::function<void(Device&, const scene::Scene&)>;
+
 // Last ADC sample of the frame to the rise of irq with only DETECTIONS
 // enabled, in core cycles, against 1.1 (Doppler FFT cycles + AoA MAC
 // cycles) + 20,000
-void latency_case(TestContext& ctx, const model::Config& front, model::BackendConfig backend, Bench& bench,
-                  unsigned min_detections) {
+LatencyFigures latency_case(TestContext& ctx, const model::Config& front, model::BackendConfig backend, Bench& bench,
+                            unsigned min_detections, double noise_dbfs = -35.0, const SourceHook& source = {}) {
   Device& dut = bench.dut();
   Sim& sim = bench.sim;
   std::mt19937_64& random = sim.random();
@@ -708,10 +722,12 @@ void latency_case(TestContext& ctx, const model::Config& front, model::BackendCo
     dut.memory.clear_log();
     harness::RdMonitor::instance().clear();
     AngleRun result;
-    // Noise alone, well above the rounding floor, so nearly every ninth
-    // cell is a local maximum and the count does not hang on the targets
-    scene::Scene scene = quiet_scene(random, -35.0);
+    // Noise alone by default, well above the rounding floor, so nearly
+    // every ninth cell is a local maximum and the count does not hang on
+    // the targets
+    scene::Scene scene = quiet_scene(random, noise_dbfs);
     result.run = full_frames(bench, front, scene, 1, 0, 0, [&](Device& device) {
+      if (source) source(device, scene);
       program_backend(device, backend);
       write_backend_tables(device, backend);
       program_angles(device, backend);
@@ -760,6 +776,14 @@ void latency_case(TestContext& ctx, const model::Config& front, model::BackendCo
             format("latency %lld core cycles above the bound %.0f", (long long)measured, bound));
   ctx.check(latency > 0 && int64_t(latency) <= measured,
             format("LATENCY_CYCLES %u against %lld measured from the pins", latency, (long long)measured));
+
+  LatencyFigures figures;
+  figures.detections = detections;
+  figures.macs = macs;
+  figures.bound = bound;
+  figures.measured = measured;
+  figures.aoa_cycles = dut.host.read(reg::kAoaCycles);
+  return figures;
 }
 
 // Both CFAR arms off, so every local maximum of a noisy map is a detection
@@ -771,6 +795,99 @@ model::BackendConfig latency_backend(const model::Config& front, unsigned az_cou
   backend.nci_shift = 0;
   backend.list_depth = 1024;
   return backend;
+}
+
+// RD-map lattice
+// Every chirp carries the product of a loop comb a(l) over the even Doppler
+// bins and a sample comb b(n) over the odd range bins, each with random
+// phases and unit mean power, on top of the scene's noise. Both combs are
+// periodic in their axis, so the lattice does not depend on where the range
+// window starts in the ramp. Each lattice cell is then a local maximum and
+// every other cell touches one, so the map holds exactly R Nc / 4
+// detections, four times the density of noise alone. Range bin 0 is left
+// out to keep the lattice off DC.
+class LatticeSource : public harness::AdcSource {
+ public:
+  LatticeSource(const scene::Scene& scene, const model::Config& config, std::mt19937_64& random, double dbfs)
+      : noise_(scene, config), config_(config) {
+    const unsigned points = config.fft_size();
+    const unsigned loops = config.chirps_per_slot();
+    std::uniform_real_distribution<double> turn(0.0, 2.0 * M_PI);
+    std::vector<std::complex<double>> loop_comb(loops);
+    std::vector<std::complex<double>> sample_comb(points);
+    for (unsigned d = 0; d < loops; d += 2) {
+      const double phase = turn(random);
+      for (unsigned l = 0; l < loops; ++l)
+        loop_comb[l] += std::polar(1.0, phase + 2.0 * M_PI * double(d * l % loops) / loops);
+    }
+    unsigned bins = 0;
+    for (unsigned k = 1; k < config.bin_count; k += 2, ++bins) {
+      const double phase = turn(random);
+      for (unsigned n = 0; n < points; ++n)
+        sample_comb[n] += std::polar(1.0, phase + 2.0 * M_PI * double(uint64_t(k) * n % points) / points);
+    }
+    const double scale = scene::kFullScale * std::pow(10.0, dbfs / 20.0) / std::sqrt(double(loops / 2) * bins);
+    for (int lane = 0; lane < scene::kLanes; ++lane) lane_phase_[lane] = std::polar(1.0, turn(random));
+    value_.resize(size_t(loops) * points);
+    for (unsigned l = 0; l < loops; ++l)
+      for (unsigned n = 0; n < points; ++n) value_[size_t(l) * points + n] = scale * loop_comb[l] * sample_comb[n];
+  }
+
+  void observe(int64_t cycle, const model::MmicOutputs& mmic) override {
+    noise_.observe(cycle, mmic);
+    if (!mmic.ramp_start) return;
+    const unsigned slots = config_.num_slots ? config_.num_slots : 1;
+    const model::Profile& profile = config_.profile_of_slot(chirp_in_frame_ % slots);
+    chirps_[cycle] = Chirp{chirp_in_frame_ / slots, cycle + profile.adc_start, cycle + profile.ramp_len};
+    if (++chirp_in_frame_ >= config_.chirps_per_frame()) chirp_in_frame_ = 0;
+  }
+
+  model::PinSample at(int64_t cycle) override {
+    model::PinSample sample = noise_.at(cycle);
+    auto after = chirps_.upper_bound(cycle);
+    if (after == chirps_.begin()) return sample;
+    const Chirp& chirp = std::prev(after)->second;
+    if (cycle >= chirp.end) return sample;
+    const int64_t points = config_.fft_size();
+    const int64_t n = ((cycle - chirp.window) % points + points) % points;
+    const std::complex<double> value = value_[size_t(chirp.loop) * size_t(points) + size_t(n)];
+    for (int lane = 0; lane < scene::kLanes; ++lane) {
+      const std::complex<double> lane_value = value * lane_phase_[lane];
+      sample.i[lane] = clamp(sample.i[lane] + std::lround(lane_value.real()));
+      sample.q[lane] = clamp(sample.q[lane] + std::lround(lane_value.imag()));
+    }
+    return sample;
+  }
+
+ private:
+  struct Chirp {
+    unsigned loop;
+    int64_t window;
+    int64_t end;
+  };
+  static int16_t clamp(long value) { return int16_t(std::clamp<long>(value, scene::kAdcMin, scene::kAdcMax)); }
+
+  harness::SceneSource noise_;
+  model::Config config_;
+  std::vector<std::complex<double>> value_;
+  std::complex<double> lane_phase_[scene::kLanes];
+  std::map<int64_t, Chirp> chirps_;
+  unsigned chirp_in_frame_ = 0;
+};
+
+// Angle fetch time of one detection as the angle estimation section of the
+// back-end arithmetic gives it: 2 S single-beat reads, 16 outstanding, 58
+// core cycles of read latency
+double fetch_cycles(unsigned slots) { return 2.0 * slots * 58.0 / 16.0; }
+
+void note_fetch(TestContext& ctx, const model::BackendConfig& backend, const LatencyFigures& figures) {
+  const double detections = double(std::max<size_t>(figures.detections, 1));
+  ctx.note(format("AR1, S %u, %u vectors: AOA_CYCLES %u (%.1f a detection), MAC %llu (%.1f a detection), fetch "
+                  "estimate %.1f a detection; latency %lld against %.0f (%.1f %%)",
+                  backend.num_slots, backend.vectors(), figures.aoa_cycles, double(figures.aoa_cycles) / detections,
+                  (unsigned long long)figures.macs, double(figures.macs) / detections,
+                  fetch_cycles(backend.num_slots), (long long)figures.measured, figures.bound,
+                  100.0 * double(figures.measured) / figures.bound));
 }
 
 }  // namespace
@@ -817,6 +934,62 @@ CTG_TEST(angle_target4_default) {
   }
   front.frame_period = uint32_t(longest_frame(front) + 64);
   latency_case(ctx, front, latency_backend(front, 32, 8), bench, 1024);
+}
+
+// AR1
+// S = 12 with few steering vectors, where the angle fetch of 2 S reads a
+// detection is longer than its MAC cycles. R = 128 and Nc = 32 with the
+// RD-map lattice give the 1,024 detections of a full list in 4,096 cells,
+// so the DOPPLER phase that the bound allows for is as short as such a list
+// can have.
+namespace {
+
+LatencyFigures ar1_dense_case(TestContext& ctx, uint64_t seed, unsigned vectors) {
+  Bench bench(seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  bench.dut().adc.set_time_start(random() >> 4);
+  const model::Config front = angle_front(random, 12, 5, 7, 128);
+  const model::BackendConfig backend = latency_backend(front, vectors, 1);
+  const SourceHook lattice = [&](Device& device, const scene::Scene& scene) {
+    device.adc.set_source(std::make_shared<LatticeSource>(scene, front, random, -30.0));
+  };
+  const LatencyFigures figures = latency_case(ctx, front, backend, bench, 1024, -50.0, lattice);
+  note_fetch(ctx, backend, figures);
+  return figures;
+}
+
+}  // namespace
+
+CTG_TEST(angle_ar1_fetch_s12_one_vector) { ar1_dense_case(ctx, ctx.seed, 1); }
+
+// One vector at the default R, S and Nc (N = 512, D = 1 to halve the
+// acquisition) with noise alone, then the dense list of the CI case with
+// 2 to 32 vectors in one grid row, each frame on a fresh bench. Every frame
+// must meet the bound. AOA_CYCLES a detection does not depend on R or Nc,
+// so the table shows where the MACs take over from the fetch.
+CTG_TEST(angle_ar1_fetch_s12_vector_sweep) {
+  std::vector<std::tuple<unsigned, unsigned, LatencyFigures>> rows;
+  {
+    Bench bench(ctx.seed);
+    bench.power_on();
+    bench.dut().adc.set_time_start(bench.sim.random()() >> 4);
+    const model::Config front = angle_front(bench.sim.random(), 12, 6, 9, 512);
+    const model::BackendConfig backend = latency_backend(front, 1, 1);
+    const LatencyFigures figures = latency_case(ctx, front, backend, bench, 1024);
+    note_fetch(ctx, backend, figures);
+    rows.emplace_back(512, 1, figures);
+  }
+  for (unsigned vectors : {2u, 4u, 8u, 16u, 32u}) {
+    ctx.note(format("R 128, Nc 32, lattice, %u x 1 vectors", vectors));
+    rows.emplace_back(128, vectors, ar1_dense_case(ctx, ctx.seed + vectors, vectors));
+  }
+  ctx.note("R, vectors, detections, AOA_CYCLES, MAC cycles, AOA / MAC, latency, bound, latency / bound");
+  for (const auto& [bins, vectors, figures] : rows)
+    ctx.note(format("  %3u  %2u  %zu  %u  %llu  %.2f  %lld  %.0f  %.1f %%", bins, vectors, figures.detections,
+                    figures.aoa_cycles, (unsigned long long)figures.macs,
+                    double(figures.aoa_cycles) / double(std::max<uint64_t>(figures.macs, 1)),
+                    (long long)figures.measured, figures.bound, 100.0 * double(figures.measured) / figures.bound));
 }
 
 #endif

@@ -509,9 +509,9 @@ CTG_TEST(review_descriptor_fifo_full) {
   }
   ctx.check(whole >= 2, format("%u frames start a frame period after the stall", whole));
 
-  // Frames done inside the stall: each chirp cut at some K. A frame owns its
-  // buffer from its start until the next frame on that buffer that was not
-  // dropped starts.
+  // Earlier frames that ended done: each chirp whole or cut at some K. A
+  // frame owns its buffer from its start until the next frame on that buffer
+  // that was not dropped starts.
   std::map<uint32_t, std::unordered_map<uint64_t, uint8_t>> images;
   for (unsigned f = 0; f < frames; ++f) {
     const int64_t from = core_cycle_of_adc(sim, started.frames[f].start);
@@ -557,9 +557,9 @@ CTG_TEST(review_descriptor_fifo_full) {
         return true;
     return false;
   };
-  std::string inside;
-  for (const auto& [frame, image] : images) inside += format(" %u (%zu bytes)", frame, image.size());
-  ctx.note("frames done inside the stall:" + (inside.empty() ? std::string(" none") : inside));
+  std::string earlier;
+  for (const auto& entry : images) earlier += format(" %u", entry.first);
+  ctx.note("earlier frames done:" + (earlier.empty() ? std::string(" none") : earlier));
   Expected settled_expected = expected;
   settle_cut_chirps(ctx, model::FrameModel(model::Build::kFull), started.run, settled_expected, source);
   check_bursts(ctx, dut);
