@@ -674,7 +674,8 @@ std::string CutSummary::describe() const {
       frame = chirp.key.frame;
       text += format("%sframe %u:", text.empty() ? "" : "; ", chirp.key.frame);
     }
-    const std::string kept = chirp.kept < 0 ? std::string("none") : format("%d", chirp.kept);
+    std::string kept = chirp.kept < 0 ? std::string("none") : format("%d", chirp.kept);
+    if (chirp.last > chirp.kept) kept += format("-%d", chirp.last);
     text += format(" %u.%u:%s", chirp.key.loop, chirp.key.slot, kept.c_str());
   }
   return text.empty() ? std::string("none") : text;
@@ -711,16 +712,20 @@ bool lane_agrees(const model::Config& config, const model::LaneBlock& input, con
 }  // namespace
 
 int find_cut(const model::FrameModel& frame_model, const model::Config& config, const model::ChirpResult& whole,
-             const std::vector<model::Record>& delivered, model::ChirpResult* cut) {
+             const std::vector<model::Record>& delivered, model::ChirpResult* cut, int* last) {
   model::RangeOutput lane = model::RangeFft::empty(config);
+  int first = -1;
   for (unsigned kept = 0; kept <= config.fft_size(); ++kept) {
     if (!lane_agrees(config, model::FrameModel::cut_input(config, whole, kept), delivered, lane)) continue;
     model::ChirpResult candidate = frame_model.cut_chirp(config, whole, kept);
     if (!same_records(candidate.records, delivered)) continue;
+    if (last) *last = int(kept);
+    if (first >= 0) continue;
+    first = int(kept);
     if (cut) *cut = std::move(candidate);
-    return int(kept);
+    if (!last) break;
   }
-  return -1;
+  return first;
 }
 
 namespace {
@@ -788,7 +793,8 @@ CutSummary settle_cut_chirps(TestContext& ctx, const model::FrameModel& frame_mo
     model::ChirpResult cut;
     CutChirp entry;
     entry.key = key_of_status(chirp.status);
-    if (delivered.size() == chirp.records.size()) entry.kept = find_cut(frame_model, config, chirp, delivered, &cut);
+    if (delivered.size() == chirp.records.size())
+      entry.kept = find_cut(frame_model, config, chirp, delivered, &cut, &entry.last);
     summary.chirps.push_back(entry);
     if (entry.kept < 0) continue;
     chirp = std::move(cut);
@@ -797,7 +803,9 @@ CutSummary settle_cut_chirps(TestContext& ctx, const model::FrameModel& frame_mo
   }
 
   const size_t unexplained = summary.unexplained();
-  ctx.note(format("chirps delivered cut: %zu, no K from 0 to %u explains %zu; loop.slot:K %s", summary.chirps.size(),
+  ctx.note(format("chirps delivered cut: %zu, no K from 0 to %u explains %zu; loop.slot:K (smallest-largest that "
+                  "match) %s",
+                  summary.chirps.size(),
                   config.fft_size(), unexplained, summary.describe().c_str()));
   ctx.check(unexplained == 0, format("%zu chirps match the model cut at no K", unexplained));
   return summary;

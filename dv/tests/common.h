@@ -253,23 +253,26 @@ class ChirpStallPlan {
 
 // A chirp the device delivered with fewer than N of its samples: kept is the
 // smallest K from 0 to N for which the model's chirp cut after K decimated
-// samples gives what was delivered, -1 when no K does. Compression can hide
-// the last few samples, so kept can lie below the first lost beat.
+// samples gives what was delivered, -1 when no K does, and last the largest.
+// Compression can hide the last few samples, so the first lost beat can lie
+// anywhere from kept to last.
 struct CutChirp {
   ChirpKey key{};
   int kept = -1;
+  int last = -1;
 };
 
 struct CutSummary {
   std::vector<CutChirp> chirps;
   size_t unexplained() const;
-  // Loop.slot:K of each chirp by frame, for instance "frame 0: 8.0:0 11.0:17"
+  // Loop.slot:K of each chirp by frame, for instance "frame 0: 8.0:0 11.0:17-19"
   std::string describe() const;
 };
 
-// Smallest K whose cut chirp has the delivered records, -1 for none
+// Smallest K whose cut chirp has the delivered records, -1 for none, and
+// optionally the largest
 int find_cut(const model::FrameModel& frame_model, const model::Config& config, const model::ChirpResult& whole,
-             const std::vector<model::Record>& delivered, model::ChirpResult* cut = nullptr);
+             const std::vector<model::Record>& delivered, model::ChirpResult* cut = nullptr, int* last = nullptr);
 
 // Replaces each chirp of expected that the device delivered cut by the cut
 // chirp that matches it, and sets CHIRP_OVERRUN in its frame. The head
