@@ -766,6 +766,33 @@ LatencyFigures latency_case(TestContext& ctx, const model::Config& front, model:
                   (long long)measured, 100.0 * double(measured) / bound, latency,
                   dut.host.read(reg::kDopplerCycles), dut.host.read(reg::kAoaCycles),
                   dut.host.read(reg::kListCycles)));
+  // Angle reads: every read issued after the last write-back response
+  int64_t write_back_done = -1;
+  for (const harness::WriteBurst& burst : dut.memory.bursts())
+    if (burst.id == reg::kClientDoppler) write_back_done = std::max(write_back_done, burst.response_cycle);
+  size_t angle_reads = 0;
+  int64_t first_issue = INT64_MAX;
+  int64_t last_data = -1;
+  int64_t latency_sum = 0;
+  int64_t previous_issue = -1;
+  int64_t longest_gap = 0;
+  for (const harness::ReadBurstLog& read : dut.memory.reads()) {
+    if (read.address_cycle <= write_back_done || read.last_data_cycle < 0) continue;
+    ++angle_reads;
+    first_issue = std::min(first_issue, read.address_cycle);
+    last_data = std::max(last_data, read.last_data_cycle);
+    latency_sum += read.last_data_cycle - read.address_cycle;
+    if (previous_issue >= 0) longest_gap = std::max(longest_gap, read.address_cycle - previous_issue);
+    previous_issue = read.address_cycle;
+  }
+  if (angle_reads > 0)
+    ctx.note(format("angle reads: %zu from cycle %lld to %lld, address to last data %.1f cycles on average, %.1f "
+                    "outstanding on average, longest gap between addresses %lld cycles",
+                    angle_reads, (long long)first_issue, (long long)last_data,
+                    double(latency_sum) / double(angle_reads),
+                    double(latency_sum) / double(std::max<int64_t>(last_data - first_issue, 1)),
+                    (long long)longest_gap));
+
   const int64_t outstanding = dut.memory.max_outstanding_reads();
   ctx.note(format("at most %lld reads outstanding; AOA_CYCLES %.3f times the MAC cycles", (long long)outstanding,
                   double(dut.host.read(reg::kAoaCycles)) / double(std::max<uint64_t>(macs, 1))));
