@@ -76,7 +76,8 @@ module ctg_aoa
   logic beam_peak_valid;
   ctg_aoa_beam_t beam_peak;
   logic [1:0] beam_power_wr_en;
-  logic [1:0][VECTOR_W-1:0] beam_power_wr_vector;
+  logic [1:0][POWER_ROW_W-1:0] beam_power_wr_row;
+  logic beam_power_wr_pair;
   logic peak_result_valid;
   logic [LIST_INDEX_W-1:0] peak_result_index;
   ctg_angle_t peak_result_angle;
@@ -257,7 +258,8 @@ module ctg_aoa
       .beam_peak_valid     (beam_peak_valid),
       .beam_peak           (beam_peak),
       .beam_power_wr_en    (beam_power_wr_en),
-      .beam_power_wr_vector(beam_power_wr_vector),
+      .beam_power_wr_row   (beam_power_wr_row),
+      .beam_power_wr_pair  (beam_power_wr_pair),
       .beam_idle           (beam_idle)
   );
 
@@ -271,7 +273,8 @@ module ctg_aoa
       .beam_peak_valid     (beam_peak_valid),
       .beam_peak           (beam_peak),
       .beam_power_wr_en    (beam_power_wr_en),
-      .beam_power_wr_vector(beam_power_wr_vector),
+      .beam_power_wr_row   (beam_power_wr_row),
+      .beam_power_wr_pair  (beam_power_wr_pair),
       .peak_result_valid   (peak_result_valid),
       .peak_result_index   (peak_result_index),
       .peak_result_angle   (peak_result_angle),

@@ -35,7 +35,8 @@ module ctg_aoa_beam
     output logic                         beam_peak_valid,
     output ctg_aoa_beam_t                beam_peak,
     output logic [1:0]                   beam_power_wr_en,
-    output logic [1:0][VECTOR_W-1:0]     beam_power_wr_vector,
+    output logic [1:0][POWER_ROW_W-1:0]  beam_power_wr_row,
+    output logic                         beam_power_wr_pair,
     output logic          beam_idle
 );
 
@@ -502,31 +503,49 @@ module ctg_aoa_beam
   end
 
   // POWER RAM WRITES
-  // The power RAM is split by power bank, and each bank has its own registered copy of the
-  // write, equal to the last meta stage. The vector's low bit picks the word of a folded
-  // macro row, and one copy for the whole RAM drove 130 mask pins.
+  // A power RAM row holds vectors 2k and 2k + 1 and is written once, with the odd vector or
+  // with an even last vector, so the macros see no write mask. The RAM is split by power
+  // bank, and each bank has its own registered copy of the write, equal to the last meta
+  // stage.
   for (genvar b = 0; b < 2; b++) begin : g_power_write
-    logic                wr_en_q;
-    logic [VECTOR_W-1:0] wr_vector_q;
+    logic                   wr_en_q;
+    logic [POWER_ROW_W-1:0] wr_row_q;
 
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        wr_en_q     <= 1'b0;
-        wr_vector_q <= '0;
+        wr_en_q  <= 1'b0;
+        wr_row_q <= '0;
       end else if (stop) begin
-        wr_en_q     <= 1'b0;
-        wr_vector_q <= '0;
+        wr_en_q  <= 1'b0;
+        wr_row_q <= '0;
       end else begin
-        wr_en_q     <= meta_q[STAGES-1].valid && meta_q[STAGES-1].row_last
-            && meta_q[STAGES-1].bank == 1'(b);
-        wr_vector_q <= meta_q[STAGES-1].vector;
+        wr_en_q  <= meta_q[STAGES-1].valid && meta_q[STAGES-1].row_last
+            && meta_q[STAGES-1].bank == 1'(b)
+            && (meta_q[STAGES-1].vector[0] || meta_q[STAGES-1].vector_last);
+        wr_row_q <= meta_q[STAGES-1].vector[VECTOR_W-1:1];
       end
     end
 
-    assign beam_power_wr_en[b]     = wr_en_q;
-    assign beam_power_wr_vector[b] = wr_vector_q;
+    assign beam_power_wr_en[b]  = wr_en_q;
+    assign beam_power_wr_row[b] = wr_row_q;
   end
+
+  // Odd vector, whose row takes the held even power in its low half
+  logic wr_pair_q;
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_pair_q <= 1'b0;
+    end else if (stop) begin
+      wr_pair_q <= 1'b0;
+    end else begin
+      wr_pair_q <= meta_q[STAGES-1].vector[0];
+    end
+  end
+
+  assign beam_power_wr_pair = wr_pair_q;
 
   assign beam_peak_valid = meta_q[STAGES].valid && meta_q[STAGES].row_last;
   assign beam_peak = '{

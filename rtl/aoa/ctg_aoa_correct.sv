@@ -192,20 +192,18 @@ module ctg_aoa_correct
     end
   end
 
+  // The stage-1 words load in every cycle and are used only behind a stage-1 valid, so the
+  // take does not enable 300 flops.
   always_ff @(posedge clk) begin
-    if (take) begin
-      mantissas_s1_q <= fetch_slot_mantissas;
-      doppler_s1_q   <= doppler_s0;
-    end
+    mantissas_s1_q <= fetch_slot_mantissas;
+    doppler_s1_q   <= doppler_s0;
   end
 
   // Each receiver shifts by its own copy of the exponent, kept apart in synthesis.
   for (genvar r = 0; r < NUM_RX; r++) begin : g_exponent
     (* keep *)
     always_ff @(posedge clk) begin
-      if (take) begin
-        exponent_s1_q[r] <= (fetch_slot_exponent > GEXP_W'(8)) ? GEXP_W'(8) : fetch_slot_exponent;
-      end
+      exponent_s1_q[r] <= (fetch_slot_exponent > GEXP_W'(8)) ? GEXP_W'(8) : fetch_slot_exponent;
     end
   end
 

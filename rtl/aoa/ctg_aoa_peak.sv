@@ -11,8 +11,9 @@ module ctg_aoa_peak
 
     input logic                     beam_peak_valid,
     input ctg_aoa_beam_t            beam_peak,
-    input logic [1:0]               beam_power_wr_en,
-    input logic [1:0][VECTOR_W-1:0] beam_power_wr_vector,
+    input logic [1:0]                  beam_power_wr_en,
+    input logic [1:0][POWER_ROW_W-1:0] beam_power_wr_row,
+    input logic                        beam_power_wr_pair,
 
     output logic                    peak_result_valid,
     output logic [LIST_INDEX_W-1:0] peak_result_index,
@@ -45,12 +46,16 @@ module ctg_aoa_peak
   logic [3:0] on_grid;
   logic [3:0] on_grid_q;
   logic read_en;
-  logic [1:0][POWER_W-1:0] bank_rdata;
-  logic [READ_LATENCY-1:0] read_bank_q;
+  logic [NEIGHBOUR_W-1:0] power_high;
+  logic [NEIGHBOUR_W-1:0] even_power_q;
+  logic [2*NEIGHBOUR_W-1:0] power_wr_data;
+  logic [1:0][2*NEIGHBOUR_W-1:0] bank_rdata;
   logic [VECTOR_W-1:0] neighbour;
+  logic [READ_LATENCY-2:0][1:0] read_source_q;
+  logic [3:0] read_pick_q;  // one-hot bank and half of the returning word
   logic [READ_LATENCY-1:0] read_pipe_q;
   logic [READ_LATENCY-1:0][1:0] read_step_q;
-  logic [POWER_W-1:0] power_rdata;
+  logic [NEIGHBOUR_W-1:0] power_rdata;
   logic [3:0][NEIGHBOUR_W-1:0] neighbour_power_q;
   logic result_valid_q;
   logic unused_result;
@@ -75,30 +80,57 @@ module ctg_aoa_peak
   end
 
   // POWERS
+  // Only the upper bits of a neighbour's power are reported, so a row holds those bits of
+  // vectors 2k (low half) and 2k + 1 (high half). The even power waits here for its pair. An
+  // even last vector is written alone, and the high half of its row is never read as a
+  // neighbour, because the vector after the last is off the grid.
+  assign power_high = beam_peak.power[POWER_W-1-:NEIGHBOUR_W];
+
+  always_ff @(posedge clk) begin
+    if (beam_peak_valid && !beam_peak.vector[0]) begin
+      even_power_q <= power_high;
+    end
+  end
+
+  assign power_wr_data = {power_high, beam_power_wr_pair ? even_power_q : power_high};
+
   // Bank b holds the powers of every other detection, so one detection's neighbours are
   // read while the next writes the other bank. Each bank is its own RAM with its own copy
   // of the write from the beamformer.
   for (genvar b = 0; b < 2; b++) begin : g_power_bank
     ctg_ram_1r1w #(
-        .WIDTH(POWER_W),
-        .DEPTH(VECTORS_MAX),
+        .WIDTH(2 * NEIGHBOUR_W),
+        .DEPTH(VECTORS_MAX / 2),
         .READ_LATENCY(READ_LATENCY)
     ) u_powers (
         .clk    (clk),
         .wr_en  (beam_power_wr_en[b]),
-        .wr_addr(beam_power_wr_vector[b]),
-        .wr_data(beam_peak.power),
+        .wr_addr(beam_power_wr_row[b]),
+        .wr_data(power_wr_data),
         .rd_en  (read_en && held_q.bank == 1'(b)),
-        .rd_addr(neighbour),
+        .rd_addr(neighbour[VECTOR_W-1:1]),
         .rd_data(bank_rdata[b])
     );
   end
 
+  // The returning word is picked by a one-hot of its bank and half, registered with the read.
   always_ff @(posedge clk) begin
-    read_bank_q <= {read_bank_q[READ_LATENCY-2:0], held_q.bank};
+    read_source_q[0] <= {held_q.bank, neighbour[0]};
+    for (int s = 1; s < READ_LATENCY - 1; s++) begin
+      read_source_q[s] <= read_source_q[s-1];
+    end
+    for (int k = 0; k < 4; k++) begin
+      read_pick_q[k] <= read_source_q[READ_LATENCY-2] == 2'(k);
+    end
   end
 
-  assign power_rdata = bank_rdata[read_bank_q[READ_LATENCY-1]];
+  always_comb begin
+    power_rdata = '0;
+    for (int k = 0; k < 4; k++) begin
+      power_rdata = power_rdata
+          | (bank_rdata[k/2][(k%2)*NEIGHBOUR_W+:NEIGHBOUR_W] & {NEIGHBOUR_W{read_pick_q[k]}});
+    end
+  end
 
   // NEIGHBOUR READS
   // Steps 0 to 3 read az - 1, az + 1, el - 1 and el + 1 of the peak in consecutive cycles.
@@ -168,7 +200,7 @@ module ctg_aoa_peak
 
   // The read of step s returns two cycles later. The last one completes the record.
   always_ff @(posedge clk) begin
-    neighbour_power_q[read_step_q[READ_LATENCY-1]] <= power_rdata[POWER_W-1:POWER_W-NEIGHBOUR_W];
+    neighbour_power_q[read_step_q[READ_LATENCY-1]] <= power_rdata;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,8 +225,8 @@ module ctg_aoa_peak
           azimuth: 16'(result_q.azimuth)
       };
 
-  // The low byte of a neighbour's power and the place of the peak in its bank are not reported.
-  assign unused_result = ^{result_q.vector, result_q.bank, power_rdata[POWER_W-NEIGHBOUR_W-1:0]};
+  // The place of the peak in its bank is not reported.
+  assign unused_result = ^{result_q.vector, result_q.bank};
 
   assign peak_idle = !reading_q && (read_pipe_q == '0) && !result_valid_q;
 

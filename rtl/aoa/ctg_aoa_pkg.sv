@@ -51,6 +51,7 @@ package ctg_aoa_pkg;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned POWER_W = 32;
   localparam int unsigned NEIGHBOUR_W = 24;
+  localparam int unsigned POWER_ROW_W = VECTOR_W - 1;  // power RAM row, two vectors a row
 
   // QUEUES
   localparam int unsigned LIST_QUEUE_DEPTH = 4;

@@ -45,7 +45,8 @@ bind ctg_aoa ctg_aoa_checker u_aoa_checker (
         u_correct.meta_q[8].valid, u_correct.meta_q[7].valid, u_correct.meta_q[6].valid,
         u_correct.meta_q[5].valid, u_correct.meta_q[4].valid, u_correct.meta_q[3].valid,
         u_correct.meta_q[2].valid, u_correct.meta_q[1].valid}),
-    .power_write_agrees(beam_power_wr_en == {beam_peak_valid && beam_peak.bank,
-        beam_peak_valid && !beam_peak.bank}
-        && (!beam_peak_valid || beam_power_wr_vector[beam_peak.bank] == beam_peak.vector))
+    .power_write_agrees(beam_power_wr_en == ({2{beam_peak_valid
+        && (beam_peak.vector[0] || beam_peak.last)}} & {beam_peak.bank, !beam_peak.bank})
+        && (!beam_peak_valid || beam_power_wr_pair == beam_peak.vector[0]
+        && beam_power_wr_row[beam_peak.bank] == beam_peak.vector[ctg_aoa_pkg::VECTOR_W-1:1]))
 );
