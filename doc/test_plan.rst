@@ -52,7 +52,7 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
    * - BR2
      - ``review_br2_list_queued_last_record_slverr``
      - A noisy scene with at least 17 detections. AW held low for 3,000 cycles after every list address, and SLVERR on the last record.
-     - The header is issued after every record response and carries BAD. AXI_ERR_INFO names the list client.
+     - The header is issued after every record response and carries BAD. AXI_ERR_INFO names the list client. The cover point ``c_list_held_by_slave`` of the cube checker fires, which is a list address held by the slave while the next list burst waits in ctg_cube.
    * - BR3
      - ``review_br3_release_during_doppler``
      - CUBE_HOLD set, five frames, and reads slowed so that frame 0 stays in DOPPLER up to frame 4. CUBE_RELEASE of A, then CUBE_HOLD cleared, during that phase.
@@ -81,6 +81,6 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
 Sign-off
 --------
 
-* Coverage of 90 % of lines and branches with the cover points of the cases above.
+* Coverage of 90 % of lines and branches with the cover points of the cases above. The list's cover point is a list burst waiting behind a list address held by the slave (BR2). A list burst cannot wait behind write-back bursts, because the list starts after the last write-back response (BR1).
 * SymbiYosys proofs at small sizes of ordering, exclusive bank ownership, nothing lost or duplicated in the crossing FIFOs and the write buffer, and progress within a bound, each also as concurrent SVA run in Verilator.
 * The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
