@@ -122,7 +122,7 @@ Every slot has a tap of weight, lead flag and lag flag, and every column word is
 Doppler arm
 ~~~~~~~~~~~
 
-The Doppler buffer holds the row under test and the next row, in four ``ctg_ram_1r1w`` copies of 512 words of 24 bits. Each copy has its own write enable and address, registered from stage 2, so the write stays in stage 3. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
+The Doppler buffer holds the row under test and the next row, in four copies. Each copy is a pair of ``ctg_ram_1r1w`` of 256 words of 24 bits, one per row, and each RAM has its own write enable and address, registered from stage 2, so the write stays in stage 3. The RAM wrapper folds two words into a macro row, so the low address bit of a write drives 48 mask pins of each macro, and one RAM of 512 words would put 96 of them on one flop. A read returns after one cycle from the RAM of the row under test, and a register per copy takes it in the next, so the word arrives in stage 5 as before. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
 
 In CA, GO and SO modes the two side sums run on. The sums of cell 0 are formed while the row enters the buffer in the period before, from the bins Gd + 1 to Gd + Td and Nc - Gd - Td to Nc - Gd - 1, and are loaded at step 0. Every later step adds the change of each side (one subtraction in the stage before and one addition in the loop).
 
@@ -221,7 +221,7 @@ Storage
    * - line buffers
      - 33 RAMs of 256 x 24 bits (202,752 bits)
    * - Doppler buffer
-     - 4 RAMs of 512 x 24 bits (49,152 bits)
+     - 8 RAMs of 256 x 24 bits (49,152 bits)
    * - list
      - 1 RAM of 1,024 x 73 bits (74,752 bits)
    * - table 3

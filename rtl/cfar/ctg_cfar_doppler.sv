@@ -25,13 +25,15 @@ module ctg_cfar_doppler
   localparam int unsigned LAG_OUT = 3;
   localparam int unsigned FILL_DELAY = STAGE_DOPPLER_ENGINE - STAGE_NEIGHBOURS;
   localparam int unsigned SORT_COPIES = 2;  // operand copies, one per half of the window
-  localparam int unsigned ROW_ADDR_W = DBIN_W + 1;
+  localparam int unsigned HALVES = DOPPLER_ROWS;
 
   logic [COPIES-1:0][DBIN_W-1:0]    address;
   logic [COPIES-1:0][DBIN_W-1:0]    address_q;
   logic [COPIES-1:0][RD_W-1:0]      cell_power;
-  logic [COPIES-1:0]                write_enable_q;
-  logic [COPIES-1:0][ROW_ADDR_W-1:0] write_row_q;
+  logic [COPIES-1:0][HALVES-1:0][RD_W-1:0]   half_power;
+  logic [COPIES-1:0][HALVES-1:0]             write_enable_q;
+  logic [COPIES-1:0][HALVES-1:0][DBIN_W-1:0] write_bin_q;
+  logic [COPIES-1:0]                read_half_q;
   logic                             fill_lead;
   logic                             fill_lag;
   logic [FILL_DELAY-2:0][RD_W-1:0]  fill_power_q;
@@ -80,35 +82,58 @@ module ctg_cfar_doppler
 
   // ROW BUFFER
   // Half "parity" holds the row under test and the other half takes the next row. Each
-  // copy has its own write controls, registered from the stage before and kept apart in
-  // synthesis, so no flop drives the address pins of all four copies.
-  for (genvar n = 0; n < COPIES; n++) begin : g_write
+  // copy keeps its halves in separate RAMs, and each RAM has its own write controls,
+  // registered from the stage before and kept apart in synthesis. The RAM folds two words
+  // into a macro row, so the low write address bit drives 48 mask pins of every macro it
+  // reaches. One flop per RAM keeps that net at one macro.
+  for (genvar n = 0; n < COPIES; n++) begin : g_copy
+    for (genvar h = 0; h < HALVES; h++) begin : g_half
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_enable_q[n][h] <= 1'b0;
+          write_bin_q[n][h]    <= '0;
+        end else begin
+          write_enable_q[n][h] <= column_valid && column_step.parity != 1'(h);
+          if (column_valid && column_step.parity != 1'(h)) begin
+            write_bin_q[n][h] <= column_step.bin;
+          end
+        end
+      end
+
+      ctg_ram_1r1w #(
+          .WIDTH       (RD_W),
+          .DEPTH       (CHIRPS_MAX),
+          .READ_LATENCY(1)
+      ) u_row (
+          .clk    (clk),
+          .wr_en  (write_enable_q[n][h]),
+          .wr_addr(write_bin_q[n][h]),
+          .wr_data(next_row_power),
+          .rd_en  (neighbour_step.valid && neighbour_step.parity == 1'(h)),
+          .rd_addr(address_q[n]),
+          .rd_data(half_power[n][h])
+      );
+    end
+
+    // Half of the last read, one copy per RAM pair
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        write_enable_q[n] <= 1'b0;
-        write_row_q[n]    <= '0;
-      end else begin
-        write_enable_q[n] <= column_valid;
-        write_row_q[n]    <= {!column_step.parity, column_step.bin};
+        read_half_q[n] <= 1'b0;
+      end else if (neighbour_step.valid) begin
+        read_half_q[n] <= neighbour_step.parity;
       end
     end
-  end
 
-  for (genvar n = 0; n < COPIES; n++) begin : g_copy
-    ctg_ram_1r1w #(
-        .WIDTH       (RD_W),
-        .DEPTH       (DOPPLER_ROWS * CHIRPS_MAX),
-        .READ_LATENCY(2)
-    ) u_row (
-        .clk    (clk),
-        .wr_en  (write_enable_q[n]),
-        .wr_addr(write_row_q[n]),
-        .wr_data(next_row_power),
-        .rd_en  (neighbour_step.valid),
-        .rd_addr({neighbour_step.parity, address_q[n]}),
-        .rd_data(cell_power[n])
-    );
+    // Both halves hold their last read, so the register loads every cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cell_power[n] <= '0;
+      end else begin
+        cell_power[n] <= read_half_q[n] ? half_power[n][1] : half_power[n][0];
+      end
+    end
   end
 
   // NEXT-ROW SIDES AT D = 0
