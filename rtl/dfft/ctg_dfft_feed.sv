@@ -19,7 +19,7 @@ module ctg_dfft_feed
     output logic ring_rd_en,
     output logic ring_rd_half,
     output logic [1:0][1:0][RING_ROW_W-1:0] ring_rd_row,  // copies by bank and half
-    input logic [1:0][1:0][RING_WORD_W-1:0] ring_rd_data,  // [bank][half]
+    input logic [1:0][1:0][RING_WORD_W-1:0] ring_rd_data,  // [bank][half], 3 cycles on
     output logic hint_rd_en,
     output logic [RING_SLOT_W-1:0] hint_rd_slot,
     input logic [HINT_WORD_W-1:0] hint_rd_data,
@@ -64,15 +64,18 @@ module ctg_dfft_feed
   logic run_end;
 
   // Pipeline
-  logic [1:0] valid_f;
-  logic [1:0] first_f;
-  logic [1:0] segment_first_f;
-  logic [CHANNEL_W-1:0] channel_f;
+  logic [2:0] valid_f;
+  logic [2:0] first_f;
+  logic [2:0] segment_first_f;
+  logic [1:0][CHANNEL_W-1:0] channel_f;
+  logic window_valid_f;
+  logic [WINDOW_INDEX_W-1:0] window_index_low_f;
+  logic [WINDOW_INDEX_W-1:0] window_index_high_f;
   logic [1:0][1:0][CHANNELS-1:0] lane_pick_f;  // [bank][I, Q][half and lane]
-  logic [1:0][1:0] half_pick_f;                // [bank][half]
+  logic [1:0][1:0] half_pick_f;  // [bank][half]
   logic [CHANNELS-1:0] hint_pick_f;
-  logic [HINT_WORD_W/32-1:0] hint_load_f;      // one copy per 32 hint bits
-  logic [1:0][1:0][MANT_W-1:0] lane_picked;    // [bank][I, Q]
+  logic [HINT_WORD_W/32-1:0] hint_load_f;  // one copy per 32 hint bits
+  logic [1:0][1:0][MANT_W-1:0] lane_picked;  // [bank][I, Q]
   logic [1:0][GEXP_W-1:0] exponent_picked;
   logic [HINT_LEN_W-1:0] length_new;
   logic [HINT_LEN_W-1:0] length_held;
@@ -209,27 +212,33 @@ module ctg_dfft_feed
   end
 
   // RING, HINT AND WINDOW READS
+  // Ring and hint data arrive three cycles after the issue and window data three cycles
+  // after its read, so the window read leaves a cycle after the issue.
   assign ring_rd_en             = issue;
   assign ring_rd_half           = channel_q[CHANNEL_W-1];
   assign ring_rd_row            = row_q;
   assign hint_rd_en             = issue && segment_start;
   assign hint_rd_slot           = hint_slot_q;
-  assign feed_window_valid      = issue && window_en;
-  assign feed_window_index_low  = WINDOW_INDEX_W'(index_q);
-  assign feed_window_index_high = WINDOW_INDEX_W'(index_q) | WINDOW_INDEX_W'(half_rows);
+  assign feed_window_valid      = window_valid_f;
+  assign feed_window_index_low  = window_index_low_f;
+  assign feed_window_index_high = window_index_high_f;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_f <= '0;
+      valid_f        <= '0;
+      window_valid_f <= 1'b0;
     end else begin
-      valid_f <= {valid_f[0], issue};
+      valid_f        <= {valid_f[1:0], issue};
+      window_valid_f <= issue && window_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    first_f         <= {first_f[0], index_q == '0};
-    segment_first_f <= {segment_first_f[0], segment_start};
-    channel_f       <= channel_q;
+    first_f             <= {first_f[1:0], index_q == '0};
+    segment_first_f     <= {segment_first_f[1:0], segment_start};
+    channel_f           <= {channel_f[0], channel_q};
+    window_index_low_f  <= WINDOW_INDEX_W'(index_q);
+    window_index_high_f <= WINDOW_INDEX_W'(index_q) | WINDOW_INDEX_W'(half_rows);
   end
 
   // LANE PICKS
@@ -241,21 +250,21 @@ module ctg_dfft_feed
       (* keep *)
       always_ff @(posedge clk) begin
         for (int c = 0; c < CHANNELS; c++) begin
-          lane_pick_f[bank][part][c] <= channel_f == CHANNEL_W'(c);
+          lane_pick_f[bank][part][c] <= channel_f[1] == CHANNEL_W'(c);
         end
       end
     end
 
     (* keep *)
     always_ff @(posedge clk) begin
-      half_pick_f[bank] <= channel_f[CHANNEL_W-1] ? 2'b10 : 2'b01;
+      half_pick_f[bank] <= channel_f[1][CHANNEL_W-1] ? 2'b10 : 2'b01;
     end
   end
 
   (* keep *)
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
-      hint_pick_f[c] <= channel_f == CHANNEL_W'(c);
+      hint_pick_f[c] <= channel_f[1] == CHANNEL_W'(c);
     end
   end
 
@@ -265,7 +274,7 @@ module ctg_dfft_feed
       if (!rst_n) begin
         hint_load_f[chunk] <= 1'b0;
       end else begin
-        hint_load_f[chunk] <= valid_f[0] && segment_first_f[0];
+        hint_load_f[chunk] <= valid_f[1] && segment_first_f[1];
       end
     end
   end
@@ -297,7 +306,7 @@ module ctg_dfft_feed
     if (!rst_n) begin
       valid_s3 <= 1'b0;
     end else begin
-      valid_s3 <= valid_f[1];
+      valid_s3 <= valid_f[2];
     end
   end
 
@@ -309,7 +318,7 @@ module ctg_dfft_feed
       if (!rst_n) begin
         decode_valid_s3[k] <= 1'b0;
       end else begin
-        decode_valid_s3[k] <= valid_f[1];
+        decode_valid_s3[k] <= valid_f[2];
       end
     end
   end
@@ -323,14 +332,14 @@ module ctg_dfft_feed
   end
 
   always_ff @(posedge clk) begin
-    if (valid_f[1]) begin
+    if (valid_f[2]) begin
       for (int k = 0; k < 2; k++) begin
         in_phase_s3[k]   <= lane_picked[k][0];
         quadrature_s3[k] <= lane_picked[k][1];
         exponent_s3[k]   <= exponent_picked[k];
       end
-      first_s3  <= first_f[1];
-      length_s3 <= segment_first_f[1] ? length_new : length_held;
+      first_s3  <= first_f[2];
+      length_s3 <= segment_first_f[2] ? length_new : length_held;
     end
   end
 
@@ -425,6 +434,6 @@ module ctg_dfft_feed
   assign feed_core_data = sample_s6;
 
   assign feed_idle = !active_q && (valid_f == '0) && !valid_s3 && !valid_s4 && !valid_s5 &&
-                     !valid_s6;
+                     !window_valid_f && !valid_s6;
 
 endmodule

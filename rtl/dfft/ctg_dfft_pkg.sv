@@ -21,6 +21,7 @@ package ctg_dfft_pkg;
   localparam int unsigned RING_SLOT_W = $clog2(RING_SLOTS_MAX + 1);
   localparam int unsigned BEAT_W = AXI_DATA_W;
   localparam int unsigned RING_WORD_W = BEAT_W + GEXP_W;  // one half record and its exponent
+  localparam int unsigned RING_COLUMNS = 5;  // column RAMs of 52 bits, twelve macros each
 
   // Hint of a segment: len() of the magnitude OR of every channel
   localparam int unsigned HINT_LEN_W = 4;

@@ -34,18 +34,20 @@ module ctg_dfft_writeback
   logic         [       STAGE_ROW_W-1:0]                        read_base_q;
   logic         [    LOG2_LOOPS_MAX-1:0]                        read_loop_q;
   logic                                                         read_bin_q;
-  logic         [                   1:0]                        read_valid_q;
-  logic                                                         read_bank_q;
+  logic         [                   2:0]                        read_valid_q;
+  logic         [                   1:0]                        read_bank_q;
   logic         [    LOG2_LOOPS_MAX-1:0]                        last_loop;
   logic         [       STAGE_ROW_W-1:0]                        read_row;
   logic                                                         read_bank;
   logic                                                         read_issue;
   logic                                                         read_segment_end;
-  logic         [                   1:0][  NUM_RX-1:0][Z_W-1:0] stage_data;  // [bank][lane]
+  logic         [            NUM_RX-1:0][       1:0][Z_W-1:0] stage_data;  // [lane][bank]
   logic         [           GROUP_W-1:0]                        group_data;
-  logic         [                   1:0][  NUM_RX-1:0]          write_enable_q;  // [bank][lane]
-  logic         [                   1:0][  NUM_RX-1:0][STAGE_ROW_W-1:0] write_row_q;
-  logic         [                   1:0][  NUM_RX-1:0][Z_W-1:0] write_z_q;
+  logic         [            NUM_RX-1:0]                        write_enable_q;
+  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]       write_row_q;
+  logic         [            NUM_RX-1:0][       1:0][Z_W-1:0] write_z_q;  // [lane][bank]
+  logic         [            NUM_RX-1:0]                        read_enable_q;
+  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]       read_row_q;
   logic         [            NUM_RX-1:0][       1:0]          bank_pick_q;     // [lane][bank]
 
   // Queue and encoder
@@ -80,55 +82,69 @@ module ctg_dfft_writeback
   logic                                                         done_q;
 
   // STAGING
-  // Per lane and per half of the Doppler axis, so a core pair (d, d + Nc/2) writes two
-  // banks and a group read takes one row of all sixteen lanes. Every RAM has its own
-  // registered copy of the write, kept apart in synthesis, so no flop drives the write
-  // pins of more than one RAM. The write lands a cycle after the scale output, which is
-  // still before the segment-done pulse lets the group reads of the segment start.
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
-      (* keep *)
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          write_enable_q[bank][lane] <= 1'b0;
-          write_row_q[bank][lane]    <= '0;
-          write_z_q[bank][lane]      <= '0;
-        end else begin
-          write_enable_q[bank][lane] <= scale_valid && (scale_lane == LANE_W'(lane));
-          if (scale_valid && (scale_lane == LANE_W'(lane))) begin
-            write_row_q[bank][lane] <= scale_stage_row;
-            write_z_q[bank][lane]   <= scale_z[bank];
-          end
+  // One RAM per lane holds both halves of the Doppler axis side by side, so a core pair
+  // (d, d + Nc/2) is one 64-bit word and a group read takes one row of all sixteen lanes.
+  // A 32-bit RAM would be folded two words to a macro row, and the word select would then
+  // drive the write mask of every column. The write is registered per lane, kept apart in
+  // synthesis, and lands a cycle after the scale output, which is still before the
+  // segment-done pulse lets the group reads of the segment start.
+  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_enable_q[lane] <= 1'b0;
+        write_row_q[lane]    <= '0;
+        write_z_q[lane]      <= '0;
+      end else begin
+        write_enable_q[lane] <= scale_valid && (scale_lane == LANE_W'(lane));
+        if (scale_valid && (scale_lane == LANE_W'(lane))) begin
+          write_row_q[lane] <= scale_stage_row;
+          write_z_q[lane]   <= scale_z;
         end
       end
-
-      ctg_ram_1r1w #(
-          .WIDTH       (Z_W),
-          .DEPTH       (STAGE_ROWS),
-          .READ_LATENCY(2)
-      ) u_ram (
-          .clk    (clk),
-          .wr_en  (write_enable_q[bank][lane]),
-          .wr_addr(write_row_q[bank][lane]),
-          .wr_data(write_z_q[bank][lane]),
-          .rd_en  (read_issue && (read_bank == 1'(bank))),
-          .rd_addr(read_row),
-          .rd_data(stage_data[bank][lane])
-      );
     end
+
+    // The read row and enable are registered per lane too, a cycle after the issue, so no
+    // flop or adder drives the address pins of more than one RAM. The row register loads in
+    // every cycle and is used only under its enable.
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_enable_q[lane] <= 1'b0;
+        read_row_q[lane]    <= '0;
+      end else begin
+        read_enable_q[lane] <= read_issue;
+        read_row_q[lane]    <= read_row;
+      end
+    end
+
+    ctg_ram_1r1w #(
+        .WIDTH       (2 * Z_W),
+        .DEPTH       (STAGE_ROWS),
+        .READ_LATENCY(2)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (write_enable_q[lane]),
+        .wr_addr(write_row_q[lane]),
+        .wr_data(write_z_q[lane]),
+        .rd_en  (read_enable_q[lane]),
+        .rd_addr(read_row_q[lane]),
+        .rd_data(stage_data[lane])
+    );
   end
 
   // GROUP READS
-  // Group (d, b) is read for b = 0 then 1, d from 0. A read is issued only when the queue
-  // has room for it and for every read still in flight.
+  // Group (d, b) is read for b = 0 then 1, d from 0, and reaches the queue three cycles after
+  // its issue. A read is issued only when the queue has room for it and for every read still
+  // in flight.
   assign last_loop = LOG2_LOOPS_MAX'((1 << log2_chirps) - 1);
   assign read_bank = read_loop_q[log2_chirps-1];
   assign read_row         = read_base_q + (STAGE_ROW_W'(read_bin_q) << (log2_chirps - 1)) +
                             STAGE_ROW_W'(LOG2_LOOPS_MAX'(read_loop_q & (last_loop >> 1'b1)));
   assign read_segment_end = read_bin_q && (read_loop_q == last_loop);
   assign read_issue       = (pending_q != '0) && !abort &&
-                            (32'(queue_level) + 32'(read_valid_q[0]) + 32'(read_valid_q[1]) <
-                             QUEUE_DEPTH);
+                            (32'(queue_level) + 32'(read_valid_q[0]) + 32'(read_valid_q[1]) +
+                             32'(read_valid_q[2]) < QUEUE_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,8 +179,8 @@ module ctg_dfft_writeback
       read_bank_q              <= '0;
       writeback_feed_slot_free <= 1'b0;
     end else begin
-      read_valid_q             <= {read_valid_q[0], read_issue};
-      read_bank_q              <= read_bank;
+      read_valid_q             <= {read_valid_q[1:0], read_issue};
+      read_bank_q              <= {read_bank_q[0], read_bank};
       writeback_feed_slot_free <= read_issue && read_segment_end;
     end
   end
@@ -176,12 +192,12 @@ module ctg_dfft_writeback
       if (!rst_n) begin
         bank_pick_q[lane] <= 2'b01;
       end else begin
-        bank_pick_q[lane] <= read_bank_q ? 2'b10 : 2'b01;
+        bank_pick_q[lane] <= read_bank_q[1] ? 2'b10 : 2'b01;
       end
     end
 
-    assign group_data[lane*Z_W+:Z_W] = (stage_data[0][lane] & {Z_W{bank_pick_q[lane][0]}})
-                                     | (stage_data[1][lane] & {Z_W{bank_pick_q[lane][1]}});
+    assign group_data[lane*Z_W+:Z_W] = (stage_data[lane][0] & {Z_W{bank_pick_q[lane][0]}})
+                                     | (stage_data[lane][1] & {Z_W{bank_pick_q[lane][1]}});
   end
 
   // QUEUE
@@ -191,7 +207,7 @@ module ctg_dfft_writeback
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_valid_q[1]),
+      .in_valid (read_valid_q[2]),
       .in_ready (queue_in_ready),
       .in_data  (group_data),
       .out_valid(queue_out_valid),

@@ -29,6 +29,10 @@ module ctg_dfft_checker
     input logic                                 writeback_queue_ready,
     input logic             [              3:0] writeback_queue_level,
     input logic             [             15:0] writeback_queue_copies,  // out valid of every chunk
+    input logic             [       NUM_RX-1:0] writeback_read_enables,
+    input logic             [       NUM_RX-1:0][ STAGE_ROW_W-1:0] writeback_read_rows,
+    input logic             [              1:0][             1:0][RING_COLUMNS-1:0] ring_read_enables,
+    input logic             [              1:0][             1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_read_rows,
     input logic                                 nci_queue_valid,
     input logic                                 nci_queue_ready,
     input logic                                 nci_accumulate_valid,
@@ -112,6 +116,34 @@ module ctg_dfft_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     writeback_queue_copies == '0 || writeback_queue_copies == '1)
   else $error("write-back queue chunks disagree on their output valid");
+
+  // READ COPIES
+  // The registered read enables and rows of the staging lanes and ring columns are copies of
+  // one value.
+  a_writeback_read_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (writeback_read_enables == '0) || (writeback_read_enables == '1))
+  else $error("staging read enable copies disagree");
+
+  a_writeback_read_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_read_enables[0] |-> writeback_read_rows == {NUM_RX{writeback_read_rows[0]}})
+  else $error("staging read row copies disagree");
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_ring_bank
+    for (genvar half = 0; half < 2; half++) begin : g_ring_half
+      a_ring_read_enables :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (ring_read_enables[bank][half] == '0) || (ring_read_enables[bank][half] == '1))
+      else $error("ring read enable copies disagree");
+
+      a_ring_read_rows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ring_read_enables[bank][half][0] |->
+          ring_read_rows[bank][half] == {RING_COLUMNS{ring_read_rows[bank][half][0]}})
+      else $error("ring read row copies disagree");
+    end
+  end
 
   a_cell_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) nci_queue_valid |-> nci_queue_ready)
