@@ -608,7 +608,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - CHIRP_OVERRUN
      - a chirp reaches the range FFT with no free chirp buffer half, or arrives with fewer or more than N samples.
    * - FIFO_OVERFLOW
-     - a chirp loses at least one sample beat at its crossing FIFO (counted once per chirp), or a chirp descriptor finds its crossing FIFO full. A chirp that loses beats is still carried with its descriptor. Its beats from the first lost one on are not written, and one zero beat closes it in their place (or stands for the whole chirp when its first beat is lost), so it reaches the range FFT with fewer than N samples and is flagged CHIRP_OVERRUN.
+     - a chirp loses at least one sample beat at its crossing FIFO (counted once per chirp), or a chirp descriptor finds its crossing FIFO full. A chirp that loses beats is still carried with its descriptor. Its beats from the first lost one on are not written, and one zero beat closes it in their place (or stands for the whole chirp when its first beat is lost), so it reaches the range FFT with fewer than N samples and is flagged CHIRP_OVERRUN. With K beats written before the first lost one, the range input is the chirp's first K samples followed by zeros (the closing beat is sample K and is zero).
    * - FRAME_OVERRUN
      - a frame start is delayed by its predecessor's last chirp.
    * - FRAME_DROPPED
