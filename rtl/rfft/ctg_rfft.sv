@@ -80,19 +80,22 @@ module ctg_rfft
   logic [        LANE_W-1:0]                    buffer_read_lane;
   logic [SAMPLE_INDEX_W-1:0]                    buffer_read_low;
   logic [SAMPLE_INDEX_W-1:0]                    buffer_read_high;
+  logic [SAMPLE_INDEX_W-1:0]                    buffer_next_low;
+  logic [SAMPLE_INDEX_W-1:0]                    buffer_next_high;
   logic [               1:0][1:0][SAMPLE_W-1:0] buffer_read_data;
 
   ctg_rfft_buffer u_buffer (
-      .core_clk       (core_clk),
-      .core_rst_n     (core_rst_n),
-      .write_request  (buffer_write_request),
-      .write_beat     (buffer_write_beat),
-      .read_valid     (buffer_read_valid),
-      .read_half      (buffer_read_half),
-      .read_lane      (buffer_read_lane),
-      .read_index_low (buffer_read_low),
-      .read_index_high(buffer_read_high),
-      .read_data      (buffer_read_data)
+      .core_clk            (core_clk),
+      .core_rst_n          (core_rst_n),
+      .write_request       (buffer_write_request),
+      .write_beat          (buffer_write_beat),
+      .read_valid          (buffer_read_valid),
+      .read_half           (buffer_read_half),
+      .read_lane           (buffer_read_lane),
+      .read_index_low      (buffer_read_low),
+      .read_next_index_low (buffer_next_low),
+      .read_next_index_high(buffer_next_high),
+      .read_data           (buffer_read_data)
   );
 
   // WINDOW
@@ -142,44 +145,46 @@ module ctg_rfft
                         cfg_bank1.generation, cfg_bank1.ifm, cfg_bank1.out, cfg_bank1.cube};
 
   ctg_rfft_engine u_engine (
-      .core_clk                 (core_clk),
-      .core_rst_n               (core_rst_n),
-      .cfg_rfft0                (cfg_bank0.rfft),
-      .cfg_rfft1                (cfg_bank1.rfft),
-      .write_engine_entry_valid (entry_valid),
-      .write_engine_entry_ready (entry_ready),
-      .write_engine_entry       (entry),
-      .write_engine_hint        (hint),
-      .ifm_rfft_chirp_valid     (ifm_rfft_chirp_valid),
-      .ifm_rfft_chirp_ready     (ifm_rfft_chirp_ready),
-      .ifm_rfft_chirp           (ifm_rfft_chirp),
-      .engine_write_release     (release_valid),
-      .engine_write_release_half(release_half),
-      .engine_buffer_valid      (buffer_read_valid),
-      .engine_buffer_half       (buffer_read_half),
-      .engine_buffer_lane       (buffer_read_lane),
-      .engine_buffer_index_low  (buffer_read_low),
-      .engine_buffer_index_high (buffer_read_high),
-      .buffer_engine_data       (buffer_read_data),
-      .engine_window_valid      (window_read_valid),
-      .window_engine_data       (window_data),
-      .engine_core_valid        (core_in_valid),
-      .engine_core_first        (core_in_first),
-      .engine_core_log2_size    (core_in_log2_size),
-      .engine_core_magnitude    (core_in_magnitude),
-      .engine_core_data         (core_in_data),
-      .transpose_engine_free    (transpose_free),
-      .engine_transpose_claim   (transpose_claim),
-      .engine_transpose_half    (transpose_claim_half),
-      .job_engine_room          (job_room),
-      .reorder_engine_drained   (reorder_drained),
-      .engine_job_valid         (job_valid),
-      .engine_job               (job),
-      .rfft_seq_busy            (rfft_seq_busy),
-      .rfft_seq_overrun         (rfft_seq_overrun),
-      .rfft_seq_chirp_drop      (rfft_seq_chirp_drop),
-      .rfft_seq_chirp           (rfft_seq_chirp),
-      .engine_idle              (engine_idle)
+      .core_clk                     (core_clk),
+      .core_rst_n                   (core_rst_n),
+      .cfg_rfft0                    (cfg_bank0.rfft),
+      .cfg_rfft1                    (cfg_bank1.rfft),
+      .write_engine_entry_valid     (entry_valid),
+      .write_engine_entry_ready     (entry_ready),
+      .write_engine_entry           (entry),
+      .write_engine_hint            (hint),
+      .ifm_rfft_chirp_valid         (ifm_rfft_chirp_valid),
+      .ifm_rfft_chirp_ready         (ifm_rfft_chirp_ready),
+      .ifm_rfft_chirp               (ifm_rfft_chirp),
+      .engine_write_release         (release_valid),
+      .engine_write_release_half    (release_half),
+      .engine_buffer_valid          (buffer_read_valid),
+      .engine_buffer_half           (buffer_read_half),
+      .engine_buffer_lane           (buffer_read_lane),
+      .engine_buffer_index_low      (buffer_read_low),
+      .engine_buffer_index_high     (buffer_read_high),
+      .engine_buffer_next_index_low (buffer_next_low),
+      .engine_buffer_next_index_high(buffer_next_high),
+      .buffer_engine_data           (buffer_read_data),
+      .engine_window_valid          (window_read_valid),
+      .window_engine_data           (window_data),
+      .engine_core_valid            (core_in_valid),
+      .engine_core_first            (core_in_first),
+      .engine_core_log2_size        (core_in_log2_size),
+      .engine_core_magnitude        (core_in_magnitude),
+      .engine_core_data             (core_in_data),
+      .transpose_engine_free        (transpose_free),
+      .engine_transpose_claim       (transpose_claim),
+      .engine_transpose_half        (transpose_claim_half),
+      .job_engine_room              (job_room),
+      .reorder_engine_drained       (reorder_drained),
+      .engine_job_valid             (job_valid),
+      .engine_job                   (job),
+      .rfft_seq_busy                (rfft_seq_busy),
+      .rfft_seq_overrun             (rfft_seq_overrun),
+      .rfft_seq_chirp_drop          (rfft_seq_chirp_drop),
+      .rfft_seq_chirp               (rfft_seq_chirp),
+      .engine_idle                  (engine_idle)
   );
 
   // FFT CORE

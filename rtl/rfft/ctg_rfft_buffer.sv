@@ -11,7 +11,8 @@ module ctg_rfft_buffer
     input logic read_half,
     input logic [$clog2(NUM_RX)-1:0] read_lane,
     input logic [SAMPLE_INDEX_W-1:0] read_index_low,  // n, below N/2
-    input logic [SAMPLE_INDEX_W-1:0] read_index_high,  // n + N/2
+    input logic [SAMPLE_INDEX_W-1:0] read_next_index_low,  // n of the next cycle
+    input logic [SAMPLE_INDEX_W-1:0] read_next_index_high,  // n + N/2 of the next cycle
     output logic [1:0][1:0][SAMPLE_W-1:0] read_data  // [sample][I = 1, Q = 0]
 );
 
@@ -25,7 +26,8 @@ module ctg_rfft_buffer
   localparam int unsigned GROUP_W = $clog2(BUFFER_GROUPS);
 
   logic read_parity;
-  logic [1:0][ROW_W-2:0] bank_row;
+  logic read_next_parity;
+  logic [1:0][ROW_W-2:0] bank_next_row;
   logic parity_q;
   logic [LANE_W-1:0] lane_q;
   logic [BUFFER_GROUPS-1:0][1:0][1:0][LANE_BITS-1:0] bank_data;  // [group][bank][lane]
@@ -36,22 +38,26 @@ module ctg_rfft_buffer
   // The chirp flags and bit 0 of n + N/2, which equals bit 0 of n, are not needed here
   logic unused_bits;
 
-  assign unused_bits = ^{write_beat.first, write_beat.last, read_index_high[0]};
+  assign unused_bits = ^{write_beat.first, write_beat.last, read_next_index_high[0]};
 
   // READ ROWS
-  // Bank parity(n) reads sample n and the other bank reads sample n + N/2
+  // Bank parity(n) reads sample n and the other bank reads sample n + N/2. Each group
+  // registers its own copy of the rows from the next cycle's indices, so the macro
+  // addresses come from flops that drive one group each.
   assign read_parity = ^read_index_low;
-  assign bank_row[0] = read_parity ? read_index_high[SAMPLE_INDEX_W-1:1]
-      : read_index_low[SAMPLE_INDEX_W-1:1];
-  assign bank_row[1] = read_parity ? read_index_low[SAMPLE_INDEX_W-1:1]
-      : read_index_high[SAMPLE_INDEX_W-1:1];
+  assign read_next_parity = ^read_next_index_low;
+  assign bank_next_row[0] = read_next_parity ? read_next_index_high[SAMPLE_INDEX_W-1:1]
+      : read_next_index_low[SAMPLE_INDEX_W-1:1];
+  assign bank_next_row[1] = read_next_parity ? read_next_index_low[SAMPLE_INDEX_W-1:1]
+      : read_next_index_high[SAMPLE_INDEX_W-1:1];
 
   // BANKS
   for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_group
-    logic             write_parity;
-    logic [ROW_W-1:0] write_row;
-    logic             group_read;
-    logic             read_half_q;
+    logic                        write_parity;
+    logic [ROW_W-1:0]            write_row;
+    logic                        group_read;
+    logic                        read_half_q;
+    logic [      1:0][ROW_W-2:0] bank_row_q;
 
     assign write_parity = ^write_request[group].index;
     assign write_row = {write_request[group].half, write_request[group].index[SAMPLE_INDEX_W-1:1]};
@@ -63,8 +69,10 @@ module ctg_rfft_buffer
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         read_half_q <= 1'b0;
+        bank_row_q  <= '0;
       end else begin
         read_half_q <= read_half;
+        bank_row_q  <= bank_next_row;
       end
     end
 
@@ -84,7 +92,7 @@ module ctg_rfft_buffer
             write_beat.q[2*group]
           }),
           .rd_en(group_read),
-          .rd_addr({read_half_q, bank_row[bank]}),
+          .rd_addr({read_half_q, bank_row_q[bank]}),
           .rd_data(bank_data[group][bank])
       );
     end

@@ -22,6 +22,8 @@ module ctg_rfft_engine
     output logic [$clog2(NUM_RX)-1:0] engine_buffer_lane,
     output logic [SAMPLE_INDEX_W-1:0] engine_buffer_index_low,
     output logic [SAMPLE_INDEX_W-1:0] engine_buffer_index_high,
+    output logic [SAMPLE_INDEX_W-1:0] engine_buffer_next_index_low,  // indices of the next cycle
+    output logic [SAMPLE_INDEX_W-1:0] engine_buffer_next_index_high,
     input logic [1:0][1:0][SAMPLE_W-1:0] buffer_engine_data,
     output logic engine_window_valid,
     input logic [1:0][WINDOW_W-1:0] window_engine_data,
@@ -78,6 +80,9 @@ module ctg_rfft_engine
   logic [1:0] wait_q;
   logic [LANE_W-1:0] lane_q;
   logic [SAMPLE_INDEX_W-2:0] pair_q;
+  logic [SAMPLE_INDEX_W-2:0] pair_next;
+  logic [LOG2_SIZE_W-1:0] log2_next;
+  logic [SAMPLE_INDEX_W-1:0] half_size_next;
   logic busy_q;
   logic [LOG2_SIZE_W-1:0] last_log2_q;
   logic size_ok;
@@ -215,16 +220,24 @@ module ctg_rfft_engine
     end
   end
 
+  always_comb begin
+    pair_next = pair_q;
+    if (claim) begin
+      pair_next = '0;
+    end else if (issue) begin
+      pair_next = lane_end ? '0 : pair_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       lane_q <= '0;
       pair_q <= '0;
-    end else if (claim) begin
-      lane_q <= '0;
-      pair_q <= '0;
-    end else if (issue) begin
-      pair_q <= lane_end ? '0 : pair_q + 1'b1;
-      if (lane_end) begin
+    end else begin
+      pair_q <= pair_next;
+      if (claim) begin
+        lane_q <= '0;
+      end else if (lane_end) begin
         lane_q <= lane_q + 1'b1;
       end
     end
@@ -264,19 +277,26 @@ module ctg_rfft_engine
   // The half is released in the cycle of its last read, and a first beat in that cycle
   // takes it. The RAM latches that read at the end of the cycle, and the new chirp's write
   // of sample 0 lands a cycle later, so the writer never overtakes the reads.
-  assign engine_write_release      = chirp_end;
-  assign engine_write_release_half = entry_q.half;
+  assign engine_write_release          = chirp_end;
+  assign engine_write_release_half     = entry_q.half;
 
   // READS
-  assign index_low                 = SAMPLE_INDEX_W'(pair_q);
-  assign index_high                = SAMPLE_INDEX_W'(pair_q) + SAMPLE_INDEX_W'(size >> 1);
+  assign index_low                     = SAMPLE_INDEX_W'(pair_q);
+  assign index_high                    = SAMPLE_INDEX_W'(pair_q) + SAMPLE_INDEX_W'(size >> 1);
 
-  assign engine_buffer_valid       = issue;
-  assign engine_buffer_half        = entry_q.half;
-  assign engine_buffer_lane        = lane_q;
-  assign engine_buffer_index_low   = index_low;
-  assign engine_buffer_index_high  = index_high;
-  assign engine_window_valid       = issue && cfg_q.window_en;
+  assign engine_buffer_valid           = issue;
+  assign engine_buffer_half            = entry_q.half;
+  assign engine_buffer_lane            = lane_q;
+  assign engine_buffer_index_low       = index_low;
+  assign engine_buffer_index_high      = index_high;
+  assign engine_window_valid           = issue && cfg_q.window_en;
+
+  // The buffer loads its row addresses from the indices of the next cycle, so its macros
+  // are addressed from flops. The size changes only at a take.
+  assign log2_next                     = take ? chirp_cfg.log2_fft : cfg_q.log2_fft;
+  assign half_size_next                = SAMPLE_INDEX_W'((BEAT_COUNT_W'(1) << log2_next) >> 1);
+  assign engine_buffer_next_index_low  = SAMPLE_INDEX_W'(pair_next);
+  assign engine_buffer_next_index_high = SAMPLE_INDEX_W'(pair_next) + half_size_next;
 
   // Samples past the last beat of a short chirp read as zero
   always_comb begin
