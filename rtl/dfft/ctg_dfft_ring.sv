@@ -43,11 +43,12 @@ module ctg_dfft_ring
   // outputs. A half is five column RAMs of 52 bits, twelve macros each.
   //
   // Every column RAM has its own registered write and read, kept apart in synthesis, so no
-  // flop drives the pins of more than one column. The write lands a cycle after the fetch
+  // flop drives the pins of more than one column RAM. The write lands a cycle after the fetch
   // presents it, still before the segment-ready pulse lets the feed read the segment. Row
   // and data registers load in every cycle and are used only under their enables.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar half = 0; half < 2; half++) begin : g_half
+      (* keep *)
       always_ff @(posedge clk) begin
         write_data_q[bank][half] <= ring_wr_data;
       end
