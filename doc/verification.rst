@@ -485,7 +485,9 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv`` with a file pattern, a l
 
 The cover points of :doc:`test_plan` are cover properties in the checkers, listed in ``dv/coverage/cover_points.tsv`` with the case they stand for. A point is met when its property fired at least once in any run.
 
-The first full run merged 165 coverage files: 85 from the CI set of both builds (78 cases, with ``cascade_sync_and_dither`` run again after a fault of the coverage writer was fixed) and 80 from the unit suites. The ``cfar`` suite passed its 26 cases but wrote no counters, because its testbench never calls the model's ``final()``, so the cfar figures come from the cases of the full build only and ``make coverage`` fails on that suite until the testbench calls it. The figures below are points hit against points counted.
+We run it as ``make coverage BUILD=<folder>``. The report is written to ``<folder>/coverage/report.txt`` and each suite's log to ``<folder>/coverage/logs``. The target also fails when a suite fails a case that ``dv/tests/known_issues.txt`` does not name, or writes no counters or no closing line.
+
+The last run was made on a clean clone of commit 983f3aa. It merged 191 coverage files, 85 from the 84 cases of the CI set of both builds and 106 from the unit suites, 26 of them from the cfar suite, whose testbench now calls the model's ``final()``. Every case passed except ``review_descriptor_fifo_full`` and ``angle_ar1_fetch_s12_one_vector``, which are on the known-issue list. The figures below are points hit against points counted. A run at commit 6f09b97, before the changes to ctg_aoa, gave the same figures for every other unit and 147 of 147 lines and 230 of 234 branches for aoa.
 
 .. list-table::
    :header-rows: 1
@@ -496,40 +498,40 @@ The first full run merged 165 coverage files: 85 from the CI set of both builds 
      - Branches
      - Branch %
    * - adc
-     - 48 / 53
-     - 90.6
-     - 60 / 64
-     - 93.8
+     - 55 / 60
+     - 91.7
+     - 71 / 74
+     - 95.9
    * - aoa
-     - 132 / 132
-     - 100.0
-     - 161 / 166
-     - 97.0
+     - 155 / 156
+     - 99.4
+     - 228 / 232
+     - 98.3
    * - bfp
      - 36 / 37
      - 97.3
      - 37 / 38
      - 97.4
    * - cfar
-     - 168 / 170
+     - 170 / 172
      - 98.8
-     - 228 / 228
+     - 232 / 232
      - 100.0
    * - common
-     - 49 / 49
+     - 53 / 53
      - 100.0
-     - 74 / 74
+     - 82 / 82
      - 100.0
    * - cube
-     - 74 / 74
+     - 75 / 75
      - 100.0
-     - 112 / 112
+     - 114 / 114
      - 100.0
    * - dfft
-     - 255 / 257
-     - 99.2
-     - 497 / 506
-     - 98.2
+     - 165 / 166
+     - 99.4
+     - 309 / 312
+     - 99.0
    * - fft
      - 80 / 83
      - 96.4
@@ -541,15 +543,15 @@ The first full run merged 165 coverage files: 85 from the CI set of both builds 
      - 117 / 120
      - 97.5
    * - out
-     - 103 / 109
-     - 94.5
-     - 119 / 122
-     - 97.5
+     - 105 / 109
+     - 96.3
+     - 122 / 122
+     - 100.0
    * - rfft
-     - 160 / 161
+     - 156 / 157
      - 99.4
-     - 238 / 244
-     - 97.5
+     - 232 / 236
+     - 98.3
    * - seq
      - 255 / 259
      - 98.5
@@ -566,13 +568,43 @@ The first full run merged 165 coverage files: 85 from the CI set of both builds 
      - 2 / 2
      - 100.0
    * - all
-     - 1,521 / 1,548
+     - 1,466 / 1,491
      - 98.3
-     - 2,180 / 2,222
-     - 98.1
+     - 2,081 / 2,110
+     - 98.6
 
-Every unit is above 90 % on both counts. Without the exclusion of ``ctg_seq_regmap.sv`` the seq branches read 264 of 298 (88.6 %). That exclusion covers the 64 branch points of the register decode function, because Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a function, even when it is taken. A three-line function shows the same. The other exclusions are whole files with no point at all: the macro wrappers built only for synthesis, the unused clock gate, files of instances and continuous assignments only, and the packages.
+Every unit is at 90 % or more on both counts. Without the exclusion of ``ctg_seq_regmap.sv`` the seq branches read 264 of 298 (88.6 %). That exclusion covers the 64 branch points of the register decode function, because Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a function, even when it is taken. A three-line function shows the same. The other exclusions are whole files with no point at all: the macro wrappers built only for synthesis, the unused clock gate, files of instances and continuous assignments only, and the packages.
 
-Six of the seven cover points were hit. ``c_list_behind_write_back`` (a list burst held while write-back bursts are open) was never hit, and it cannot be as written, because the list starts only after the last write-back response (BR1). It must be restated, for example as a list address held by the slave (BR2).
+All seven cover points were hit:
 
-The run took 55 minutes on the eight-core machine shared with other builds (load about 20), of which 25 minutes went to one compile of the counter set-up before it was split. It was not timed on two cores, so it is kept outside CI for now. ``make formal`` took 57 s on two cores.
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+     - Cycles hit
+   * - ``c_fetch_during_acquisition``
+     - BR6
+     - 23,508
+   * - ``c_reads_at_limit``
+     - DR5
+     - 1,058,124
+   * - ``c_list_held_by_slave``
+     - BR2
+     - 6,075
+   * - ``c_pause_in_doppler``
+     - BR7
+     - 16,981
+   * - ``c_abort_in_backend``
+     - BR8 and BR11
+     - 30,296
+   * - ``c_cube_drop``
+     - BR3 and BR7
+     - 12
+   * - ``c_detections``
+     - latency target
+     - 73
+
+``c_list_held_by_slave`` replaces a point that asked for a list burst waiting while write-back bursts were open. That cannot happen, because the list starts only after the last write-back response (BR1). The new point fires when the slave holds a list address while the next list burst waits in ctg_cube, which is the queue that BR2 builds. Run alone with the coverage build, ``review_br2_list_queued_last_record_slverr`` hit it in 5,991 cycles, while ``review_br1_last_write_back_queued`` and ``backend_cfar_arm_modes`` did not hit it.
+
+The run at commit 983f3aa took 47 min 31 s of wall time and 45 min 33 s of CPU time on two cores (``env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 make coverage``), with other builds on the same cores, so this is an upper figure. The run at commit 6f09b97 took 44 min 35 s of wall time and 47 min 27 s of CPU time on eight cores, shared with other builds that held the machine's load between 25 and 38. Both times are about the same because the cases of the CI set run one after another once the two coverage models are built, and that takes most of the wall time. The target alone is longer than the 30 minutes of a CI run on two cores, and it stays outside CI.
