@@ -60,7 +60,7 @@ make lint elab test formal mutants
 | `make sweep` | SQNR sweep of the model over tone frequency and level. |
 | `make mutants` | Applies each row of the mutant table `dv/mutants/table.tsv` to a copy of the tree and runs the one case or proof that the row names. |
 | `make formal` | SymbiYosys proofs of the FIFOs, the toggle synchronizer and the cube read path and write arbiter. |
-| `make coverage` | Line, branch and cover-point coverage of the CI test set and the unit suites, per unit. It runs outside CI (see known issues). |
+| `make coverage` | Line, branch and cover-point coverage of the CI test set and the unit suites, per unit. It runs outside CI, because it takes 48 min on two cores. |
 | `make synth` | ASAP7 synthesis of the head build through the OpenROAD flow scripts, with a per-unit table and timing before placement. |
 | `make place PLACE_UNIT=...` | One unit through placement, repair and timing at both corners (see `doc/synthesis.rst`). |
 
@@ -85,7 +85,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0104 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
 | Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12); 15 min 24 s on two cores with one job | `make mutants` |
 | Formal proofs at small sizes | every property proved, a bounded proof with its depth | 11 of 11 tasks pass in 57 s on two cores: full proofs (pdr) of the synchronous FIFO at depths 4 and 3, the toggle synchronizer and the cube read path and write arbiter; the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
-| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more, 98.3% of lines and 98.1% of branches overall (one exclusion per reason in `dv/coverage/exclusions.tsv`); 6 of 7 cover points hit | `make coverage` |
+| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 91.7% of lines), 98.3% of lines and 98.6% of branches overall (one exclusion per reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit (commit 983f3aa); 47 min 31 s wall and 45 min 33 s CPU on two cores | `make coverage` |
 | Head build synthesis, ASAP7, WC corner | | 898,540 cells, 209,031 um2, 338 macros (commit 80dc4d6); per unit in `doc/synthesis.rst` | `make synth` |
 | Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk fails on the range FFT's fanouts of that commit (see known issues) | `make synth` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
@@ -95,11 +95,11 @@ Targets are the customer's figures. Each figure names the make target that measu
 Work may land with these. Each has its reason.
 
 - **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is now closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and a stall long enough to fill it would still break the pairing of descriptors and chirps. No test reaches it.
-- **The cube values of a chirp that lost beats are not compared with the model.** The range datapath transforms such a chirp from the samples it has, the missing ones as zero, while the model carries every overrun chirp as all zero. The tests that lose beats check that frames end and that flags and counts are right, not those chirps' values.
+- **Interference mitigation on a chirp that lost beats is not compared with the model.** The cases that lose beats (`review_overflow_frame_ends`, `stream_stall_lost_beats`) compare every such chirp with the model's chirp cut after K samples, K found by search, and pass. They run with interference mitigation off, because the model carries the whole chirp's update of the running average, not the update from the beats the chirp kept that `doc/datapath.rst` specifies. A chirp that kept no sample cannot be told apart from one that found no free range-FFT buffer half, because both give K = 0.
 - **Target 4 on small steering grids is not measured.** With few vectors and many detections (for example S = 12, one vector, 1,024 detections) the angle fetch, 2 S single-beat reads at 16 outstanding, takes longer than the MAC cycles that the bound counts, so the bound can be missed (`doc/design_review.rst`, AR1). The measured cases all have enough vectors to hide the fetch.
 - **core_clk timing of the whole head build after placement is not known, after two attempts.** The first synthesis failed core_clk by up to -3.21 us before placement, every failing path behind an unbuffered net of fanout over 32. The best figures now are per unit after placement, where every placed unit meets core_clk (worst +0.73 ns, ctg_bfp). The range FFT's fanouts of up to 4,098 loads were cut to at most 102 (commit b871c9b and later), and those of the Doppler, CFAR and angle units were cut likewise, but no synthesis or placement of the head or full build ran on that RTL. ctg_adc, ctg_ifm and ctg_rfft were not placed whole in the time available, and the back-end units were not synthesized, except ctg_aoa alone before its fanout cuts (258 failing endpoints, all behind one net of fanout 130). The beat FIFO of ctg_adc fails by 0.63 ns before placement between its read gate and its 514-bit output register. Hold at the BC corner of the head build before placement misses by 2 ps. `make pnr` (clock tree and routing) does not exist yet, and the full build has not been synthesized.
 - **ctg_adc is large.** After the halfband change it is 387,216 cells, the largest unit of the head build, from 32 lane components each with its own filter and sample lines.
-- **`make coverage` fails and is outside CI.** The cover point `c_list_behind_write_back` can never fire as written, because the list starts only after the last write-back response, and the ctg_cfar unit suite writes no coverage data (its testbench does not call `final()`), so ctg_cfar's figures come from the top-level cases only. The run took 55 min on a loaded eight-core machine and has no two-core figure. The seq register decode is excluded from branch coverage because Verilator 5.052 does not count an `if` arm that ends in `return` inside a function.
+- **`make coverage` is outside CI.** It passes at commit 983f3aa, but takes 47 min 31 s of wall time and 45 min 33 s of CPU time on two cores (a shared machine, so an upper figure), longer than the 30-minute CI, because the cases of the CI set run one after another on the coverage build. The seq register decode is excluded from branch coverage because Verilator 5.052 does not count an `if` arm that ends in `return` inside a function. The figures predate the timing changes to the Doppler, range and CFAR units that landed later in the same session.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
 - **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end).
 - **Interference settings.** A FACTOR of 16 (unity) or less keeps every sample above IFM_MIN a hit. This is the specified arithmetic, not a fault, and software must program FACTOR above 16.
