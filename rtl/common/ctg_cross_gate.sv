@@ -7,6 +7,7 @@ module ctg_cross_gate (
     input  logic [1:0] foreign_state,
     output logic [1:0] state,
     output logic       open,
+    output logic       open_next,
     output logic       clear
 );
 
@@ -104,8 +105,9 @@ module ctg_cross_gate (
     end
   end
 
-  assign state = state_q;
-  assign open  = (state_q == GATE_OPEN);
-  assign clear = (state_q == GATE_CLOSED) && foreign_closed;
+  assign state     = state_q;
+  assign open      = (state_q == GATE_OPEN);
+  assign open_next = (state_next == GATE_OPEN);
+  assign clear     = (state_q == GATE_CLOSED) && foreign_closed;
 
 endmodule

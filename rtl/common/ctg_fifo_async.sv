@@ -29,33 +29,51 @@ module ctg_fifo_async #(
   // the cycles before its reset was seen may be lost. Pointer flops are reset
   // asynchronously only while both resets are asserted.
 
-  logic                        rst_both_n;
+  logic             rst_both_n;
 
-  logic [      1:0]            wr_state;
-  logic                        wr_open;
-  logic                        wr_clear;
-  logic [PTR_W-1:0]            wr_bin_q;
-  logic [PTR_W-1:0]            wr_bin_next;
-  logic [PTR_W-1:0]            wr_gray_q;
-  logic [PTR_W-1:0]            wr_rd_gray_sync;
-  logic [PTR_W-1:0]            wr_rd_bin_q;
-  logic                        wr_full;
-  logic                        wr_push;
+  logic [      1:0] wr_state;
+  logic             wr_open;
+  logic             wr_clear;
+  logic [PTR_W-1:0] wr_bin_q;
+  logic [PTR_W-1:0] wr_bin_next;
+  logic [PTR_W-1:0] wr_gray_q;
+  logic [PTR_W-1:0] wr_rd_gray_sync;
+  logic [PTR_W-1:0] wr_rd_bin_q;
+  logic             wr_full;
+  logic             wr_push;
 
-  logic [      1:0]            rd_state;
-  logic                        rd_open;
-  logic                        rd_clear;
-  logic [PTR_W-1:0]            rd_bin_q;
-  logic [PTR_W-1:0]            rd_bin_next;
-  logic [PTR_W-1:0]            rd_gray_q;
-  logic [PTR_W-1:0]            rd_wr_gray_sync;
-  logic [PTR_W-1:0]            rd_wr_bin_q;
-  logic                        rd_out_valid_q;
-  logic [WIDTH-1:0]            rd_out_data_q;
-  logic                        rd_pop;
-  logic                        rd_load;
+  logic [      1:0] rd_state;
+  logic             rd_open;
+  logic             rd_clear;
+  logic [PTR_W-1:0] rd_bin_q;
+  logic [PTR_W-1:0] rd_bin_next;
+  logic [PTR_W-1:0] rd_gray_q;
+  logic [PTR_W-1:0] rd_wr_gray_sync;
+  logic [PTR_W-1:0] rd_wr_bin_next;
+  logic [PTR_W-1:0] rd_ptr_next;
+  logic             rd_open_next;
+  logic             rd_avail_q;
+  logic             rd_avail_next;
+  logic             rd_out_valid_q;
+  logic             rd_out_valid_next;
+  logic [DEPTH-1:0] rd_slot_next;
+  logic [WIDTH-1:0] rd_out_data_q;
+  logic             rd_pop;
+  logic             rd_load;
+  logic             unused_wr_open_next;
 
-  logic [DEPTH-1:0][WIDTH-1:0] storage_q;
+  // READ COPIES
+  // Every group of up to COPY_BITS bits of the output register loads from its own copies of
+  // the read-side state, so the load enable of the wide register is formed from flops and
+  // the read port in each group instead of from one net across the whole width.
+  localparam int unsigned COPY_BITS = 32;
+  localparam int unsigned COPIES = (WIDTH + COPY_BITS - 1) / COPY_BITS;
+
+  logic [COPIES-1:0]            rd_avail_copy_q;
+  logic [COPIES-1:0]            rd_out_valid_copy_q;
+  logic [COPIES-1:0][DEPTH-1:0] rd_slot_copy_q;
+
+  logic [ DEPTH-1:0][WIDTH-1:0] storage_q;
 
   function automatic logic [PTR_W-1:0] gray_to_bin(logic [PTR_W-1:0] gray);
     logic [PTR_W-1:0] bin;
@@ -79,6 +97,7 @@ module ctg_fifo_async #(
       .foreign_state(rd_state),
       .state(wr_state),
       .open(wr_open),
+      .open_next(unused_wr_open_next),
       .clear(wr_clear)
   );
 
@@ -134,6 +153,7 @@ module ctg_fifo_async #(
       .foreign_state(wr_state),
       .state(rd_state),
       .open(rd_open),
+      .open_next(rd_open_next),
       .clear(rd_clear)
   );
 
@@ -148,19 +168,17 @@ module ctg_fifo_async #(
       .out_sync(rd_wr_gray_sync)
   );
 
-  always_ff @(posedge rd_clk or negedge rst_both_n) begin
-    if (!rst_both_n) begin
-      rd_wr_bin_q <= '0;
-    end else begin
-      rd_wr_bin_q <= rd_open ? gray_to_bin(rd_wr_gray_sync) : '0;
-    end
-  end
+  assign rd_wr_bin_next = rd_open ? gray_to_bin(rd_wr_gray_sync) : '0;
 
   // READ POINTER
-  assign rd_valid    = rd_out_valid_q && rd_open && rd_rst_n;
-  assign rd_pop      = rd_valid && rd_ready;
-  assign rd_load     = rd_open && (rd_bin_q != rd_wr_bin_q) && (!rd_out_valid_q || rd_pop);
-  assign rd_bin_next = rd_clear ? '0 : rd_bin_q + 1'b1;
+  // rd_avail_q is set while the side is open and holds a word. It is compared a cycle ahead
+  // from the next pointers, so the load needs no pointer compare.
+  assign rd_valid       = rd_out_valid_q && rd_open && rd_rst_n;
+  assign rd_pop         = rd_valid && rd_ready;
+  assign rd_load        = rd_avail_q && (!rd_out_valid_q || rd_pop);
+  assign rd_bin_next    = rd_clear ? '0 : rd_bin_q + 1'b1;
+  assign rd_ptr_next    = (rd_clear || rd_load) ? rd_bin_next : rd_bin_q;
+  assign rd_avail_next  = rd_open_next && (rd_ptr_next != rd_wr_bin_next);
 
   always_ff @(posedge rd_clk or negedge rst_both_n) begin
     if (!rst_both_n) begin
@@ -172,20 +190,70 @@ module ctg_fifo_async #(
     end
   end
 
-  // OUTPUT REGISTER
   always_ff @(posedge rd_clk or negedge rst_both_n) begin
     if (!rst_both_n) begin
-      rd_out_valid_q <= 1'b0;
-    end else if (!rd_open) begin
-      rd_out_valid_q <= 1'b0;
-    end else if (rd_load || rd_pop) begin
-      rd_out_valid_q <= rd_load;
+      rd_avail_q <= 1'b0;
+    end else begin
+      rd_avail_q <= rd_avail_next;
     end
   end
 
-  always_ff @(posedge rd_clk) begin
-    if (rd_load) begin
-      rd_out_data_q <= storage_q[rd_bin_q[LOG2_DEPTH-1:0]];
+  // OUTPUT REGISTER
+  always_comb begin
+    rd_out_valid_next = rd_out_valid_q;
+    if (!rd_open) begin
+      rd_out_valid_next = 1'b0;
+    end else if (rd_load || rd_pop) begin
+      rd_out_valid_next = rd_load;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rst_both_n) begin
+    if (!rst_both_n) begin
+      rd_out_valid_q <= 1'b0;
+    end else begin
+      rd_out_valid_q <= rd_out_valid_next;
+    end
+  end
+
+  for (genvar w = 0; w < DEPTH; w++) begin : g_slot
+    assign rd_slot_next[w] = rd_ptr_next[LOG2_DEPTH-1:0] == LOG2_DEPTH'(w);
+  end
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    localparam int unsigned LOW = c * COPY_BITS;
+    localparam int unsigned BITS = (WIDTH - LOW < COPY_BITS) ? WIDTH - LOW : COPY_BITS;
+
+    logic            group_load;
+    logic [BITS-1:0] picked;
+
+    (* keep *)
+    always_ff @(posedge rd_clk or negedge rst_both_n) begin
+      if (!rst_both_n) begin
+        rd_avail_copy_q[c]     <= 1'b0;
+        rd_out_valid_copy_q[c] <= 1'b0;
+        rd_slot_copy_q[c]      <= DEPTH'(1);
+      end else begin
+        rd_avail_copy_q[c]     <= rd_avail_next;
+        rd_out_valid_copy_q[c] <= rd_out_valid_next;
+        rd_slot_copy_q[c]      <= rd_slot_next;
+      end
+    end
+
+    // Equal to rd_load, because rd_avail_q holds only while the side is open.
+    assign group_load = rd_avail_copy_q[c] && (!rd_out_valid_copy_q[c] || (rd_ready && rd_rst_n));
+
+    always_comb begin
+      picked = '0;
+      for (int unsigned w = 0; w < DEPTH; w++) begin
+        picked = picked | (storage_q[w][LOW+:BITS] & {BITS{rd_slot_copy_q[c][w]}});
+      end
+    end
+
+    always_ff @(posedge rd_clk) begin
+      if (group_load) begin
+        rd_out_data_q[LOW+:BITS] <= picked;
+      end
     end
   end
 

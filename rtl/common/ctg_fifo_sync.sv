@@ -20,22 +20,37 @@ module ctg_fifo_sync #(
   // Words pass through the RAM, its output (the read stage) and the output register. The
   // level counts all three, so the FIFO holds exactly DEPTH words.
 
-  logic [ ADDR_W-1:0] wr_addr_q;
-  logic [ ADDR_W-1:0] rd_addr_q;
-  logic [LEVEL_W-1:0] ram_count_q;
-  logic [LEVEL_W-1:0] level_q;
-  logic               read_valid_q;
-  logic               out_valid_q;
-  logic [  WIDTH-1:0] out_data_q;
-  logic [  WIDTH-1:0] ram_rd_data;
+  // ADDRESS COPIES
+  // Each group of up to COPY_BITS data bits reads and writes the RAM through its own copy of
+  // the addresses and selects its output through its own copy of the read valid. The
+  // counters keep their increment on their own, and the copies load the counters' next
+  // values, so one flop never drives the RAM tiles, the read mux and the increment of a
+  // deep or wide FIFO together.
+  localparam int unsigned COPY_BITS = 32;
+  localparam int unsigned COPIES = (WIDTH + COPY_BITS - 1) / COPY_BITS;
 
-  logic               push;
-  logic               pop;
-  logic               out_load;
-  logic               read_free;
-  logic               ram_write;
-  logic               ram_read;
-  logic               bypass;
+  logic [ ADDR_W-1:0]             wr_addr_q;
+  logic [ ADDR_W-1:0]             rd_addr_q;
+  logic [ ADDR_W-1:0]             wr_addr_next;
+  logic [ ADDR_W-1:0]             rd_addr_next;
+  logic                           read_valid_next;
+  logic [ COPIES-1:0][ADDR_W-1:0] wr_addr_copy_q;
+  logic [ COPIES-1:0][ADDR_W-1:0] rd_addr_copy_q;
+  logic [ COPIES-1:0]             read_valid_copy_q;
+  logic [LEVEL_W-1:0]             ram_count_q;
+  logic [LEVEL_W-1:0]             level_q;
+  logic                           read_valid_q;
+  logic                           out_valid_q;
+  logic [  WIDTH-1:0]             out_data_q;
+  logic [  WIDTH-1:0]             ram_rd_data;
+
+  logic                           push;
+  logic                           pop;
+  logic                           out_load;
+  logic                           read_free;
+  logic                           ram_write;
+  logic                           ram_read;
+  logic                           bypass;
 
   if (DEPTH < 2) begin : g_bad_depth
     $error("ctg_fifo_sync: DEPTH must be at least 2");
@@ -57,35 +72,59 @@ module ctg_fifo_sync #(
   ctg_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .ADDR_COPIES(COPIES)
   ) u_ram (
       .clk(clk),
       .wr_en(ram_write),
-      .wr_addr(wr_addr_q),
+      .wr_addr(wr_addr_copy_q),
       .wr_data(in_data),
       .rd_en(ram_read),
-      .rd_addr(rd_addr_q),
+      .rd_addr(rd_addr_copy_q),
       .rd_data(ram_rd_data)
   );
 
   // POINTERS AND COUNTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_addr_q <= '0;
-    end else if (clear) begin
-      wr_addr_q <= '0;
+  always_comb begin
+    wr_addr_next = wr_addr_q;
+    if (clear) begin
+      wr_addr_next = '0;
     end else if (ram_write) begin
-      wr_addr_q <= (wr_addr_q == ADDR_W'(DEPTH - 1)) ? '0 : wr_addr_q + 1'b1;
+      wr_addr_next = (wr_addr_q == ADDR_W'(DEPTH - 1)) ? '0 : wr_addr_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    rd_addr_next = rd_addr_q;
+    if (clear) begin
+      rd_addr_next = '0;
+    end else if (ram_read) begin
+      rd_addr_next = (rd_addr_q == ADDR_W'(DEPTH - 1)) ? '0 : rd_addr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_addr_q <= '0;
       rd_addr_q <= '0;
-    end else if (clear) begin
-      rd_addr_q <= '0;
-    end else if (ram_read) begin
-      rd_addr_q <= (rd_addr_q == ADDR_W'(DEPTH - 1)) ? '0 : rd_addr_q + 1'b1;
+    end else begin
+      wr_addr_q <= wr_addr_next;
+      rd_addr_q <= rd_addr_next;
+    end
+  end
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_addr_copy_q[c]    <= '0;
+        rd_addr_copy_q[c]    <= '0;
+        read_valid_copy_q[c] <= 1'b0;
+      end else begin
+        wr_addr_copy_q[c]    <= wr_addr_next;
+        rd_addr_copy_q[c]    <= rd_addr_next;
+        read_valid_copy_q[c] <= read_valid_next;
+      end
     end
   end
 
@@ -110,13 +149,20 @@ module ctg_fifo_sync #(
   end
 
   // READ STAGE
+  always_comb begin
+    read_valid_next = read_valid_q;
+    if (clear) begin
+      read_valid_next = 1'b0;
+    end else if (read_free) begin
+      read_valid_next = ram_read;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
-    end else if (clear) begin
-      read_valid_q <= 1'b0;
-    end else if (read_free) begin
-      read_valid_q <= ram_read;
+    end else begin
+      read_valid_q <= read_valid_next;
     end
   end
 
@@ -131,9 +177,14 @@ module ctg_fifo_sync #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (out_load && (read_valid_q || bypass)) begin
-      out_data_q <= read_valid_q ? ram_rd_data : in_data;
+  for (genvar c = 0; c < COPIES; c++) begin : g_out_copy
+    localparam int unsigned LOW = c * COPY_BITS;
+    localparam int unsigned BITS = (WIDTH - LOW < COPY_BITS) ? WIDTH - LOW : COPY_BITS;
+
+    always_ff @(posedge clk) begin
+      if (out_load && (read_valid_q || bypass)) begin
+        out_data_q[LOW+:BITS] <= read_valid_copy_q[c] ? ram_rd_data[LOW+:BITS] : in_data[LOW+:BITS];
+      end
     end
   end
 

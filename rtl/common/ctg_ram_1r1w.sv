@@ -3,16 +3,25 @@ module ctg_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
     parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned ADDR_COPIES = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data,
-    input  logic              rd_en,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data
+    input  logic                               clk,
+    input  logic                               wr_en,
+    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] wr_addr,
+    input  logic [      WIDTH-1:0]             wr_data,
+    input  logic                               rd_en,
+    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] rd_addr,
+    output logic [      WIDTH-1:0]             rd_data
 );
+
+  // ADDRESS COPIES
+  // The caller may drive several equal copies of each address from separate flops. Copy c
+  // serves the data bits from ceil(c * WIDTH / ADDR_COPIES) up to the next copy's first bit,
+  // so no address flop drives the whole width.
+  if (ADDR_COPIES < 1 || ADDR_COPIES > WIDTH) begin : g_bad_copies
+    $error("ctg_ram_1r1w: ADDR_COPIES must be from 1 to WIDTH");
+  end
 
   // MACRO MAPPING
 `ifdef CTG_ASAP7_MACROS
@@ -26,7 +35,8 @@ module ctg_ram_1r1w #(
     ctg_ram_1r1w_macro #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH),
-        .READ_LATENCY(READ_LATENCY)
+        .READ_LATENCY(READ_LATENCY),
+        .ADDR_COPIES(ADDR_COPIES)
     ) u_macro (
         .clk(clk),
         .wr_en(wr_en),
@@ -37,18 +47,56 @@ module ctg_ram_1r1w #(
         .rd_data(rd_data)
     );
   end else begin : g_array
-    logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] macro_rdata;
 
     // ARRAY
     // A read and a write of one address in one cycle return the old data, as the register
-    // file macro does. Callers that need the new word must bypass it themselves.
-    always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
+    // file macro does. Callers that need the new word must bypass it themselves. Each
+    // address copy has its own array of its bits, written in an always_ff without reset so
+    // synthesis infers a memory. With several copies and few words, every copy reads through
+    // a decoded pick, so each pick bit gates one group of bits instead of an address bit
+    // steering every mux of the group.
+    localparam bit PICK_READ = (ADDR_COPIES > 1) && (DEPTH <= 32);
+
+    for (genvar c = 0; c < ADDR_COPIES; c++) begin : g_group
+      localparam int unsigned LOW = (c * WIDTH + ADDR_COPIES - 1) / ADDR_COPIES;
+      localparam int unsigned HIGH = ((c + 1) * WIDTH + ADDR_COPIES - 1) / ADDR_COPIES;
+      localparam int unsigned BITS = HIGH - LOW;
+
+      logic [BITS-1:0] mem[DEPTH];
+
+      always_ff @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr[c]] <= wr_data[LOW+:BITS];
+        end
       end
-      if (rd_en) begin
-        macro_rdata <= mem[rd_addr];
+
+      if (PICK_READ) begin : g_pick
+        logic [DEPTH-1:0] rd_pick;
+        logic [ BITS-1:0] picked;
+
+        for (genvar w = 0; w < DEPTH; w++) begin : g_word
+          assign rd_pick[w] = rd_addr[c] == ADDR_W'(w);
+        end
+
+        always_comb begin
+          picked = '0;
+          for (int unsigned w = 0; w < DEPTH; w++) begin
+            picked = picked | (mem[w] & {BITS{rd_pick[w]}});
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (rd_en) begin
+            macro_rdata[LOW+:BITS] <= picked;
+          end
+        end
+      end else begin : g_index
+        always_ff @(posedge clk) begin
+          if (rd_en) begin
+            macro_rdata[LOW+:BITS] <= mem[rd_addr[c]];
+          end
+        end
       end
     end
 

@@ -3,15 +3,16 @@ module ctg_ram_1r1w_macro #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
     parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned ADDR_COPIES = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data,
-    input  logic              rd_en,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data
+    input  logic                               clk,
+    input  logic                               wr_en,
+    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] wr_addr,
+    input  logic [      WIDTH-1:0]             wr_data,
+    input  logic                               rd_en,
+    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] rd_addr,
+    output logic [      WIDTH-1:0]             rd_data
 );
 
   // MACRO TABLE
@@ -86,89 +87,109 @@ module ctg_ram_1r1w_macro #(
   localparam int unsigned FULL_ADDR_W = SLOT_W + TILE_ADDR_W + BANK_W;
   localparam int unsigned PADDED_W = SLICES * TILE_BITS;
 
-  logic [FULL_ADDR_W-1:0]               wr_addr_full;
-  logic [TILE_ADDR_W-1:0]               wr_row;
-  logic [     BANK_W-1:0]               wr_bank;
-  logic [      BANKS-1:0]               wr_bank_enable;
-  logic [   PADDED_W-1:0]               wr_data_row;
-  logic [   PADDED_W-1:0]               wr_mask_row;
-  logic [FULL_ADDR_W-1:0]               rd_addr_full;
-  logic [TILE_ADDR_W-1:0]               rd_row;
-  logic [     BANK_W-1:0]               rd_bank;
-  logic [      BANKS-1:0]               rd_bank_enable;
+  localparam int unsigned TILES = BANKS * SLICES;
+
+  // ADDRESS COPIES
+  // The tiles are spread evenly over the address copies in bank order, and each group of
+  // output bits takes the copy that serves its first bit.
+  function automatic int unsigned tile_copy(int unsigned bank, int unsigned slice);
+    return (bank * SLICES + slice) * ADDR_COPIES / TILES;
+  endfunction
+
+  function automatic int unsigned bit_copy(int unsigned bit_index);
+    return bit_index * ADDR_COPIES / WIDTH;
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
+  // A copy may serve no tile, and its row and bank bits are then left unread.
+  logic [ADDR_COPIES-1:0][FULL_ADDR_W-1:0] wr_addr_full;
+  logic [ADDR_COPIES-1:0][TILE_ADDR_W-1:0] wr_row;
+  logic [ADDR_COPIES-1:0][     BANK_W-1:0] wr_bank;
+  logic [ADDR_COPIES-1:0][   PADDED_W-1:0] wr_mask_row;
+  logic [ADDR_COPIES-1:0][FULL_ADDR_W-1:0] rd_addr_full;
+  logic [ADDR_COPIES-1:0][TILE_ADDR_W-1:0] rd_row;
+  logic [ADDR_COPIES-1:0][     BANK_W-1:0] rd_bank;
   // Columns past the last word of a row are never read.
-  logic [      BANKS-1:0][PADDED_W-1:0] bank_rd_data;
+  logic [      BANKS-1:0][   PADDED_W-1:0] bank_rd_data;
   // verilator lint_on UNUSEDSIGNAL
-  logic [      WIDTH-1:0]               tile_rd_data;
+  logic [   PADDED_W-1:0]                  wr_data_row;
+  logic [      WIDTH-1:0]                  tile_rd_data;
 
   // ADDRESS SPLIT
-  assign wr_addr_full = FULL_ADDR_W'(wr_addr);
-  assign wr_row       = wr_addr_full[SLOT_W+:TILE_ADDR_W];
-  assign wr_bank      = wr_addr_full[SLOT_W+TILE_ADDR_W+:BANK_W];
-  assign rd_addr_full = FULL_ADDR_W'(rd_addr);
-  assign rd_row       = rd_addr_full[SLOT_W+:TILE_ADDR_W];
-  assign rd_bank      = rd_addr_full[SLOT_W+TILE_ADDR_W+:BANK_W];
+  for (genvar c = 0; c < ADDR_COPIES; c++) begin : g_split
+    assign wr_addr_full[c] = FULL_ADDR_W'(wr_addr[c]);
+    assign wr_row[c]       = wr_addr_full[c][SLOT_W+:TILE_ADDR_W];
+    assign wr_bank[c]      = wr_addr_full[c][SLOT_W+TILE_ADDR_W+:BANK_W];
+    assign rd_addr_full[c] = FULL_ADDR_W'(rd_addr[c]);
+    assign rd_row[c]       = rd_addr_full[c][SLOT_W+:TILE_ADDR_W];
+    assign rd_bank[c]      = rd_addr_full[c][SLOT_W+TILE_ADDR_W+:BANK_W];
+
+    // WRITE MASK
+    if (FOLD == 1) begin : g_whole_row
+      assign wr_mask_row[c] = '1;
+    end else begin : g_folded_row
+      logic [SLOT_W-1:0]            wr_slot;
+      logic [  FOLD-1:0][WIDTH-1:0] wr_mask_words;
+
+      assign wr_slot = wr_addr_full[c][SLOT_W-1:0];
+
+      for (genvar w = 0; w < FOLD; w++) begin : g_word
+        assign wr_mask_words[w] = {WIDTH{wr_slot == SLOT_W'(w)}};
+      end
+
+      assign wr_mask_row[c] = PADDED_W'(wr_mask_words);
+    end
+  end
 
   // WRITE ROW
-  if (FOLD == 1) begin : g_whole_row
-    assign wr_data_row = PADDED_W'(wr_data);
-    assign wr_mask_row = '1;
-  end else begin : g_folded_row
-    logic [SLOT_W-1:0]            wr_slot;
-    logic [  FOLD-1:0][WIDTH-1:0] wr_mask_words;
-
-    assign wr_slot = wr_addr_full[SLOT_W-1:0];
-
-    for (genvar w = 0; w < FOLD; w++) begin : g_word
-      assign wr_mask_words[w] = {WIDTH{wr_slot == SLOT_W'(w)}};
-    end
-
-    assign wr_data_row = PADDED_W'({FOLD{wr_data}});
-    assign wr_mask_row = PADDED_W'(wr_mask_words);
-  end
+  assign wr_data_row = PADDED_W'({FOLD{wr_data}});
 
   // TILES
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign wr_bank_enable[b] = wr_en && (wr_bank == BANK_W'(b));
-    assign rd_bank_enable[b] = rd_en && (rd_bank == BANK_W'(b));
-
     for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      localparam int unsigned COPY = tile_copy(b, s);
+
+      logic tile_rd_enable;
+      logic tile_wr_enable;
+
+      assign tile_rd_enable = rd_en && (rd_bank[COPY] == BANK_W'(b));
+      assign tile_wr_enable = wr_en && (wr_bank[COPY] == BANK_W'(b));
+
       if (MACRO == REGFILE_128X64) begin : g_128x64
         fakeregfile_128x64 u_macro (
             .rclk(clk),
-            .ren_in(rd_bank_enable[b]),
-            .raddr_in(rd_row),
+            .ren_in(tile_rd_enable),
+            .raddr_in(rd_row[COPY]),
             .rdata_out(bank_rd_data[b][s*TILE_BITS+:TILE_BITS]),
             .wclk(clk),
-            .wen_in(wr_bank_enable[b]),
-            .waddr_in(wr_row),
+            .wen_in(tile_wr_enable),
+            .waddr_in(wr_row[COPY]),
             .wdata_in(wr_data_row[s*TILE_BITS+:TILE_BITS]),
-            .wmask_in(wr_mask_row[s*TILE_BITS+:TILE_BITS])
+            .wmask_in(wr_mask_row[COPY][s*TILE_BITS+:TILE_BITS])
         );
       end else if (MACRO == REGFILE_64X64) begin : g_64x64
         fakeregfile_64x64 u_macro (
             .rclk(clk),
-            .ren_in(rd_bank_enable[b]),
-            .raddr_in(rd_row),
+            .ren_in(tile_rd_enable),
+            .raddr_in(rd_row[COPY]),
             .rdata_out(bank_rd_data[b][s*TILE_BITS+:TILE_BITS]),
             .wclk(clk),
-            .wen_in(wr_bank_enable[b]),
-            .waddr_in(wr_row),
+            .wen_in(tile_wr_enable),
+            .waddr_in(wr_row[COPY]),
             .wdata_in(wr_data_row[s*TILE_BITS+:TILE_BITS]),
-            .wmask_in(wr_mask_row[s*TILE_BITS+:TILE_BITS])
+            .wmask_in(wr_mask_row[COPY][s*TILE_BITS+:TILE_BITS])
         );
       end else begin : g_32x46
         fakeregfile_32x46 u_macro (
             .rclk(clk),
-            .ren_in(rd_bank_enable[b]),
-            .raddr_in(rd_row),
+            .ren_in(tile_rd_enable),
+            .raddr_in(rd_row[COPY]),
             .rdata_out(bank_rd_data[b][s*TILE_BITS+:TILE_BITS]),
             .wclk(clk),
-            .wen_in(wr_bank_enable[b]),
-            .waddr_in(wr_row),
+            .wen_in(tile_wr_enable),
+            .waddr_in(wr_row[COPY]),
             .wdata_in(wr_data_row[s*TILE_BITS+:TILE_BITS]),
-            .wmask_in(wr_mask_row[s*TILE_BITS+:TILE_BITS])
+            .wmask_in(wr_mask_row[COPY][s*TILE_BITS+:TILE_BITS])
         );
       end
     end
@@ -183,32 +204,28 @@ module ctg_ram_1r1w_macro #(
   localparam int unsigned SELECT_COPIES = ceil_div(WIDTH, SELECT_BITS);
   localparam int unsigned SOURCES = BANKS * FOLD;
 
-  logic [SOURCES-1:0] rd_source_hit;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_hit
-    for (genvar f = 0; f < FOLD; f++) begin : g_word_hit
-      if (FOLD == 1) begin : g_whole
-        assign rd_source_hit[b*FOLD+f] = rd_bank == BANK_W'(b);
-      end else begin : g_folded
-        assign rd_source_hit[b*FOLD+f] = (rd_bank == BANK_W'(b))
-            && (rd_addr_full[SLOT_W-1:0] == SLOT_W'(f));
-      end
-    end
-  end
-
   if (SOURCES == 1) begin : g_one_source
     assign tile_rd_data = bank_rd_data[0][WIDTH-1:0];
-
-    logic unused_hit;
-
-    assign unused_hit = rd_source_hit[0];
   end else begin : g_sources
     for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
       localparam int unsigned LOW = c * SELECT_BITS;
       localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
+      localparam int unsigned COPY = bit_copy(LOW);
 
+      logic [SOURCES-1:0] rd_source_hit;
       logic [SOURCES-1:0] pick_q;
       logic [   BITS-1:0] picked;
+
+      for (genvar b = 0; b < BANKS; b++) begin : g_bank_hit
+        for (genvar f = 0; f < FOLD; f++) begin : g_word_hit
+          if (FOLD == 1) begin : g_whole
+            assign rd_source_hit[b*FOLD+f] = rd_bank[COPY] == BANK_W'(b);
+          end else begin : g_folded
+            assign rd_source_hit[b*FOLD+f] = (rd_bank[COPY] == BANK_W'(b))
+                && (rd_addr_full[COPY][SLOT_W-1:0] == SLOT_W'(f));
+          end
+        end
+      end
 
       (* keep *)
       always_ff @(posedge clk) begin

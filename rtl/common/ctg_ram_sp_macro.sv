@@ -138,20 +138,39 @@ module ctg_ram_sp_macro #(
   end
 
   // BANK SELECT
-  // The bank of the last read is kept, so the output holds through writes and idle cycles
-  // like the macro output does.
+  // The bank of the last read is kept as a one-hot pick, so the output holds through writes
+  // and idle cycles like the macro output does. Every group of SELECT_BITS output bits has
+  // its own copy of the pick, kept apart in synthesis, because one copy would drive the
+  // output mux of the whole word.
+  localparam int unsigned SELECT_BITS = 32;
+  localparam int unsigned SELECT_COPIES = ceil_div(WIDTH, SELECT_BITS);
+
   if (BANKS == 1) begin : g_one_bank
     assign tile_rdata = bank_rdata[0][WIDTH-1:0];
   end else begin : g_banks
-    logic [BANK_W-1:0] read_bank_q;
+    for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
+      localparam int unsigned LOW = c * SELECT_BITS;
+      localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
 
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_bank_q <= bank;
+      logic [BANKS-1:0] pick_q;
+      logic [ BITS-1:0] picked;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          pick_q <= bank_enable;
+        end
       end
-    end
 
-    assign tile_rdata = bank_rdata[read_bank_q][WIDTH-1:0];
+      always_comb begin
+        picked = '0;
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          picked = picked | (bank_rdata[b][LOW+:BITS] & {BITS{pick_q[b]}});
+        end
+      end
+
+      assign tile_rdata[LOW+:BITS] = picked;
+    end
   end
 
   // OUTPUT STAGE

@@ -1,8 +1,9 @@
 // Checker binds for the common library.
 
 bind ctg_fifo_sync ctg_fifo_sync_checker #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .COPIES(COPIES)
 ) u_fifo_sync_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -13,12 +14,19 @@ bind ctg_fifo_sync ctg_fifo_sync_checker #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),
-    .level(level)
+    .level(level),
+    .wr_addr_q(wr_addr_q),
+    .rd_addr_q(rd_addr_q),
+    .read_valid_q(read_valid_q),
+    .wr_addr_copy_q(wr_addr_copy_q),
+    .rd_addr_copy_q(rd_addr_copy_q),
+    .read_valid_copy_q(read_valid_copy_q)
 );
 
 bind ctg_fifo_async ctg_fifo_async_checker #(
     .WIDTH(WIDTH),
-    .LOG2_DEPTH(LOG2_DEPTH)
+    .LOG2_DEPTH(LOG2_DEPTH),
+    .COPIES(COPIES)
 ) u_fifo_async_checker (
     .wr_clk(wr_clk),
     .wr_rst_n(wr_rst_n),
@@ -44,7 +52,12 @@ bind ctg_fifo_async ctg_fifo_async_checker #(
     .rd_load(rd_load),
     .rd_bin_q(rd_bin_q),
     .rd_gray_q(rd_gray_q),
-    .rd_wr_bin_q(rd_wr_bin_q)
+    .rd_wr_bin_next(rd_wr_bin_next),
+    .rd_avail_q(rd_avail_q),
+    .rd_out_valid_q(rd_out_valid_q),
+    .rd_avail_copy_q(rd_avail_copy_q),
+    .rd_out_valid_copy_q(rd_out_valid_copy_q),
+    .rd_slot_copy_q(rd_slot_copy_q)
 );
 
 bind ctg_ram_sp ctg_ram_sp_checker #(
@@ -56,7 +69,8 @@ bind ctg_ram_sp ctg_ram_sp_checker #(
 );
 
 bind ctg_ram_1r1w ctg_ram_1r1w_checker #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .ADDR_COPIES(ADDR_COPIES)
 ) u_ram_1r1w_checker (
     .clk(clk),
     .wr_en(wr_en),

@@ -2,34 +2,40 @@
 module ctg_fifo_async_checker #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned LOG2_DEPTH = 3,
+    parameter int unsigned COPIES = 1,
     localparam int unsigned DEPTH = 1 << LOG2_DEPTH,
     localparam int unsigned PTR_W = LOG2_DEPTH + 1
 ) (
-    input logic             wr_clk,
-    input logic             wr_rst_n,
-    input logic             wr_valid,
-    input logic             wr_ready,
-    input logic [WIDTH-1:0] wr_data,
-    input logic             wr_overflow,
-    input logic             rd_clk,
-    input logic             rd_rst_n,
-    input logic             rd_valid,
-    input logic             rd_ready,
-    input logic [WIDTH-1:0] rd_data,
-    input logic             rst_both_n,
-    input logic [      1:0] wr_state,
-    input logic             wr_open,
-    input logic             wr_clear,
-    input logic [PTR_W-1:0] wr_bin_q,
-    input logic [PTR_W-1:0] wr_gray_q,
-    input logic [PTR_W-1:0] wr_rd_bin_q,
-    input logic [      1:0] rd_state,
-    input logic             rd_open,
-    input logic             rd_clear,
-    input logic             rd_load,
-    input logic [PTR_W-1:0] rd_bin_q,
-    input logic [PTR_W-1:0] rd_gray_q,
-    input logic [PTR_W-1:0] rd_wr_bin_q
+    input logic                         wr_clk,
+    input logic                         wr_rst_n,
+    input logic                         wr_valid,
+    input logic                         wr_ready,
+    input logic [ WIDTH-1:0]            wr_data,
+    input logic                         wr_overflow,
+    input logic                         rd_clk,
+    input logic                         rd_rst_n,
+    input logic                         rd_valid,
+    input logic                         rd_ready,
+    input logic [ WIDTH-1:0]            rd_data,
+    input logic                         rst_both_n,
+    input logic [       1:0]            wr_state,
+    input logic                         wr_open,
+    input logic                         wr_clear,
+    input logic [ PTR_W-1:0]            wr_bin_q,
+    input logic [ PTR_W-1:0]            wr_gray_q,
+    input logic [ PTR_W-1:0]            wr_rd_bin_q,
+    input logic [       1:0]            rd_state,
+    input logic                         rd_open,
+    input logic                         rd_clear,
+    input logic                         rd_load,
+    input logic [ PTR_W-1:0]            rd_bin_q,
+    input logic [ PTR_W-1:0]            rd_gray_q,
+    input logic [ PTR_W-1:0]            rd_wr_bin_next,
+    input logic                         rd_avail_q,
+    input logic                         rd_out_valid_q,
+    input logic [COPIES-1:0]            rd_avail_copy_q,
+    input logic [COPIES-1:0]            rd_out_valid_copy_q,
+    input logic [COPIES-1:0][DEPTH-1:0] rd_slot_copy_q
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -39,6 +45,16 @@ module ctg_fifo_async_checker #(
 
   logic [PTR_W-1:0] wr_level;
   logic [PTR_W-1:0] rd_level;
+  logic [PTR_W-1:0] rd_wr_bin_q;
+
+  // The write pointer as the read side last loaded it
+  always_ff @(posedge rd_clk or negedge rst_both_n) begin
+    if (!rst_both_n) begin
+      rd_wr_bin_q <= '0;
+    end else begin
+      rd_wr_bin_q <= rd_wr_bin_next;
+    end
+  end
 
   assign wr_level = wr_bin_q - wr_rd_bin_q;
   assign rd_level = rd_wr_bin_q - rd_bin_q;
@@ -107,12 +123,26 @@ module ctg_fifo_async_checker #(
   ) <= 1)
   else $error("read gate state moved by two bits");
 
+  // READ COPIES
+  a_rd_avail :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n)
+    rd_avail_q == (rd_open && (rd_bin_q != rd_wr_bin_q)))
+  else $error("read availability differs from the pointers");
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    a_rd_copy_equal :
+    assert property (@(posedge rd_clk) disable iff (!rst_both_n)
+      rd_avail_copy_q[c] == rd_avail_q && rd_out_valid_copy_q[c] == rd_out_valid_q
+      && rd_slot_copy_q[c] == (DEPTH'(1) << rd_bin_q[LOG2_DEPTH-1:0]))
+    else $error("read copy differs from the read-side state");
+  end
+
   // ORDER
   // Each side counts its own transfers and restarts with its pointer clear, so a copy of every
   // word written must come out at the same count on the read side.
   localparam int unsigned COPY_W = PTR_W + 1;
 
-  logic [ WIDTH-1:0] copy_q       [1 << COPY_W];
+  logic [ WIDTH-1:0] copy_q    [1 << COPY_W];
   logic [COPY_W-1:0] copy_wr_q;
   logic [COPY_W-1:0] copy_rd_q;
 

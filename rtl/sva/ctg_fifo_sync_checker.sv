@@ -2,18 +2,27 @@
 module ctg_fifo_sync_checker #(
     parameter  int unsigned WIDTH   = 32,
     parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    parameter  int unsigned COPIES  = 1,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1),
+    localparam int unsigned ADDR_W  = $clog2(DEPTH)
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               clear,
-    input logic               in_valid,
-    input logic               in_ready,
-    input logic [  WIDTH-1:0] in_data,
-    input logic               out_valid,
-    input logic               out_ready,
-    input logic [  WIDTH-1:0] out_data,
-    input logic [LEVEL_W-1:0] level
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           clear,
+    input logic                           in_valid,
+    input logic                           in_ready,
+    input logic [  WIDTH-1:0]             in_data,
+    input logic                           out_valid,
+    input logic                           out_ready,
+    input logic [  WIDTH-1:0]             out_data,
+    input logic [LEVEL_W-1:0]             level,
+    // The FIFO's counters and their copies. A bind that leaves them open checks nothing here.
+    input logic [ ADDR_W-1:0]             wr_addr_q = '0,
+    input logic [ ADDR_W-1:0]             rd_addr_q = '0,
+    input logic                           read_valid_q = 1'b0,
+    input logic [ COPIES-1:0][ADDR_W-1:0] wr_addr_copy_q = '0,
+    input logic [ COPIES-1:0][ADDR_W-1:0] rd_addr_copy_q = '0,
+    input logic [ COPIES-1:0]             read_valid_copy_q = '0
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -110,5 +119,14 @@ module ctg_fifo_sync_checker #(
   else $error("words held but none offered for two cycles");
 
   /* verilator lint_on SYNCASYNCNET */
+
+  // COPIES
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    a_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_addr_copy_q[c] == wr_addr_q && rd_addr_copy_q[c] == rd_addr_q
+      && read_valid_copy_q[c] == read_valid_q)
+    else $error("address or read valid copy differs from its counter");
+  end
 
 endmodule

@@ -22,13 +22,15 @@ TESTS := \
 	async_core_to_adc:async_d8:+mode=core_to_adc+seed=2 \
 	async_d2_adc_to_core:async_d2:+mode=adc_to_core+seed=3 \
 	async_d2_core_to_adc:async_d2:+mode=core_to_adc+seed=4 \
+	async_wide_adc_to_core:async_wide_d8:+mode=adc_to_core+seed=11 \
 	sync_d4:sync_d4:+depth=4+seed=5 \
 	sync_d5:sync_d5:+depth=5+seed=6 \
 	sync_d2:sync_d2:+depth=2+seed=7 \
+	sync_wide_d5:sync_wide_d5:+depth=5+seed=10 \
 	toggle_adc_to_core:toggle:+mode=adc_to_core+seed=8 \
 	toggle_core_to_adc:toggle:+mode=core_to_adc+seed=9
 
-BINARIES := async_d8 async_d2 sync_d4 sync_d5 sync_d2 toggle
+BINARIES := async_d8 async_d2 async_wide_d8 sync_d4 sync_d5 sync_d2 sync_wide_d5 toggle
 
 .PHONY: mutant-case test build lint clean
 
@@ -48,11 +50,27 @@ test: build
 
 build: $(addprefix $(BUILD)/,$(addsuffix /run,$(BINARIES)))
 
+# The wide build has two groups of read copies.
+$(BUILD)/async_wide_d8/run: ctg_fifo_async_test.cpp ctg_fifo_async_tb.sv $(COMMON_SV) $(CHECKER_SV)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_fifo_async_tb \
+	  -GWIDTH=64 -GLOG2_DEPTH=3 \
+	  $(COMMON_SV) $(CHECKER_SV) ctg_fifo_async_tb.sv $(abspath ctg_fifo_async_test.cpp) \
+	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
 $(BUILD)/async_d%/run: ctg_fifo_async_test.cpp ctg_fifo_async_tb.sv $(COMMON_SV) $(CHECKER_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_fifo_async_tb \
 	  -GLOG2_DEPTH=$(if $(filter 8,$*),3,1) \
 	  $(COMMON_SV) $(CHECKER_SV) ctg_fifo_async_tb.sv $(abspath ctg_fifo_async_test.cpp) \
+	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+# The wide build has two groups of address copies.
+$(BUILD)/sync_wide_d%/run: ctg_fifo_sync_test.cpp $(COMMON_SV) $(CHECKER_SV)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_fifo_sync \
+	  -GWIDTH=64 -GDEPTH=$* \
+	  $(COMMON_SV) $(CHECKER_SV) $(abspath ctg_fifo_sync_test.cpp) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(BUILD)/sync_d%/run: ctg_fifo_sync_test.cpp $(COMMON_SV) $(CHECKER_SV)

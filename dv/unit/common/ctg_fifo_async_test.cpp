@@ -231,17 +231,23 @@ void FifoAsyncBench::on_write_edge(uint64_t now) {
   } else {
     top_->wr_valid = chance(valid_rate_);
   }
-  top_->wr_data = static_cast<uint32_t>(words_.size());
+  // A FIFO wider than 32 bits carries the complement of the word in its upper half.
+  const uint32_t word = static_cast<uint32_t>(words_.size());
+  top_->wr_data = (static_cast<uint64_t>(~word) << 32) | word;
   eval_and_check(kWrite);
 }
 
 void FifoAsyncBench::on_read_edge(uint64_t now) {
   const bool popped = top_->rd_valid && top_->rd_ready;
-  const uint32_t data = top_->rd_data;
+  const uint64_t raw = top_->rd_data;
+  const uint32_t data = static_cast<uint32_t>(raw);
+  const bool wide = sizeof(top_->rd_data) > sizeof(uint32_t);
   top_->rd_clk = 1;
   eval_and_check(kRead);
   if (popped) {
-    if (data >= words_.size()) {
+    if (wide && static_cast<uint32_t>(raw >> 32) != static_cast<uint32_t>(~data)) {
+      fail("upper half of word %" PRIu32 " corrupted", data);
+    } else if (data >= words_.size()) {
       fail("received word %" PRIu32 " never written (%zu written)", data, words_.size());
     } else if (words_[data].received) {
       fail("word %" PRIu32 " received twice", data);

@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 
 #include "Vctg_fifo_sync.h"
 
@@ -19,6 +20,10 @@ std::string plus_arg(VerilatedContext& context, const char* name, const char* fa
   if (match.empty()) return fallback;
   return match.substr(key.size() + 1);
 }
+
+// A FIFO wider than 32 bits carries the word in its low half and its complement above, so
+// every group of data bits sees its own values.
+uint64_t spread(uint32_t word) { return (static_cast<uint64_t>(~word) << 32) | word; }
 
 }  // namespace
 
@@ -77,14 +82,17 @@ int main(int argc, char** argv) {
     // Inputs for this cycle
     top.clear = chance(0.002);
     top.in_valid = chance(valid_rate);
-    top.in_data = next_word;
+    top.in_data = spread(next_word);
     top.out_ready = chance(ready_rate);
     top.eval();
 
     // Outputs against the model
     if (top.level != model.size()) fail(cycle, "level differs from the model");
     if (top.in_ready != (!top.clear && model.size() < depth)) fail(cycle, "in_ready wrong");
-    if (top.out_valid && (model.empty() || top.out_data != model.front())) {
+    using Word = std::remove_reference_t<decltype(top.out_data)>;
+    const bool front_differs =
+        model.empty() || top.out_data != static_cast<Word>(spread(model.front()));
+    if (top.out_valid && front_differs) {
       fail(cycle, "out_data is not the oldest word");
     }
     if (!top.out_valid && !model.empty() && front_age >= 3) {
