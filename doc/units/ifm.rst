@@ -92,7 +92,7 @@ Results go into a 16-entry ``ctg_fifo_sync`` toward ctg_rfft. Nothing inside the
 Chirps
 ------
 
-A chirp starts when its first beat and a descriptor are both presented. The unit waits for the descriptor if it is late. The descriptor selects bank ``generation[0]`` for the whole chirp, in every stage.
+A chirp starts when its first beat and a descriptor are both presented. The unit waits for the descriptor if it is late. The descriptor selects bank ``generation[0]`` for the whole chirp, in every stage. The detection stages read ENABLE, AVG_SHIFT, FACTOR and MIN from registers that load the selected bank in every cycle, so the bank inputs are not on the running-average loop. The registers hold the chirp's bank from the cycle before its first beat reaches the average.
 
 After a chirp's last sample the line keeps advancing on its own, one slot per cycle, until that sample reaches the tap. The next chirp's first beat is taken only once this drain is over, so the line never holds two chirps and needs no separation between them. The drain takes 35 cycles after the last beat is accepted. Chirps are at least 16 ADC cycles (123 core cycles) apart at the input, so the wait only appears when ctg_ifm has fallen behind.
 

@@ -66,6 +66,10 @@ module ctg_ifm
   logic       [               3:0]               chirp_avg_shift;
   logic       [               7:0]               chirp_factor;
   logic       [              15:0]               chirp_min_level;
+  logic                                          detect_enable_q;
+  logic       [               3:0]               detect_avg_shift_q;
+  logic       [               7:0]               detect_factor_q;
+  logic       [              15:0]               detect_min_level_q;
   logic                                          line_drained;
   logic                                          status_room;
   logic                                          space_ok_q;
@@ -129,6 +133,23 @@ module ctg_ifm
   assign chirp_avg_shift = bank_q ? cfg_bank1.ifm.avg_shift : cfg_bank0.ifm.avg_shift;
   assign chirp_factor    = bank_q ? cfg_bank1.ifm.factor : cfg_bank0.ifm.factor;
   assign chirp_min_level = bank_q ? cfg_bank1.ifm.min_level : cfg_bank0.ifm.min_level;
+
+  // The detection line takes its settings from registers, so the bank inputs and the bank
+  // select are not on its average loop. A chirp starts only with the line drained, and its
+  // first beat reaches the average three cycles later, after the registers hold its bank.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      detect_enable_q    <= 1'b0;
+      detect_avg_shift_q <= '0;
+      detect_factor_q    <= '0;
+      detect_min_level_q <= '0;
+    end else begin
+      detect_enable_q    <= chirp_enable;
+      detect_avg_shift_q <= chirp_avg_shift;
+      detect_factor_q    <= chirp_factor;
+      detect_min_level_q <= chirp_min_level;
+    end
+  end
 
   // ADMISSION
   // A chirp starts on its first beat together with its descriptor, and only once the
@@ -235,10 +256,10 @@ module ctg_ifm
       .kill(drop_chirp),
       .average_save(start_chirp),
       .average_restore(drop_chirp),
-      .enable(chirp_enable),
-      .avg_shift(chirp_avg_shift),
-      .factor(chirp_factor),
-      .min_level(chirp_min_level),
+      .enable(detect_enable_q),
+      .avg_shift(detect_avg_shift_q),
+      .factor(detect_factor_q),
+      .min_level(detect_min_level_q),
       .valid_r3(detect_valid),
       .first_r3(detect_first),
       .last_r3(detect_last),
