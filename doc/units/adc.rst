@@ -125,6 +125,8 @@ Crossing and events
 
 The FIFO is ``ctg_fifo_async`` with 16 entries of ``ctg_beat_t``. At D = 1 a beat is written every ADC cycle, and a slot is seen free on the write side about four ADC cycles after it was written, so five entries are in use even with a reader that never waits. The other eleven cover about 80 core cycles in which ctg_ifm holds its input, which is more than its wait at a chirp boundary.
 
+The 514-bit output register of the FIFO loads in groups of at most 32 bits. Each group has its own flop copies of the read availability, the output valid and the one-hot read slot, and forms its load enable from them and ``adc_ifm_ready``, so no single net drives all the load enables.
+
 ctg_ifm holds its input only at a chirp boundary, and only when the next chirp arrives before the previous one has drained from its line. When the FIFO does refuse a beat, the beat is lost and FIFO_OVERFLOW is raised once for that chirp, on the first refused beat. One event per chirp keeps the events far enough apart for ``ctg_sync_toggle``, which cannot carry one event per ADC cycle.
 
 Resets follow the FIFO's rules:
