@@ -115,7 +115,7 @@ Corner-turn ring
 
 The ring holds 3,072 records of 64 bytes with the exponent nibble of each half, and is used whole as 3,072 / Nc segment slots (12 at Nc = 256, 192 at Nc = 16). Record k of a segment in slot s sits in bank k[L-1] at row s Nc/2 + (k mod Nc/2), so records k and k + Nc/2 are in different banks and one cycle reads both. Each bank is split into the two 32-byte halves of a record, which are the two bins of the pair, and a channel of bin b reads only half b. The word of a half carries its 4-bit exponent next to the 256 data bits, so the feed decodes a sample from one word.
 
-Each of the four RAMs takes its own registered copy of the write enable and row, so a write lands one cycle after the fetch presents it. The segment-ready pulse follows the last write by one cycle, so the feed still reads only rows already written. The feed keeps its own copy of the read row for each RAM, and all four RAMs return their words. The feed picks the half and receiver of its channel from them with one-hot picks registered a cycle ahead.
+Each of the four RAMs is built as five column RAMs of 52 bits. Every column RAM takes its own registered copy of the write enable, write row, read enable and read row, and each of the four RAMs has its own 260-bit write-data register, so no flop drives more than one column's macros. A write lands one cycle after the fetch presents it. The segment-ready pulse follows the last write by one cycle, so the feed still reads only rows already written. A read returns its words three cycles after the feed issues it, and all four RAMs return their words. The feed picks the half and receiver of its channel from them with one-hot picks registered a cycle ahead.
 
 The fetch asks for a chunk of 32 records as its exponent beat followed by its mantissa beats. The exponent beat is kept in a register and gives each mantissa beat that follows its nibble, so the exponent plane needs no storage of its own. At Nc = 16 one exponent beat holds two segments, and a read must start on a beat boundary. The request for an odd segment then names the segment before it with loop 0, and the fetch takes the upper 16 bytes. That beat is read once for each of the two segments, and only the bytes of the asking segment are used.
 
@@ -134,16 +134,18 @@ The feed starts a segment when all of it is in the ring, a write-back staging sl
    * - Cycle
      - Step
    * - 0
-     - ring read of rows n in both banks, hint read at a segment start, window reads of entries n and n + Nc/2
-   * - 2
-     - registered ring words, window data one cycle later
+     - ring read of rows n in both banks issued, hint read at a segment start
+   * - 1
+     - ring and hint rows registered per column RAM, window reads of entries n and n + Nc/2
    * - 3
-     - receiver select, 16-bit I and Q and the nibble of each sample
+     - registered ring words, window data
    * - 4
-     - decode, m 2\ :sup:`min(e, 8)`
+     - receiver select, 16-bit I and Q and the nibble of each sample
    * - 5
-     - window products, u w with w = min(DWIN, 32768), or 32768 with WINDOW_EN clear
+     - decode, m 2\ :sup:`min(e, 8)`
    * - 6
+     - window products, u w with w = min(DWIN, 32768), or 32768 with WINDOW_EN clear
+   * - 7
      - rnd(u w, 15), presented to the core
 
 With the window off every weight is 32768, which returns the sample unchanged, so both settings share the pipeline. The window table keeps two copies of 256 entries so both reads happen in one cycle, and a write goes to both. ``dfft_seq_busy`` rises in the cycle after the start, and the first window read comes dozens of cycles later, because the whole first segment must be in the ring. A table request that ctg_seq issues in the cycle after busy rose is therefore served before the first window read.
@@ -155,7 +157,7 @@ Output side
 
 Result pair i of a channel holds bins d = rev(2i) and d + Nc/2. The Doppler scale takes three cycles: the input register, s = e - DOPPLER_SHIFT with the shift, then the rounding and sat\ :sub:`16`. A left shift is clamped at 16 and a right shift at 18, which changes no result. The scaled pair is written into the staging and enters the integration in the same cycle.
 
-The write-back staging has one RAM per receiver and half of the Doppler axis, 512 words of 16-bit I and Q each, used as 512 / Nc segment slots. Bin d of channel (b, r) sits in the RAM of receiver r and half d[L-1], at row s Nc + b Nc/2 + (d mod Nc/2). A core pair writes two RAMs, and the write-back reads one group, bin b of record d of all 16 receivers, from one row of 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. A staging slot is free again when its last group has been read.
+The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. A staging slot is free again when its last group has been read.
 
 The integration squares I and Q in one cycle, adds them in the next and adds the power to the row word in the third, A = 0 + power for the first channel of a row (t = 0, r = 0) and A + power otherwise. Each buffer holds the two rows of a pair in two banks by d[L-1], so a core pair updates both banks in one cycle. A bin of a row is updated again Nc/2 cycles later at the earliest (8 at Nc = 16), after the previous write, so the read-modify-write needs no bypass. There are three buffers. When the last channel of slot S - 1 has been added, the pair is handed to the drain, which reads row 2p + 1 and then row 2p, shifts each word by NCI_SHIFT, clamps it to 24 bits and queues the cell. The buffer is free again when its last word has been read. Accumulation and drain always use different buffers, so each RAM has one reader at a time.
 
@@ -233,7 +235,7 @@ Storage
      - Organization
      - Size
    * - corner-turn ring
-     - 2 banks (loop below or from Nc/2) x 2 halves (bins 2p and 2p + 1), 1,536 x 260 bits each
+     - 2 banks (loop below or from Nc/2) x 2 halves (bins 2p and 2p + 1), 1,536 x 260 bits each, as five column RAMs of 52 bits
      - 1,597,440 bits
    * - segment hints
      - 192 slots x 32 channels x 4 bits
@@ -242,7 +244,7 @@ Storage
      - 2 copies, 256 x 16 bits
      - 8,192 bits
    * - write-back staging
-     - 16 receivers x 2 halves of the Doppler axis, 512 x 32 bits each
+     - 16 receivers, 512 x 64 bits each
      - 524,288 bits
    * - integration buffers
      - 3 buffers x 2 banks, 256 x 39 bits each
@@ -280,7 +282,9 @@ Synthesis of the unit alone, core included (Yosys, ``synth -flatten`` with the A
      - 2,049 (staging write row)
      - 98 (scale input valid)
 
-The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets above 64 after the change, 32 are the word bit of the staging write rows at 65 loads, because the macro wrapper drives the write mask of both halves of a folded row from it. The others are the valids of the scale input and shift stages (98 and 71, one of them merged by Yosys with a copy), the read pointer of the map-cell FIFO (``ctg_fifo_sync``, 85 to 94), the feed valids of the window, product and rounding stages (68 to 75) and the ring write half (67). The FFT core keeps 29 nets above 64 (largest 102), and the shared encoder ``ctg_bfp_encoder`` drives its 512 mantissa selects from its exponent flops (515 loads). Neither is part of this unit's RTL. The core's input valid has 68 loads. No placed timing of the unit has been run.
+The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets above 64 after that change, 32 were the word bit of the staging write rows at 65 loads, because the macro wrapper drove the write mask of both halves of a folded row from it (the 64-bit staging words below removed them). The others were the valids of the scale input and shift stages (98 and 71, one of them merged by Yosys with a copy), the read pointer of the map-cell FIFO (``ctg_fifo_sync``, 85 to 94), the feed valids of the window, product and rounding stages (68 to 75) and the ring write half (67). The FFT core keeps 29 nets above 64 (largest 102), and the shared encoder ``ctg_bfp_encoder`` drives its 512 mantissa selects from its exponent flops (515 loads). Neither is part of this unit's RTL. The core's input valid has 68 loads.
+
+The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
 
 Verification
 ------------
