@@ -140,9 +140,10 @@ fi
 # synchronizer inputs. Any other check_setup warning fails.
 grep -qx checks_done "$timing" || fail "check_setup did not finish"
 warnings=$(awk '/^== checks/ {on = 1; next} /^checks_done/ {on = 0} on && /^Warning/' "$timing")
-unconstrained=$(echo "$warnings" | sed -n 's/^Warning: There are \([0-9]*\) unconstrained endpoints\./\1/p')
+unconstrained=$(echo "$warnings" | sed -n -e 's/^Warning: There are \([0-9]*\) unconstrained endpoints\./\1/p' \
+  -e 's/^Warning: There is \(1\) unconstrained endpoint\./\1/p')
 echo "unconstrained endpoints: ${unconstrained:-0}"
-other=$(echo "$warnings" | grep -v 'unconstrained endpoints' || true)
+other=$(echo "$warnings" | grep -v -e 'unconstrained endpoints\.$' -e 'unconstrained endpoint\.$' || true)
 [ -z "$other" ] || fail "check_setup: $other"
 
 exit $status
