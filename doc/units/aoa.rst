@@ -187,7 +187,7 @@ A detection takes at least four cycles of the sequencer. Shorter grids are padde
 Peak and neighbours
 -------------------
 
-The peak register takes a vector's B when it is the first of the detection or strictly larger than the peak, so the smallest index wins a tie. Every B is written into one of two power RAMs of 512 words, the bank being the parity of the detection. With the last vector the peak and its place are copied into the read-back stage, which reads az - 1, az + 1, el - 1 and el + 1 in four consecutive cycles and writes the record into the result RAM when the last word returns. A neighbour off the grid is reported as 0. The next detection writes the other bank, and the one after it starts writing at least four cycles after this read-back began, because of the minimum detection length.
+The peak register takes a vector's B when it is the first of the detection or strictly larger than the peak, so the smallest index wins a tie. Every B is written into one of two power RAMs, the bank being the parity of the detection. A row holds the 24 reported bits of vectors 2k and 2k + 1 side by side and is written once, with the odd vector or with an even last vector, while the even vector's power waits in a register, so the RAM needs no write mask. The high half after an even last vector stays unwritten and is never read, because that vector is off the grid. With the last vector the peak and its place are copied into the read-back stage, which reads az - 1, az + 1, el - 1 and el + 1 in four consecutive cycles and writes the record into the result RAM when the last word returns. A neighbour off the grid is reported as 0. The next detection writes the other bank, and the one after it starts writing at least four cycles after this read-back began, because of the minimum detection length.
 
 Abort
 -----
@@ -266,7 +266,7 @@ Storage
      - 24 x 1,024
      - ``ctg_ram_1r1w``
    * - beam powers
-     - 2 x (512 x 32), one per power bank
+     - 2 x (256 x 48), one per power bank, two vectors a row
      - ``ctg_ram_1r1w``
    * - angle results
      - 1,024 x 176
@@ -348,7 +348,7 @@ We then measured the fanout of every flop-driven net in a quick Yosys synthesis 
      - 33
    * - power RAM write vector
      - 130
-     - 66
+     - none (rows written whole, see below)
    * - phase at stage 2
      - 126
      - 101
@@ -362,7 +362,7 @@ The following nets were not changed, because they sit in the shared wrappers or 
 * The exponent place at the head of its queue (166), which selects a byte of the 256-bit beat.
 * A combinational net of 1,294 loads after technology mapping, which we did not trace.
 
-The full ASAP7 synthesis and timing were not rerun after these changes.
+The unit was synthesized again through the ASAP7 flow on its own at commit c16f3a2 (``syn/run.sh synth`` with DESIGN_NAME=ctg_aoa, OpenSTA before placement). The only failing paths then left were those of the power RAM's write vector, whose bit 0 drove the folded write masks of the macros (128 failing endpoints, worst -274 ps, in the peak block alone). Rows of two whole vectors removed the masks, the beamformer registers a write enable, an 8-bit row and a pair flag per bank in ``(* keep *)`` flops, and the correction loads its stage-1 words every cycle instead of on the take, which moved about 330 loads off it. The unit then has 624,652 cells, 219,851 um\ :sup:`2` and 435 macros, no failing endpoint, worst setup slack +334 ps at WC (the BEAM_SHIFT setting through the rounding adder, entering with the port budget) and hold +5.4 ps at BC. The cycle counts of the unit cases and ``make target4`` (4,730,913 cycles) did not change. Placement was not run.
 
 Verification
 ------------
