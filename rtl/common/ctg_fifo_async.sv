@@ -29,38 +29,41 @@ module ctg_fifo_async #(
   // the cycles before its reset was seen may be lost. Pointer flops are reset
   // asynchronously only while both resets are asserted.
 
-  logic             rst_both_n;
+  logic                  rst_both_n;
 
-  logic [      1:0] wr_state;
-  logic             wr_open;
-  logic             wr_clear;
-  logic [PTR_W-1:0] wr_bin_q;
-  logic [PTR_W-1:0] wr_bin_next;
-  logic [PTR_W-1:0] wr_gray_q;
-  logic [PTR_W-1:0] wr_rd_gray_sync;
-  logic [PTR_W-1:0] wr_rd_bin_q;
-  logic             wr_full;
-  logic             wr_push;
+  logic [           1:0] wr_state;
+  logic                  wr_open;
+  logic                  wr_clear;
+  logic [     PTR_W-1:0] wr_bin_q;
+  logic [     PTR_W-1:0] wr_bin_next;
+  logic [     PTR_W-1:0] wr_gray_q;
+  logic [     PTR_W-1:0] wr_rd_gray_sync;
+  logic [     PTR_W-1:0] wr_rd_bin_q;
+  logic                  wr_full;
+  logic                  wr_push;
 
-  logic [      1:0] rd_state;
-  logic             rd_open;
-  logic             rd_clear;
-  logic [PTR_W-1:0] rd_bin_q;
-  logic [PTR_W-1:0] rd_bin_next;
-  logic [PTR_W-1:0] rd_gray_q;
-  logic [PTR_W-1:0] rd_wr_gray_sync;
-  logic [PTR_W-1:0] rd_wr_bin_next;
-  logic [PTR_W-1:0] rd_ptr_next;
-  logic             rd_open_next;
-  logic             rd_avail_q;
-  logic             rd_avail_next;
-  logic             rd_out_valid_q;
-  logic             rd_out_valid_next;
-  logic [DEPTH-1:0] rd_slot_next;
-  logic [WIDTH-1:0] rd_out_data_q;
-  logic             rd_pop;
-  logic             rd_load;
-  logic             unused_wr_open_next;
+  logic [           1:0] rd_state;
+  logic                  rd_open;
+  logic                  rd_clear;
+  logic [     PTR_W-1:0] rd_bin_q;
+  logic [     PTR_W-1:0] rd_bin_next;
+  logic [     PTR_W-1:0] rd_gray_q;
+  logic [     PTR_W-1:0] rd_wr_gray_sync;
+  logic [     PTR_W-1:0] rd_wr_bin_next;
+  logic [LOG2_DEPTH-1:0] rd_addr_step;
+  logic [LOG2_DEPTH-1:0] rd_addr_next;
+  logic                  rd_open_next;
+  logic                  rd_avail_q;
+  logic                  rd_avail_next;
+  logic                  rd_more_hold;
+  logic                  rd_more_step;
+  logic                  rd_out_valid_q;
+  logic                  rd_out_valid_next;
+  logic [     DEPTH-1:0] rd_slot_next;
+  logic [     WIDTH-1:0] rd_out_data_q;
+  logic                  rd_pop;
+  logic                  rd_load;
+  logic                  unused_wr_open_next;
 
   // READ COPIES
   // Every group of up to COPY_BITS bits of the output register loads from its own copies of
@@ -172,13 +175,17 @@ module ctg_fifo_async #(
 
   // READ POINTER
   // rd_avail_q is set while the side is open and holds a word. It is compared a cycle ahead
-  // from the next pointers, so the load needs no pointer compare.
-  assign rd_valid       = rd_out_valid_q && rd_open && rd_rst_n;
-  assign rd_pop         = rd_valid && rd_ready;
-  assign rd_load        = rd_avail_q && (!rd_out_valid_q || rd_pop);
-  assign rd_bin_next    = rd_clear ? '0 : rd_bin_q + 1'b1;
-  assign rd_ptr_next    = (rd_clear || rd_load) ? rd_bin_next : rd_bin_q;
-  assign rd_avail_next  = rd_open_next && (rd_ptr_next != rd_wr_bin_next);
+  // for both next read pointers, so the load needs no pointer compare and only selects one
+  // result. A clear happens only in a closed state that never opens in the next cycle.
+  assign rd_valid = rd_out_valid_q && rd_open && rd_rst_n;
+  assign rd_pop = rd_valid && rd_ready;
+  assign rd_load = rd_avail_q && (!rd_out_valid_q || rd_pop);
+  assign rd_bin_next = rd_clear ? '0 : rd_bin_q + 1'b1;
+  assign rd_addr_step = rd_bin_q[LOG2_DEPTH-1:0] + 1'b1;
+  assign rd_addr_next = rd_clear ? '0 : (rd_load ? rd_addr_step : rd_bin_q[LOG2_DEPTH-1:0]);
+  assign rd_more_hold = rd_bin_q != rd_wr_bin_next;
+  assign rd_more_step = PTR_W'(rd_bin_q + 1'b1) != rd_wr_bin_next;
+  assign rd_avail_next = rd_open_next && (rd_load ? rd_more_step : rd_more_hold);
 
   always_ff @(posedge rd_clk or negedge rst_both_n) begin
     if (!rst_both_n) begin
@@ -217,7 +224,7 @@ module ctg_fifo_async #(
   end
 
   for (genvar w = 0; w < DEPTH; w++) begin : g_slot
-    assign rd_slot_next[w] = rd_ptr_next[LOG2_DEPTH-1:0] == LOG2_DEPTH'(w);
+    assign rd_slot_next[w] = rd_addr_next == LOG2_DEPTH'(w);
   end
 
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
