@@ -140,7 +140,7 @@ While ``seq_fe_flush`` is high, a chirp that has begun and not ended is dropped,
 Window table
 ------------
 
-Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps two copies, so the transform reads entries n and n + N/2 in one cycle, and a write goes to both. ``rfft_seq_busy`` rises in the cycle after a transform with WINDOW_EN set is set up and falls in the cycle after its last window read. Because ctg_seq registers busy before it decides, it can issue a request in the cycle after busy rose. The transform therefore reads the window only from the third cycle after busy rises, so such a request is served first and the transform sees its result. A read request is answered exactly three cycles later. A request issued later than one cycle after busy rose would meet the transform on the same RAM port, and the bound checker flags it.
+Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps two copies, so the transform reads entries n and n + N/2 in one cycle, and a write goes to both. Each copy registers the write request, so a write lands one cycle after it is requested and no table port input reaches the write masks of the copies. ``rfft_seq_busy`` rises in the cycle after a transform with WINDOW_EN set is set up and falls in the cycle after its last window read. Because ctg_seq registers busy before it decides, it can issue a request in the cycle after busy rose. The transform therefore reads the window only from the third cycle after busy rises, so such a request is served first and the transform sees its result. A read request is answered exactly three cycles later. A request issued later than one cycle after busy rose would meet the transform on the same RAM port, and the bound checker flags it.
 
 Timing
 ------
@@ -206,4 +206,4 @@ Storage
 
 Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a word holds that sample of two neighbouring lanes, so a beat writes whole words. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1] with the exponent of its pair. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity. The cube conversion then writes bins 2p and 2p + 1 of a lane as one transpose word, and the output reads that word twice, once per bin.
 
-No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable and of the read half. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
+No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.

@@ -29,10 +29,36 @@ module ctg_window_table #(
   logic [WIDTH-1:0]              table_rdata_q;
   logic [INDEX_W-1:0]            low_address;
 
+  // One write stage per copy, so no table port input reaches the write masks of both copies
+  (* keep *) logic [      1:0]              write_q;
+  (* keep *) logic [      1:0][INDEX_W-1:0] write_index_q;
+  (* keep *) logic [      1:0][  WIDTH-1:0] write_data_q;
+
   assign write_entry     = table_req && table_write;
   assign read_entry      = table_req && !table_write;
   assign table_collision = read_entry && read_valid;
   assign low_address     = read_valid ? read_index_low : table_index;
+
+  // WRITE STAGE
+  // A write lands one cycle after its request. The transform reads the table from the third
+  // cycle after busy rises, and a request comes no later than the cycle after that, so the
+  // transform still sees it. A table read follows a write by more than one cycle.
+  for (genvar copy = 0; copy < 2; copy++) begin : g_write
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q[copy] <= 1'b0;
+      end else begin
+        write_q[copy] <= write_entry;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_entry) begin
+        write_index_q[copy] <= table_index;
+        write_data_q[copy]  <= table_wdata;
+      end
+    end
+  end
 
   // COPIES
   ctg_ram_1r1w #(
@@ -41,9 +67,9 @@ module ctg_window_table #(
       .READ_LATENCY(2)
   ) u_low_copy (
       .clk    (clk),
-      .wr_en  (write_entry),
-      .wr_addr(table_index),
-      .wr_data(table_wdata),
+      .wr_en  (write_q[0]),
+      .wr_addr(write_index_q[0]),
+      .wr_data(write_data_q[0]),
       .rd_en  (read_valid || read_entry),
       .rd_addr(low_address),
       .rd_data(copy_data[0])
@@ -55,9 +81,9 @@ module ctg_window_table #(
       .READ_LATENCY(2)
   ) u_high_copy (
       .clk    (clk),
-      .wr_en  (write_entry),
-      .wr_addr(table_index),
-      .wr_data(table_wdata),
+      .wr_en  (write_q[1]),
+      .wr_addr(write_index_q[1]),
+      .wr_data(write_data_q[1]),
       .rd_en  (read_valid),
       .rd_addr(read_index_high),
       .rd_data(copy_data[1])
