@@ -36,6 +36,7 @@ case $stage in
     echo "make target: pnr"
     echo "run: synthesis, floorplan, placement, repair, clock tree, global and detailed routing, fill"
     echo "timing: OpenRCX parasitics, propagated clocks, WC and BC"
+    echo "not run: DRC and LVS sign-off"
     ;;
   *) fail "no stage line in $timing" ;;
 esac
