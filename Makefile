@@ -16,7 +16,7 @@ YOSYS ?= yosys
 
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
-.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth place pnr clean \
+.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth synth-unit place pnr clean \
         formal coverage \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
@@ -96,6 +96,13 @@ SYNTH_BUILD ?= head
 synth:
 	DESIGN_NAME=ctg_rsp_$(SYNTH_BUILD) CTG_FILE_LIST=$(CURDIR)/rtl/$(SYNTH_BUILD).f \
 	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_BUILD)
+
+# One unit alone, with the full build's sources: make synth-unit SYNTH_UNIT=ctg_dfft
+SYNTH_UNIT ?= ctg_dfft
+
+synth-unit:
+	DESIGN_NAME=$(SYNTH_UNIT) CTG_FILE_LIST=$(CURDIR)/rtl/full.f \
+	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_UNIT)
 
 # One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
 # A reduced run sets top parameters: PLACE_UNIT=ctg_adc_halfband_filter PLACE_PARAMS="LANES 1"
