@@ -98,10 +98,12 @@ synth:
 	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_BUILD)
 
 # One unit alone, with the full build's sources: make synth-unit SYNTH_UNIT=ctg_dfft
+# Top parameters as for make place: SYNTH_UNIT=ctg_seq SYNTH_PARAMS="FULL 1"
 SYNTH_UNIT ?= ctg_dfft
+SYNTH_PARAMS ?=
 
 synth-unit:
-	DESIGN_NAME=$(SYNTH_UNIT) CTG_FILE_LIST=$(CURDIR)/rtl/full.f \
+	DESIGN_NAME=$(SYNTH_UNIT) VERILOG_TOP_PARAMS="$(SYNTH_PARAMS)" CTG_FILE_LIST=$(CURDIR)/rtl/full.f \
 	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_UNIT)
 
 # One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
