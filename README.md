@@ -94,7 +94,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 
 Work may land with these. Each has its reason.
 
-- **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is now closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and a stall long enough to fill it would still break the pairing of descriptors and chirps. No test reaches it.
+- **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and `review_descriptor_fifo_full` (CI set, listed as failing) backs more than four descriptors up with a 300 us write stall over chirps 3.4 us apart. There the ctg_adc checker's `a_lost_count_room` fires at the end of the stall, because the count of chirps owed a marker wraps. With that checker left out, descriptors and chirps stay paired four chirps apart after the stall, one frame ends done with every chirp holding the samples of the chirp four later, and two frames never end. The specification does not yet say what a refused descriptor does to its chirp and frame.
 - **Interference mitigation on a chirp that lost beats is not compared with the model.** The cases that lose beats (`review_overflow_frame_ends`, `stream_stall_lost_beats`) compare every such chirp with the model's chirp cut after K samples, K found by search, and pass. They run with interference mitigation off, because the model carries the whole chirp's update of the running average, not the update from the beats the chirp kept that `doc/datapath.rst` specifies. A chirp that kept no sample cannot be told apart from one that found no free range-FFT buffer half, because both give K = 0.
 - **Target 4 is missed on small steering grids (design review AR1).** The angle fetch reads 2 S single beats per detection with at most 16 outstanding, and the bound counts MAC cycles only. At R = 128, S = 12, Nc = 32, one vector and 1,024 detections the latency is 506,828 cycles against 459,296 (110.3%, `angle_ar1_fetch_s12_one_vector`, in the CI set and listed as failing). With 2, 4 and 8 vectors the figure is 108.7%, 105.7% and 100.1% of the bound, and with 16 and 32 vectors 90.4% and 89.3% (`angle_ar1_fetch_s12_vector_sweep`, `make long`). At the default R, S and Nc one vector meets it (93.6%). The fetch takes 103.6 cycles a detection, with 13.7 reads outstanding on average and 59 cycles of read latency, about 19% more than the 87 cycles of the estimate in `doc/backend.rst`, and has not been looked into. Even at 87 cycles the bound would be missed in that case.
 - **core_clk timing of the whole head build after placement is not known, after two attempts.** The first synthesis failed core_clk by up to -3.21 us before placement, every failing path behind an unbuffered net of fanout over 32. The best figures now are per unit after placement, where every placed unit meets core_clk (worst +0.73 ns, ctg_bfp). The range FFT's fanouts of up to 4,098 loads were cut to at most 102 (commit b871c9b and later), and those of the Doppler, CFAR and angle units were cut likewise, but no synthesis or placement of the head or full build ran on that RTL. ctg_adc, ctg_ifm and ctg_rfft were not placed whole in the time available, and the back-end units were not synthesized, except ctg_aoa alone before its fanout cuts (258 failing endpoints, all behind one net of fanout 130). The beat FIFO of ctg_adc fails by 0.63 ns before placement between its read gate and its 514-bit output register. Hold at the BC corner of the head build before placement misses by 2 ps. `make pnr` (clock tree and routing) does not exist yet, and the full build has not been synthesized.
