@@ -10,12 +10,18 @@ We synthesize with the OpenROAD flow scripts on ASAP7 at the WC corner, with ``c
      - What it runs
    * - ``make synth``
      - synthesis of the head build with every unit kept as a module, then OpenSTA on the netlist (ideal clocks, no wires, data pins) and a per-unit cell and area table
+   * - ``make synth SYNTH_BUILD=full``
+     - the same for the full build, with the back-end units kept as modules too
+   * - ``make synth-unit SYNTH_UNIT=ctg_dfft``
+     - one unit alone with the full build's sources, with the same report (``SYNTH_PARAMS`` sets top parameters, ``"FULL 1"`` for ctg_seq)
    * - ``make place PLACE_UNIT=ctg_ifm``
      - one unit through synthesis, floorplan, global placement, repair_design, detailed placement and the flow's repair_timing, then OpenSTA with placement parasitics and ideal clocks at WC and BC
    * - ``make place PLACE_UNIT=ctg_adc_halfband_filter PLACE_PARAMS="LANES 1"``
      - the same for a unit at a reduced size, through its top parameters
+   * - ``make pnr PNR_UNIT=ctg_bfp``
+     - one unit through the whole flow: placement and repair, clock tree synthesis, global and detailed routing, fill and the flow's final report with OpenRCX extraction, then OpenSTA with the extracted parasitics and propagated clocks at WC and BC
 
-Clock tree synthesis and routing are not run by either target. A unit run gives its ports the budgets of the SoC boundary (30% of the period on each side), so its reports also give the worst slack between registers.
+Clock tree synthesis and routing are run only by ``make pnr``, and DRC and LVS sign-off by no target. A unit run gives its ports the budgets of the SoC boundary (30% of the period on each side), so its reports also give the worst slack between registers.
 
 Head build
 ----------
@@ -81,6 +87,126 @@ Timing of the synthesized head build, before placement:
      - -3,210,708
 
 The core_clk figure comes from the range FFT's unbuffered nets of several thousand loads, as before the change (this tree predates the fanout cuts in the range FFT). Of the 28,421 failing core_clk endpoints, 647 pass through no net of fanout over 32. They are all in the read side of ``ctg_fifo_async``: 520 in the beat FIFO of ctg_adc and 127 in the descriptor FIFO of ctg_tmg, worst -631 ps, from the read gate state (``u_rd_gate.state[0]``) through the read load to the pointer and the 514 data flops of the output register. The descriptor FIFO passes after placement in the ctg_tmg run below (+1,949 ps between registers), and the beat FIFO was not placed. Hold at BC misses by 2 ps on core_clk.
+
+Full build
+----------
+
+``make synth SYNTH_BUILD=full`` did not finish in two attempts, so the full build has no whole-build netlist, cell count or timing report. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other synthesis and simulation jobs on the same 23 GiB machine took the rest of the memory (Yosys itself held 5.6 GB). The second run (commit 5871d11) had mapped ctg_adc, ctg_aoa and ctg_bfp and was mapping ctg_cfar after about 100 minutes, with ctg_cube, ctg_dfft, ctg_ifm, ctg_out_list, ctg_rfft, ctg_seq and ctg_tmg still to map, when it was stopped at the end of the working time.
+
+The best figures are those of every unit synthesized alone with the full build's sources (``make synth-unit``, OpenSTA before placement at WC, ideal clocks, no wires, ports with the SoC budgets). The first column is the tree of the first attempt (aa695f8), which is also the tree on which the failing paths were found, and the second is the unit after its timing changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before: worst setup (ps), failing endpoints
+     - After: commit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Worst setup (ps)
+     - Failing endpoints
+   * - ctg_adc
+     - +1,552, 0 (the head build's -631 ps in the beat FIFO runs from ctg_ifm's ready, which a unit run sees as a port)
+     - 8c9d24d
+     - 378,729
+     - 52,353
+     - 0
+     - +1,262
+     - 0
+   * - ctg_ifm
+     - -204, 107
+     - 8c9d24d
+     - 114,085
+     - 16,661
+     - 24
+     - +530
+     - 0
+   * - ctg_rfft
+     - -265, 192
+     - f864599
+     - 257,412
+     - 113,993
+     - 282
+     - +387
+     - 0
+   * - ctg_bfp
+     - +878, 0
+     - aa695f8
+     - 14,303
+     - 1,899
+     - 0
+     - +878
+     - 0
+   * - ctg_seq (FULL 1)
+     - +1,300, 0
+     - 5871d11
+     - 48,132
+     - 7,440
+     - 0
+     - +1,300
+     - 0
+   * - ctg_tmg
+     - +1,556, 0
+     - 5871d11
+     - 23,764
+     - 3,623
+     - 0
+     - +1,556
+     - 0
+   * - ctg_cube
+     - -565, 7
+     - f864599
+     - 45,932
+     - 26,268
+     - 72
+     - +856
+     - 0
+   * - ctg_dfft
+     - -3,502, 2,078
+     - c16f3a2
+     - 287,913
+     - 128,511
+     - 320
+     - +799
+     - 0
+   * - ctg_cfar
+     - -2,412, 195
+     - 5871d11
+     - 158,853
+     - 36,161
+     - 57
+     - +265
+     - 0
+   * - ctg_aoa
+     - -10,862, 258 (earlier tree, before its fanout cuts)
+     - c16f3a2
+     - 624,652
+     - 219,851
+     - 435
+     - +334
+     - 0
+   * - ctg_out_list
+     - +1,047, 0
+     - aa695f8
+     - 14,467
+     - 2,018
+     - 0
+     - +1,047
+     - 0
+
+The units add up to 1,968,242 cells, 608,777 um\ :sup:`2` and 1,190 macros. Hold before placement is positive at both corners in every unit but ctg_ifm, where one flop into a register-file macro's write-data pin misses by 2 ps at BC, as in the head build, and adc_clk and the crossings keep at least +2,328 ps in ctg_adc and ctg_tmg. The top level of the full build holds only the reset synchronizers and the list-read multiplexer, so this is close to what the whole build would give, but it is not a measurement of it. A path that crosses a unit boundary is checked here only against the port budgets, 30% of the period on each side. Adding each unit's worst output delay to its neighbour's worst input delay, the largest sums into the back-end units (for example from the list-read valid of ctg_out_list through the top-level multiplexer to the CFAR list-read address) come to about 1.8 ns, under the 2.6 ns period, which is an estimate and not a timing report.
+
+The failing paths had one cause in common: a flop that drove the address, write-mask or select pins of many RAM macros, usually because the RAM wrapper packed two narrow words into one macro row and drove both halves' write masks from the word bit of the address. They were removed in the RTL as follows.
+
+* Common library (ctg_fifo_sync, the RAM wrappers): the synchronous FIFO and the register-file wrapper keep a copy of the read and write addresses per 32-bit group of data, the single-port wrapper picks its read bank with a registered one-hot select per output group, and the asynchronous FIFO loads its wide output register per 32-bit group from its own read-side copies, with the next-pointer availability compared ahead of the load. This removed the 7 failing endpoints of ctg_cube (the write buffer's addresses at fanout 75) and the beat FIFO paths of ctg_adc.
+* ctg_ifm: the detection line takes its interference settings from registers loaded from the selected bank every cycle, so the bank multiplexer leaves the running-average loop.
+* ctg_rfft: each lane pair of the chirp buffer registers its own read rows from the indices of the next cycle (fanout 8 macro pins each), and the window table registers its writes once per copy, so no table port input reaches the write masks.
+* ctg_dfft: the corner-turn ring is built of 52-bit column RAMs with their own controls and write data, the write-back staging holds 64-bit words with no write mask and per-lane read rows. The Doppler phase is one cycle longer.
+* ctg_cfar: each copy of the Doppler row buffer is one RAM per row with its own write address and enable.
+* ctg_aoa: the power RAM rows hold two whole vectors and are written without a mask, and the correction's stage-1 words load every cycle instead of on the take.
+
+Every copy is marked ``(* keep *)`` and was found in the netlists, because Yosys merges equal flops otherwise. The unit suites, the CI cases of both builds, ``make target3`` and ``make target4`` gave the same results after the changes, apart from the longer Doppler phase (see :doc:`units/dfft`).
 
 Units after placement
 ---------------------
@@ -165,10 +291,16 @@ Each unit was run with ``make place`` on one core. The slack is the worst setup 
 
 The crossings are core_clk to adc_clk and adc_clk to core_clk against their one-period bound. Hold passes at both corners in every placed unit. The worst unit paths start or end at ports: ``bfp_out_record_ready`` to ``rfft_bfp_bin_ready`` in ctg_bfp is combinational through the unit, and ``m_axis_tready`` reaches the prefetch RAM of ctg_out in the same cycle. Both meet their budgets. The worst paths between registers are the chirp-end registers into the frame counters in ctg_seq, the exponent into the mantissa rounding in ctg_bfp, and the read pointer into the output register of the descriptor FIFO in ctg_tmg. In the halfband filter the worst is a pre-added pair into a partial sum, about 1.7 ns of the 20 ns ADC period.
 
+Units after routing
+-------------------
+
+``make pnr PNR_UNIT=ctg_bfp`` at commit 0a43f9e took ctg_bfp through the whole flow in 8,856 s on a shared machine: 14,303 synthesized cells, 38,554 placed instances with fill and taps, 2,059 um\ :sup:`2` of cell area at 44% utilization, detailed routing with no violation left and no antenna violation. With the OpenRCX parasitics and the propagated clock tree the worst setup slack is +749 ps at WC and +911 ps at BC (+1,266 ps between registers), and the worst hold slack +35 ps at WC and +43 ps at BC, with no failing endpoint (``syn/reports/pnr_ctg_bfp.txt``). DRC and LVS sign-off were not run. No other unit was routed.
+
 What was not run
 ----------------
 
-* Clock tree synthesis, routing and timing after routing were not run for any unit, so there is no ``make pnr`` target.
+* The full build was not synthesized whole (see Full build), and the head build was not synthesized again after the timing changes of this tree, so neither build has a timing report on its current RTL.
+* Clock tree synthesis and routing were run for ctg_bfp only. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
 * ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.
 * The head build was synthesized once, at the halfband change. The synthesis time is not comparable with the earlier 65 minutes, because the machine was shared with other jobs.
