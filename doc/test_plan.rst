@@ -45,6 +45,18 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - ``review_overflow_frame_ends``
      - Front end alone, default chirps, S = 1, Nc = 16, two frames, one 300 us stall of AW and W from frame 0's second ramp.
      - CHIRP_OVERRUN raised, and both frames end with both buffers free. This failed (frame 1 never ended) until a chirp that loses beats at the ADC crossing was closed by a zero beat or sent as a marker, and passes since.
+   * - BR6 (overrun path, values)
+     - ``review_overflow_frame_ends``, and in the head build ``stream_stall_lost_beats``
+     - As above, and in the head build one 300 us ``m_axis_tready`` stall over default chirps.
+     - Every chirp flagged CHIRP_OVERRUN equals the model's chirp cut after K samples for some K found by search (smallest and largest K reported), and every other chirp equals the model. No more chirps are cut than ERR_COUNT[CHIRP_OVERRUN].
+   * - BR6 (descriptor FIFO full)
+     - ``review_descriptor_fifo_full``
+     - N = 128, D = 1, one slot, 16 loops, chirps 3.4 us apart, ten frames 56 us apart, back end off, one 300 us stall of AW and W, so more than four chirp descriptors wait at the crossing.
+     - Every frame ends, both buffers are free afterwards, CHIRP_OVERRUN is raised, and frames that start one frame period after the stall equal the model. It fails (the descriptors and chirps stay paired four apart) and is on the known-issue list.
+   * - AR1
+     - ``angle_ar1_fetch_s12_one_vector``, and outside CI ``angle_ar1_fetch_s12_vector_sweep``
+     - N = R = 128, S = 12, Nc = 32, both CFAR arms off, one steering vector (2 to 32 in the sweep), a lattice of peaks over noise that gives exactly 1,024 detections, memory at 8 GB/s and 150 ns.
+     - Latency within the bound of target 4 and the list equal to the model. Both fail the bound at up to 8 vectors and are on the known-issue list.
    * - BR1
      - ``review_br1_last_write_back_queued``
      - S = 4, Nc = 16, R = 64. AW held low for 20,000 cycles once the second-to-last write-back burst is taken.
