@@ -91,9 +91,101 @@ The core_clk figure comes from the range FFT's unbuffered nets of several thousa
 Full build
 ----------
 
-``make synth SYNTH_BUILD=full`` did not finish in two attempts, so the full build has no whole-build netlist, cell count or timing report. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other synthesis and simulation jobs on the same 23 GiB machine took the rest of the memory (Yosys itself held 5.6 GB). The second run (commit 5871d11) had mapped ctg_adc, ctg_aoa and ctg_bfp and was mapping ctg_cfar after about 100 minutes, with ctg_cube, ctg_dfft, ctg_ifm, ctg_out_list, ctg_rfft, ctg_seq and ctg_tmg still to map, when it was stopped at the end of the working time.
+``make synth SYNTH_BUILD=full`` ran twice. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other jobs on the same 23 GiB machine took the rest of the memory. The second run, on commit 5871d11, finished in 8,209 s on a shared machine (``syn/reports/synth_full.txt``). That tree has the CFAR change below but predates the other timing changes.
 
-The best figures are those of every unit synthesized alone with the full build's sources (``make synth-unit``, OpenSTA before placement at WC, ideal clocks, no wires, ports with the SoC budgets). The first column is the tree of the first attempt (aa695f8), which is also the tree on which the failing paths were found, and the second is the unit after its timing changes.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - ctg_aoa
+     - 626,737
+     - 220,128
+     - 435
+   * - ctg_adc
+     - 388,888
+     - 52,669
+     - 0
+   * - ctg_dfft
+     - 283,400
+     - 127,952
+     - 320
+   * - ctg_rfft
+     - 256,016
+     - 113,878
+     - 282
+   * - ctg_cfar
+     - 157,538
+     - 36,058
+     - 57
+   * - ctg_ifm
+     - 115,906
+     - 16,808
+     - 24
+   * - ctg_seq
+     - 51,876
+     - 7,638
+     - 0
+   * - ctg_cube
+     - 45,061
+     - 26,101
+     - 72
+   * - ctg_tmg
+     - 23,683
+     - 3,616
+     - 0
+   * - ctg_out_list
+     - 14,600
+     - 2,032
+     - 0
+   * - ctg_bfp
+     - 14,200
+     - 1,887
+     - 0
+   * - top level
+     - 35
+     - 4.1
+     - 0
+   * - total
+     - 1,977,940
+     - 608,771
+     - 1,190
+
+Timing of that netlist before placement: adc_clk +11,986 ps, core_clk to adc_clk +2,412 ps, adc_clk to core_clk +2,258 ps, hold +47.7 ps at WC and -2.0 ps at BC on core_clk (the ctg_ifm path below). core_clk fails by up to -13,892 ps at 26,823 endpoints, once the 11,305 paths from the unbuffered reset synchronizers are left out as before.
+
+.. list-table:: Failing core_clk endpoints of the full build at 5871d11, by start and end module
+   :header-rows: 1
+
+   * - Start and end
+     - Endpoints
+     - Worst (ps)
+     - State on the current tree
+   * - ctg_seq_table to the table RAMs of ctg_aoa (steering and calibration), ctg_dfft and ctg_rfft (window), ctg_cfar (range weights), ctg_ifm (taper)
+     - 23,760
+     - -13,569
+     - the window tables are fixed (writes registered per copy, f864599). The rest stands.
+   * - ctg_fifo_async to ctg_fifo_async (descriptor FIFO valid through ctg_ifm's admission to the beat FIFO's output register)
+     - 651
+     - -13,892
+     - changed (output register loaded per 32-bit group, 8c9d24d), not timed in the full build
+   * - ctg_dfft_writeback and ctg_dfft_feed
+     - 2,083
+     - -3,502
+     - fixed (c16f3a2)
+   * - ctg_fifo_sync (the cube's write buffer)
+     - 9
+     - -565
+     - fixed (61b0aa8)
+   * - ctg_rfft_engine to ctg_rfft_buffer
+     - 320
+     - -142
+     - fixed (be90dde)
+
+The first two groups cross units, so the unit runs below cannot show them: a unit's input port is driven ideally there and only carries the 30% budget. In the whole build the table request registers of ctg_seq_table drive the write index and data of every table RAM of every unit, one flop per bit, and the descriptor FIFO's valid reaches the beat FIFO's 514 output flops through ctg_ifm's admission logic in the same cycle. The slew on those nets reaches tens of nanoseconds because nothing buffers them before placement. The fix that remains is the one made for the window tables: each unit registers a table write in copies per RAM group before it reaches the RAMs, and ctg_seq_table keeps its request registers once per owner. It was not made for ctg_aoa, ctg_cfar and ctg_ifm, and the full build was not synthesized again after the changes, so the whole-build figure on the current tree is not known. Note that the fanout the report gives for a path counts the loads of one hierarchical segment of a net, so across kept units it understates the load, and the count of failing endpoints "without a net of fanout over 32" includes these nets.
+
+The figures of every unit synthesized alone with the full build's sources (``make synth-unit``, OpenSTA before placement at WC, ideal clocks, no wires, ports with the SoC budgets). The first column is the tree of the first attempt (aa695f8), which is also the tree on which the failing paths were found, and the second is the unit after its timing changes.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +287,7 @@ The best figures are those of every unit synthesized alone with the full build's
      - +1,047
      - 0
 
-The units add up to 1,968,242 cells, 608,777 um\ :sup:`2` and 1,190 macros. Hold before placement is positive at both corners in every unit but ctg_ifm, where one flop into a register-file macro's write-data pin misses by 2 ps at BC, as in the head build, and adc_clk and the crossings keep at least +2,328 ps in ctg_adc and ctg_tmg. The top level of the full build holds only the reset synchronizers and the list-read multiplexer, so this is close to what the whole build would give, but it is not a measurement of it. A path that crosses a unit boundary is checked here only against the port budgets, 30% of the period on each side. Adding each unit's worst output delay to its neighbour's worst input delay, the largest sums into the back-end units (for example from the list-read valid of ctg_out_list through the top-level multiplexer to the CFAR list-read address) come to about 1.8 ns, under the 2.6 ns period, which is an estimate and not a timing report.
+The units add up to 1,968,242 cells, 608,777 um\ :sup:`2` and 1,190 macros, within 0.5% of the whole build above. Hold before placement is positive at both corners in every unit but ctg_ifm, where one flop into a register-file macro's write-data pin misses by 2 ps at BC, as in the head build, and adc_clk and the crossings keep at least +2,328 ps in ctg_adc and ctg_tmg. A path that crosses a unit boundary is checked here only against the port budgets, 30% of the period on each side, with an ideal driver, which is why these runs show no failure where the whole build shows the two cross-unit groups above.
 
 The failing paths had one cause in common: a flop that drove the address, write-mask or select pins of many RAM macros, usually because the RAM wrapper packed two narrow words into one macro row and drove both halves' write masks from the word bit of the address. They were removed in the RTL as follows.
 
@@ -299,7 +391,7 @@ Units after routing
 What was not run
 ----------------
 
-* The full build was not synthesized whole (see Full build), and the head build was not synthesized again after the timing changes of this tree, so neither build has a timing report on its current RTL.
+* The full build was synthesized once, on commit 5871d11, and the head build not since commit 80dc4d6, so neither build has a timing report on its current RTL.
 * Clock tree synthesis and routing were run for ctg_bfp only. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
 * ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.

@@ -90,6 +90,8 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 91.7% of lines), 98.3% of lines and 98.6% of branches overall (one exclusion per reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit (commit 983f3aa); 47 min 31 s wall and 45 min 33 s CPU on two cores | `make coverage` |
 | Head build synthesis, ASAP7, WC corner | | 898,540 cells, 209,031 um2, 338 macros (commit 80dc4d6); per unit in `doc/synthesis.rst` | `make synth` |
 | Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk fails on the range FFT's fanouts of that commit (see known issues) | `make synth` |
+| Full build synthesis, ASAP7, WC corner | | 1,977,940 cells, 608,771 um2, 1,190 macros (commit 5871d11); per unit in `doc/synthesis.rst` | `make synth SYNTH_BUILD=full` |
+| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -13.9 ns at 26,823 endpoints on that commit, from the table writes of ctg_seq into every unit's table RAMs and from the descriptor valid through ctg_ifm into the beat FIFO's output register, plus unit paths fixed since (see known issues) | `make synth SYNTH_BUILD=full` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 | Timing of each unit of the full build synthesized alone, before placement, WC corner, ideal clocks, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar); 1,968,242 cells, 608,777 um2 and 1,190 macros over the eleven units; before the timing changes of this tree 2,078 + 195 + 192 + 107 + 7 endpoints failed in ctg_dfft, ctg_cfar, ctg_rfft, ctg_ifm and ctg_cube (per unit and commit in `doc/synthesis.rst`) | `make synth-unit SYNTH_UNIT=...` |
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
@@ -101,7 +103,7 @@ Work may land with these. Each has its reason.
 - **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and `review_descriptor_fifo_full` (CI set, listed as failing) backs more than four descriptors up with a 300 us write stall over chirps 3.4 us apart. There the ctg_adc checker's `a_lost_count_room` fires at the end of the stall, because the count of chirps owed a marker wraps. With that checker left out, descriptors and chirps stay paired four chirps apart after the stall, one frame ends done with every chirp holding the samples of the chirp four later, and two frames never end. The specification does not yet say what a refused descriptor does to its chirp and frame.
 - **Interference mitigation on a chirp that lost beats is not compared with the model.** The cases that lose beats (`review_overflow_frame_ends`, `stream_stall_lost_beats`) compare every such chirp with the model's chirp cut after K samples, K found by search, and pass. They run with interference mitigation off, because the model carries the whole chirp's update of the running average, not the update from the beats the chirp kept that `doc/datapath.rst` specifies. A chirp that kept no sample cannot be told apart from one that found no free range-FFT buffer half, because both give K = 0.
 - **Target 4 is missed on small steering grids (design review AR1).** The angle fetch reads 2 S single beats per detection with at most 16 outstanding, and the bound counts MAC cycles only. At R = 128, S = 12, Nc = 32, one vector and 1,024 detections the latency is 506,828 cycles against 459,296 (110.3%, `angle_ar1_fetch_s12_one_vector`, in the CI set and listed as failing). With 2, 4 and 8 vectors the figure is 108.7%, 105.7% and 100.1% of the bound, and with 16 and 32 vectors 90.4% and 89.3% (`angle_ar1_fetch_s12_vector_sweep`, `make long`). At the default R, S and Nc one vector meets it (93.6%). The fetch takes 103.6 cycles a detection, with 13.7 reads outstanding on average and 59 cycles of read latency, about 19% more than the 87 cycles of the estimate in `doc/backend.rst`, and has not been looked into. Even at 87 cycles the bound would be missed in that case.
-- **The full build was not synthesized whole, after two attempts, and neither build has a timing report after placement.** `make synth SYNTH_BUILD=full` was stopped by the out-of-memory killer after 63 minutes on a shared machine in its first run, and its second run had not finished technology mapping when the working time ended (`doc/synthesis.rst`, Full build). The best figures are per unit: every unit of the full build, synthesized alone on the current RTL, has no failing core_clk endpoint before placement (worst +265 ps, ctg_cfar), after register copies and split RAMs removed 2,579 failing endpoints of the earlier tree. Paths between units are checked only against the 30% port budgets, with an estimate of about 1.8 ns for the worst sum into the back end. The head build was last synthesized whole before these changes (core_clk -3.21 us then, from fanouts since cut). ctg_bfp meets both clocks after routing (`make pnr`), and ctg_tmg, ctg_seq, ctg_out and the halfband filter meet them after placement, but ctg_adc, ctg_ifm, ctg_rfft and the back-end units have not been placed. Hold before placement misses by 2 ps at BC in ctg_ifm, from a flop into a macro's write-data pin, which hold repair after placement is expected to clear but has not been run.
+- **core_clk is not met by the whole full build, after two attempts, and neither build has a timing report after placement.** The full build was synthesized once (commit 5871d11, `make synth SYNTH_BUILD=full`, after a first run stopped by the out-of-memory killer): core_clk fails before placement by up to -13.9 ns at 26,823 endpoints. Two groups cross units and are not fixed on the current tree: the table request registers of ctg_seq drive the write index and data of the table RAMs of ctg_aoa (steering and calibration), ctg_cfar (range weights) and ctg_ifm (taper) from one flop per bit (the window tables of ctg_rfft and ctg_dfft now register their writes per copy, which removed 4,096 of these endpoints), and the descriptor FIFO's valid reaches the beat FIFO's output register through ctg_ifm in one cycle (that register now loads per 32-bit group, not timed in the whole build). The remaining fix is to register table writes in each unit in copies per RAM group and to keep ctg_seq's request registers once per owner. The best figures are per unit: every unit synthesized alone on the current RTL has no failing core_clk endpoint (worst +265 ps, ctg_cfar), after register copies and split RAMs removed 2,579 failing endpoints of the earlier tree, but a unit run drives its ports ideally and cannot see these paths. ctg_bfp meets both clocks after routing (`make pnr`), and ctg_tmg, ctg_seq, ctg_out and the halfband filter after placement, but the large units have not been placed. Hold before placement misses by 2 ps at BC in ctg_ifm, from a flop into a macro's write-data pin.
 - **ctg_adc is large.** It is 378,729 cells synthesized alone (commit 8c9d24d), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
 - **`make coverage` is outside CI.** It passes at commit 983f3aa, but takes 47 min 31 s of wall time and 45 min 33 s of CPU time on two cores (a shared machine, so an upper figure), longer than the 30-minute CI, because the cases of the CI set run one after another on the coverage build. The seq register decode is excluded from branch coverage because Verilator 5.052 does not count an `if` arm that ends in `return` inside a function. The figures predate the timing changes to the Doppler, range and CFAR units that landed later in the same session.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
