@@ -66,7 +66,7 @@ make lint elab test formal mutants
 | `make place PLACE_UNIT=...` | One unit through placement, repair and timing at both corners (see `doc/synthesis.rst`). |
 | `make pnr PNR_UNIT=...` | One unit through placement, clock tree synthesis, routing and timing with extracted parasitics at both corners. |
 
-On two cores `.ci/run` passed in 30 min of wall time and 47 min of CPU time (lint, elab, test, formal and the 30 mutants). It was timed on a clean clone of commit ab70231 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 .ci/run`, while a second `.ci/run` and a long simulation ran on the other six cores, so it is an upper figure. The same run on six cores at commit 11b8f11 took 22 min.
+On two cores `.ci/run` passed in 25 min 52 s of wall time and 41 min of CPU time (lint, elab, 84 top-level cases with the 2 listed as known issues failing as listed, the unit suites, 11 formal proofs and the 30 mutants). It was timed on a clean clone of commit 0ff0c39 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 2,3 .ci/run`, while a synthesis ran on two other cores. The same run on six cores at commit 3d8650a took 19 min 28 s.
 
 ## Measured results
 
