@@ -4,6 +4,8 @@ rtl/sva/ctg_fifo_async_checker.sv
 rtl/sva/ctg_ram_sp_checker.sv
 rtl/sva/ctg_ram_1r1w_checker.sv
 rtl/sva/ctg_common_bind.sv
+rtl/sva/ctg_window_table_checker.sv
+rtl/sva/ctg_window_table_bind.sv
 rtl/sva/ctg_sync_toggle_checker.sv
 rtl/sva/ctg_sync_toggle_bind.sv
 rtl/sva/ctg_tmg_checker.sv

@@ -42,7 +42,8 @@ module ctg_window_table #(
   // WRITE STAGE
   // A write lands one cycle after its request. The transform reads the table from the third
   // cycle after busy rises, and a request comes no later than the cycle after that, so the
-  // transform still sees it. A table read follows a write by more than one cycle.
+  // transform still sees it. A table read in the next cycle would return the old word, and
+  // ctg_seq never issues one there.
   for (genvar copy = 0; copy < 2; copy++) begin : g_write
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
