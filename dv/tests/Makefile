@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SEED ?= 1
 HEAD_F ?= $(ROOT)/rtl/head.f
 FULL_F ?= $(ROOT)/rtl/full.f
-MODEL_BUILD := $(ROOT)/build/model
+MODEL_BUILD ?= $(BUILD)/model
 MODEL_LIB := $(MODEL_BUILD)/libctg_model.a
 
 HARNESS_SRC := $(wildcard $(ROOT)/dv/harness/*.cpp)
