@@ -40,12 +40,14 @@ A reset of the ADC domain alone (``adc_rst_n`` low, ``core_rst_n`` high):
 * The timing engine loses its configuration and its frame counter. After release it stays idle until software writes APPLY, which is always accepted.
 * The core sees the reset within three ``core_clk`` cycles. It discards the partial chirp, cancels a pending commit (the queued APPLY too), and, if a frame was in progress, reports FRAME_ABORTED and records the frame in FRAME_STATUS with ABORTED set. Chirps already complete in the core are still delivered. In the full build the frame's cube buffer is released.
 * The register port keeps working. STATUS.CONFIGURED and STATUS.RUNNING read 0 during and after the reset until the next APPLY is adopted and the engine runs. CTRL.RUN keeps its value, so an engine that adopts a configuration while RUN is 1 starts at once.
+* Both crossing FIFOs are emptied and an owed closing descriptor (see Crossing backlog) is forgotten. The frame that owed it is active in the core, so it ends as aborted with every other active frame once the front end has drained. SKIPPED_CHIRPS, ERR_COUNT and FRAME_CHIRPS keep their values, so the first read after the reset sees the counts as they stood, plus the FRAME_ABORTED ends.
 
 A reset of the core domain alone (``core_rst_n`` low, ``adc_rst_n`` high):
 
 * The register file returns to its reset values, every core unit is cleared and the AXI and stream ports drop what is in flight, following the AXI reset rules (every VALID low while the reset is asserted and for the cycle after release).
 * The ADC domain sees the reset within three ``adc_clk`` cycles, and every MMIC output is inactive within four. The timing engine drops its configuration and any pending configuration, and waits for APPLY. A configuration that crossed within three ADC cycles before the reset is never adopted.
 * The frame counter and the dither are not reset by a core reset.
+* Both crossing FIFOs are emptied, and the ADC side forgets an owed closing descriptor and the skipping of the frame in progress, so no descriptor, beat or marker of a frame issued before the reset reaches the core afterwards. The first access after the release sees every register at its reset value, SKIPPED_CHIRPS and FRAME_CHIRPS at 0 and FRAME_STATUS.VALID clear. No chirp is skipped while the core is in reset, because the engine is stopped.
 
 No port accepts a transfer while the logic behind it is in reset: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low while ``core_rst_n`` is low and in the first cycle after its synchronized release. The register port accepts an access from the second ``core_clk`` cycle after the synchronized release of ``core_rst_n``, which comes two ``core_clk`` edges after the pin rises.
 
@@ -256,7 +258,7 @@ APPLY is refused unless all of the following hold:
 Abort
 ~~~~~
 
-Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set.
+Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive and forgets an owed closing descriptor, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set.
 
 Register map
 ------------
@@ -321,6 +323,11 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - RO
      - 0
      - [1:0] client, [3:2] response, of the first AXI error after AXI_ERROR was last clear, the write error when a write and a read error come in the same cycle (full)
+   * - 0x04C
+     - SKIPPED_CHIRPS
+     - RO, write clears
+     - 0
+     - [31:0] saturating count of chirps skipped at the descriptor crossing (see Crossing backlog)
    * - 0x050
      - FRAME_STATUS
      - RO
@@ -351,6 +358,11 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - RO
      - 0
      - core cycles from the last finished frame's FRAME_START event to its end
+   * - 0x06C
+     - FRAME_CHIRPS
+     - RO
+     - 0
+     - chirps of the last finished frame delivered with: [15:0] NO_BUFFER, [31:16] SAMPLES_LOST
    * - 0x070
      - TABLE_ADDR
      - RW
@@ -400,7 +412,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - LATENCY_CYCLES
      - RO
      - 0
-     - core cycles from the frame's last sample beat leaving the ADC crossing FIFO to its DETECTIONS event (full)
+     - core cycles from the frame's last sample beat entering interference mitigation to its DETECTIONS event (full)
    * - 0x0DC
      - LIST_FRAME
      - RO
@@ -586,7 +598,7 @@ Collisions on one register
 * A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1. Two events of one error in the same cycle (a write error and a read error of the full build) count two, and leave it at 2 when they meet a write.
 * APPLY written while a commit is pending or an abort is in progress is queued. ABORT and APPLY in one write perform the abort and then take the APPLY.
 * A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done (after its back end ended, when the back end runs). CUBE_RELEASE and CUBE_HOLD act only on that software hold, never on a buffer that the front end is writing or that the back end holds or has queued. A CUBE_RELEASE in the cycle a frame or its back end ends acts on the hold as it stood before that cycle.
-* A write to ERR_COUNT with at least one strobe set clears it. TABLE_DATA writes the whole table word whatever the strobes: bits [15:0] for tables 0 to 3 and 7, bits [31:0] for tables 4 to 6.
+* A write to ERR_COUNT or SKIPPED_CHIRPS with at least one strobe set clears it, and a skipped chirp in the same cycle leaves SKIPPED_CHIRPS at 1. TABLE_DATA writes the whole table word whatever the strobes: bits [15:0] for tables 0 to 3 and 7, bits [31:0] for tables 4 to 6.
 * The register port performs one access at a time in arrival order, so a shadow write and an APPLY are ordered by their write responses.
 
 Interrupts and errors
@@ -606,13 +618,13 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - CONFIG_APPLIED
      - a commit completes.
    * - CHIRP_OVERRUN
-     - a chirp reaches the range FFT with no free chirp buffer half, or arrives with fewer or more than N samples.
+     - a chirp reaches the range FFT with no free chirp buffer half (the chirp is flagged NO_BUFFER), or arrives with fewer or more than N samples (flagged SAMPLES_LOST). It is counted once per chirp, which can carry both flags.
    * - FIFO_OVERFLOW
-     - a chirp loses at least one sample beat at its crossing FIFO (counted once per chirp), or a chirp descriptor finds its crossing FIFO full. A chirp that loses beats is still carried with its descriptor. Its beats from the first lost one on are not written, and one zero beat closes it in their place (or stands for the whole chirp when its first beat is lost), so it reaches the range FFT with fewer than N samples and is flagged CHIRP_OVERRUN. With K beats written before the first lost one, the range input is the chirp's first K samples followed by zeros (the closing beat is sample K and is zero).
+     - a chirp loses at least one sample beat at its crossing FIFO (counted once per chirp), or a frame skips chirps at the descriptor crossing (counted once per frame, at its first skipped chirp). See Crossing backlog.
    * - FRAME_OVERRUN
      - a frame start is delayed by its predecessor's last chirp.
    * - FRAME_DROPPED
-     - full: a frame takes its number (at its first ramp start) while its cube buffer is held. Nothing of the frame is written.
+     - a frame is skipped whole at the descriptor crossing (see Crossing backlog), or, in the full build, a frame takes its number (at its first ramp start) while its cube buffer is held. Nothing of the frame is written or sent.
    * - FRAME_ABORTED
      - a frame ends without its last chirp being delivered because of ABORT or an ADC-domain reset. It is counted once per frame.
    * - AXI_ERROR
@@ -626,7 +638,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - SYNC_TIMEOUT
      - a waiting slave sees no sync for SYNC_TIMEOUT cycles.
 
-A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER and FRAME_TIME are updated at each end, and VALID is set. A dropped frame is recorded when it starts, with only GEN, BUFFER, DROPPED and VALID set. In the head build BUFFER reads 0. FRAME_DONE is raised only for a done frame, including one marked BAD or FRAME_OVERRUN.
+A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and FRAME_CHIRPS are updated at each end, and VALID is set. A dropped frame is recorded when it starts, with only GEN, BUFFER, DROPPED and VALID set and FRAME_CHIRPS 0. In the head build BUFFER reads 0. FRAME_DONE is raised only for a done frame, including one marked BAD, CHIRP_OVERRUN or FRAME_OVERRUN. FRAME_CHIRPS counts the frame's chirps delivered before its end (for the head build, whose last packet was accepted) by their NO_BUFFER and SAMPLES_LOST flags.
 
 Indirect table port
 -------------------
@@ -682,6 +694,32 @@ Front-end output
 
 Chirps leave the front end in the order they were sent. For each chirp the range bins FIRST_BIN to FIRST_BIN + BIN_COUNT - 1 are delivered as R / 2 records, record *p* holding bins FIRST_BIN + 2 *p* and FIRST_BIN + 2 *p* + 1. The record and exponent-byte formats are in :doc:`datapath`.
 
+Crossing backlog
+~~~~~~~~~~~~~~~~
+
+Every chirp crosses into the core as one descriptor, written at its ramp start, and one group of sample beats from a first to a last beat. The two crossing FIFOs hold four descriptors and 16 beats, and the ADC side never waits for them. When the core falls behind, for example during a long stall of the stream port or of the memory writes, the ADC side sheds whole chirps at the descriptor FIFO and the tails of chirps at the beat FIFO. Descriptors and beats therefore stay paired, a chirp never carries another chirp's samples, and every frame ends.
+
+At the descriptor FIFO:
+
+* At the first ramp start of a frame, the frame is skipped whole when the FIFO is full or a closing descriptor is still owed. The frame takes its number and raises FRAME_START, and then ends at once as dropped (FRAME_DROPPED). In the full build it does not take its cube buffer.
+* At a later ramp start of a frame that is not skipped, a descriptor that finds the FIFO full is refused. That chirp and every later chirp of the frame are skipped, and the frame is owed a closing descriptor.
+* The closing descriptor is the refused chirp's own descriptor (frame, loop, slot, profile, timestamp, generation and FRAME_OVERRUN) marked as the last chirp of the frame. It is written as soon as the FIFO has room, ahead of any later descriptor. At most one is owed at a time, because a frame that starts while one is owed is skipped whole.
+* The ADC side writes no beat and no marker for a skipped chirp.
+* In the core the closing descriptor becomes a chirp of one zero sample. It reaches the range FFT with one sample instead of N, so it is flagged CHIRP_OVERRUN and SAMPLES_LOST, every bin is zero, and it is delivered under the refused chirp's loop and slot as the last chirp of the frame. The frame then ends as done on the normal path, with CHIRP_OVERRUN in FRAME_STATUS.
+* Skipped chirps are never delivered. In the full build their records and exponent bytes are not written and keep what the buffer held, and in the head build no packet is sent for them.
+* Every skipped chirp increments SKIPPED_CHIRPS at its ramp start. FIFO_OVERFLOW is raised once for each frame that skips chirps, at its first skipped chirp.
+
+At the beat FIFO:
+
+* A chirp that loses at least one sample beat raises FIFO_OVERFLOW once and is still carried with its descriptor. Its beats from the first lost one on are not written, and one zero beat closes it in their place, or stands for the whole chirp as a marker when its first beat is lost. It reaches the range FFT with fewer than N samples and is flagged CHIRP_OVERRUN and SAMPLES_LOST. With K beats written before the first lost one, the range input is the chirp's first K samples followed by zeros (the closing beat is sample K and is zero). A marker gives K = 0.
+* Owed closing beats and markers go ahead of new beats as soon as the FIFO has room. A chirp owed a marker still has its descriptor in the descriptor FIFO, so no more than four are owed at any time.
+
+A chirp of one zero sample, a marker or a closing descriptor, leaves the interference running averages unchanged (see :doc:`datapath`).
+
+ABORT and a reset of either domain forget an owed closing descriptor, as described under Clocks and resets and Abort, and the frame that owed it ends as aborted (ADC-domain reset, ABORT) or is forgotten with the rest of the core (core reset).
+
+In the head build the core follows two frames at a time. A frame that is still waiting for its last chirp when the frame two numbers later starts, and that later frame is not dropped, ends as aborted at that start (FRAME_ABORTED), and packets of its remaining chirps are still sent. In the full build the later frame is dropped instead, because the earlier frame still holds the same cube buffer.
+
 Stream packets (head build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -701,7 +739,7 @@ Each chirp is sent as ceil((R / 2) / PACKET_PAIRS) packets in record order. Ever
    * - 14
      - header version, 1
    * - 15
-     - flags: [0] CHIRP_OVERRUN, [1] IFM_HIT, [2] first packet of the chirp, [3] last packet of the chirp, [4] first chirp of the frame, [5] last chirp of the frame, [6] FRAME_OVERRUN
+     - flags: [0] CHIRP_OVERRUN, [1] IFM_HIT, [2] first packet of the chirp, [3] last packet of the chirp, [4] first chirp of the frame, [5] last chirp of the frame, [6] FRAME_OVERRUN, [7] SAMPLES_LOST
    * - 16 to 19
      - frame number
    * - 20, 21
@@ -722,7 +760,9 @@ Each chirp is sent as ceil((R / 2) / PACKET_PAIRS) packets in record order. Ever
      - packet index within the chirp, modulo 256
    * - 38, 39
      - BIN_COUNT of the chirp
-   * - 40 to 47
+   * - 40
+     - flags: [0] NO_BUFFER, [7:1] zero
+   * - 41 to 47
      - zero
    * - 48 to 48 + P - 1
      - exponent bytes of the records, in record order
@@ -731,7 +771,7 @@ Each chirp is sent as ceil((R / 2) / PACKET_PAIRS) packets in record order. Ever
    * - then 64 P bytes
      - the records, in record order
 
-The packet buffer holds at least 32 KB, which rides out a 20 us ``m_axis_tready`` stall once per chirp at the default sizes. A packet is sent only once it is complete in the buffer, and ``m_axis_tvalid`` never falls inside a packet. When the buffer is full the front end waits, and a chirp that then finds no free range-FFT buffer half is reported as CHIRP_OVERRUN.
+The packet buffer holds at least 32 KB, which rides out a 20 us ``m_axis_tready`` stall once per chirp at the default sizes. A packet is sent only once it is complete in the buffer, and ``m_axis_tvalid`` never falls inside a packet. When the buffer is full the front end waits, and a chirp that then finds no free range-FFT buffer half is reported as CHIRP_OVERRUN and flagged NO_BUFFER.
 
 Cube writes (full build)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,7 +781,7 @@ Frame *f* uses cube buffer A when *f* is even and B when it is odd. If that buff
 * record (*p*, *t*, *k*) is written at MANT + ((*p* S + *t*) Nc + *k*) 64 as one INCR burst of two 32-byte beats (``awsize`` 5, ``awlen`` 1, all strobes set);
 * its exponent byte is written at EXP + (*p* S + *t*) Nc + *k* as one single-beat write (``awsize`` 0, ``awlen`` 0) whose data byte sits on byte lane *a* mod 32 and whose only strobe bit is bit *a* mod 32, *a* being the byte address.
 
-The order of these writes is free. A buffer is held from its frame's start until the frame is done or, with BACKEND.ENABLE set in the frame's generation, until its back end ends, and then, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 64 KB rides out a 20 us stall of the write channels once per chirp at the default sizes, also when the stall falls at a random point of each chirp period.
+The order of these writes is free. Every record and exponent byte of a frame is written exactly once, except those of chirps skipped at the descriptor crossing, which are not written (see Crossing backlog). A buffer is held from its frame's start until the frame is done or, with BACKEND.ENABLE set in the frame's generation, until its back end ends, and then, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 64 KB rides out a 20 us stall of the write channels once per chirp at the default sizes, also when the stall falls at a random point of each chirp period.
 
 Back end (full build)
 ---------------------
@@ -764,7 +804,7 @@ With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is qu
      - writes the detection records, then the list header (client 2)
      - the header's write response returns, which raises DETECTIONS
 
-Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. Back-end reads give way to front-end writes too. While the front-end write buffer holds more than 64 records (4 KB), no new read request of the Doppler or angle fetch is taken, and bursts of a request already taken still go out. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of the Doppler fetch is issued after the write-back of a byte it delivers. An exponent-plane beat can also carry bytes of a segment already written back, which the Doppler fetch does not use. The angle fetch reads only after every write-back response of the frame has returned. Each cube byte is written exactly once by the front end and once by the write-back of a frame.
+Back-end writes never delay front-end writes: the front end has priority at every burst, and a back-end client whose writes are stalled waits, which slows only its phase. Back-end reads give way to front-end writes too. While the front-end write buffer holds more than 64 records (4 KB), no new read request of the Doppler or angle fetch is taken, and bursts of a request already taken still go out. The read of segment (p, t) covers the Nc records of the mantissa plane from MANT + ((p S + t) Nc) 64 and the exponent-plane beats that hold its Nc exponent bytes from EXP + (p S + t) Nc. The order of reads within the phase is free, and reads of later segments may be in flight while earlier ones are transformed. Write-back records and exponent bytes use the same bursts as the front end, and their order is free. No read of the Doppler fetch is issued after the write-back of a byte it delivers. An exponent-plane beat can also carry bytes of a segment already written back, which the Doppler fetch does not use. The angle fetch reads only after every write-back response of the frame has returned. Each cube byte is written exactly once by the front end, skipped chirps aside, and once by the write-back of a frame.
 
 The detection list of a frame in buffer A is written at LIST_A_BASE, and of a frame in buffer B at LIST_B_BASE. Record n (n = 0 to COUNT - 1) is written at BASE + 32 + 32 n, and the header at BASE as one 32-byte beat after every record's write response has returned. Records may be written in any order and in INCR bursts of up to eight beats that never cross a 4 KB boundary. The records are the kept detections in scan order (see :doc:`backend`), farthest first. Bytes are little-endian.
 
