@@ -121,5 +121,14 @@ PNR_PARAMS ?=
 pnr:
 	DESIGN_NAME=$(PNR_UNIT) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" syn/run.sh pnr $(BUILD)/pnr/$(PNR_UNIT)
 
+# GATE-LEVEL CHECKS
+# The head build's netlist from make synth in the C++ harness (one short frame against the
+# model) and from X in Icarus Verilog, outside CI. Another netlist: make gate GATE_NETLIST=...
+GATE_NETLIST ?= $(BUILD)/syn/head/results/asap7/ctg_rsp_head/base/1_2_yosys.v
+
+.PHONY: gate
+gate:
+	dv/gate/run.sh $(GATE_NETLIST) $(BUILD)/gate
+
 clean:
 	rm -rf $(BUILD)
