@@ -208,6 +208,135 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
 
 The error budget of ``check_backend.py`` covers, per channel of Nc bins, the rounding of z to integers (1/6 per complex value), the rounding of the windowed input (Nc / 6 after the transform, times 4\ :sup:`-D`) and the core's own error at 70 dB below the channel's energy, the least the model's FFT tests allow at any size. The measured error energy of the Doppler spectra must stay within twice that budget. For the map, independent errors of variance s per channel value give A - A\ :sub:`f` a variance of 2 \|Z\|\ :sup:`2` s summed over the channels plus the square of the summed s, and the measured map error must stay within four times that sum. Saturated Doppler values fail the check, so its scenes avoid them.
 
+Float CFAR check
+~~~~~~~~~~~~~~~~
+
+``check_cfar_float.py`` computes the RD map and the CFAR thresholds in float64 from the scene's ADC samples and compares the result with the model's map and list. It reads the configuration, the schedule, the ``CTGADC01`` samples and the ``CTGBEF01`` export, and it never calls the model.
+
+The map follows the scale conventions of :doc:`datapath`, :doc:`fft` and :doc:`backend` without any rounding. Each chirp window becomes x = 4 a, less the programmed DC offset, and passes the halfband taps of :doc:`datapath` (``scipy.signal.lfilter``, odd outputs kept) once or twice. It is then multiplied by the range window, transformed by ``numpy.fft``, divided by 2\ :sup:`RANGE_SHIFT` and cut to the selected bins. Each channel is multiplied by the Doppler window over the loops, transformed and divided by 2\ :sup:`DOPPLER_SHIFT`. The map is the sum of \|z\|\ :sup:`2` over all slots and receivers divided by 2\ :sup:`NCI_SHIFT` and clamped at 2\ :sup:`24` - 1, so float and model cells compare one to one.
+
+The thresholds use ``scipy.ndimage`` in float arithmetic, without the floors of the hardware sums:
+
+* range arm: ``correlate1d`` along the rows with the table 3 weights over 65,536, constant mode, and a side that reaches past the map replaced by the other side;
+* Doppler arm: ``correlate1d`` with unit weights in wrap mode for CA, GO and SO, and ``rank_filter`` over a footprint of the 2 Td training cells in wrap mode for OS;
+* local maximum: ``maximum_filter`` over the earlier and the later neighbours of the 3 x 3 window, with rows outside the map padded low, so that an earlier neighbour must be strictly smaller and a later one smaller or equal.
+
+With ``--self-test`` the script compares these filters with a cell-by-cell loop over the rules of :doc:`backend` on 40 random maps and settings, half of the maps with only four levels so that ties are common. ``run_checks.py`` runs it as ``model_cfar_float_filters_against_loops``.
+
+Quantization band
+^^^^^^^^^^^^^^^^^
+
+The band is worked out for every cell and every test from the integer formats. The coarsest format on the path is the 8-bit BFP mantissa. A strong target's mantissa error follows its phase from loop to loop, so it lands on harmonics of the target's Doppler frequency instead of spreading evenly over the bins. We therefore pass the float cube through the two roundings of the cube, the conversion to 16-bit integers and the BFP encoding with the exponent rule of :doc:`datapath`, and transform it again. The band of a test is the change that these roundings make to the test's difference (256 P - SCALE x estimate, or P less its largest neighbour), plus a tolerance for the rest of the error:
+
+* 6 standard deviations of the random error, which comes from the halfband and window roundings, the FFT cores at 70 dB below the channel energy, the rounding of z (1/6 plus the square of its largest mean, 1/8) and values that these errors move across a rounding step. A front-end error of deviation s per component moves a value across a step q with a probability of about s (2 / pi)\ :sup:`1/2` / q.
+* the expected power that these errors add, and a bound on the mean error of the round-half-up conversion (2\ :sup:`-(k+1)` when k bits are dropped). That mean is the same in every chirp, so it adds up over the loops and only reaches the Doppler bins of the window's own spectrum around zero.
+* one LSB for the floor of A >> NCI_SHIFT and one for the floor of each weighted range side.
+
+A BFP group whose exponent could differ from the model's takes the white error of the larger step instead. In dB, the band of an arm test is 10 log10(1 + band / (SCALE x estimate)). It is narrow on a map well above its LSB (0.25 dB median at the threshold in the fine-level case below) and wide on a map of a few LSBs, where the roundings themselves move cells by several dB.
+
+A cell detected by only one of the two is a difference. It is inside the band when every test whose outcome differs between the float map and the model's own map has its float margin within the band. When no test differs, the floors of the hardware sums decided it, and it is inside when an arm's difference on the model's map is within two LSBs of the estimate. When the list overflowed, only the cells from the first kept record on in scan order are compared.
+
+The check also requires every cell of the model's map to lie within the same tolerance of the rounded float map. It fails on a difference outside the band, on such a map cell, on a missing or unreadable input file, on a configuration or schedule line it cannot parse, on a float value beyond 16 bits or beyond the BFP range, on a chirp overrun, and on DC estimation or interference mitigation being on, because the float chain has neither.
+
+Cases and results
+^^^^^^^^^^^^^^^^^
+
+``run_checks.py`` runs the check on the three back-end scenes above and in eight cases of its own, with one scene per CFAR setting. Six use the sizes and CFAR settings of the random top-level cases of the CI set (``backend_size_*`` and ``backend_cfar_*``): one profile in every slot, D = 1, RANGE_SHIFT = LOG2_FFT, random transmitters, noise at -60 dBFS with two weak targets and scales near each arm's mean. The harness does not write its scenes, configurations or model exports, so these scenes are drawn by ``run_checks.py`` with the same recipe and are not the harness's own samples. One case has the settings of the top-level ``backend_chapter_example`` (N = 1,024 at 25 Msps, 51.2 us of sampling and 5 us between chirps, Hann windows, reset CFAR settings) and requires exactly three model detections at the cells (8, 216), (9, 10) and (9, 164), each also detected in float. It runs in ``make test`` with the model suite, not in ``make long``. The fine-level case keeps the map well above its LSB (noise at -40 dBFS, S = 4, Nc = 32, N = 256, CA in range and GO in Doppler). Three further cases must fail and do: a wrong Doppler guard given to the check on the fine-level scene (8 differences outside the band), a missing sample file and an unparsed configuration line.
+
+The relation is the mean and standard deviation of 10 log10(P model / P float) over the cells above 16 LSBs. The band is the median band of an arm test over the cells within 3 dB of its threshold, given from the lowest to the highest over the arms and frames of a case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frames
+     - Cells compared
+     - Float / model detections
+     - Differences inside / outside
+     - Band (dB)
+     - Relation (dB)
+   * - ``model_backend_ca``
+     - 1
+     - 2,560
+     - 3 / 8
+     - 5 / 0
+     - 5.0 to 7.8
+     - +0.01, 0.14
+   * - ``model_backend_os_list_overflow``
+     - 1
+     - 827
+     - 3 / 3
+     - 0 / 0
+     - 0.5 to 1.8
+     - +0.00, 0.04
+   * - ``model_backend_chapter_example``
+     - 1
+     - 8,192
+     - 3 / 3
+     - 0 / 0
+     - 2.8 to 3.9
+     - +0.08, 0.30
+   * - ``model_cfar_float_backend_size_s1_nc256``
+     - 1
+     - 14,470
+     - 1,003 / 1,024
+     - 1,119 / 0
+     - 7.0 to 7.2
+     - +0.02, 0.20
+   * - ``model_cfar_float_backend_size_s12_nc16``
+     - 1
+     - 2,048
+     - 2 / 2
+     - 0 / 0
+     - 2.0 to 2.1
+     - +0.65, 0.31
+   * - ``model_cfar_float_backend_size_n1024``
+     - 1
+     - 10,556
+     - 886 / 1,024
+     - 1,296 / 0
+     - 9.0 to 9.1
+     - +1.11, 2.47
+   * - ``model_cfar_float_backend_cfar_arm_modes``
+     - 8
+     - 8,192
+     - 551 / 567
+     - 416 / 0
+     - 2.5 to 4.5
+     - +0.50 to +0.66, 0.36 to 1.06
+   * - ``model_cfar_float_backend_cfar_os_ranks``
+     - 4
+     - 8,192
+     - 225 / 246
+     - 211 / 0
+     - 2.7 to 5.8
+     - +0.57 to +0.84, 0.48 to 0.67
+   * - ``model_cfar_float_backend_cfar_limits``
+     - 5
+     - 6,566
+     - 9 / 13
+     - 6 / 0
+     - 3.4 to 8.5
+     - +0.36 to +0.97, 0.83 to 0.99
+   * - ``model_cfar_float_backend_chapter_example``
+     - 1
+     - 16,384
+     - 3 / 3
+     - 0 / 0
+     - 44.7 to 50.3
+     - 0.00, 0.18
+   * - ``model_cfar_float_fine_levels``
+     - 1
+     - 3,072
+     - 26 / 26
+     - 8 / 0
+     - 0.24 to 0.25
+     - +0.03, 0.10
+
+Over all frames the model's map stayed within the tolerance of the rounded float map in every cell. Its deviation from the rounded float map, less the expected offset and over the predicted standard deviation, had an rms of 0.69 to 1.70 per frame and never exceeded 4.1. The low-level cases show why the band is needed. Their cube samples are a few LSBs, so the roundings add power (the model's map is up to 1.1 dB above float on average), and in the top-level chapter settings most of the map lies below one LSB. There the tests near a threshold are decided by the integer formats, so these cases check the list only where the margin exceeds several dB. The fine-level case and ``model_backend_os_list_overflow`` check it at a fraction of a dB.
+
+With the float check the Python cases of ``make -C dv/unit/model test`` took about 2.5 min on this machine instead of about 80 s, and the suite passed 41 Python cases and 120 C++ tests.
+
 Model tests and SQNR
 --------------------
 

@@ -108,12 +108,17 @@ def read_scene(path):
     return scene
 
 
-def read_schedule(path):
-    """Chirp lines of a schedule as dictionaries of integers."""
+def read_schedule(path, strict=False):
+    """Chirp lines of a schedule as dictionaries of integers.
+
+    With strict set, a line that is neither a frame nor a chirp line, or
+    whose fields do not pair up, raises ValueError."""
     chirps = []
     with open(path) as handle:
-        for text in handle:
+        for number, text in enumerate(handle, 1):
             words = text.split()
+            if strict and words and (words[0] not in ("frame", "chirp") or len(words) % 2):
+                raise ValueError(f"{path}:{number}: unparsed line: {text.strip()}")
             if not words or words[0] != "chirp":
                 continue
             chirp = {"index": int(words[1])}
@@ -236,7 +241,7 @@ for _slot in range(12):
 class Config:
     """Register view of a model config file (reg and table lines)."""
 
-    def __init__(self, path):
+    def __init__(self, path, strict=False):
         self.registers = dict(RESET_REGISTERS)
         self.window = np.full(1024, 32768, dtype=np.int64)
         self.taper = np.zeros(16, dtype=np.int64)  # reads 0 after a core reset
@@ -246,10 +251,12 @@ class Config:
         self.steering = np.zeros(2 * 49152, dtype=np.int64)  # tables 5 and 6, vector a at 192 a + v
         self.tdm_step = np.zeros(12, dtype=np.int64)
         with open(path) as handle:
-            for text in handle:
+            for number, text in enumerate(handle, 1):
                 words = text.split("#")[0].split()
                 if not words:
                     continue
+                if strict and (words[0], len(words)) not in (("reg", 3), ("table", 4)):
+                    raise ValueError(f"{path}:{number}: unparsed line: {text.strip()}")
                 if words[0] == "reg":
                     self.registers[int(words[1], 0)] = int(words[2], 0)
                 elif words[0] == "table" and int(words[1], 0) in (5, 6):
@@ -277,6 +284,20 @@ class Config:
     @property
     def decimation(self):
         return 1 << self.field(0x100, 25, 24)
+
+    @property
+    def dc_mode(self):
+        return self.field(0x220, 1, 0)
+
+    def dc_offset(self, lane):
+        """Programmed DC offset of a lane as a complex value on the 16-bit scale."""
+        word = self.registers.get(0x240 + 4 * lane, 0)
+        i, q = word & 0xFFFF, word >> 16
+        return (i - 0x10000 if i & 0x8000 else i) + 1j * (q - 0x10000 if q & 0x8000 else q)
+
+    @property
+    def ifm_enable(self):
+        return bool(self.field(0x280, 0, 0))
 
     @property
     def window_en(self):

@@ -2,6 +2,7 @@
 import argparse
 import math
 import os
+import random
 import subprocess
 import sys
 
@@ -68,6 +69,11 @@ def hann_table(points):
             for n in range(points)]
 
 
+def window_table(points, entries):
+    """Periodic Hann over the first points entries, unity beyond."""
+    return hann_table(points) + [32768] * (entries - points)
+
+
 class Runner:
     def __init__(self, tools, work):
         self.tools = tools
@@ -131,6 +137,11 @@ class Runner:
 
     def python(self, script, *arguments):
         return [sys.executable, os.path.join(HERE, script), *arguments]
+
+    def float_check(self, name, *arguments):
+        return self.python("check_cfar_float.py", "--config", self.path(f"{name}.cfg"), "--schedule",
+                           self.path(f"{name}.sched"), "--samples", self.path(f"{name}.adc"), "--backend",
+                           self.path(f"{name}.be"), *arguments)
 
 
 def angle_cases(run, slope):
@@ -233,6 +244,228 @@ def angle_cases(run, slope):
         model, check = angle_run(name, slots, log2_chirps, bins, az_count, el_count, shift, targets, -50,
                                  expect=False, calibration=calibration, steps=steps, seed=generator.randrange(1000))
         run.case(f"model_{name}", [model, check])
+
+
+# FLOAT CFAR CASES
+# These follow the settings of the random top-level back-end cases. The
+# front end has one profile in every slot, D = 1, no range window,
+# RANGE_SHIFT = LOG2_FFT and random transmitters per slot. Noise at -60 dBFS
+# carries two weak targets centred on map rows, and the CFAR scales sit near
+# each arm's mean so that noise cells often pass. The random parts are drawn
+# here, so the scenes are of the same kind as the harness's, not the same.
+
+BACKEND_SIZES = (
+    ("backend_size_s1_nc256", 1, 8, 7, 64),
+    ("backend_size_s12_nc16", 12, 4, 7, 128),
+    ("backend_size_n1024", 1, 4, 10, 1024),
+)
+
+# Range mode, Doppler mode, OS rank, Gr, Tr, Gd, Td, M, random weights
+CFAR_SWEEPS = (
+    ("backend_cfar_arm_modes", 2, 4, 64, (
+        (1, 0, 1, 2, 8, 2, 4, 1024, False), (2, 0, 1, 1, 4, 2, 4, 1024, False), (3, 0, 1, 3, 2, 2, 4, 1024, True),
+        (0, 1, 1, 2, 8, 2, 4, 1024, False), (0, 2, 1, 2, 8, 1, 3, 1024, False), (0, 3, 1, 2, 8, 0, 5, 1024, False),
+        (2, 3, 1, 2, 6, 1, 2, 1024, True), (0, 0, 1, 2, 8, 2, 4, 1024, False))),
+    ("backend_cfar_os_ranks", 2, 5, 64, (
+        (1, 4, 1, 2, 8, 2, 4, 1024, False), (1, 4, 6, 2, 8, 2, 4, 1024, False), (1, 4, 8, 2, 8, 2, 4, 1024, False),
+        (0, 4, 12, 2, 8, 1, 6, 1024, False))),
+    ("backend_cfar_limits", 1, 6, 34, (
+        (1, 1, 1, 0, 16, 0, 16, 1024, True), (2, 3, 1, 15, 1, 15, 1, 1, False), (3, 2, 1, 1, 15, 1, 15, 2, False),
+        (1, 4, 24, 4, 12, 4, 12, 1024, True), (1, 4, 1, 12, 4, 12, 4, 7, True))),
+)
+
+CFAR_SLOPE = 30e12
+LIGHT = 299792458.0
+
+
+class BackendSetting:
+    def __init__(self, generator, slots, log2_chirps, log2_fft, bin_count):
+        self.slots, self.log2_chirps, self.log2_fft, self.bin_count = slots, log2_chirps, log2_fft, bin_count
+        self.first_bin = 0
+        self.range_window = None
+        self.range_shift = log2_fft
+        self.decim = 0
+        self.idle, self.adc_start = 40, 1
+        self.ramp = (1 << log2_fft) + 4
+        self.tx_lead = 8
+        self.range_mode, self.doppler_mode, self.os_rank = 1, 1, 1
+        self.range_guard, self.range_train, self.doppler_guard, self.doppler_train = 2, 8, 2, 4
+        self.range_scale = self.doppler_scale = 0x800
+        self.doppler_window = False
+        self.doppler_shift, self.nci_shift = 5, 10
+        self.list_depth = 1024
+        self.weights = None
+        self.slot_words = []
+        for t in range(12):
+            enable = 1 << generator.randrange(12)
+            if generator.randrange(4) == 0:
+                enable |= generator.randrange(1, 0x1000)
+            codes = [generator.randrange(64) for _ in range(12)]
+            self.slot_words.append((enable | ((t % 4) << 16), sum(codes[m] << (6 * m) for m in range(5)),
+                                    sum(codes[5 + m] << (6 * m) for m in range(5)), codes[10] | (codes[11] << 6)))
+
+    @property
+    def chirps(self):
+        return 1 << self.log2_chirps
+
+    def mean_weights(self):
+        weight = math.floor(65536 / (2 * self.range_train) + 0.5) if self.range_train else 0
+        self.weights = ([weight] * self.range_train + [0] * (16 - self.range_train)) * 2
+
+    def busy_scales(self, generator):
+        k = 1.0 + 0.3 * generator.randrange(1000) / 1000.0
+        self.range_scale = int(256.0 * k)
+        cells = {1: 2 * self.doppler_train, 2: self.doppler_train, 3: self.doppler_train}.get(self.doppler_mode, 1)
+        self.doppler_scale = max(1, math.floor(256.0 * k / cells + 0.5))
+
+    def quiet_shift(self, generator):
+        return (self.log2_chirps - 3 if self.log2_chirps > 3 else 0) + generator.randrange(2)
+
+    def loop_cycles(self):
+        return self.slots * (self.idle + self.ramp)
+
+    def write(self, path):
+        registers = {0x100: frame_size(self.slots, self.log2_chirps, self.log2_fft, self.decim),
+                     0x104: self.chirps * self.loop_cycles() + 200,
+                     0x290: (1 if self.range_window else 0) | (self.range_shift << 4),
+                     0x294: (self.bin_count << 16) | self.first_bin, 0x300: 1,
+                     0x304: (1 if self.doppler_window else 0) | (self.doppler_shift << 8) | (self.nci_shift << 16),
+                     0x310: self.range_mode | (self.doppler_mode << 4) | (self.os_rank << 8),
+                     0x314: self.range_guard | (self.range_train << 8),
+                     0x318: self.doppler_guard | (self.doppler_train << 8),
+                     0x31C: self.range_scale | (self.doppler_scale << 16), 0x320: self.list_depth}
+        for p in range(4):
+            registers.update({0x120 + 16 * p: self.idle, 0x124 + 16 * p: self.ramp, 0x128 + 16 * p: self.adc_start,
+                              0x12C + 16 * p: self.tx_lead})
+        for t, words in enumerate(self.slot_words):
+            for n, word in enumerate(words):
+                registers[0x160 + 16 * t + 4 * n] = word
+        tables = {2: window_table(self.chirps, 256), 3: self.weights}
+        if self.range_window:
+            tables[0] = self.range_window
+        write_tables_config(path, registers, tables)
+
+
+def centred_target(setting, generator, bin_centre, dbfs):
+    """A target whose beat plus Doppler shift falls on the centre of an FFT
+    bin, with a Doppler phase step of up to half a cycle per loop."""
+    cycles = generator.randrange(1000) / 1000.0 - 0.5
+    doppler = cycles * 50e6 / setting.loop_cycles()
+    bin_hz = 50e6 / (1 << setting.decim) / (1 << setting.log2_fft)
+    range_m = (bin_centre - doppler / bin_hz) * bin_hz * LIGHT / (2.0 * CFAR_SLOPE)
+    velocity = doppler * LIGHT / (2.0 * 77e9)
+    return f"target range_m={range_m:.6f} velocity_mps={velocity:.6f} amplitude_dbfs={dbfs}"
+
+
+def busy_scene(setting, generator):
+    lines = [f"seed {generator.randrange(1 << 32)}", f"slope_hz_per_s {CFAR_SLOPE:g}", "noise_dbfs -60"]
+    for k in range(2):
+        row = 4 + generator.randrange(setting.bin_count - 8)
+        lines.append(centred_target(setting, generator, setting.first_bin + row, -30 - 10 * k))
+    return "\n".join(lines) + "\n"
+
+
+def float_run(run, name, setting, scene, *arguments):
+    setting.write(run.path(f"{name}.cfg"))
+    scene_path = run.write(f"{name}.scene", scene)
+    return [
+        run.model_tool("--config", run.path(f"{name}.cfg"), "--build", "full", "--scene", scene_path,
+                       "--schedule", run.path(f"{name}.sched"), "--adc-out", run.path(f"{name}.adc"),
+                       "--backend", run.path(f"{name}.be")),
+        run.float_check(name, *arguments),
+    ]
+
+
+def cfar_float_cases(run):
+    run.case("model_cfar_float_filters_against_loops", [run.python("check_cfar_float.py", "--self-test", "40")])
+    generator = random.Random(77)
+    for case, slots, log2_chirps, log2_fft, bin_count in BACKEND_SIZES:
+        setting = BackendSetting(generator, slots, log2_chirps, log2_fft, bin_count)
+        setting.first_bin = 2 * generator.randrange(((1 << log2_fft) - bin_count) // 2 + 1)
+        setting.doppler_window = generator.randrange(2) == 1
+        setting.doppler_shift = min(log2_chirps + 1, setting.quiet_shift(generator))
+        setting.nci_shift = generator.randrange(4)
+        setting.busy_scales(generator)
+        setting.mean_weights()
+        run.case(f"model_cfar_float_{case}", float_run(run, case, setting, busy_scene(setting, generator)))
+
+    for case, slots, log2_chirps, bin_count, rows in CFAR_SWEEPS:
+        steps = []
+        for n, row in enumerate(rows):
+            setting = BackendSetting(generator, slots, log2_chirps, 7, bin_count)
+            (setting.range_mode, setting.doppler_mode, setting.os_rank, setting.range_guard, setting.range_train,
+             setting.doppler_guard, setting.doppler_train, setting.list_depth, random_weights) = row
+            setting.doppler_shift = setting.quiet_shift(generator)
+            setting.nci_shift = generator.randrange(3)
+            setting.busy_scales(generator)
+            setting.mean_weights()
+            if random_weights:
+                for j in range(setting.range_train):
+                    setting.weights[j] = generator.randrange(65536)
+                    setting.weights[16 + j] = generator.randrange(65536)
+            setting.doppler_window = True
+            steps += float_run(run, f"{case}_{n}", setting, busy_scene(setting, generator))
+        run.case(f"model_cfar_float_{case}", steps)
+
+    # The top-level chapter example: 51.2 us of sampling and 5 us between
+    # chirps, N = 1,024 at 25 Msps, Hann in range and Doppler, default CFAR
+    setting = BackendSetting(generator, 1, 8, 10, 64)
+    setting.decim = 1
+    setting.idle, setting.ramp, setting.adc_start, setting.tx_lead = 250, 2560, 2560 - 2048, 10
+    setting.slot_words[0] = (1,) + setting.slot_words[0][1:]
+    setting.range_window = hann_table(1024)
+    setting.range_shift = 10
+    setting.doppler_window = True
+    setting.mean_weights()
+    slope, shifts = 500e6 / 0.5e-3, (18.5e3, 11.4e3, -2.8e3)
+    lines = [f"seed {generator.randrange(1 << 32)}", f"slope_hz_per_s {slope:g}", "noise_dbfs -70"]
+    lines += [f"target range_m=30 velocity_mps={shift * LIGHT / (2.0 * 77e9):.6f} amplitude_dbfs=-20"
+              for shift in shifts]
+    bin_hz, period = 25e6 / 1024, 2810 / 50e6
+    cells = [f"{math.floor((2 * slope * 30 / LIGHT + shift) / bin_hz + 0.5)}:"
+             f"{math.floor(shift * period * 256 + 0.5) % 256}" for shift in shifts]
+    name = "backend_chapter_example"
+    steps = float_run(run, name, setting, "\n".join(lines) + "\n", "--expect-detections", "3", "--expect-cells",
+                      ",".join(cells))
+    run.case(f"model_cfar_float_{name}", steps)
+
+    # Map well above its LSB: noise at -40 dBFS, Hann in range and Doppler,
+    # CA in range and GO in Doppler with scales near the mean, so that many
+    # cells lie close to a threshold while the band stays narrow
+    setting = BackendSetting(generator, 4, 5, 8, 96)
+    setting.first_bin = 16
+    setting.range_window = window_table(256, 1024)
+    setting.range_shift = 7
+    setting.doppler_window = True
+    setting.doppler_shift, setting.nci_shift = 2, 4
+    setting.range_mode, setting.doppler_mode = 1, 2
+    setting.range_guard, setting.range_train, setting.doppler_guard, setting.doppler_train = 2, 6, 1, 4
+    setting.busy_scales(generator)
+    setting.mean_weights()
+    lines = [f"seed {generator.randrange(1 << 32)}", f"slope_hz_per_s {CFAR_SLOPE:g}", "noise_dbfs -40"]
+    for dbfs in (-22, -28, -34):
+        lines.append(centred_target(setting, generator, setting.first_bin + 8 + generator.randrange(80), dbfs))
+    run.case("model_cfar_float_fine_levels", float_run(run, "fine", setting, "\n".join(lines) + "\n"))
+
+    # The check fails on a wrong Doppler guard, a missing file and an
+    # unparsed configuration line
+    setting.doppler_guard = 3
+    setting.write(run.path("fine_wrong_guard.cfg"))
+    run.case("model_cfar_float_wrong_guard_is_caught", [
+        run.python("check_cfar_float.py", "--config", run.path("fine_wrong_guard.cfg"), "--schedule",
+                   run.path("fine.sched"), "--samples", run.path("fine.adc"), "--backend", run.path("fine.be")),
+    ], expect_failure_of_last=True)
+    run.case("model_cfar_float_missing_file_is_caught", [
+        run.python("check_cfar_float.py", "--config", run.path("fine.cfg"), "--schedule", run.path("fine.sched"),
+                   "--samples", run.path("fine_absent.adc"), "--backend", run.path("fine.be")),
+    ], expect_failure_of_last=True)
+    with open(run.path("fine.cfg")) as handle:
+        text = handle.read()
+    run.write("fine_unparsed.cfg", text + "reg 0x31C\n")
+    run.case("model_cfar_float_unparsed_line_is_caught", [
+        run.python("check_cfar_float.py", "--config", run.path("fine_unparsed.cfg"), "--schedule",
+                   run.path("fine.sched"), "--samples", run.path("fine.adc"), "--backend", run.path("fine.be")),
+    ], expect_failure_of_last=True)
 
 
 def main():
@@ -391,10 +624,11 @@ def main():
     run.case("model_backend_ca", [
         run.model_tool("--config", run.path("backend_ca.cfg"), "--build", "full", "--scene", noisy, "--slope", slope,
                        "--schedule", run.path("backend_ca.sched"), "--cube", run.path("backend_ca.cub"),
-                       "--backend", run.path("backend_ca.be")),
+                       "--adc-out", run.path("backend_ca.adc"), "--backend", run.path("backend_ca.be")),
         run.python("check_backend.py", "--config", run.path("backend_ca.cfg"), "--schedule",
                    run.path("backend_ca.sched"), "--cube", run.path("backend_ca.cub"), "--backend",
                    run.path("backend_ca.be"), "--min-detections", "3"),
+        run.float_check("backend_ca"),
     ])
     wrong = dict(backend)
     wrong[0x31C] = 0x00400400
@@ -413,10 +647,12 @@ def main():
     run.case("model_backend_os_list_overflow", [
         run.model_tool("--config", run.path("backend_os.cfg"), "--build", "full", "--scene", noisy, "--slope", slope,
                        "--first-frame", "7", "--schedule", run.path("backend_os.sched"),
-                       "--cube", run.path("backend_os.cub"), "--backend", run.path("backend_os.be")),
+                       "--cube", run.path("backend_os.cub"), "--adc-out", run.path("backend_os.adc"),
+                       "--backend", run.path("backend_os.be")),
         run.python("check_backend.py", "--config", run.path("backend_os.cfg"), "--schedule",
                    run.path("backend_os.sched"), "--cube", run.path("backend_os.cub"), "--backend",
                    run.path("backend_os.be"), "--min-detections", "4"),
+        run.float_check("backend_os"),
     ])
 
     # The chapter example on one slot of 256 chirps at 25 Msps
@@ -432,11 +668,16 @@ def main():
     run.case("model_backend_chapter_example", [
         run.model_tool("--config", run.path("chapter.cfg"), "--build", "full", "--scene", chapter_scene,
                        "--schedule", run.path("chapter.sched"), "--cube", run.path("chapter.cub"),
-                       "--backend", run.path("chapter.be")),
+                       "--adc-out", run.path("chapter.adc"), "--backend", run.path("chapter.be")),
         run.python("check_backend.py", "--config", run.path("chapter.cfg"), "--schedule", run.path("chapter.sched"),
                    "--cube", run.path("chapter.cub"), "--backend", run.path("chapter.be"),
                    "--expect-detections", "3", "--expect-cells", ",".join(cells)),
+        run.float_check("chapter"),
     ])
+
+    # Float spectra and SciPy CFAR on the settings of the top-level back-end
+    # cases
+    cfar_float_cases(run)
 
     # Angles: NumPy beamformer in float and from the specification's
     # integers, point targets at the nearest steering vector
