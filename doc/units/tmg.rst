@@ -95,6 +95,11 @@ Ports
      - 1
      - ADC
      - high in the first window cycle of every chirp
+   * - ``tmg_adc_skip``
+     - out
+     - 1
+     - ADC
+     - the chirp whose ramp started last is skipped, held from the cycle after its ramp start to the next ramp start
    * - ``tmg_adc_cfg``
      - out
      - ``ctg_adc_cfg_t``
@@ -144,12 +149,17 @@ Ports
      - out
      - ``ctg_adc_events_t``, pulses
      - core
-     - frame_start, frame_overrun, frame_aborted, sync_timeout, fifo_overflow
+     - frame_start, frame_overrun, frame_aborted, sync_timeout, fifo_overflow, chirp_skipped
    * - ``tmg_seq_frame``, ``tmg_seq_frame_gen``, ``tmg_seq_frame_time``
      - out
      - 32, 8, 64
      - core
      - number, generation and timestamp of the frame, valid in the cycle of frame_start and held until the next one
+   * - ``tmg_seq_frame_skipped``
+     - out
+     - 1
+     - core
+     - the frame is skipped whole, valid and held as ``tmg_seq_frame``
    * - ``tmg_seq_running``
      - out
      - 1
@@ -196,9 +206,18 @@ A frame takes its number at its first ramp start R\ :sub:`0`, where the frame co
 Descriptors and reports
 -----------------------
 
-The descriptor is written into the FIFO in the ramp start cycle R\ :sub:`c`, and its timestamp field is ``time_ns`` itself, so the FIFO captures the bus value of that cycle. A descriptor that finds the FIFO full is dropped and reported as fifo_overflow. That happens only while the FIFO's read side is closed by a core reset, or if ctg_ifm falls four chirps behind.
+The descriptor is written into the FIFO in the ramp start cycle R\ :sub:`c`, and its timestamp field is ``time_ns`` itself, so the FIFO captures the bus value of that cycle. The sequencer writes only when the FIFO shows room, so the FIFO never overflows. A chirp whose descriptor is not written is skipped, following the interface specification (Crossing backlog):
 
-The frame report registers (number, generation, ``time_ns`` of R\ :sub:`0`) load at the edge after R\ :sub:`0`, and the frame_start pulse follows one ADC cycle later. The core samples the registers when the pulse arrives. frame_overrun is raised with frame_start of the delayed frame. frame_aborted is raised two cycles after the abort is seen, and abort_done one cycle after that, so the core always receives frame_start, frame_aborted and abort_done of one frame in that order.
+* At the first ramp start of a frame, the frame is skipped whole when the FIFO is full or a close is owed. The frame report carries the skipped flag, and the core records the frame as dropped.
+* At a later ramp start, a full FIFO refuses the descriptor. The sequencer copies the refused descriptor, with ``last_of_frame`` and ``close`` set, into a close register and owes it. The rest of the frame is skipped.
+* The close register is written into the FIFO in any cycle with room, and no chirp descriptor is written while a close is owed. A frame crosses only while no close is owed, so one register is enough.
+* ABORT and a core reset seen in the ADC domain drop an owed close, because the core ends the frame that owed it as aborted or forgets it.
+
+``tmg_adc_skip`` is a flop loaded at every ramp start. ctg_adc takes it at the first window cycle of the chirp, and writes no beat of a skipped chirp. fifo_overflow is raised at the first skipped chirp of a frame and chirp_skipped at every skipped chirp, both from the ramp start cycle. Ramp starts are at least 128 cycles apart, so both pulses are far enough apart for the toggle crossing.
+
+The FIFO holds four descriptors. The first beat of a chirp reaches ctg_ifm at most a few cycles after its ramp start plus ADC_START, and ctg_ifm takes a descriptor as soon as the previous one has left its input register, so a full FIFO means that the core has fallen four chirps behind or is in reset.
+
+The frame report registers (number, generation, ``time_ns`` of R\ :sub:`0` and the skipped flag) load at the edge after R\ :sub:`0`, and the frame_start pulse follows one ADC cycle later. The core samples the registers when the pulse arrives. frame_overrun is raised with frame_start of the delayed frame. frame_aborted is raised two cycles after the abort is seen, and abort_done one cycle after that, so the core always receives frame_start, frame_aborted and abort_done of one frame in that order.
 
 SYNC_TIMEOUT counts from 0 in the first waiting cycle w, and the events fall in cycles w + T, w + 2T and so on. The count also restarts when a waiting slave adopts a generation. A SYNC_TIMEOUT of 1 is taken as 2 to keep the events two cycles apart for the toggle crossing.
 
@@ -285,4 +304,4 @@ Notes for ctg_adc
 Assertions
 ----------
 
-``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that every event pulse source stays two cycles apart, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.
+``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that every event pulse source stays two cycles apart, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.

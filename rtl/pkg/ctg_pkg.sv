@@ -215,6 +215,7 @@ package ctg_pkg;
     logic                 first_of_frame;
     logic                 last_of_frame;
     logic                 frame_overrun;
+    logic                 close;           // closes a frame whose later chirps were skipped
   } ctg_desc_t;
 
   // Descriptor with the status the front end adds on the way
@@ -222,6 +223,8 @@ package ctg_pkg;
     ctg_desc_t desc;
     logic      ifm_hit;
     logic      chirp_overrun;
+    logic      samples_lost;   // sample count other than N at the range FFT
+    logic      no_buffer;      // no free range-FFT buffer half at the first beat
   } ctg_chirp_t;
 
   // One range bin of every lane, on the cube scale
@@ -243,6 +246,7 @@ package ctg_pkg;
 
   // ADC-domain events toward ctg_seq
   typedef struct packed {
+    logic chirp_skipped;
     logic fifo_overflow;
     logic frame_overrun;
     logic frame_aborted;

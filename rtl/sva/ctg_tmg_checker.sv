@@ -14,6 +14,14 @@ module ctg_tmg_checker
   input logic                                       mmic_adc_window,
   input logic                                       tmg_adc_chirp_start,
   input logic                                       desc_write,
+  input logic                                       desc_room,
+  // lint_off reason: only the flags of a written descriptor are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input ctg_desc_t                                  desc_written,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                                       chirp_write,
+  input logic                                       close_owed,
+  input logic                                       frame_skip,
   input logic                                       desc_read_open,
   input logic                                       tmg_ifm_desc_valid,
   input logic                                       tmg_ifm_desc_ready,
@@ -101,8 +109,28 @@ module ctg_tmg_checker
   else $error("ramp start outside the first ramp cycle");
 
   a_descriptor_at_ramp :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) desc_write == mmic_ramp_start)
-  else $error("descriptor write not in the ramp start cycle");
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) chirp_write |-> mmic_ramp_start)
+  else $error("chirp descriptor write not in the ramp start cycle");
+
+  // DESCRIPTOR CROSSING
+  a_write_with_room :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) desc_write |-> desc_room)
+  else $error("descriptor written into a full FIFO");
+
+  a_close_goes_first :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) close_owed |-> !chirp_write)
+  else $error("chirp descriptor written while a close is owed");
+
+  a_skipped_frame_silent :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    frame_skip && mmic_ramp_start && !chirp_first |-> !chirp_write)
+  else $error("descriptor written for a chirp of a skipped frame");
+
+  a_close_ends_frame :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    desc_write && !chirp_write |-> desc_written.close && desc_written.last_of_frame
+    && !desc_written.first_of_frame)
+  else $error("closing descriptor without its last-of-frame flag");
 
   a_window_in_ramp :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
@@ -200,6 +228,11 @@ bind ctg_tmg ctg_tmg_checker u_tmg_checker (
   .mmic_adc_window(mmic_adc_window),
   .tmg_adc_chirp_start(tmg_adc_chirp_start),
   .desc_write(sequencer_fifo_desc_valid),
+  .desc_room(fifo_sequencer_ready),
+  .desc_written(sequencer_fifo_desc),
+  .chirp_write(u_sequencer.chirp_write),
+  .close_owed(u_sequencer.close_owed_q),
+  .frame_skip(u_sequencer.frame_skip_q),
   .desc_read_open(u_desc_fifo.rd_open),
   .tmg_ifm_desc_valid(tmg_ifm_desc_valid),
   .tmg_ifm_desc_ready(tmg_ifm_desc_ready),

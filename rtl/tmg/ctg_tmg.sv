@@ -18,6 +18,7 @@ module ctg_tmg
   output logic                                   mmic_adc_window,
   output logic                                   tmg_adc_window,
   output logic                                   tmg_adc_chirp_start,
+  output logic                                   tmg_adc_skip,
   output ctg_adc_cfg_t                           tmg_adc_cfg,
   output ctg_decim_e                             tmg_adc_decim,
 
@@ -37,6 +38,7 @@ module ctg_tmg
   output logic            [FRAME_W-1:0] tmg_seq_frame,
   output logic            [  GEN_W-1:0] tmg_seq_frame_gen,
   output logic            [ TIME_W-1:0] tmg_seq_frame_time,
+  output logic                          tmg_seq_frame_skipped,
   output logic                          tmg_seq_running,
   output logic                          tmg_seq_configured,
   output logic            [  GEN_W-1:0] tmg_seq_engine_gen,
@@ -66,10 +68,10 @@ module ctg_tmg
   // DESCRIPTOR FIFO
   logic                                    sequencer_fifo_desc_valid;
   ctg_desc_t                               sequencer_fifo_desc;
-  logic                                    fifo_sequencer_overflow;
-  // verilator lint_off UNUSEDSIGNAL
-  // A refused descriptor is reported through the FIFO's overflow output instead.
   logic                                    fifo_sequencer_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // The sequencer writes only when the FIFO has room, so the FIFO never overflows.
+  logic                                    fifo_sequencer_overflow;
   // verilator lint_on UNUSEDSIGNAL
   logic            [$bits(ctg_desc_t)-1:0] fifo_desc_data;
 
@@ -80,6 +82,7 @@ module ctg_tmg
   logic            [          FRAME_W-1:0] sequencer_report_frame;
   logic            [            GEN_W-1:0] sequencer_report_frame_gen;
   logic            [           TIME_W-1:0] sequencer_report_frame_time;
+  logic                                    sequencer_report_frame_skipped;
   logic            [            GEN_W-1:0] sequencer_report_engine_gen;
   logic                                    sequencer_report_running;
   logic                                    sequencer_report_configured;
@@ -130,6 +133,7 @@ module ctg_tmg
     .mmic_adc_window(mmic_adc_window),
     .tmg_adc_window(tmg_adc_window),
     .tmg_adc_chirp_start(tmg_adc_chirp_start),
+    .tmg_adc_skip(tmg_adc_skip),
     .tmg_adc_cfg(tmg_adc_cfg),
     .tmg_adc_decim(tmg_adc_decim),
     .receiver_pending(receiver_pending),
@@ -148,13 +152,14 @@ module ctg_tmg
     .sequencer_plan_dither(sequencer_plan_dither),
     .sequencer_fifo_desc_valid(sequencer_fifo_desc_valid),
     .sequencer_fifo_desc(sequencer_fifo_desc),
-    .fifo_sequencer_overflow(fifo_sequencer_overflow),
+    .fifo_sequencer_ready(fifo_sequencer_ready),
     .sequencer_report_event(sequencer_report_event),
     .sequencer_report_adopt(sequencer_report_adopt),
     .sequencer_report_abort_done(sequencer_report_abort_done),
     .sequencer_report_frame(sequencer_report_frame),
     .sequencer_report_frame_gen(sequencer_report_frame_gen),
     .sequencer_report_frame_time(sequencer_report_frame_time),
+    .sequencer_report_frame_skipped(sequencer_report_frame_skipped),
     .sequencer_report_engine_gen(sequencer_report_engine_gen),
     .sequencer_report_running(sequencer_report_running),
     .sequencer_report_configured(sequencer_report_configured)
@@ -192,6 +197,7 @@ module ctg_tmg
     .sequencer_report_frame(sequencer_report_frame),
     .sequencer_report_frame_gen(sequencer_report_frame_gen),
     .sequencer_report_frame_time(sequencer_report_frame_time),
+    .sequencer_report_frame_skipped(sequencer_report_frame_skipped),
     .sequencer_report_engine_gen(sequencer_report_engine_gen),
     .sequencer_report_running(sequencer_report_running),
     .sequencer_report_configured(sequencer_report_configured),
@@ -201,6 +207,7 @@ module ctg_tmg
     .tmg_seq_frame(tmg_seq_frame),
     .tmg_seq_frame_gen(tmg_seq_frame_gen),
     .tmg_seq_frame_time(tmg_seq_frame_time),
+    .tmg_seq_frame_skipped(tmg_seq_frame_skipped),
     .tmg_seq_running(tmg_seq_running),
     .tmg_seq_configured(tmg_seq_configured),
     .tmg_seq_engine_gen(tmg_seq_engine_gen)

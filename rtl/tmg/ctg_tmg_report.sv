@@ -12,6 +12,7 @@ module ctg_tmg_report
   input  logic            [FRAME_W-1:0] sequencer_report_frame,
   input  logic            [  GEN_W-1:0] sequencer_report_frame_gen,
   input  logic            [ TIME_W-1:0] sequencer_report_frame_time,
+  input  logic                          sequencer_report_frame_skipped,
   input  logic            [  GEN_W-1:0] sequencer_report_engine_gen,
   input  logic                          sequencer_report_running,
   input  logic                          sequencer_report_configured,
@@ -21,6 +22,7 @@ module ctg_tmg_report
   output logic            [FRAME_W-1:0] tmg_seq_frame,
   output logic            [  GEN_W-1:0] tmg_seq_frame_gen,
   output logic            [ TIME_W-1:0] tmg_seq_frame_time,
+  output logic                          tmg_seq_frame_skipped,
   output logic                          tmg_seq_running,
   output logic                          tmg_seq_configured,
   output logic            [  GEN_W-1:0] tmg_seq_engine_gen
@@ -34,7 +36,8 @@ module ctg_tmg_report
   localparam int unsigned PULSE_FIFO_OVERFLOW = 4;
   localparam int unsigned PULSE_ADOPT = 5;
   localparam int unsigned PULSE_ABORT_DONE = 6;
-  localparam int unsigned PULSE_W = 7;
+  localparam int unsigned PULSE_CHIRP_SKIPPED = 7;
+  localparam int unsigned PULSE_W = 8;
 
   logic [PULSE_W-1:0] adc_pulse;
   logic [PULSE_W-1:0] core_pulse;
@@ -44,6 +47,7 @@ module ctg_tmg_report
   logic [FRAME_W-1:0] frame_q;
   logic [  GEN_W-1:0] frame_gen_q;
   logic [ TIME_W-1:0] frame_time_q;
+  logic               frame_skipped_q;
   logic [  GEN_W-1:0] engine_gen_q;
   logic               adopted_q;
 
@@ -57,6 +61,7 @@ module ctg_tmg_report
     adc_pulse[PULSE_FIFO_OVERFLOW] = sequencer_report_event.fifo_overflow;
     adc_pulse[PULSE_ADOPT]         = sequencer_report_adopt;
     adc_pulse[PULSE_ABORT_DONE]    = sequencer_report_abort_done;
+    adc_pulse[PULSE_CHIRP_SKIPPED] = sequencer_report_event.chirp_skipped;
   end
 
   for (genvar bit_index = 0; bit_index < PULSE_W; bit_index++) begin : g_pulse
@@ -84,13 +89,15 @@ module ctg_tmg_report
   // next one, so they are sampled here without a synchronizer.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      frame_q      <= '0;
-      frame_gen_q  <= '0;
-      frame_time_q <= '0;
+      frame_q         <= '0;
+      frame_gen_q     <= '0;
+      frame_time_q    <= '0;
+      frame_skipped_q <= 1'b0;
     end else if (core_pulse[PULSE_FRAME_START]) begin
-      frame_q      <= sequencer_report_frame;
-      frame_gen_q  <= sequencer_report_frame_gen;
-      frame_time_q <= sequencer_report_frame_time;
+      frame_q         <= sequencer_report_frame;
+      frame_gen_q     <= sequencer_report_frame_gen;
+      frame_time_q    <= sequencer_report_frame_time;
+      frame_skipped_q <= sequencer_report_frame_skipped;
     end
   end
 
@@ -132,6 +139,7 @@ module ctg_tmg_report
     tmg_seq_event.frame_aborted = core_pulse_q[PULSE_FRAME_ABORTED];
     tmg_seq_event.sync_timeout  = core_pulse_q[PULSE_SYNC_TIMEOUT];
     tmg_seq_event.fifo_overflow = core_pulse_q[PULSE_FIFO_OVERFLOW];
+    tmg_seq_event.chirp_skipped = core_pulse_q[PULSE_CHIRP_SKIPPED];
   end
 
   assign tmg_seq_adopt      = core_pulse_q[PULSE_ADOPT];
@@ -139,6 +147,7 @@ module ctg_tmg_report
   assign tmg_seq_frame      = frame_q;
   assign tmg_seq_frame_gen  = frame_gen_q;
   assign tmg_seq_frame_time = frame_time_q;
+  assign tmg_seq_frame_skipped = frame_skipped_q;
   assign tmg_seq_running    = core_running_sync;
   assign tmg_seq_configured = adopted_q && core_configured_sync;
   assign tmg_seq_engine_gen = tmg_seq_configured ? engine_gen_q : '0;

@@ -14,6 +14,7 @@ module ctg_tmg_sequencer
   output logic                                        mmic_adc_window,
   output logic                                        tmg_adc_window,
   output logic                                        tmg_adc_chirp_start,
+  output logic                                        tmg_adc_skip,
   output ctg_adc_cfg_t                                tmg_adc_cfg,
   output ctg_decim_e                                  tmg_adc_decim,
   input  ctg_tmg_copy_t                               receiver_pending,
@@ -32,13 +33,14 @@ module ctg_tmg_sequencer
   output logic            [DITHER_W-1:0]              sequencer_plan_dither,
   output logic                                        sequencer_fifo_desc_valid,
   output ctg_desc_t                                   sequencer_fifo_desc,
-  input  logic                                        fifo_sequencer_overflow,
+  input  logic                                        fifo_sequencer_ready,
   output ctg_adc_events_t                             sequencer_report_event,
   output logic                                        sequencer_report_adopt,
   output logic                                        sequencer_report_abort_done,
   output logic            [ FRAME_W-1:0]              sequencer_report_frame,
   output logic            [   GEN_W-1:0]              sequencer_report_frame_gen,
   output logic            [  TIME_W-1:0]              sequencer_report_frame_time,
+  output logic                                        sequencer_report_frame_skipped,
   output logic            [   GEN_W-1:0]              sequencer_report_engine_gen,
   output logic                                        sequencer_report_running,
   output logic                                        sequencer_report_configured
@@ -121,14 +123,27 @@ module ctg_tmg_sequencer
   logic                                           chirp_start_q;
   logic                                           sync_out_q;
 
+  // DESCRIPTOR CROSSING
+  ctg_desc_t                                      chirp_desc;
+  logic                                           chirp_skip;
+  logic                                           chirp_write;
+  logic                                           refuse;
+  logic                                           close_write;
+  logic                                           frame_skip_q;  // rest of the frame is skipped
+  logic                                           chirp_skip_q;
+  logic                                           close_owed_q;
+  ctg_desc_t                                      close_desc_q;
+
   // REPORTS
   logic           [     FRAME_W-1:0]              report_frame_q;
   logic           [       GEN_W-1:0]              report_gen_q;
   logic           [      TIME_W-1:0]              report_time_q;
+  logic                                           report_skipped_q;
   logic                                           report_start_q;
   logic                                           report_overrun_q;
   logic                                           report_timeout_q;
   logic                                           report_overflow_q;
+  logic                                           report_skip_q;
   logic                                           abort_frame_q;
   logic                                           report_aborted_q;
   logic           [             2:0]              abort_stage_q;
@@ -480,31 +495,76 @@ module ctg_tmg_sequencer
   // CHIRP DESCRIPTOR
   // Written in the ramp start cycle, so the FIFO captures time_ns of exactly that cycle.
   always_comb begin
-    sequencer_fifo_desc.frame          = frame_q;
-    sequencer_fifo_desc.loop           = chirp_q.loop;
-    sequencer_fifo_desc.slot           = chirp_q.slot;
-    sequencer_fifo_desc.profile        = chirp_q.profile;
-    sequencer_fifo_desc.timestamp      = time_ns;
-    sequencer_fifo_desc.generation     = working_q.generation;
-    sequencer_fifo_desc.first_of_frame = chirp_q.first;
-    sequencer_fifo_desc.last_of_frame  = chirp_q.last;
-    sequencer_fifo_desc.frame_overrun  = frame_overrun_q;
+    chirp_desc.frame          = frame_q;
+    chirp_desc.loop           = chirp_q.loop;
+    chirp_desc.slot           = chirp_q.slot;
+    chirp_desc.profile        = chirp_q.profile;
+    chirp_desc.timestamp      = time_ns;
+    chirp_desc.generation     = working_q.generation;
+    chirp_desc.first_of_frame = chirp_q.first;
+    chirp_desc.last_of_frame  = chirp_q.last;
+    chirp_desc.frame_overrun  = frame_overrun_q;
+    chirp_desc.close          = 1'b0;
   end
 
-  assign sequencer_fifo_desc_valid = ramp_start_q;
+  // DESCRIPTOR CROSSING
+  // A frame is skipped whole when its first descriptor finds the FIFO full or a close still
+  // owed. A later descriptor that finds the FIFO full is refused, the rest of its frame is
+  // skipped and the frame is owed a close. A frame crosses only while no close is owed, so
+  // at most one close is ever owed and a chirp descriptor is never written while it is.
+  assign chirp_skip  = chirp_q.first ? (close_owed_q || !fifo_sequencer_ready)
+                                     : (frame_skip_q || !fifo_sequencer_ready);
+  assign chirp_write = ramp_start_q && !chirp_skip;
+  assign refuse      = ramp_start_q && !chirp_q.first && !frame_skip_q && !fifo_sequencer_ready;
+  assign close_write = close_owed_q && fifo_sequencer_ready;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      frame_skip_q <= 1'b0;
+      chirp_skip_q <= 1'b0;
+    end else if (ramp_start_q) begin
+      frame_skip_q <= chirp_skip;
+      chirp_skip_q <= chirp_skip;
+    end
+  end
+
+  // A core reset or an abort ends every frame the core follows, so an owed close is dropped.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      close_owed_q <= 1'b0;
+    end else if (stop_now || close_write) begin
+      close_owed_q <= 1'b0;
+    end else if (refuse) begin
+      close_owed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge adc_clk) begin
+    if (refuse) begin
+      close_desc_q               <= chirp_desc;
+      close_desc_q.last_of_frame <= 1'b1;
+      close_desc_q.close         <= 1'b1;
+    end
+  end
+
+  assign sequencer_fifo_desc       = close_owed_q ? close_desc_q : chirp_desc;
+  assign sequencer_fifo_desc_valid = chirp_write || close_write;
+  assign tmg_adc_skip              = chirp_skip_q;
 
   // FRAME REPORT
   // Frame number, generation and timestamp load one cycle before the frame_start pulse and
   // hold until the next first ramp, so the core samples them stable.
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
-      report_frame_q <= '0;
-      report_gen_q   <= '0;
-      report_time_q  <= '0;
+      report_frame_q   <= '0;
+      report_gen_q     <= '0;
+      report_time_q    <= '0;
+      report_skipped_q <= 1'b0;
     end else if (first_ramp) begin
-      report_frame_q <= frame_q;
-      report_gen_q   <= working_q.generation;
-      report_time_q  <= time_ns;
+      report_frame_q   <= frame_q;
+      report_gen_q     <= working_q.generation;
+      report_time_q    <= time_ns;
+      report_skipped_q <= chirp_skip;
     end
   end
 
@@ -519,6 +579,7 @@ module ctg_tmg_sequencer
       report_overrun_q  <= 1'b0;
       report_timeout_q  <= 1'b0;
       report_overflow_q <= 1'b0;
+      report_skip_q     <= 1'b0;
       abort_frame_q     <= 1'b0;
       report_aborted_q  <= 1'b0;
       abort_stage_q     <= '0;
@@ -527,7 +588,8 @@ module ctg_tmg_sequencer
       report_start_q    <= first_ramp;
       report_overrun_q  <= first_ramp && frame_overrun_q;
       report_timeout_q  <= sync_timeout_hit;
-      report_overflow_q <= fifo_sequencer_overflow;
+      report_overflow_q <= ramp_start_q && chirp_skip && (chirp_q.first || !frame_skip_q);
+      report_skip_q     <= ramp_start_q && chirp_skip;
       abort_frame_q     <= receiver_sequencer_abort && frame_in_progress;
       report_aborted_q  <= abort_frame_q;
       abort_stage_q     <= {abort_stage_q[1:0], receiver_sequencer_abort};
@@ -536,6 +598,7 @@ module ctg_tmg_sequencer
   end
 
   always_comb begin
+    sequencer_report_event.chirp_skipped = report_skip_q;
     sequencer_report_event.fifo_overflow = report_overflow_q;
     sequencer_report_event.frame_overrun = report_overrun_q;
     sequencer_report_event.frame_aborted = report_aborted_q;
@@ -548,6 +611,7 @@ module ctg_tmg_sequencer
   assign sequencer_report_frame      = report_frame_q;
   assign sequencer_report_frame_gen  = report_gen_q;
   assign sequencer_report_frame_time = report_time_q;
+  assign sequencer_report_frame_skipped = report_skipped_q;
   assign sequencer_report_engine_gen = working_q.generation;
   assign sequencer_report_running    = (state_q != ST_STOPPED);
   assign sequencer_report_configured = configured_q;
