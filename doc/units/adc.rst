@@ -41,6 +41,11 @@ Both resets are the synchronized resets of their own domain.
      - ADC
      - ``ctg_decim_e``
      - adopted decimation
+   * - ``tmg_adc_skip``
+     - in
+     - ADC
+     - 1
+     - the chirp's descriptor was not written, held from its ramp start to the next
    * - ``core_clk``, ``core_rst_n``
      - in
      - 
@@ -127,12 +132,21 @@ The FIFO is ``ctg_fifo_async`` with 16 entries of ``ctg_beat_t``. At D = 1 a bea
 
 The 514-bit output register of the FIFO loads in groups of at most 32 bits. Each group has its own flop copies of the read availability, the output valid and the one-hot read slot, and forms its load enable from them and ``adc_ifm_ready``, so no single net drives all the load enables.
 
-ctg_ifm holds its input only at a chirp boundary, and only when the next chirp arrives before the previous one has drained from its line. When the FIFO does refuse a beat, the beat is lost and FIFO_OVERFLOW is raised once for that chirp, on the first refused beat. One event per chirp keeps the events far enough apart for ``ctg_sync_toggle``, which cannot carry one event per ADC cycle.
+ctg_ifm holds its input only at a chirp boundary, and only when the next chirp arrives before the previous one has drained from its line, unless the core behind it is stalled. When the FIFO does refuse a beat, the beat is lost and FIFO_OVERFLOW is raised once for that chirp, on the first refused beat. One event per chirp keeps the events far enough apart for ``ctg_sync_toggle``, which cannot carry one event per ADC cycle.
+
+Every chirp crosses as exactly one group from a first to a last beat, so ctg_ifm keeps its descriptors paired:
+
+* A chirp whose descriptor was not written (``tmg_adc_skip``, taken in the cycle after the first window cycle) writes nothing, neither beats nor a marker. It raises no overflow either, because the timing engine reports it.
+* A chirp that loses a middle beat writes nothing more and is owed one zero closing beat.
+* A chirp whose first beat is lost is owed a one-beat marker (first and last, zero data).
+* Owed beats go ahead of new beats as soon as a slot is free.
+
+The count of chirps owed a marker cannot wrap. Such a chirp has had its descriptor written and not yet opened in ctg_ifm, because ctg_ifm opens a chirp only with its first beat or its marker, and a skipped chirp owes nothing. A written descriptor that no chirp has opened with sits in one of the four FIFO entries, in the FIFO's output register or in ctg_ifm's input register, so at most six chirps are owed a marker, and the count is three bits wide. The checker asserts the bound of six.
 
 Resets follow the FIFO's rules:
 
 * ``adc_rst_n`` clears the whole ADC side including the DC estimate. The FIFO is flushed, so the core holds at most a partial chirp without a last beat, which ctg_ifm discards on ``seq_fe_flush``.
-* ``core_rst_n`` is seen on the ADC side through a two-flop synchronizer. From then on the rest of the interrupted chirp is not written, and writing resumes with the next first beat. The reopened FIFO therefore starts on a chirp boundary, and the tail of the interrupted chirp raises no overflow event.
+* ``core_rst_n`` is seen on the ADC side through a two-flop synchronizer. From then on the rest of the interrupted chirp is not written, owed closing beats and markers are forgotten, and writing resumes with the next first beat. The reopened FIFO therefore starts on a chirp boundary, and the tail of the interrupted chirp raises no overflow event.
 
 Checker
 -------
@@ -142,6 +156,8 @@ Checker
 * at most one decimation path delivers per cycle;
 * a stage 1 read is granted in the cycle of its request, and a stage 2 read by the second cycle;
 * a first beat opens a chirp and every other beat falls inside one;
+* no beat of a skipped chirp is offered to the crossing;
+* at most six chirps are owed a marker, and the count never wraps;
 * each chirp closes after ceil(L / D) beats for its window of L cycles;
 * overflow events are at least two ADC cycles apart.
 

@@ -9,6 +9,7 @@ module ctg_adc
     input  logic         [NUM_RX-1:0][ADC_W-1:0] adc_lane_i,
     input  logic         [NUM_RX-1:0][ADC_W-1:0] adc_lane_q,
     input  logic                                 tmg_adc_window,
+    input  logic                                 tmg_adc_skip,
     input  ctg_adc_cfg_t                         tmg_adc_cfg,
     input  ctg_decim_e                           tmg_adc_decim,
     input  logic                                 core_clk,
@@ -30,7 +31,12 @@ module ctg_adc
   localparam int unsigned BEAT_W = $bits(ctg_beat_t);
   localparam int unsigned CHANNELS = 2 * NUM_RX;
   localparam int unsigned ODD_TAPS = 16;
-  localparam int unsigned LOST_W = 6;  // whole chirps owed a marker
+  // A chirp owed a marker has a descriptor that no chirp has opened with yet: in the four
+  // entries of the descriptor FIFO, in its output register or in ctg_ifm's input register.
+  // ctg_ifm opens a chirp only with its first beat, and a skipped chirp writes nothing here,
+  // so no more than six chirps are ever owed.
+  localparam int unsigned LOST_MAX = 6;
+  localparam int unsigned LOST_W = $clog2(LOST_MAX + 1);
 
   // AFTER DC REMOVAL
   logic                                  window_s1;
@@ -79,6 +85,7 @@ module ctg_adc
   ctg_beat_t                             beat_next;
   logic                                  core_up_sync;
   logic                                  skip_q;
+  logic                                  chirp_skip_q;  // descriptor refused, nothing written
   logic                                  fifo_wr_valid;
   logic                                  fifo_wr_ready;
   ctg_beat_t                             fifo_wr_beat;
@@ -113,6 +120,17 @@ module ctg_adc
   always_ff @(posedge adc_clk) begin
     if (tmg_adc_window) begin
       decim_s1 <= tmg_adc_decim;
+    end
+  end
+
+  // The skip level holds from the ramp start to the next one. It is taken once the window
+  // has opened and holds until the next window opens, at least 16 cycles after this chirp's
+  // last beat has left the beat register.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      chirp_skip_q <= 1'b0;
+    end else if (first_s1) begin
+      chirp_skip_q <= tmg_adc_skip;
     end
   end
 
@@ -263,7 +281,8 @@ module ctg_adc
     end
   end
 
-  assign beat_offered = beat_valid_s2 && core_up_sync && (!skip_q || beat_s2.first);
+  assign beat_offered = beat_valid_s2 && core_up_sync && !chirp_skip_q
+                        && (!skip_q || beat_s2.first);
 
   // LOST BEATS
   // Every chirp crosses as exactly one group from a first to a last beat, so ctg_ifm keeps

@@ -23,6 +23,9 @@ module ctg_adc_checker
     input logic       fifo_wr_first,
     input logic       fifo_wr_last,
     input logic       beat_refused,
+    input logic       beat_offered,
+    input logic       chirp_skip,
+    input logic [2:0] lost_count,
     input logic       lost_full
 );
 
@@ -30,6 +33,7 @@ module ctg_adc_checker
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned TALLY_W = 16;
+  localparam int unsigned LOST_MAX = 6;  // descriptors written and not yet opened
 
   logic                     window_prev_q;
   ctg_decim_e               decim_q;
@@ -131,6 +135,15 @@ module ctg_adc_checker
     beat_refused && beat_first |-> !lost_full)
   else $error("count of chirps owed a marker wraps");
 
+  a_lost_count_bound :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) lost_count <= 3'(LOST_MAX))
+  else $error("more chirps owed a marker than descriptors wait for their chirps");
+
+  a_skipped_chirp_silent :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    beat_valid_s2 && chirp_skip |-> !beat_offered)
+  else $error("a beat of a skipped chirp was offered to the crossing");
+
   a_overflow_spacing :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) overflow_event |=> !overflow_event)
   else $error("overflow events too close for the toggle synchronizer");
@@ -161,5 +174,8 @@ bind ctg_adc ctg_adc_checker u_adc_checker (
     .fifo_wr_first(fifo_wr_beat.first),
     .fifo_wr_last(fifo_wr_beat.last),
     .beat_refused(beat_refused),
+    .beat_offered(beat_offered),
+    .chirp_skip(chirp_skip_q),
+    .lost_count(lost_q),
     .lost_full(&lost_q)
 );
