@@ -44,7 +44,7 @@ Ports
    * - ``ifm_seq_chirp_start``, ``ifm_seq_start_gen``
      - out
      - 1, 8
-     - pulse for every descriptor taken, with its generation
+     - pulse for every descriptor taken from the FIFO, with its generation
    * - ``ifm_seq_chirp_drop``, ``ifm_seq_chirp``
      - out
      - 1, ``ctg_chirp_t``
@@ -61,19 +61,25 @@ Ports
      - out
      - 1
      - the taper table is in use
-   * - ``table_wr_en``, ``table_wr_addr``, ``table_wr_data``
+   * - ``ifm_seq_take``, ``ifm_seq_take_desc``, ``ifm_seq_take_last``
+     - out
+     - 1, ``ctg_desc_t``, 1
+     - taps for the last-beat stamp: a chirp opens with this descriptor, and, one cycle later than the event, a last sample entered the detection
+   * - ``seq_ifm_table_req``, ``seq_ifm_table_write``, ``seq_ifm_table_index``, ``seq_ifm_table_wdata``
      - in
-     - 1, 4, 16
-     - taper table write
-   * - ``table_rd_en``, ``table_rd_addr``, ``table_rd_data``
-     - in, in, out
-     - 1, 4, 16
-     - taper table read, data in the next cycle
+     - 1, 1, 4, 16
+     - taper table access, a write lands one cycle after its request
+   * - ``ifm_seq_table_rvalid``, ``ifm_seq_table_rdata``
+     - out
+     - 1, 16
+     - read data, one cycle after a read request
 
-Every ``ifm_seq_*`` output is registered. ``ifm_seq_chirp`` of a dropped chirp carries its descriptor with ``ifm_hit`` and ``chirp_overrun`` clear.
+Every other ``ifm_seq_*`` output is registered. The first two taps are formed from flops of this unit in the cycle of the event. ``ifm_seq_chirp`` of a dropped chirp carries its descriptor with every status flag clear.
 
 Pipeline
 --------
+
+Beats and descriptors first enter input registers: one beat, refilled in the cycle it is taken (``adc_ifm_ready`` is high when the register is empty or is being taken), and one descriptor, taken from the FIFO only while the register is empty (``tmg_ifm_desc_ready`` is the inverted valid flop). The flush level is registered too. Every admission decision is therefore formed from flops of this unit, so no path runs from the descriptor FIFO through this unit into the beat FIFO's output register, and the flush reaches the unit one cycle late.
 
 A beat is accepted into four stages: input register, magnitudes, envelope, and hit decision. The hit decision updates the lane's running average in the same cycle, because the next sample of the lane may follow in the next cycle. The threshold test e > max(MIN, (a FACTOR) >> 4) is evaluated as e > MIN and 16 e > a FACTOR, so the loop through a holds one 16 x 8 multiply and one compare, with the average update beside it.
 
@@ -92,7 +98,7 @@ Results go into a 16-entry ``ctg_fifo_sync`` toward ctg_rfft. Nothing inside the
 Chirps
 ------
 
-A chirp starts when its first beat and a descriptor are both presented. The unit waits for the descriptor if it is late. The descriptor selects bank ``generation[0]`` for the whole chirp, in every stage. The detection stages read ENABLE, AVG_SHIFT, FACTOR and MIN from registers that load the selected bank in every cycle, so the bank inputs are not on the running-average loop. The registers hold the chirp's bank from the cycle before its first beat reaches the average.
+A chirp starts when its first beat and a descriptor are both held. The unit waits for the descriptor if it is late. A closing descriptor (``close`` set) has no beats. It starts a chirp on its own, ahead of any held beat, which always belongs to a later descriptor, and the unit feeds one zero sample flagged first and last into the detection in place of a beat. The descriptor selects bank ``generation[0]`` for the whole chirp, in every stage. The detection stages read ENABLE, AVG_SHIFT, FACTOR and MIN from registers that load the selected bank in every cycle, so the bank inputs are not on the running-average loop. The registers hold the chirp's bank from the cycle before its first beat reaches the average.
 
 After a chirp's last sample the line keeps advancing on its own, one slot per cycle, until that sample reaches the tap. The next chirp's first beat is taken only once this drain is over, so the line never holds two chirps and needs no separation between them. The drain takes 35 cycles after the last beat is accepted. Chirps are at least 16 ADC cycles (123 core cycles) apart at the input, so the wait only appears when ctg_ifm has fallen behind.
 
@@ -105,6 +111,8 @@ The chirp status (descriptor, ``ifm_hit``, ``chirp_overrun`` clear) is queued wh
      - Value
    * - beats per cycle within a chirp
      - 1
+   * - beat leaving the crossing FIFO to its acceptance, unit not waiting
+     - 1 cycle
    * - last beat accepted to last beat at ``ifm_rfft_valid``
      - 42 cycles (measured)
    * - wait for the next first beat after a last beat
@@ -113,9 +121,11 @@ The chirp status (descriptor, ``ifm_hit``, ``chirp_overrun`` clear) is queued wh
 Hit counts and table
 --------------------
 
+A chirp of one sample, a marker from ctg_adc or a close, leaves the running averages unchanged, following :doc:`../datapath`. The detection recognizes it by a sample that is both first and last, which no chirp of N >= 128 samples has, and its zero envelope never hits.
+
 Each lane counts its hits, saturating at 65535. The counts restart with the first sample of a chirp whose descriptor has FIRST_OF_FRAME set. The counts after the last sample of a chirp with LAST_OF_FRAME set are kept, and move to ``ifm_seq_hits`` with a ``ifm_seq_hits_valid`` pulse in the cycle after that chirp's status has been taken by ctg_rfft.
 
-The taper table is 16 flops of 16 bits, because all lanes read their own entry in every cycle. It reads 0 after a core reset. ``ifm_seq_busy`` is high from the second cycle after the first beat of a chirp with ENABLE set is taken until the last slot of that chirp has read the table. The first table read comes at least 35 cycles after the first beat, so a write that ctg_seq allows on a low ``ifm_seq_busy`` always lands before it.
+The taper table is 16 flops of 16 bits, because all lanes read their own entry in every cycle. It reads 0 after a core reset. Each group of four entries registers its own copy of the write request (enable, entry and data), so a table port input reaches four copy flops and no entry flop, and a write lands one cycle after its request. ctg_seq performs one register access at a time, so a read never follows a write in the next cycle, and the checker asserts it. ``ifm_seq_busy`` is high from the second cycle after the first beat of a chirp with ENABLE set is taken until the last slot of that chirp has read the table. The first table read comes at least 35 cycles after the first beat, so a write that ctg_seq allows on a low ``ifm_seq_busy`` always lands before it.
 
 Flush and lost beats
 --------------------
@@ -126,6 +136,9 @@ The unit keeps descriptors and chirps paired through flushes and lost beats:
 * While ``seq_fe_flush`` is high and no chirp is open, every descriptor offered is taken and reported as dropped, and every beat is discarded. A descriptor whose chirp never opened is cleared out this way too.
 * A first beat that arrives inside a chirp drops the open chirp, because the rest of it was lost on the way, and then starts a new chirp.
 * A middle beat that arrives outside a chirp belongs to a chirp whose first beat was lost. It takes that chirp's descriptor, the chirp is reported as dropped, and its beats are discarded up to its last beat. After a drop, a flush or a reset, such beats are discarded without taking a descriptor.
+* A closing descriptor is taken without a beat and becomes a chirp of one zero sample, which ctg_rfft flags CHIRP_OVERRUN and SAMPLES_LOST.
+
+ctg_adc closes a chirp that lost beats with a zero beat and sends a marker for one that lost its first beat, so the last two rules only act after a reset or a flush.
 
 A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open and no beat or status is held. It says nothing about beats still crossing from ctg_adc.
 
@@ -136,7 +149,9 @@ Checker
 
 * the output FIFO and the status FIFO are never written while full;
 * a chirp status is released only when it is queued;
-* outside a flush a descriptor is taken only together with a beat;
+* outside a flush a descriptor other than a close is taken only together with a beat, and a close never with a first beat;
+* a descriptor leaves the input register only when one is held;
 * a chirp starts only with the line drained;
-* a drop is reported only for a chirp that was started;
+* a drop happens only inside a chirp;
+* the taper table is never read in the cycle after a write;
 * the taper table is not written in a cycle where a lane reads it.

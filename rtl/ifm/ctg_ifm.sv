@@ -35,6 +35,9 @@ module ctg_ifm
     output logic        [      NUM_RX-1:0][HITS_W-1:0] ifm_seq_hits,
     output logic                                       ifm_seq_idle,
     output logic                                       ifm_seq_busy,
+    output logic                                       ifm_seq_take,
+    output ctg_desc_t                                  ifm_seq_take_desc,
+    output logic                                       ifm_seq_take_last,
     input  logic                                       seq_ifm_table_req,
     input  logic                                       seq_ifm_table_write,
     input  logic        [TAPER_ADDR_W-1:0]             seq_ifm_table_index,
@@ -54,6 +57,15 @@ module ctg_ifm
   localparam int unsigned BEAT_W = $bits(ctg_beat_t);
   localparam int unsigned CHIRP_W = $bits(ctg_chirp_t);
   localparam logic [HITS_W-1:0] HITS_MAX = '1;
+
+  // INPUT REGISTERS
+  logic                                          flush_q;
+  logic                                          beat_valid_q;
+  ctg_beat_t                                     beat_q;
+  logic                                          desc_valid_q;
+  ctg_desc_t                                     desc_next_q;
+  logic                                          close_next;
+  ctg_beat_t                                     detect_beat;
 
   // INPUT FRAMING
   logic                                          beat_first;
@@ -75,11 +87,14 @@ module ctg_ifm
   logic                                          space_ok_q;
   logic                                          drop_chirp;
   logic                                          start_chirp;
+  logic                                          start_close;
   logic                                          continue_chirp;
   logic                                          discard_beat;
   logic                                          lost_first;
   logic                                          flush_take;
   logic                                          accept;
+  logic                                          beat_take;
+  logic                                          desc_take;
 
   // DATAPATH
   logic                                          detect_valid;
@@ -125,8 +140,57 @@ module ctg_ifm
   logic                                          chirp_hit_q;
   logic                                          chirp_hit_next;
 
-  assign beat_first = adc_ifm_beat.first;
-  assign beat_last  = adc_ifm_beat.last;
+  // INPUTS
+  // Beats and descriptors are registered on the way in, so every admission decision is
+  // formed from flops of this unit and neither crossing FIFO's output feeds the other's
+  // read port in the same cycle. The flush level is registered for the same reason.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= seq_fe_flush;
+    end
+  end
+
+  assign adc_ifm_ready = !beat_valid_q || beat_take;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else if (adc_ifm_ready) begin
+      beat_valid_q <= adc_ifm_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (adc_ifm_ready) begin
+      beat_q <= adc_ifm_beat;
+    end
+  end
+
+  // One descriptor is held at a time. It is taken from the FIFO a cycle after the previous
+  // one leaves, which is far quicker than chirps follow each other.
+  assign tmg_ifm_desc_ready = !desc_valid_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      desc_valid_q <= 1'b0;
+    end else if (desc_take) begin
+      desc_valid_q <= 1'b0;
+    end else if (!desc_valid_q) begin
+      desc_valid_q <= tmg_ifm_desc_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (!desc_valid_q) begin
+      desc_next_q <= tmg_ifm_desc;
+    end
+  end
+
+  assign beat_first = beat_q.first;
+  assign beat_last  = beat_q.last;
+  assign close_next = desc_valid_q && desc_next_q.close;
 
   // SETTINGS OF THE CHIRP IN DETECTION
   assign chirp_enable    = bank_q ? cfg_bank1.ifm.enable : cfg_bank0.ifm.enable;
@@ -166,28 +230,41 @@ module ctg_ifm
   end
 
   // A first beat inside a chirp means the rest of that chirp was lost on the way.
-  assign drop_chirp = in_chirp_q && (seq_fe_flush || (adc_ifm_valid && beat_first));
+  assign drop_chirp = in_chirp_q && (flush_q || (beat_valid_q && beat_first));
 
-  assign start_chirp = !in_chirp_q && !seq_fe_flush && adc_ifm_valid && beat_first
-                       && tmg_ifm_desc_valid && line_drained && status_room && space_ok_q;
+  assign start_chirp = !in_chirp_q && !flush_q && beat_valid_q && beat_first && desc_valid_q
+                       && !close_next && line_drained && status_room && space_ok_q;
 
-  assign continue_chirp = in_chirp_q && !drop_chirp && adc_ifm_valid && space_ok_q;
+  // A closing descriptor has no beats. It opens a chirp of one zero sample on its own, ahead
+  // of any beat, because every beat still waiting belongs to a later descriptor.
+  assign start_close = !in_chirp_q && !flush_q && close_next && line_drained && status_room
+                       && space_ok_q;
+
+  assign continue_chirp = in_chirp_q && !drop_chirp && beat_valid_q && space_ok_q;
 
   // Beats outside a chirp are discarded during a flush and after a drop. A middle beat that
   // arrives otherwise belongs to a chirp whose first beat was lost, so it takes and drops
   // that chirp's descriptor to keep descriptors paired with chirps.
-  assign discard_beat = !in_chirp_q && adc_ifm_valid
-                        && (seq_fe_flush || (!beat_first && discard_q));
+  assign discard_beat = !in_chirp_q && beat_valid_q && (flush_q || (!beat_first && discard_q));
 
-  assign lost_first = !in_chirp_q && !seq_fe_flush && adc_ifm_valid && !beat_first && !discard_q
-                      && tmg_ifm_desc_valid;
+  assign lost_first = !in_chirp_q && !flush_q && beat_valid_q && !beat_first && !discard_q
+                      && desc_valid_q && !close_next;
 
   // A flush takes and drops every descriptor, including those whose chirp never opened.
-  assign flush_take = !in_chirp_q && seq_fe_flush && tmg_ifm_desc_valid;
+  assign flush_take = !in_chirp_q && flush_q && desc_valid_q;
 
-  assign accept = start_chirp || continue_chirp;
-  assign adc_ifm_ready = accept || discard_beat || lost_first;
-  assign tmg_ifm_desc_ready = start_chirp || lost_first || flush_take;
+  assign accept    = start_chirp || continue_chirp || start_close;
+  assign beat_take = start_chirp || continue_chirp || discard_beat || lost_first;
+  assign desc_take = start_chirp || start_close || lost_first || flush_take;
+
+  always_comb begin
+    detect_beat = beat_q;
+    if (!in_chirp_q && close_next) begin
+      detect_beat       = '0;
+      detect_beat.first = 1'b1;
+      detect_beat.last  = 1'b1;
+    end
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -205,7 +282,7 @@ module ctg_ifm
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       discard_q <= 1'b1;
-    end else if (seq_fe_flush || drop_chirp) begin
+    end else if (flush_q || drop_chirp) begin
       discard_q <= 1'b1;
     end else if (start_chirp) begin
       discard_q <= 1'b0;
@@ -220,9 +297,23 @@ module ctg_ifm
     if (!core_rst_n) begin
       bank_q <= 1'b0;
       desc_q <= '0;
-    end else if (start_chirp) begin
-      bank_q <= tmg_ifm_desc.generation[0];
-      desc_q <= tmg_ifm_desc;
+    end else if (start_chirp || start_close) begin
+      bank_q <= desc_next_q.generation[0];
+      desc_q <= desc_next_q;
+    end
+  end
+
+  // TAPS FOR THE LATENCY STAMP
+  // The last-sample tap follows a cycle later, so a chirp of one sample is seen opening
+  // before it closes.
+  assign ifm_seq_take      = start_chirp || start_close;
+  assign ifm_seq_take_desc = desc_next_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ifm_seq_take_last <= 1'b0;
+    end else begin
+      ifm_seq_take_last <= accept && detect_beat.last;
     end
   end
 
@@ -240,9 +331,11 @@ module ctg_ifm
         ifm_seq_start_gen <= tmg_ifm_desc.generation;
       end
       if (drop_chirp) begin
-        ifm_seq_chirp <= '{desc: desc_q, ifm_hit: 1'b0, chirp_overrun: 1'b0};
+        ifm_seq_chirp      <= '0;
+        ifm_seq_chirp.desc <= desc_q;
       end else if (lost_first || flush_take) begin
-        ifm_seq_chirp <= '{desc: tmg_ifm_desc, ifm_hit: 1'b0, chirp_overrun: 1'b0};
+        ifm_seq_chirp      <= '0;
+        ifm_seq_chirp.desc <= desc_next_q;
       end
     end
   end
@@ -252,7 +345,7 @@ module ctg_ifm
       .core_clk(core_clk),
       .core_rst_n(core_rst_n),
       .accept(accept),
-      .beat(adc_ifm_beat),
+      .beat(detect_beat),
       .kill(drop_chirp),
       .average_save(start_chirp),
       .average_restore(drop_chirp),
@@ -370,7 +463,11 @@ module ctg_ifm
   // The status is queued when the chirp's last sample has been judged, and released to
   // ctg_rfft only after the chirp's last beat has gone out.
   assign status_push = detect_valid && detect_last;
-  assign status_in = '{desc: desc_q, ifm_hit: chirp_hit_next, chirp_overrun: 1'b0};
+  always_comb begin
+    status_in         = '0;
+    status_in.desc    = desc_q;
+    status_in.ifm_hit = chirp_hit_next;
+  end
 
   ctg_fifo_sync #(
       .WIDTH(CHIRP_W),

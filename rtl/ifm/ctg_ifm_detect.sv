@@ -102,7 +102,9 @@ module ctg_ifm_detect
     end
   end
 
-  assign average_update = valid_r2 && enable;
+  // A chirp of one sample (a marker or a close) kept no real sample, so it leaves the averages
+  // alone. A sample that is both first and last occurs only there, since N is at least 128.
+  assign average_update = valid_r2 && enable && !(first_r2 && last_r2);
 
   // PER LANE
   for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane

@@ -15,21 +15,63 @@ module ctg_ifm_taper #(
     output logic [ ENTRIES-1:0][WEIGHT_W-1:0] taper
 );
 
+  // Each group of entries has its own registered copy of the write request, so no input of
+  // the table port reaches more than one copy flop per group. A write lands one cycle after
+  // its request.
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned COPIES = ENTRIES / GROUP;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+
   // Flops rather than a RAM, because all sixteen lanes read their own entry every cycle.
   logic [ ENTRIES-1:0][WEIGHT_W-1:0] taper_q;
   logic [WEIGHT_W-1:0]               rd_data_q;
 
+  // WRITE COPIES
+  logic [  COPIES-1:0]               wr_en_q;
+  logic [  COPIES-1:0][GROUP_W-1:0]  wr_entry_q;
+  logic [  COPIES-1:0][WEIGHT_W-1:0] wr_data_q;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    (* keep *) logic                wr_en_copy_q;
+    (* keep *) logic [GROUP_W-1:0]  wr_entry_copy_q;
+    (* keep *) logic [WEIGHT_W-1:0] wr_data_copy_q;
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        wr_en_copy_q <= 1'b0;
+      end else begin
+        wr_en_copy_q <= table_wr_en && (table_wr_addr[ADDR_W-1:GROUP_W] == (ADDR_W - GROUP_W)'(copy));
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      if (table_wr_en) begin
+        wr_entry_copy_q <= table_wr_addr[GROUP_W-1:0];
+        wr_data_copy_q  <= table_wr_data;
+      end
+    end
+
+    assign wr_en_q[copy]    = wr_en_copy_q;
+    assign wr_entry_q[copy] = wr_entry_copy_q;
+    assign wr_data_q[copy]  = wr_data_copy_q;
+  end
+
   // ENTRIES
   // The table reads zero after a core reset, so an unwritten taper blanks fully.
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      taper_q <= '0;
-    end else if (table_wr_en) begin
-      taper_q[table_wr_addr] <= table_wr_data;
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    localparam int unsigned COPY = entry / GROUP;
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        taper_q[entry] <= '0;
+      end else if (wr_en_q[COPY] && (wr_entry_q[COPY] == GROUP_W'(entry % GROUP))) begin
+        taper_q[entry] <= wr_data_q[COPY];
+      end
     end
   end
 
   // READ PORT
+  // A read in the cycle after a write would miss that write, and ctg_seq never issues one.
   always_ff @(posedge core_clk) begin
     if (table_rd_en) begin
       rd_data_q <= taper_q[table_rd_addr];

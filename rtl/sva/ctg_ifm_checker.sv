@@ -6,19 +6,21 @@ module ctg_ifm_checker
 ) (
     input logic                            core_clk,
     input logic                            core_rst_n,
-    input logic                            seq_fe_flush,
-    input logic                            adc_ifm_valid,
-    input logic                            adc_ifm_ready,
-    input logic                            tmg_ifm_desc_valid,
-    input logic                            tmg_ifm_desc_ready,
+    input logic                            flush_q,
+    input logic                            beat_valid_q,
+    input logic                            beat_first,
+    input logic                            beat_take,
+    input logic                            desc_valid_q,
+    input logic                            desc_take,
+    input logic                            start_close,
     input logic                            ifm_rfft_valid,
     input logic                            ifm_rfft_ready,
     input ctg_beat_t                       ifm_rfft_beat,
     input logic                            ifm_rfft_chirp_valid,
     input logic                            ifm_rfft_chirp_ready,
     input ctg_chirp_t                      ifm_rfft_chirp,
-    input logic                            ifm_seq_chirp_start,
-    input logic                            ifm_seq_chirp_drop,
+    input logic                            table_req,
+    input logic                            table_write,
     input logic                            table_wr_en,
     input logic                            table_lookup,
     input logic                            blank_valid,
@@ -74,29 +76,37 @@ module ctg_ifm_checker
   // FRAMING
   a_descriptor_with_first :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    tmg_ifm_desc_valid && tmg_ifm_desc_ready && !seq_fe_flush
-    |-> adc_ifm_valid && adc_ifm_ready)
+    desc_take && !flush_q && !start_close |-> beat_valid_q && beat_take)
   else $error("descriptor taken without a beat outside a flush");
 
+  a_close_alone :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    start_close |-> !(beat_take && beat_first))
+  else $error("closing descriptor taken together with a first beat");
+
+  a_descriptor_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) desc_take |-> desc_valid_q)
+  else $error("descriptor taken while none is held");
+
   a_one_chirp_in_line :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) start_chirp |-> line_drained)
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    start_chirp || start_close |-> line_drained)
   else $error("chirp started before the previous one drained");
 
   a_drop_inside_chirp :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) drop_chirp |-> in_chirp_q)
   else $error("drop outside a chirp");
 
-  a_start_and_drop_pulses :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    ifm_seq_chirp_drop && !ifm_seq_chirp_start |-> $past(
-      in_chirp_q
-  ))
-  else $error("drop reported for a chirp that was never started");
-
   // TAPER TABLE
+  // A table write lands a cycle after its request, so a read right behind it would miss it.
   a_table_write_idle :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) table_wr_en |-> !table_lookup)
   else $error("taper table written during a lookup");
+
+  a_table_read_after_write :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    table_req && table_write |=> !(table_req && !table_write))
+  else $error("taper table read in the cycle after a write");
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -107,20 +117,22 @@ bind ctg_ifm ctg_ifm_checker #(
 ) u_ifm_checker (
     .core_clk(core_clk),
     .core_rst_n(core_rst_n),
-    .seq_fe_flush(seq_fe_flush),
-    .adc_ifm_valid(adc_ifm_valid),
-    .adc_ifm_ready(adc_ifm_ready),
-    .tmg_ifm_desc_valid(tmg_ifm_desc_valid),
-    .tmg_ifm_desc_ready(tmg_ifm_desc_ready),
+    .flush_q(flush_q),
+    .beat_valid_q(beat_valid_q),
+    .beat_first(beat_first),
+    .beat_take(beat_take),
+    .desc_valid_q(desc_valid_q),
+    .desc_take(desc_take),
+    .start_close(start_close),
     .ifm_rfft_valid(ifm_rfft_valid),
     .ifm_rfft_ready(ifm_rfft_ready),
     .ifm_rfft_beat(ifm_rfft_beat),
     .ifm_rfft_chirp_valid(ifm_rfft_chirp_valid),
     .ifm_rfft_chirp_ready(ifm_rfft_chirp_ready),
     .ifm_rfft_chirp(ifm_rfft_chirp),
-    .ifm_seq_chirp_start(ifm_seq_chirp_start),
-    .ifm_seq_chirp_drop(ifm_seq_chirp_drop),
-    .table_wr_en(seq_ifm_table_req && seq_ifm_table_write),
+    .table_req(seq_ifm_table_req),
+    .table_write(seq_ifm_table_write),
+    .table_wr_en(|u_taper.wr_en_q),
     .table_lookup(table_lookup),
     .blank_valid(blank_valid),
     .out_in_ready(out_in_ready),
