@@ -130,7 +130,7 @@ The chirp status leaves on ``rfft_bfp_chirp`` before the chirp's first bin, and 
 Overrun
 -------
 
-A chirp is flagged with ``chirp_overrun`` and reported on ``rfft_seq_overrun`` when it found no free chirp buffer half at its first beat, or when its beat count C differs from the N of its bank. The status's own ``chirp_overrun`` bit is passed on as well. A chirp that found no free half keeps no sample and is delivered with every bin zero, without running the core. A short chirp is transformed with its missing samples as zero, and a long one with its first N samples (see :doc:`../fft`). A half is free again in the cycle in which the engine issues the last read of lane 15 from it, and a first beat in that same cycle is given the half. This is safe because the RAM latches that read at the end of the cycle, while the new chirp writes its sample 0 one cycle later and its later samples no faster than one per cycle. The cycle of the release is given under Timing.
+A chirp is flagged with ``chirp_overrun`` and reported on ``rfft_seq_overrun`` when it found no free chirp buffer half at its first beat, or when its beat count C differs from the N of its bank. The status also says which: ``no_buffer`` for the missing half and ``samples_lost`` for the count, both of which can be set. The status's own ``chirp_overrun``, ``no_buffer`` and ``samples_lost`` bits are passed on as well. A closing chirp from ctg_ifm has one sample, so it is flagged ``samples_lost``. A chirp that found no free half keeps no sample and is delivered with every bin zero, without running the core. A short chirp is transformed with its missing samples as zero, and a long one with its first N samples (see :doc:`../fft`). A half is free again in the cycle in which the engine issues the last read of lane 15 from it, and a first beat in that same cycle is given the half. This is safe because the RAM latches that read at the end of the cycle, while the new chirp writes its sample 0 one cycle later and its later samples no faster than one per cycle. The cycle of the release is given under Timing.
 
 Flush
 -----

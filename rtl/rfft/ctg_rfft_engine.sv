@@ -252,6 +252,8 @@ module ctg_rfft_engine
     engine_job                     = '0;
     engine_job.chirp               = chirp_q;
     engine_job.chirp.chirp_overrun = chirp_q.chirp_overrun || late;
+    engine_job.chirp.samples_lost  = chirp_q.samples_lost || (entry_q.count != size);
+    engine_job.chirp.no_buffer     = chirp_q.no_buffer || !entry_q.has_half;
     engine_job.zero                = !entry_q.has_half;
     engine_job.half                = next_half_q;
     engine_job.log2_size           = cfg_q.log2_fft;

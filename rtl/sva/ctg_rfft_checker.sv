@@ -78,6 +78,14 @@ module ctg_rfft_checker
     out_of_reset_q && ifm_rfft_valid |-> ifm_rfft_ready)
   else $error("rfft: beat held back");
 
+  // OVERRUN KINDS
+  // ctg_ifm sets none of the overrun flags, so an overrun is always one of the two kinds.
+  a_overrun_kind :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    rfft_bfp_chirp_valid |-> rfft_bfp_chirp.chirp_overrun
+    == (rfft_bfp_chirp.no_buffer || rfft_bfp_chirp.samples_lost))
+  else $error("rfft: overrun flag without its kind, or a kind without the flag");
+
   // BIN FRAMING
   // A chirp status goes out first, then its bins from first to last, and no status while
   // a chirp's bins are still going out.
