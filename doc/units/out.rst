@@ -130,9 +130,9 @@ The sender parses each beat as it leaves the FIFO, and no side queue is kept:
 
 * beat 0 gives the flags (byte 15);
 * beat 1 gives frame, loop, slot, profile and timestamp (bytes 16 to 31);
-* beat 2 gives 2 P (byte 35) and the generation (byte 36), from which the position of the ``tlast`` beat is computed.
+* beat 2 gives 2 P (byte 35), from which the position of the ``tlast`` beat is computed, the generation (byte 36) and the NO_BUFFER flag (byte 40).
 
-The chirp status for the reports is rebuilt from these bytes, because every field of ``ctg_chirp_t`` is in the header.
+The chirp status for the reports is rebuilt from these bytes, because every field of ``ctg_chirp_t`` but the descriptor's close flag is in the header. The close flag is not needed past ctg_ifm, and SAMPLES_LOST (byte 15 bit 7) marks such a chirp.
 
 A packet's first beat appears on the port 12 + ceil(P / 16) cycles after its last record is accepted, when the port is free.
 

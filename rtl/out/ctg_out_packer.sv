@@ -252,7 +252,7 @@ module ctg_out_packer
 
   // HEADER
   assign flags = {
-    1'b0,
+    chirp_q.samples_lost,
     chirp_q.desc.frame_overrun,
     chirp_q.desc.last_of_frame,
     chirp_q.desc.first_of_frame,
@@ -289,6 +289,7 @@ module ctg_out_packer
     header[37] = packet_index_q;
     header[38] = 8'(bin_count_q >> 8);
     header[39] = bin_count_q[7:0];
+    header[40] = 8'(chirp_q.no_buffer);
   end
 
   // BUFFER WRITES

@@ -41,6 +41,7 @@ module ctg_out_sender
   localparam int unsigned FLAG_FIRST_OF_FRAME = 4;
   localparam int unsigned FLAG_LAST_OF_FRAME = 5;
   localparam int unsigned FLAG_FRAME_OVERRUN = 6;
+  localparam int unsigned FLAG_SAMPLES_LOST = 7;
 
   typedef logic [BEAT_BYTES-1:0][7:0] beat_t;
 
@@ -67,6 +68,7 @@ module ctg_out_sender
   logic       [             7:0] flags_q;
   beat_t                         chirp_beat_q;
   logic       [             7:0] generation_q;
+  logic                          no_buffer_q;
   logic                          packet_start;
   logic                          pop_send;
   logic                          pop_last;
@@ -195,6 +197,7 @@ module ctg_out_sender
   always_ff @(posedge clk) begin
     if (pop && (beat_index_q == LENGTH_W'(2))) begin
       generation_q <= prefetch_data[4];
+      no_buffer_q  <= prefetch_data[8][0];
     end
   end
 
@@ -236,7 +239,7 @@ module ctg_out_sender
   assign m_axis_tlast  = axis_last_q;
 
   // REPORTS
-  // Bytes 16 to 31 sit in beat 1 and byte 36 in beat 2, all in network order.
+  // Bytes 16 to 31 sit in beat 1 and bytes 36 and 40 in beat 2, all in network order.
   always_comb begin
     header_chirp = '0;
     for (int b = 0; b < 4; b++) begin
@@ -254,6 +257,8 @@ module ctg_out_sender
     header_chirp.desc.frame_overrun  = flags_q[FLAG_FRAME_OVERRUN];
     header_chirp.ifm_hit             = flags_q[FLAG_IFM_HIT];
     header_chirp.chirp_overrun       = flags_q[FLAG_CHIRP_OVERRUN];
+    header_chirp.samples_lost        = flags_q[FLAG_SAMPLES_LOST];
+    header_chirp.no_buffer           = no_buffer_q;
   end
 
   assign report_done = axis_valid_q && m_axis_tready && axis_last_q && flags_q[FLAG_LAST_PACKET];
