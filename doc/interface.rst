@@ -412,7 +412,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - LATENCY_CYCLES
      - RO
      - 0
-     - core cycles from the frame's last sample beat entering interference mitigation to its DETECTIONS event (full)
+     - core cycles from the cycle after the frame's last sample beat enters interference mitigation to its DETECTIONS event (full)
    * - 0x0DC
      - LIST_FRAME
      - RO
@@ -712,7 +712,7 @@ At the descriptor FIFO:
 At the beat FIFO:
 
 * A chirp that loses at least one sample beat raises FIFO_OVERFLOW once and is still carried with its descriptor. Its beats from the first lost one on are not written, and one zero beat closes it in their place, or stands for the whole chirp as a marker when its first beat is lost. It reaches the range FFT with fewer than N samples and is flagged CHIRP_OVERRUN and SAMPLES_LOST. With K beats written before the first lost one, the range input is the chirp's first K samples followed by zeros (the closing beat is sample K and is zero). A marker gives K = 0.
-* Owed closing beats and markers go ahead of new beats as soon as the FIFO has room. A chirp owed a marker still has its descriptor in the descriptor FIFO, so no more than four are owed at any time.
+* Owed closing beats and markers go ahead of new beats as soon as the FIFO has room. A chirp owed a marker still has its descriptor waiting to be paired, so no more than six are owed at any time.
 
 A chirp of one zero sample, a marker or a closing descriptor, leaves the interference running averages unchanged (see :doc:`datapath`).
 

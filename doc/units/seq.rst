@@ -120,7 +120,7 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
    * - ``tmg_seq_event``
      - in
      - ``ctg_adc_events_t``, pulses
-     - frame_start, frame_overrun, frame_aborted, sync_timeout, fifo_overflow of the descriptor FIFO
+     - frame_start, frame_overrun, frame_aborted, sync_timeout, fifo_overflow and chirp_skipped of the descriptor crossing
    * - ``tmg_seq_frame``
      - in
      - 32
@@ -133,6 +133,10 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
      - in
      - 64
      - timestamp of the frame, valid with frame_start
+   * - ``tmg_seq_frame_skipped``
+     - in
+     - 1
+     - the frame is skipped whole at the descriptor crossing, valid with frame_start
    * - ``tmg_seq_running``, ``tmg_seq_configured``
      - in
      - 1
@@ -303,10 +307,10 @@ The request flop is set in the cycle after busy was seen low. An owner must ther
      - out
      - 8
      - GENERATION.COMMITTED, which retires dropped-frame entries in ctg_cube
-   * - ``tmg_ifm_desc_take``, ``tmg_ifm_desc``, ``adc_ifm_beat_last``
+   * - ``ifm_seq_take``, ``ifm_seq_take_desc``, ``ifm_seq_take_last``
      - in
      - 1, ``ctg_desc_t``, 1
-     - taps of the channels into ctg_ifm, for the last-beat stamp of LATENCY_CYCLES
+     - taps of ctg_ifm's admission, for the last-beat stamp of LATENCY_CYCLES
    * - ``seq_be``
      - out
      - ``ctg_seq_be_out_t``
@@ -339,13 +343,13 @@ Submodules
    * - ``ctg_seq_abort``
      - abort sequence, ``seq_fe_flush``, ``seq_tmg_run``
    * - ``ctg_seq_frames``
-     - frame slots, FRAME_STATUS and the other frame reports, ACQ_CYCLES, drops
+     - frame slots, FRAME_STATUS and the other frame reports, ACQ_CYCLES, FRAME_CHIRPS, drops
    * - ``ctg_seq_cube``
      - cube buffer hold and the configuration latched per buffer (full build only)
    * - ``ctg_seq_backend``
      - back-end queue, phases, BAD flag, phase cycles, latency, list reports (full build only)
    * - ``ctg_seq_events``
-     - IRQ_STATUS, IRQ_ENABLE, ERR_STATUS, ERR_COUNT, AXI_ERR_INFO, ``irq``
+     - IRQ_STATUS, IRQ_ENABLE, ERR_STATUS, ERR_COUNT, AXI_ERR_INFO, SKIPPED_CHIRPS, ``irq``
    * - ``ctg_seq_table``
      - TABLE_ADDR and the indirect table port
 
@@ -356,7 +360,7 @@ Register port
 
 The slave holds one write address, one write data and one read address. AW and W are taken in either order, and a write is performed once both are held. A read is not taken while part of a write is held, so accesses are performed in arrival order and a read that arrives with a write is performed after it. Readies are low during ``core_rst_n`` and in the first cycle after its release. The response comes four cycles after the last handshake of the request, and a TABLE_DATA read adds the owner's read latency.
 
-Reserved bits and registers absent from the build are constants, so they keep no flop. Byte strobes apply to every read-write register and to TABLE_ADDR. A write to ERR_COUNT clears the count when at least one strobe is set. TABLE_DATA takes bits [15:0] of a write whatever the strobes.
+Reserved bits and registers absent from the build are constants, so they keep no flop. Byte strobes apply to every read-write register and to TABLE_ADDR. A write to ERR_COUNT or SKIPPED_CHIRPS clears the count when at least one strobe is set. SKIPPED_CHIRPS counts ``tmg_seq_event.chirp_skipped`` and saturates at 2^32 - 1. TABLE_DATA takes bits [15:0] of a write whatever the strobes.
 
 Commit
 ------
@@ -379,13 +383,13 @@ A write of CTRL.ABORT clears RUN, toggles ``seq_tmg_abort_toggle`` and raises AB
 Frames
 ------
 
-Frames are kept in two slots indexed by frame number parity. FRAME_START loads the slot with number, generation, timestamp and the core cycle count. Each delivered chirp (a done pulse, not a drop) ORs its chirp_overrun, ifm_hit and frame_overrun flags into its frame's slot. A frame ends:
+Frames are kept in two slots indexed by frame number parity. FRAME_START loads the slot with number, generation, timestamp and the core cycle count. Each delivered chirp (a done pulse, not a drop) ORs its chirp_overrun, ifm_hit and frame_overrun flags into its frame's slot and counts its no_buffer and samples_lost flags. A frame ends:
 
 * Done, at the delivery of its last_of_frame chirp (head) or at ``cube_seq_frame_done`` (full).
-* Dropped, at its start, when its cube buffer is held (full).
+* Dropped, at its start, when it is skipped whole at the descriptor crossing, or when its cube buffer is held (full). Only a held buffer sends ``seq_cube_drop``, because a skipped frame has no chirp for ctg_cube to discard, and a drop message would replace the entry of an earlier dropped frame of the same parity whose chirps may still be on the way.
 * Aborted, when it was active at an ABORT, at the entry into an ADC-domain reset or at a frame_aborted event from the engine, and the front end has since drained without delivering its last chirp. A frame that starts during an abort or an ADC-domain reset is aborted from the start. In the head build a slot still active when the frame two numbers later starts is ended as aborted.
 
-One frame ends per cycle, done first. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and ACQ_CYCLES are written in one edge and the interrupt or error it raises is set one edge later. ACQ_CYCLES counts core cycles between the FRAME_START event and the end, both as they arrive at the ports of ctg_seq. FRAME_ABORTED is counted here once per frame that ends as aborted, so the frame_aborted event of the engine is used only to end frames.
+One frame ends per cycle, done first. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME, ACQ_CYCLES and FRAME_CHIRPS are written in one edge and the interrupt or error it raises is set one edge later. ACQ_CYCLES counts core cycles between the FRAME_START event and the end, both as they arrive at the ports of ctg_seq. FRAME_ABORTED is counted here once per frame that ends as aborted, so the frame_aborted event of the engine is used only to end frames.
 
 Cube buffers
 ------------
@@ -403,7 +407,7 @@ The back end takes the older entry when it is idle, no abort is in progress and 
 
 ``seq_be.frame.bad`` is set in the cycle after ctg_cube reports a write error of client 1 or 2 or a read error, taken from the unregistered report, while any phase runs. CFAR's count and overwrites are taken with its done pulse. At the end of LIST the report registers take DOPPLER_CYCLES, AOA_CYCLES, LIST_CYCLES (each counted from the entry into the phase), LATENCY_CYCLES, LIST_FRAME, LIST_COUNT and LIST_OVERWRITES, and one cycle later DETECTIONS is raised, with LIST_OVERFLOW when the overwrites are not zero. The buffer is then released, or kept while CUBE_HOLD is set.
 
-LATENCY_CYCLES is the core cycle count at DETECTIONS minus the stamp of the frame's last beat. The stamp is taken when a chirp's last beat leaves the ADC crossing FIFO and the descriptor taken with that chirp's first beat was the last of its frame, one stamp per buffer parity.
+LATENCY_CYCLES is the core cycle count at DETECTIONS minus the stamp of the frame's last beat. The stamp is taken in the cycle after a chirp's last sample enters the detection of ctg_ifm, when the descriptor its chirp opened with was the last of its frame, one stamp per buffer parity. The taps come from ctg_ifm's admission, because ctg_ifm takes a descriptor into its input register before the chirp opens.
 
 ABORT raises ``seq_be_abort`` for the whole abort. Queued frames are discarded at once. The frame in progress is discarded once every back-end unit, the read path and the write-back and list clients of ctg_cube have been idle for three cycles, and the abort ends only after that. No DETECTIONS is raised and the report registers keep their values. Tables 2 and 3 are refused from the cycle DOPPLER is decided until it ends, and tables 4 to 7 from the cycle AOA is decided until it ends, in addition to the owners' busy levels.
 
@@ -418,11 +422,11 @@ Events
    * - CHIRP_OVERRUN
      - ``rfft_seq_overrun``
    * - FIFO_OVERFLOW
-     - ``adc_seq_overflow`` and ``tmg_seq_event.fifo_overflow``, two in one cycle count two
+     - ``adc_seq_overflow`` (a chirp lost beats) and ``tmg_seq_event.fifo_overflow`` (a frame skipped chirps), two in one cycle count two
    * - FRAME_OVERRUN
      - ``tmg_seq_event.frame_overrun``
    * - FRAME_DROPPED
-     - a dropped frame (full)
+     - a dropped frame
    * - FRAME_ABORTED
      - a frame that ends as aborted
    * - AXI_ERROR

@@ -14,6 +14,7 @@ package ctg_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_ERR_STATUS    = 12'h01C;
   localparam logic [REG_ADDR_W-1:0] REG_ERR_COUNT     = 12'h020;  // nine words, one per error
   localparam logic [REG_ADDR_W-1:0] REG_AXI_ERR_INFO  = 12'h048;
+  localparam logic [REG_ADDR_W-1:0] REG_SKIPPED_CHIRPS = 12'h04C;
 
   // FRAME REPORTS
   localparam logic [REG_ADDR_W-1:0] REG_FRAME_STATUS  = 12'h050;
@@ -23,6 +24,7 @@ package ctg_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_START_NUMBER  = 12'h060;
   localparam logic [REG_ADDR_W-1:0] REG_START_GEN     = 12'h064;
   localparam logic [REG_ADDR_W-1:0] REG_ACQ_CYCLES    = 12'h068;
+  localparam logic [REG_ADDR_W-1:0] REG_FRAME_CHIRPS  = 12'h06C;
 
   // INDIRECT TABLE PORT
   localparam logic [REG_ADDR_W-1:0] REG_TABLE_ADDR    = 12'h070;

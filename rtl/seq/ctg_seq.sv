@@ -46,6 +46,7 @@ module ctg_seq
     input  logic            [FRAME_W-1:0] tmg_seq_frame,
     input  logic            [  GEN_W-1:0] tmg_seq_frame_gen,
     input  logic            [ TIME_W-1:0] tmg_seq_frame_time,
+    input  logic                          tmg_seq_frame_skipped,
     input  logic                          tmg_seq_running,
     input  logic                          tmg_seq_configured,
     input  logic            [  GEN_W-1:0] tmg_seq_engine_gen,
@@ -105,9 +106,9 @@ module ctg_seq
     output logic          [      GEN_W-1:0] seq_cube_committed,
 
     // LAST SAMPLE BEAT OF A FRAME
-    input logic      tmg_ifm_desc_take,
-    input ctg_desc_t tmg_ifm_desc,
-    input logic      adc_ifm_beat_last,
+    input logic      ifm_seq_take,
+    input ctg_desc_t ifm_seq_take_desc,
+    input logic      ifm_seq_take_last,
 
     // BACK END
     output ctg_seq_be_out_t seq_be,
@@ -150,6 +151,7 @@ module ctg_seq
   logic            [FRAME_W-1:0] tmg_frame_q;
   logic            [  GEN_W-1:0] tmg_frame_gen_q;
   logic            [ TIME_W-1:0] tmg_frame_time_q;
+  logic                          tmg_frame_skipped_q;
   logic                          tmg_running_q;
   logic                          tmg_configured_q;
   logic            [  GEN_W-1:0] tmg_engine_gen_q;
@@ -221,13 +223,15 @@ module ctg_seq
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      tmg_frame_q      <= '0;
-      tmg_frame_gen_q  <= '0;
-      tmg_frame_time_q <= '0;
+      tmg_frame_q         <= '0;
+      tmg_frame_gen_q     <= '0;
+      tmg_frame_time_q    <= '0;
+      tmg_frame_skipped_q <= 1'b0;
     end else if (tmg_seq_event.frame_start) begin
-      tmg_frame_q      <= tmg_seq_frame;
-      tmg_frame_gen_q  <= tmg_seq_frame_gen;
-      tmg_frame_time_q <= tmg_seq_frame_time;
+      tmg_frame_q         <= tmg_seq_frame;
+      tmg_frame_gen_q     <= tmg_seq_frame_gen;
+      tmg_frame_time_q    <= tmg_seq_frame_time;
+      tmg_frame_skipped_q <= tmg_seq_frame_skipped;
     end
   end
 
@@ -391,6 +395,7 @@ module ctg_seq
   logic                                       regs_err_status_clear;
   logic [       NUM_ERR-1:0]                  regs_err_status_mask;
   logic [       NUM_ERR-1:0]                  regs_err_count_clear;
+  logic                                       regs_skipped_clear;
   logic                                       regs_table_addr_write;
   logic [              23:0]                  regs_table_addr_data;
   logic [               2:0]                  regs_table_addr_strb;
@@ -417,11 +422,13 @@ module ctg_seq
   logic [       NUM_ERR-1:0]                  events_err_status;
   logic [       NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count;
   logic [               3:0]                  events_axi_err_info;
+  logic [SKIPPED_COUNT_W-1:0]                 events_skipped;
 
   logic [              15:0]                  frames_status;
   logic [       FRAME_W-1:0]                  frames_number;
   logic [        TIME_W-1:0]                  frames_time;
   logic [ CYCLE_COUNT_W-1:0]                  frames_acq_cycles;
+  logic [   AXIL_DATA_W-1:0]                  frames_chirps;
   logic [       FRAME_W-1:0]                  frames_start_number;
   logic [         GEN_W-1:0]                  frames_start_gen;
   logic                                       frames_active;
@@ -471,15 +478,18 @@ module ctg_seq
       .regs_err_status_clear(regs_err_status_clear),
       .regs_err_status_mask(regs_err_status_mask),
       .regs_err_count_clear(regs_err_count_clear),
+      .regs_skipped_clear(regs_skipped_clear),
       .events_irq_status(events_irq_status),
       .events_irq_enable(events_irq_enable),
       .events_err_status(events_err_status),
       .events_err_count(events_err_count),
       .events_axi_err_info(events_axi_err_info),
+      .events_skipped(events_skipped),
       .frames_status(frames_status),
       .frames_number(frames_number),
       .frames_time(frames_time),
       .frames_acq_cycles(frames_acq_cycles),
+      .frames_chirps(frames_chirps),
       .frames_start_number(frames_start_number),
       .frames_start_gen(frames_start_gen),
       .frames_active(frames_active),
@@ -645,6 +655,7 @@ module ctg_seq
       .tmg_frames_number(tmg_frame_q),
       .tmg_frames_gen(tmg_frame_gen_q),
       .tmg_frames_time(tmg_frame_time_q),
+      .tmg_frames_skipped(tmg_frame_skipped_q),
       .tmg_frames_aborted(tmg_event_q.frame_aborted),
       .fe_frames_chirp_done(delivered_q),
       .fe_frames_chirp(end_chirp_q),
@@ -673,6 +684,7 @@ module ctg_seq
       .frames_number(frames_number),
       .frames_time(frames_time),
       .frames_acq_cycles(frames_acq_cycles),
+      .frames_chirps(frames_chirps),
       .frames_start_number(frames_start_number),
       .frames_start_gen(frames_start_gen),
       .frames_active(frames_active),
@@ -726,9 +738,9 @@ module ctg_seq
         .frames_cube_end_done(frames_cube_end_done),
         .frames_end_record(frames_end_record),
         .buffer_be_cfg(buffer_be_cfg),
-        .tmg_ifm_desc_take(tmg_ifm_desc_take),
-        .tmg_ifm_desc(tmg_ifm_desc),
-        .adc_ifm_beat_last(adc_ifm_beat_last),
+        .tmg_ifm_desc_take(ifm_seq_take),
+        .tmg_ifm_desc(ifm_seq_take_desc),
+        .adc_ifm_beat_last(ifm_seq_take_last),
         .abort_busy(abort_busy),
         .regs_backend_pause(regs_backend_pause),
         .be_idle(be_idle),
@@ -787,9 +799,9 @@ module ctg_seq
       regs_cube_release_mask,
       regs_backend_pause,
       shadow_be_bank,
-      tmg_ifm_desc_take,
-      tmg_ifm_desc,
-      adc_ifm_beat_last,
+      ifm_seq_take,
+      ifm_seq_take_desc,
+      ifm_seq_take_last,
       be_seq,
       cube_be_write_idle_q
     };
@@ -919,15 +931,18 @@ module ctg_seq
       .regs_err_status_clear(regs_err_status_clear),
       .regs_err_status_mask(regs_err_status_mask),
       .regs_err_count_clear(regs_err_count_clear),
+      .regs_skipped_clear(regs_skipped_clear),
       .event_irq(event_irq),
       .event_err(event_err),
       .event_axi_client(axi_info_client),
       .event_axi_resp(axi_info_resp),
+      .event_chirp_skipped(tmg_event_q.chirp_skipped),
       .events_irq_status(events_irq_status),
       .events_irq_enable(events_irq_enable),
       .events_err_status(events_err_status),
       .events_err_count(events_err_count),
       .events_axi_err_info(events_axi_err_info),
+      .events_skipped(events_skipped),
       .irq(irq)
   );
 

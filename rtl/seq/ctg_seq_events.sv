@@ -16,12 +16,14 @@ module ctg_seq_events
     input logic               regs_err_status_clear,
     input logic [NUM_ERR-1:0] regs_err_status_mask,
     input logic [NUM_ERR-1:0] regs_err_count_clear,
+    input logic               regs_skipped_clear,
 
     // EVENTS
     input logic              [NUM_IRQ-1:0] event_irq,
     input ctg_seq_err_incr_t               event_err,
     input ctg_client_e                     event_axi_client,
     input ctg_axi_resp_e                   event_axi_resp,
+    input logic                            event_chirp_skipped,
 
     // REGISTERS
     output logic [NUM_IRQ-1:0]                  events_irq_status,
@@ -29,6 +31,7 @@ module ctg_seq_events
     output logic [NUM_ERR-1:0]                  events_err_status,
     output logic [NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count,
     output logic [        3:0]                  events_axi_err_info,
+    output logic [SKIPPED_COUNT_W-1:0]          events_skipped,
     output logic                                irq
 );
 
@@ -99,6 +102,19 @@ module ctg_seq_events
     end
   end
 
+  // SKIPPED CHIRPS
+  logic [SKIPPED_COUNT_W-1:0] skipped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipped_q <= '0;
+    end else if (regs_skipped_clear) begin
+      skipped_q <= SKIPPED_COUNT_W'(event_chirp_skipped);
+    end else if (event_chirp_skipped && skipped_q != '1) begin
+      skipped_q <= skipped_q + 1'b1;
+    end
+  end
+
   // FIRST AXI ERROR
   if (FULL) begin : g_axi_info
     logic axi_first;
@@ -136,6 +152,7 @@ module ctg_seq_events
   assign events_err_status   = err_status_q;
   assign events_err_count    = err_count_q;
   assign events_axi_err_info = axi_err_info_q;
+  assign events_skipped      = skipped_q;
   assign irq                 = irq_q;
 
 endmodule

@@ -14,6 +14,7 @@ module ctg_seq_frames
     input logic [FRAME_W-1:0] tmg_frames_number,
     input logic [  GEN_W-1:0] tmg_frames_gen,
     input logic [ TIME_W-1:0] tmg_frames_time,
+    input logic               tmg_frames_skipped,
     input logic               tmg_frames_aborted,
 
     // FRONT END
@@ -50,6 +51,7 @@ module ctg_seq_frames
     output logic [      FRAME_W-1:0] frames_number,
     output logic [       TIME_W-1:0] frames_time,
     output logic [CYCLE_COUNT_W-1:0] frames_acq_cycles,
+    output logic [             31:0] frames_chirps,
     output logic [      FRAME_W-1:0] frames_start_number,
     output logic [        GEN_W-1:0] frames_start_gen,
     output logic                     frames_active,
@@ -103,6 +105,12 @@ module ctg_seq_frames
       slot_now[s].frame_overrun = slot_q[s].frame_overrun
           || (chirp_here && fe_frames_chirp.desc.frame_overrun);
       slot_now[s].bad = slot_q[s].bad || bad_now[s];
+
+      // A chirp is delivered once, so the counts stay below the chirps of a frame.
+      slot_now[s].no_buffer_chirps = slot_q[s].no_buffer_chirps
+          + CHIRP_COUNT_W'(chirp_here && fe_frames_chirp.no_buffer);
+      slot_now[s].samples_lost_chirps = slot_q[s].samples_lost_chirps
+          + CHIRP_COUNT_W'(chirp_here && fe_frames_chirp.samples_lost);
     end
   end
 
@@ -130,9 +138,12 @@ module ctg_seq_frames
   assign done_hit  = done_valid && active_q[done_slot] && slot_q[done_slot].number == done_number;
 
   // FRAME START
-  // Full build: a frame whose buffer is held is dropped and its slot is left alone. Head build:
-  // a slot still active two frames later lost its last chirp, so it ends as aborted.
+  // A frame skipped whole at the descriptor crossing is dropped, and so is, in the full build,
+  // a frame whose buffer is held. Only the second kind has chirps for ctg_cube to discard.
+  // Head build: a slot still active two frames later lost its last chirp, so it ends as
+  // aborted.
   logic           start_slot;
+  logic           held_drop;
   logic           drop;
   logic           load;
   logic           stale;
@@ -140,7 +151,9 @@ module ctg_seq_frames
   ctg_seq_frame_t start_record;
 
   assign start_slot = tmg_frames_number[0];
-  assign drop = FULL && tmg_frames_start && cube_frames_held[start_slot];
+  assign held_drop = FULL && tmg_frames_start && !tmg_frames_skipped
+      && cube_frames_held[start_slot];
+  assign drop = (tmg_frames_start && tmg_frames_skipped) || held_drop;
   assign load = tmg_frames_start && !drop;
   assign stale = !FULL && load && active_q[start_slot] && !(done_hit && done_slot == start_slot);
   assign cancel_now = abort_frames_start || adc_reset_enter || tmg_frames_aborted;
@@ -264,6 +277,7 @@ module ctg_seq_frames
   logic [      FRAME_W-1:0] number_q;
   logic [       TIME_W-1:0] time_q;
   logic [CYCLE_COUNT_W-1:0] acq_q;
+  logic [             31:0] chirps_q;
   logic [             15:0] end_status;
 
   always_comb begin
@@ -285,11 +299,13 @@ module ctg_seq_frames
       number_q <= '0;
       time_q   <= '0;
       acq_q    <= '0;
+      chirps_q <= '0;
     end else if (end_valid) begin
       status_q <= end_status;
       number_q <= end_record.number;
       time_q   <= end_record.timestamp;
       acq_q    <= end_kind == FRAME_END_DROPPED ? '0 : cycle_q - end_record.start_cycle;
+      chirps_q <= {16'(end_record.samples_lost_chirps), 16'(end_record.no_buffer_chirps)};
     end
   end
 
@@ -330,7 +346,7 @@ module ctg_seq_frames
       irq_done_q    <= end_valid && end_kind == FRAME_END_DONE;
       err_aborted_q <= end_valid && end_kind == FRAME_END_ABORTED;
       err_dropped_q <= end_valid && end_kind == FRAME_END_DROPPED;
-      drop_q        <= drop;
+      drop_q        <= held_drop;
     end
   end
 
@@ -338,7 +354,7 @@ module ctg_seq_frames
     if (!rst_n) begin
       drop_frame_q <= '0;
       drop_gen_q   <= '0;
-    end else if (drop) begin
+    end else if (held_drop) begin
       drop_frame_q <= tmg_frames_number;
       drop_gen_q   <= tmg_frames_gen;
     end
@@ -360,6 +376,7 @@ module ctg_seq_frames
   assign frames_number            = number_q;
   assign frames_time              = time_q;
   assign frames_acq_cycles        = acq_q;
+  assign frames_chirps            = chirps_q;
   assign frames_start_number      = start_number_q;
   assign frames_start_gen         = start_gen_q;
   assign frames_active            = |active_q;

@@ -49,7 +49,10 @@ package ctg_seq_pkg;
   // Saturating error increments, up to two events of one error per cycle
   typedef logic [NUM_ERR-1:0][1:0] ctg_seq_err_incr_t;
 
-  // Per-frame bookkeeping
+  // Per-frame bookkeeping. A frame holds at most 12 x 256 chirps.
+  localparam int unsigned CHIRP_COUNT_W = 12;
+  localparam int unsigned SKIPPED_COUNT_W = 32;
+
   typedef struct packed {
     logic [FRAME_W-1:0]       number;
     logic [GEN_W-1:0]         generation;
@@ -59,6 +62,8 @@ package ctg_seq_pkg;
     logic                     frame_overrun;
     logic                     ifm_hit;
     logic                     bad;
+    logic [CHIRP_COUNT_W-1:0] no_buffer_chirps;
+    logic [CHIRP_COUNT_W-1:0] samples_lost_chirps;
   } ctg_seq_frame_t;
 
   // Back-end part of a bank, with the list base of either cube buffer

@@ -48,17 +48,20 @@ module ctg_seq_regmap
     output logic                                regs_err_status_clear,
     output logic [NUM_ERR-1:0]                  regs_err_status_mask,
     output logic [NUM_ERR-1:0]                  regs_err_count_clear,
+    output logic                                regs_skipped_clear,
     input  logic [NUM_IRQ-1:0]                  events_irq_status,
     input  logic [NUM_IRQ-1:0]                  events_irq_enable,
     input  logic [NUM_ERR-1:0]                  events_err_status,
     input  logic [NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count,
     input  logic [        3:0]                  events_axi_err_info,
+    input  logic [SKIPPED_COUNT_W-1:0]          events_skipped,
 
     // FRAME REPORTS
     input logic [             15:0] frames_status,
     input logic [      FRAME_W-1:0] frames_number,
     input logic [       TIME_W-1:0] frames_time,
     input logic [CYCLE_COUNT_W-1:0] frames_acq_cycles,
+    input logic [  AXIL_DATA_W-1:0] frames_chirps,
     input logic [      FRAME_W-1:0] frames_start_number,
     input logic [        GEN_W-1:0] frames_start_gen,
     input logic                     frames_active,
@@ -96,7 +99,7 @@ module ctg_seq_regmap
     input logic [  OVERWRITE_W-1:0] be_regs_list_overwrites
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     KIND_NONE,
     KIND_ID,
     KIND_BUILD,
@@ -108,6 +111,7 @@ module ctg_seq_regmap
     KIND_ERR_STATUS,
     KIND_ERR_COUNT,
     KIND_AXI_ERR_INFO,
+    KIND_SKIPPED_CHIRPS,
     KIND_FRAME_STATUS,
     KIND_FRAME_NUMBER,
     KIND_FRAME_TIME_LO,
@@ -115,6 +119,7 @@ module ctg_seq_regmap
     KIND_START_NUMBER,
     KIND_START_GEN,
     KIND_ACQ_CYCLES,
+    KIND_FRAME_CHIRPS,
     KIND_TABLE_ADDR,
     KIND_TABLE_DATA,
     KIND_IFM_HITS,
@@ -152,6 +157,7 @@ module ctg_seq_regmap
       return KIND_ERR_COUNT;
     end
     if (FULL && word == REG_AXI_ERR_INFO) return KIND_AXI_ERR_INFO;
+    if (word == REG_SKIPPED_CHIRPS) return KIND_SKIPPED_CHIRPS;
     if (word == REG_FRAME_STATUS) return KIND_FRAME_STATUS;
     if (word == REG_FRAME_NUMBER) return KIND_FRAME_NUMBER;
     if (word == REG_FRAME_TIME_LO) return KIND_FRAME_TIME_LO;
@@ -159,6 +165,7 @@ module ctg_seq_regmap
     if (word == REG_START_NUMBER) return KIND_START_NUMBER;
     if (word == REG_START_GEN) return KIND_START_GEN;
     if (word == REG_ACQ_CYCLES) return KIND_ACQ_CYCLES;
+    if (word == REG_FRAME_CHIRPS) return KIND_FRAME_CHIRPS;
     if (word == REG_TABLE_ADDR) return KIND_TABLE_ADDR;
     if (word == REG_TABLE_DATA) return KIND_TABLE_DATA;
     if (word >= REG_IFM_HITS && word < REG_IFM_HITS + AXIL_ADDR_W'(4 * NUM_RX)) begin
@@ -281,6 +288,8 @@ module ctg_seq_regmap
         && err_index == 4'(e);
   end
 
+  assign regs_skipped_clear = write && kind == KIND_SKIPPED_CHIRPS && strb != '0;
+
   assign regs_table_addr_write  = write && kind == KIND_TABLE_ADDR;
   assign regs_table_addr_data   = wdata[23:0];
   assign regs_table_addr_strb   = strb[2:0];
@@ -333,6 +342,7 @@ module ctg_seq_regmap
       KIND_ERR_STATUS:    read_value = AXIL_DATA_W'(events_err_status);
       KIND_ERR_COUNT:     read_value = AXIL_DATA_W'(events_err_count[err_index]);
       KIND_AXI_ERR_INFO:  read_value = AXIL_DATA_W'(events_axi_err_info);
+      KIND_SKIPPED_CHIRPS: read_value = AXIL_DATA_W'(events_skipped);
       KIND_FRAME_STATUS:  read_value = AXIL_DATA_W'(frames_status);
       KIND_FRAME_NUMBER:  read_value = frames_number;
       KIND_FRAME_TIME_LO: read_value = frames_time[31:0];
@@ -340,6 +350,7 @@ module ctg_seq_regmap
       KIND_START_NUMBER:  read_value = frames_start_number;
       KIND_START_GEN:     read_value = AXIL_DATA_W'(frames_start_gen);
       KIND_ACQ_CYCLES:    read_value = frames_acq_cycles;
+      KIND_FRAME_CHIRPS:  read_value = frames_chirps;
       KIND_TABLE_ADDR:    read_value = table_regs_addr;
       KIND_IFM_HITS:      read_value = AXIL_DATA_W'(ifm_regs_hits[lane]);
       KIND_CUBE_STATUS:   read_value = AXIL_DATA_W'(cube_regs_status);

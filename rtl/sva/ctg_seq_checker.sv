@@ -63,7 +63,10 @@ module ctg_seq_checker
     input logic ifm_seq_busy,
     input logic ifm_seq_table_rvalid,
 
-    // CUBE BUFFERS
+    // FRAMES AND CUBE BUFFERS
+    input logic frame_start,
+    input logic frame_skipped,
+    input logic frame_cube_start,
     input logic seq_cube_drop,
 
     // BACK END
@@ -238,7 +241,14 @@ module ctg_seq_checker
     seq_ifm_table_req && !seq_ifm_table_write |-> ##[1:8] ifm_seq_table_rvalid)
   else $error("ctg_ifm did not return table data");
 
-  // CUBE BUFFERS
+  // FRAMES AND CUBE BUFFERS
+  // A frame skipped at the descriptor crossing has no chirp in the core, so it takes no
+  // buffer and ctg_cube is not told to discard anything for it.
+  a_skipped_frame_no_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_start && frame_skipped |-> !frame_cube_start ##1 !seq_cube_drop)
+  else $error("skipped frame took a buffer or sent a drop");
+
   if (!FULL) begin : g_head
     a_no_drop_in_head :
     assert property (@(posedge clk) disable iff (!rst_n) !seq_cube_drop)
@@ -393,6 +403,9 @@ bind ctg_seq ctg_seq_checker #(
     .seq_ifm_table_write(seq_ifm_table_write),
     .ifm_seq_busy(ifm_seq_busy),
     .ifm_seq_table_rvalid(ifm_seq_table_rvalid),
+    .frame_start(tmg_event_q.frame_start),
+    .frame_skipped(tmg_frame_skipped_q),
+    .frame_cube_start(frames_cube_start),
     .seq_cube_drop(seq_cube_drop),
     .be_status(be_status),
     .seq_be(seq_be),

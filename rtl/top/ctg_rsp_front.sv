@@ -105,12 +105,14 @@ module ctg_rsp_front
   logic            [FRAME_W-1:0]       tmg_seq_frame;
   logic            [  GEN_W-1:0]       tmg_seq_frame_gen;
   logic            [ TIME_W-1:0]       tmg_seq_frame_time;
+  logic                                tmg_seq_frame_skipped;
   logic                                tmg_seq_running;
   logic                                tmg_seq_configured;
   logic            [  GEN_W-1:0]       tmg_seq_engine_gen;
 
   // ADC DOMAIN
   logic                                tmg_adc_window;
+  logic                                tmg_adc_skip;
   ctg_adc_cfg_t                        tmg_adc_cfg;
   ctg_decim_e                          tmg_adc_decim;
 
@@ -143,6 +145,9 @@ module ctg_rsp_front
   logic            [ NUM_RX-1:0][15:0] ifm_seq_hits;
   logic                                ifm_seq_idle;
   logic                                ifm_seq_busy;
+  logic                                ifm_seq_take;
+  ctg_desc_t                           ifm_seq_take_desc;
+  logic                                ifm_seq_take_last;
   logic                                rfft_seq_overrun;
   logic                                rfft_seq_chirp_drop;
   ctg_chirp_t                          rfft_seq_chirp;
@@ -190,6 +195,7 @@ module ctg_rsp_front
       .mmic_adc_window(mmic_adc_window),
       .tmg_adc_window(tmg_adc_window),
       .tmg_adc_chirp_start(),
+      .tmg_adc_skip(tmg_adc_skip),
       .tmg_adc_cfg(tmg_adc_cfg),
       .tmg_adc_decim(tmg_adc_decim),
       .core_clk(core_clk),
@@ -204,6 +210,7 @@ module ctg_rsp_front
       .tmg_seq_frame(tmg_seq_frame),
       .tmg_seq_frame_gen(tmg_seq_frame_gen),
       .tmg_seq_frame_time(tmg_seq_frame_time),
+      .tmg_seq_frame_skipped(tmg_seq_frame_skipped),
       .tmg_seq_running(tmg_seq_running),
       .tmg_seq_configured(tmg_seq_configured),
       .tmg_seq_engine_gen(tmg_seq_engine_gen),
@@ -219,6 +226,7 @@ module ctg_rsp_front
       .adc_lane_i(adc_lane_i),
       .adc_lane_q(adc_lane_q),
       .tmg_adc_window(tmg_adc_window),
+      .tmg_adc_skip(tmg_adc_skip),
       .tmg_adc_cfg(tmg_adc_cfg),
       .tmg_adc_decim(tmg_adc_decim),
       .core_clk(core_clk),
@@ -256,6 +264,9 @@ module ctg_rsp_front
       .ifm_seq_hits(ifm_seq_hits),
       .ifm_seq_idle(ifm_seq_idle),
       .ifm_seq_busy(ifm_seq_busy),
+      .ifm_seq_take(ifm_seq_take),
+      .ifm_seq_take_desc(ifm_seq_take_desc),
+      .ifm_seq_take_last(ifm_seq_take_last),
       .seq_ifm_table_req(seq_ifm_table_req),
       .seq_ifm_table_write(seq_ifm_table_write),
       .seq_ifm_table_index(seq_ifm_table_index),
@@ -355,6 +366,7 @@ module ctg_rsp_front
       .tmg_seq_frame(tmg_seq_frame),
       .tmg_seq_frame_gen(tmg_seq_frame_gen),
       .tmg_seq_frame_time(tmg_seq_frame_time),
+      .tmg_seq_frame_skipped(tmg_seq_frame_skipped),
       .tmg_seq_running(tmg_seq_running),
       .tmg_seq_configured(tmg_seq_configured),
       .tmg_seq_engine_gen(tmg_seq_engine_gen),
@@ -406,9 +418,9 @@ module ctg_rsp_front
       .seq_cube_drop_frame(seq_cube_drop_frame),
       .seq_cube_drop_gen(seq_cube_drop_gen),
       .seq_cube_committed(seq_cube_committed),
-      .tmg_ifm_desc_take(tmg_ifm_desc_valid && tmg_ifm_desc_ready),
-      .tmg_ifm_desc(tmg_ifm_desc),
-      .adc_ifm_beat_last(adc_ifm_valid && adc_ifm_ready && adc_ifm_beat.last),
+      .ifm_seq_take(ifm_seq_take),
+      .ifm_seq_take_desc(ifm_seq_take_desc),
+      .ifm_seq_take_last(ifm_seq_take_last),
       .seq_be(seq_be),
       .be_seq(be_seq)
   );
