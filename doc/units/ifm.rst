@@ -123,7 +123,7 @@ Hit counts and table
 
 A chirp of one sample, a marker from ctg_adc or a close, leaves the running averages unchanged, following :doc:`../datapath`. The detection recognizes it by a sample that is both first and last, which no chirp of N >= 128 samples has, and its zero envelope never hits.
 
-Each lane counts its hits, saturating at 65535. The counts restart with the first sample of a chirp whose descriptor has FIRST_OF_FRAME set. The counts after the last sample of a chirp with LAST_OF_FRAME set are kept, and move to ``ifm_seq_hits`` with a ``ifm_seq_hits_valid`` pulse in the cycle after that chirp's status has been taken by ctg_rfft.
+Each lane counts its hits, saturating at 65535. The counts restart with the first sample of a chirp whose descriptor has FIRST_OF_FRAME set. The counts after the last sample of a chirp with LAST_OF_FRAME set are kept in the register that drives ``ifm_seq_hits``, and ``ifm_seq_hits_valid`` pulses one cycle later. A chirp whose last sample has been judged is always delivered, so the counts are published there and not when its status leaves, which can be after the last chirp of the next frame has been judged.
 
 The taper table is 16 flops of 16 bits, because all lanes read their own entry in every cycle. It reads 0 after a core reset. Each group of four entries registers its own copy of the write request (enable, entry and data), so a table port input reaches four copy flops and no entry flop, and a write lands one cycle after its request. ctg_seq performs one register access at a time, so a read never follows a write in the next cycle, and the checker asserts it. ``ifm_seq_busy`` is high from the second cycle after the first beat of a chirp with ENABLE set is taken until the last slot of that chirp has read the table. The first table read comes at least 35 cycles after the first beat, so a write that ctg_seq allows on a low ``ifm_seq_busy`` always lands before it.
 

@@ -501,17 +501,18 @@ module ctg_ifm
   end
 
   // FRAME HITS
+  // The counts are published when the frame's last sample has been judged. That chirp is
+  // always delivered, and publishing at its status would let a one-sample last chirp of the
+  // next frame overwrite the counts while the status still waits in its queue.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       ifm_seq_hits_valid <= 1'b0;
-      ifm_seq_hits       <= '0;
     end else begin
-      ifm_seq_hits_valid <= chirp_sent && ifm_rfft_chirp.desc.last_of_frame;
-      if (chirp_sent && ifm_rfft_chirp.desc.last_of_frame) begin
-        ifm_seq_hits <= frame_hits_q;
-      end
+      ifm_seq_hits_valid <= detect_valid && detect_last && desc_q.last_of_frame;
     end
   end
+
+  assign ifm_seq_hits = frame_hits_q;
 
   // IDLE AND TABLE OWNERSHIP
   always_ff @(posedge core_clk or negedge core_rst_n) begin

@@ -44,11 +44,10 @@ module ctg_ifm_taper #(
       end
     end
 
+    // Entry and data follow the port every cycle, so the request reaches only the enables.
     always_ff @(posedge core_clk) begin
-      if (table_wr_en) begin
-        wr_entry_copy_q <= table_wr_addr[GROUP_W-1:0];
-        wr_data_copy_q  <= table_wr_data;
-      end
+      wr_entry_copy_q <= table_wr_addr[GROUP_W-1:0];
+      wr_data_copy_q  <= table_wr_data;
     end
 
     assign wr_en_q[copy]    = wr_en_copy_q;
