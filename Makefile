@@ -111,15 +111,21 @@ synth-unit:
 PLACE_UNIT ?= ctg_adc
 PLACE_PARAMS ?=
 
+# Units of the head build's stream port come from the head build's list, every other unit from the full build's.
+HEAD_ONLY_UNITS := ctg_out ctg_out_packer ctg_out_sender
+unit_list = $(CURDIR)/rtl/$(if $(filter $(HEAD_ONLY_UNITS),$(1)),head,full).f
+
 place:
-	DESIGN_NAME=$(PLACE_UNIT) VERILOG_TOP_PARAMS="$(PLACE_PARAMS)" syn/run.sh place $(BUILD)/place/$(PLACE_UNIT)
+	DESIGN_NAME=$(PLACE_UNIT) VERILOG_TOP_PARAMS="$(PLACE_PARAMS)" CTG_FILE_LIST=$(call unit_list,$(PLACE_UNIT)) \
+	  syn/run.sh place $(BUILD)/place/$(PLACE_UNIT)
 
 # One unit through clock tree synthesis and routing: make pnr PNR_UNIT=ctg_bfp
 PNR_UNIT ?= ctg_bfp
 PNR_PARAMS ?=
 
 pnr:
-	DESIGN_NAME=$(PNR_UNIT) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" syn/run.sh pnr $(BUILD)/pnr/$(PNR_UNIT)
+	DESIGN_NAME=$(PNR_UNIT) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" CTG_FILE_LIST=$(call unit_list,$(PNR_UNIT)) \
+	  syn/run.sh pnr $(BUILD)/pnr/$(PNR_UNIT)
 
 # GATE-LEVEL CHECKS
 # The head build's netlist from make synth in the C++ harness (one short frame against the
