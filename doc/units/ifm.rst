@@ -140,7 +140,7 @@ The unit keeps descriptors and chirps paired through flushes and lost beats:
 
 ctg_adc closes a chirp that lost beats with a zero beat and sends a marker for one that lost its first beat, so the last two rules only act after a reset or a flush.
 
-A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open and no beat or status is held. It says nothing about beats still crossing from ctg_adc.
+A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open and no beat or status is held. It says nothing about beats still crossing from ctg_adc or waiting in the input registers, which a flush discards.
 
 Checker
 -------
