@@ -6,7 +6,7 @@ ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit
 Ports
 -----
 
-Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that ``bfp_cube_record_ready`` also follows ``seq_fe_flush`` and ``seq_fe_abort``, and the back-end request readies follow ``seq_be_abort``, in the same cycle. Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that ``bfp_cube_record_ready`` also follows ``seq_fe_flush`` and ``seq_fe_abort``, and the back-end read request readies follow ``seq_be_abort`` and, through the burst issue, ``m_axi_arready``, ``m_axi_rvalid`` and ``m_axi_rlast``, in the same cycle. Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -201,7 +201,7 @@ Write-back records take the same shapes as front-end records. An intake of two s
 Read path
 ~~~~~~~~~
 
-A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue to their last beat, and a 16-entry queue marks the last burst of each request. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
+A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue into the ARVALID register to their last beat. A burst may issue at the limit in the cycle in which the last beat of another arrives, so a place is handed on without a lost cycle and a fetch that always has work keeps all 16 in use. A 17-entry queue marks the client and the last burst of each request, the extra entry taking the push of that cycle before the ended burst's entry leaves. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
 
 Dropped frames
 ~~~~~~~~~~~~~~
@@ -222,7 +222,7 @@ A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_
 Timing
 ~~~~~~
 
-No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it.
+No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue takes ARREADY and, at the read limit, RVALID and RLAST from the ports, so a port input reaches the load enables of the splitter and the ARVALID register and, through the request pipeline, the fetch readies in the same cycle. RVALID and RLAST join ARREADY on that path through one more gate.
 
 Write stalls
 ~~~~~~~~~~~~
@@ -280,7 +280,7 @@ Verification
      - 3, 32, 64
      - records back to back with the port always ready: the write rate (not part of the CI set)
 
-All twelve cases of the CI set passed in the last run. The checker also asserts the read burst shape, at most 16 reads outstanding, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
+All twelve cases of the CI set passed in the last run. The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus the one in the ARVALID register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
 Open points
 -----------

@@ -100,7 +100,7 @@ module ctg_cube_read
   logic                                order_in_ready;
   logic                                order_out_valid;
   logic             [               1:0] order_out;
-  logic             [$clog2(READ_OUTSTANDING_MAX + 1)-1:0] order_level;
+  logic             [$clog2(READ_OUTSTANDING_MAX + 2)-1:0] order_level;
 
   // REQUEST PIPELINE
   // A request taken during an abort is dropped, and the pipeline empties under the abort.
@@ -183,9 +183,13 @@ module ctg_cube_read
   end
   assign split_last = split_left_q == BEATS_W'(burst_beats);
 
+  // A burst may issue at the limit in the cycle that another burst's last beat arrives, so the
+  // place is handed on without a lost cycle.
+  logic read_room;
+
   assign ar_free = !ar_valid_q || ar_take;
-  assign burst_issue = split_valid_q && !seq_be_abort && ar_free && order_in_ready
-      && (outstanding_q != READ_COUNT_W'(READ_OUTSTANDING_MAX));
+  assign read_room = (outstanding_q != READ_COUNT_W'(READ_OUTSTANDING_MAX)) || r_burst_end;
+  assign burst_issue = split_valid_q && !seq_be_abort && ar_free && order_in_ready && read_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,9 +247,11 @@ module ctg_cube_read
   end
 
   // CLIENT AND LAST BURST OF EACH REQUEST
+  // The queue has one entry more than the limit, because a burst handed on at the limit
+  // pushes in the cycle that the ended burst pops.
   ctg_fifo_sync #(
       .WIDTH(2),
-      .DEPTH(READ_OUTSTANDING_MAX)
+      .DEPTH(READ_OUTSTANDING_MAX + 1)
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),

@@ -232,6 +232,69 @@ module ctg_cube_checker
   assert property (@(posedge clk) disable iff (!rst_n) !release_q |-> m_axi_rready)
   else $error("read data not taken");
 
+  // READS AT THE SLAVE
+  // Bursts are counted from their address handshake to their last beat by their lengths
+  // alone, so the count does not rest on RLAST or on the read path's own counter.
+  localparam int unsigned LENGTH_DEPTH = 32;
+  localparam int unsigned LENGTH_PTR_W = $clog2(LENGTH_DEPTH);
+  localparam int unsigned SLAVE_COUNT_W = LENGTH_PTR_W + 1;
+
+  logic                          ar_take;
+  logic                          r_take;
+  logic                          r_burst_end;
+  logic [ LENGTH_DEPTH-1:0][7:0] length_q;  // beats minus one, by handshake order
+  logic [ LENGTH_PTR_W-1:0]      length_write_q;
+  logic [ LENGTH_PTR_W-1:0]      length_read_q;
+  logic [              7:0]      beat_count_q;
+  logic [SLAVE_COUNT_W-1:0]      slave_reads_q;
+
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign r_burst_end = r_take && slave_reads_q != '0 && beat_count_q == length_q[length_read_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_write_q <= '0;
+      length_read_q  <= '0;
+      beat_count_q   <= '0;
+      slave_reads_q  <= '0;
+    end else begin
+      if (ar_take) begin
+        length_write_q <= length_write_q + 1'b1;
+      end
+      if (r_burst_end) begin
+        length_read_q <= length_read_q + 1'b1;
+        beat_count_q  <= '0;
+      end else if (r_take) begin
+        beat_count_q <= beat_count_q + 1'b1;
+      end
+      if (ar_take != r_burst_end) begin
+        slave_reads_q <= ar_take ? slave_reads_q + 1'b1 : slave_reads_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      length_q[length_write_q] <= m_axi_arlen;
+    end
+  end
+
+  a_slave_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slave_reads_q <= SLAVE_COUNT_W'(READ_OUTSTANDING_MAX))
+  else $error("more than the allowed reads at the slave");
+
+  a_slave_reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    SLAVE_COUNT_W'(read_outstanding) == slave_reads_q + SLAVE_COUNT_W'(m_axi_arvalid))
+  else $error("read count differs from the bursts at the slave and in the address register");
+
+  c_read_slot_handed_on :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_burst_end && read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX)
+        ##1 read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX) && m_axi_arvalid);
+
   // WRITE PRIORITY
   // Front end, then write-back, then list, decided burst by burst.
   logic [2:0] eligible;
