@@ -104,6 +104,133 @@ module ctg_aoa_checker
       mantissa_credit <= CREDIT_W'(BEAT_QUEUE_DEPTH) && exponent_credit <= CREDIT_W'(BEAT_QUEUE_DEPTH))
   else $error("beat credit above the queue depth");
 
+  // REQUEST ORDER
+  // Slot by slot, a mantissa request and then the exponent request of the same place. The
+  // beats are told apart by their order alone, so this order is what ties them to their slot.
+  // An abort forgets the requests, because their beats are dropped.
+  typedef struct packed {
+    logic              buffer;
+    logic [PAIR_W-1:0] pair;
+    logic [SLOT_W-1:0] slot;
+    logic [LOOP_W-1:0] loop;
+    logic              half;
+  } place_t;
+
+  logic   tracking;
+  logic   request_take;
+  logic   mantissa_seen_q;
+  logic   exponent_last_q;
+  place_t request_place;
+  place_t mantissa_place_q;
+  logic   same_place;
+  logic   next_slot;
+
+  assign tracking = aoa_seq_busy && !seq_be_abort;
+  assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready && tracking;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mantissa_seen_q <= 1'b0;
+      exponent_last_q <= 1'b0;
+    end else if (seq_aoa_start || seq_be_abort) begin
+      mantissa_seen_q <= 1'b0;
+      exponent_last_q <= 1'b0;
+    end else if (request_take) begin
+      mantissa_seen_q <= 1'b1;
+      exponent_last_q <= aoa_cube_rd_req.exponent_plane;
+    end
+  end
+
+  assign request_place = '{
+          buffer: aoa_cube_rd_req.buffer,
+          pair: aoa_cube_rd_req.pair,
+          slot: aoa_cube_rd_req.slot,
+          loop: aoa_cube_rd_req.loop,
+          half: aoa_cube_rd_req.half
+      };
+
+  always_ff @(posedge clk) begin
+    if (request_take && !aoa_cube_rd_req.exponent_plane) begin
+      mantissa_place_q <= request_place;
+    end
+  end
+
+  assign same_place = request_place.buffer == mantissa_place_q.buffer
+      && request_place.pair == mantissa_place_q.pair && request_place.loop == mantissa_place_q.loop;
+  assign next_slot = request_place.slot == '0 || (same_place
+      && request_place.half == mantissa_place_q.half
+      && request_place.slot == mantissa_place_q.slot + 1'b1);
+
+  a_request_exponent_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_take && aoa_cube_rd_req.exponent_plane |-> mantissa_seen_q && !exponent_last_q
+      && same_place && request_place.slot == mantissa_place_q.slot)
+  else $error("exponent request not after the mantissa request of its slot");
+
+  a_request_mantissa_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_take && !aoa_cube_rd_req.exponent_plane
+      |-> (mantissa_seen_q ? exponent_last_q && next_slot : request_place.slot == '0))
+  else $error("mantissa request out of slot order");
+
+  // BEAT ORDER
+  // Every request taken in the phase waits here with its plane until a beat is pushed, and
+  // that beat must be pushed into the queue of the same plane.
+  localparam int unsigned FLIGHT_DEPTH = 2 * BEAT_QUEUE_DEPTH;
+  localparam int unsigned FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
+  localparam int unsigned FLIGHT_LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
+
+  logic                           beat_push;
+  logic [(1 << FLIGHT_PTR_W)-1:0] flight_plane_q;
+  logic [       FLIGHT_PTR_W-1:0] flight_write_q;
+  logic [       FLIGHT_PTR_W-1:0] flight_read_q;
+  logic [     FLIGHT_LEVEL_W-1:0] flight_level_q;
+
+  assign beat_push = mantissa_push || exponent_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_write_q <= '0;
+      flight_read_q  <= '0;
+      flight_level_q <= '0;
+    end else if (seq_aoa_start || seq_be_abort) begin
+      flight_write_q <= '0;
+      flight_read_q  <= '0;
+      flight_level_q <= '0;
+    end else begin
+      if (request_take) begin
+        flight_write_q <= flight_write_q + 1'b1;
+      end
+      if (beat_push) begin
+        flight_read_q <= flight_read_q + 1'b1;
+      end
+      if (request_take != beat_push) begin
+        flight_level_q <= request_take ? flight_level_q + 1'b1 : flight_level_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_take) begin
+      flight_plane_q[flight_write_q] <= aoa_cube_rd_req.exponent_plane;
+    end
+  end
+
+  a_beat_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> flight_level_q != '0)
+  else $error("angle beat pushed without a request in flight");
+
+  a_beat_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_push |-> !(mantissa_push && exponent_push)
+      && exponent_push == flight_plane_q[flight_read_q])
+  else $error("angle beat pushed into the queue of the other plane");
+
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_level_q <= FLIGHT_LEVEL_W'(FLIGHT_DEPTH))
+  else $error("more angle reads in flight than the beat queues can take");
+
   // Z BANKS
   a_z_write_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
