@@ -10,6 +10,7 @@ rtl/cube/ctg_cube_pkg.sv
 rtl/dfft/ctg_dfft_pkg.sv
 rtl/cfar/ctg_cfar_pkg.sv
 rtl/aoa/ctg_aoa_pkg.sv
+rtl/common/ctg_onehot_pick.sv
 rtl/common/ctg_ram_sp_macro.sv
 rtl/common/ctg_ram_1r1w_macro.sv
 rtl/common/ctg_ram_sp.sv

@@ -6,6 +6,7 @@ rtl/seq/ctg_seq_pkg.sv
 rtl/fft/ctg_fft_pkg.sv
 rtl/fft/ctg_fft_twiddle_pkg.sv
 rtl/rfft/ctg_rfft_pkg.sv
+rtl/common/ctg_onehot_pick.sv
 rtl/common/ctg_ram_sp_macro.sv
 rtl/common/ctg_ram_1r1w_macro.sv
 rtl/common/ctg_ram_sp.sv

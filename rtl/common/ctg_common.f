@@ -1,3 +1,4 @@
+rtl/common/ctg_onehot_pick.sv
 rtl/common/ctg_ram_sp.sv
 rtl/common/ctg_ram_1r1w.sv
 rtl/common/ctg_sync_2ff.sv

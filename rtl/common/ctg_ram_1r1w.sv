@@ -4,23 +4,29 @@ module ctg_ram_1r1w #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned READ_LATENCY = 1,
     parameter int unsigned ADDR_COPIES = 1,
+    parameter int unsigned ENABLE_COPIES = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                               clk,
-    input  logic                               wr_en,
+    input  logic [ENABLE_COPIES-1:0]           wr_en,
     input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] wr_addr,
     input  logic [      WIDTH-1:0]             wr_data,
-    input  logic                               rd_en,
+    input  logic [ENABLE_COPIES-1:0]           rd_en,
     input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] rd_addr,
     output logic [      WIDTH-1:0]             rd_data
 );
 
-  // ADDRESS COPIES
+  // ADDRESS AND ENABLE COPIES
   // The caller may drive several equal copies of each address from separate flops. Copy c
   // serves the data bits from ceil(c * WIDTH / ADDR_COPIES) up to the next copy's first bit,
-  // so no address flop drives the whole width.
+  // so no address flop drives the whole width. With ENABLE_COPIES equal to ADDR_COPIES the
+  // enables come in equal copies too, one beside each address copy.
   if (ADDR_COPIES < 1 || ADDR_COPIES > WIDTH) begin : g_bad_copies
     $error("ctg_ram_1r1w: ADDR_COPIES must be from 1 to WIDTH");
+  end
+
+  if (ENABLE_COPIES != 1 && ENABLE_COPIES != ADDR_COPIES) begin : g_bad_enables
+    $error("ctg_ram_1r1w: ENABLE_COPIES must be 1 or ADDR_COPIES");
   end
 
   // MACRO MAPPING
@@ -36,7 +42,8 @@ module ctg_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH),
         .READ_LATENCY(READ_LATENCY),
-        .ADDR_COPIES(ADDR_COPIES)
+        .ADDR_COPIES(ADDR_COPIES),
+        .ENABLE_COPIES(ENABLE_COPIES)
     ) u_macro (
         .clk(clk),
         .wr_en(wr_en),
@@ -62,38 +69,43 @@ module ctg_ram_1r1w #(
       localparam int unsigned LOW = (c * WIDTH + ADDR_COPIES - 1) / ADDR_COPIES;
       localparam int unsigned HIGH = ((c + 1) * WIDTH + ADDR_COPIES - 1) / ADDR_COPIES;
       localparam int unsigned BITS = HIGH - LOW;
+      localparam int unsigned ENABLE = (ENABLE_COPIES == 1) ? 0 : c;
 
       logic [BITS-1:0] mem[DEPTH];
 
       always_ff @(posedge clk) begin
-        if (wr_en) begin
+        if (wr_en[ENABLE]) begin
           mem[wr_addr[c]] <= wr_data[LOW+:BITS];
         end
       end
 
       if (PICK_READ) begin : g_pick
-        logic [DEPTH-1:0] rd_pick;
-        logic [ BITS-1:0] picked;
+        logic [DEPTH-1:0]           rd_pick;
+        logic [DEPTH-1:0][BITS-1:0] words;
+        logic [ BITS-1:0]           picked;
 
         for (genvar w = 0; w < DEPTH; w++) begin : g_word
           assign rd_pick[w] = rd_addr[c] == ADDR_W'(w);
+          assign words[w]   = mem[w];
         end
 
-        always_comb begin
-          picked = '0;
-          for (int unsigned w = 0; w < DEPTH; w++) begin
-            picked = picked | (mem[w] & {BITS{rd_pick[w]}});
-          end
-        end
+        ctg_onehot_pick #(
+            .WIDTH  (BITS),
+            .SOURCES(DEPTH)
+        ) u_pick (
+            .sources(words),
+            .pick   (rd_pick),
+            .picked (picked)
+        );
 
         always_ff @(posedge clk) begin
-          if (rd_en) begin
+          if (rd_en[ENABLE]) begin
             macro_rdata[LOW+:BITS] <= picked;
           end
         end
       end else begin : g_index
         always_ff @(posedge clk) begin
-          if (rd_en) begin
+          if (rd_en[ENABLE]) begin
             macro_rdata[LOW+:BITS] <= mem[rd_addr[c]];
           end
         end

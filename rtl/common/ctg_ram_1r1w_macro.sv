@@ -4,13 +4,14 @@ module ctg_ram_1r1w_macro #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned READ_LATENCY = 1,
     parameter int unsigned ADDR_COPIES = 1,
+    parameter int unsigned ENABLE_COPIES = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                               clk,
-    input  logic                               wr_en,
+    input  logic [ENABLE_COPIES-1:0]           wr_en,
     input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] wr_addr,
     input  logic [      WIDTH-1:0]             wr_data,
-    input  logic                               rd_en,
+    input  logic [ENABLE_COPIES-1:0]           rd_en,
     input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] rd_addr,
     output logic [      WIDTH-1:0]             rd_data
 );
@@ -91,13 +92,18 @@ module ctg_ram_1r1w_macro #(
 
   // ADDRESS COPIES
   // The tiles are spread evenly over the address copies in bank order, and each group of
-  // output bits takes the copy that serves its first bit.
+  // output bits takes the copy that serves its first bit. An enable copy goes with each
+  // address copy when there are as many.
   function automatic int unsigned tile_copy(int unsigned bank, int unsigned slice);
     return (bank * SLICES + slice) * ADDR_COPIES / TILES;
   endfunction
 
   function automatic int unsigned bit_copy(int unsigned bit_index);
     return bit_index * ADDR_COPIES / WIDTH;
+  endfunction
+
+  function automatic int unsigned enable_copy(int unsigned copy);
+    return (ENABLE_COPIES == 1) ? 0 : copy;
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -148,12 +154,13 @@ module ctg_ram_1r1w_macro #(
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar s = 0; s < SLICES; s++) begin : g_slice
       localparam int unsigned COPY = tile_copy(b, s);
+      localparam int unsigned ENABLE = enable_copy(COPY);
 
       logic tile_rd_enable;
       logic tile_wr_enable;
 
-      assign tile_rd_enable = rd_en && (rd_bank[COPY] == BANK_W'(b));
-      assign tile_wr_enable = wr_en && (wr_bank[COPY] == BANK_W'(b));
+      assign tile_rd_enable = rd_en[ENABLE] && (rd_bank[COPY] == BANK_W'(b));
+      assign tile_wr_enable = wr_en[ENABLE] && (wr_bank[COPY] == BANK_W'(b));
 
       if (MACRO == REGFILE_128X64) begin : g_128x64
         fakeregfile_128x64 u_macro (
@@ -207,14 +214,19 @@ module ctg_ram_1r1w_macro #(
   if (SOURCES == 1) begin : g_one_source
     assign tile_rd_data = bank_rd_data[0][WIDTH-1:0];
   end else begin : g_sources
+    logic [SOURCES-1:0][WIDTH-1:0] source_words;
+    logic [SELECT_COPIES-1:0][SOURCES-1:0] pick_q;
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank_word
+      for (genvar f = 0; f < FOLD; f++) begin : g_fold_word
+        assign source_words[b*FOLD+f] = bank_rd_data[b][f*WIDTH+:WIDTH];
+      end
+    end
+
     for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
-      localparam int unsigned LOW = c * SELECT_BITS;
-      localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
-      localparam int unsigned COPY = bit_copy(LOW);
+      localparam int unsigned COPY = bit_copy(c * SELECT_BITS);
 
       logic [SOURCES-1:0] rd_source_hit;
-      logic [SOURCES-1:0] pick_q;
-      logic [   BITS-1:0] picked;
 
       for (genvar b = 0; b < BANKS; b++) begin : g_bank_hit
         for (genvar f = 0; f < FOLD; f++) begin : g_word_hit
@@ -229,22 +241,21 @@ module ctg_ram_1r1w_macro #(
 
       (* keep *)
       always_ff @(posedge clk) begin
-        if (rd_en) begin
-          pick_q <= rd_source_hit;
+        if (rd_en[enable_copy(COPY)]) begin
+          pick_q[c] <= rd_source_hit;
         end
       end
-
-      always_comb begin
-        picked = '0;
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          for (int unsigned f = 0; f < FOLD; f++) begin
-            picked = picked | (bank_rd_data[b][f*WIDTH+LOW+:BITS] & {BITS{pick_q[b*FOLD+f]}});
-          end
-        end
-      end
-
-      assign tile_rd_data[LOW+:BITS] = picked;
     end
+
+    ctg_onehot_pick #(
+        .WIDTH     (WIDTH),
+        .SOURCES   (SOURCES),
+        .GROUP_BITS(SELECT_BITS)
+    ) u_pick (
+        .sources(source_words),
+        .pick   (pick_q),
+        .picked (tile_rd_data)
+    );
   end
 
   // OUTPUT STAGE

@@ -148,29 +148,31 @@ module ctg_ram_sp_macro #(
   if (BANKS == 1) begin : g_one_bank
     assign tile_rdata = bank_rdata[0][WIDTH-1:0];
   end else begin : g_banks
+    logic [        BANKS-1:0][WIDTH-1:0] bank_words;
+    logic [SELECT_COPIES-1:0][BANKS-1:0] pick_q;
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank_word
+      assign bank_words[b] = bank_rdata[b][WIDTH-1:0];
+    end
+
     for (genvar c = 0; c < SELECT_COPIES; c++) begin : g_copy
-      localparam int unsigned LOW = c * SELECT_BITS;
-      localparam int unsigned BITS = (WIDTH - LOW < SELECT_BITS) ? WIDTH - LOW : SELECT_BITS;
-
-      logic [BANKS-1:0] pick_q;
-      logic [ BITS-1:0] picked;
-
       (* keep *)
       always_ff @(posedge clk) begin
         if (en && !we) begin
-          pick_q <= bank_enable;
+          pick_q[c] <= bank_enable;
         end
       end
-
-      always_comb begin
-        picked = '0;
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          picked = picked | (bank_rdata[b][LOW+:BITS] & {BITS{pick_q[b]}});
-        end
-      end
-
-      assign tile_rdata[LOW+:BITS] = picked;
     end
+
+    ctg_onehot_pick #(
+        .WIDTH     (WIDTH),
+        .SOURCES   (BANKS),
+        .GROUP_BITS(SELECT_BITS)
+    ) u_pick (
+        .sources(bank_words),
+        .pick   (pick_q),
+        .picked (tile_rdata)
+    );
   end
 
   // OUTPUT STAGE

@@ -70,7 +70,8 @@ bind ctg_ram_sp ctg_ram_sp_checker #(
 
 bind ctg_ram_1r1w ctg_ram_1r1w_checker #(
     .DEPTH(DEPTH),
-    .ADDR_COPIES(ADDR_COPIES)
+    .ADDR_COPIES(ADDR_COPIES),
+    .ENABLE_COPIES(ENABLE_COPIES)
 ) u_ram_1r1w_checker (
     .clk(clk),
     .wr_en(wr_en),
