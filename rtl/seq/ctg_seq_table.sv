@@ -67,20 +67,40 @@ module ctg_seq_table
     input  logic [    AOA_WORD_W-1:0] aoa_seq_table_rdata
 );
 
+  typedef enum logic [2:0] {
+    OWNER_RFFT = 3'd0,
+    OWNER_IFM  = 3'd1,
+    OWNER_DFFT = 3'd2,
+    OWNER_CFAR = 3'd3,
+    OWNER_AOA  = 3'd4
+  } owner_e;
+
+  localparam int unsigned OWNERS = 5;
+
   logic [ TABLE_INDEX_W-1:0] index_q;
   logic [TABLE_SELECT_W-1:0] select_q;
-  logic                      req_q;
-  logic [               2:0] req_owner_q;
-  logic                      req_write_q;
-  logic [  AOA_SELECT_W-1:0] req_select_q;
-  logic                      req_wide_q;
-  logic [ TABLE_INDEX_W-1:0] req_index_q;
-  logic [   AOA_WORD_W-1:0] req_wdata_q;
   logic                      waiting_q;
   logic                      done_q;
-  logic [   AOA_WORD_W-1:0] rdata_q;
+  logic [    AOA_WORD_W-1:0] rdata_q;
   logic [               1:0] resp_q;
   logic                      refused_q;
+
+  // Requests, one set of registers per owner
+  logic [        OWNERS-1:0] owner_req_q;
+  logic [        OWNERS-1:0] owner_write_q;
+  logic [WINDOW_INDEX_W-1:0] rfft_index_q;
+  logic [  TABLE_WORD_W-1:0] rfft_wdata_q;
+  logic [ TAPER_INDEX_W-1:0] ifm_index_q;
+  logic [  TABLE_WORD_W-1:0] ifm_wdata_q;
+  logic [  DWIN_INDEX_W-1:0] dfft_index_q;
+  logic [  TABLE_WORD_W-1:0] dfft_wdata_q;
+  logic [WEIGHT_INDEX_W-1:0] cfar_index_q;
+  logic [  TABLE_WORD_W-1:0] cfar_wdata_q;
+  logic [  AOA_SELECT_W-1:0] aoa_select_q;
+  logic [   AOA_INDEX_W-1:0] aoa_index_q;
+  logic [    AOA_WORD_W-1:0] aoa_wdata_q;
+  owner_e                    read_owner_q;
+  logic                      read_wide_q;
 
   logic                      window_hit;
   logic                      taper_hit;
@@ -89,11 +109,11 @@ module ctg_seq_table
   logic                      table_hit;
   logic                      angle_hit;
   logic                      wide_word;
-  logic [               2:0] owner;
+  owner_e                    owner;
   logic                      owner_busy;
   logic                      issue;
   logic                      read_return;
-  logic [   AOA_WORD_W-1:0] read_data;
+  logic [    AOA_WORD_W-1:0] read_data;
 
   // TABLE_ADDR
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,93 +159,147 @@ module ctg_seq_table
 
   assign wide_word = select_q >= 8'(TABLE_CALIBRATION) && select_q <= 8'(TABLE_STEERING_HIGH);
   assign table_hit = window_hit || taper_hit || dwin_hit || weight_hit || angle_hit;
-  assign owner = angle_hit ? 3'd4 : {1'b0, select_q[1:0]};
+  assign owner = angle_hit ? OWNER_AOA : owner_e'({1'b0, select_q[1:0]});
 
   // The back-end tables are also refused while ctg_seq starts or runs a DOPPLER phase, so a
   // request never meets a unit that has just been started.
   always_comb begin
     unique case (owner)
-      3'd0:    owner_busy = rfft_seq_busy;
-      3'd1:    owner_busy = ifm_seq_busy;
-      3'd2:    owner_busy = dfft_seq_busy || be_table_busy;
-      3'd3:    owner_busy = cfar_seq_busy || be_table_busy;
-      default: owner_busy = aoa_seq_busy || aoa_table_busy;
+      OWNER_RFFT: owner_busy = rfft_seq_busy;
+      OWNER_IFM:  owner_busy = ifm_seq_busy;
+      OWNER_DFFT: owner_busy = dfft_seq_busy || be_table_busy;
+      OWNER_CFAR: owner_busy = cfar_seq_busy || be_table_busy;
+      default:    owner_busy = aoa_seq_busy || aoa_table_busy;
     endcase
   end
 
   assign issue = regs_table_access && table_hit && !owner_busy;
 
   // REQUEST TO THE OWNER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_q <= 1'b0;
-    end else begin
-      req_q <= issue;
+  // Every owner has its own request registers, so no flop drives the table ports of two
+  // units.
+  for (genvar o = 0; o < OWNERS; o++) begin : g_owner
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owner_req_q[o]   <= 1'b0;
+        owner_write_q[o] <= 1'b0;
+      end else begin
+        owner_req_q[o] <= issue && owner == owner_e'(o);
+        if (issue && owner == owner_e'(o)) begin
+          owner_write_q[o] <= regs_table_write;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_owner_q <= '0;
-      req_write_q <= 1'b0;
-      req_select_q <= '0;
-      req_wide_q <= 1'b0;
-      req_index_q <= '0;
-      req_wdata_q <= '0;
+      rfft_index_q <= '0;
+      rfft_wdata_q <= '0;
+    end else if (issue && owner == OWNER_RFFT) begin
+      rfft_index_q <= index_q[WINDOW_INDEX_W-1:0];
+      rfft_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ifm_index_q <= '0;
+      ifm_wdata_q <= '0;
+    end else if (issue && owner == OWNER_IFM) begin
+      ifm_index_q <= index_q[TAPER_INDEX_W-1:0];
+      ifm_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfft_index_q <= '0;
+      dfft_wdata_q <= '0;
+    end else if (issue && owner == OWNER_DFFT) begin
+      dfft_index_q <= index_q[DWIN_INDEX_W-1:0];
+      dfft_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfar_index_q <= '0;
+      cfar_wdata_q <= '0;
+    end else if (issue && owner == OWNER_CFAR) begin
+      cfar_index_q <= index_q[WEIGHT_INDEX_W-1:0];
+      cfar_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aoa_select_q <= '0;
+      aoa_index_q  <= '0;
+      aoa_wdata_q  <= '0;
+    end else if (issue && owner == OWNER_AOA) begin
+      aoa_select_q <= select_q[AOA_SELECT_W-1:0];
+      aoa_index_q  <= index_q;
+      aoa_wdata_q  <= wide_word ? regs_table_wdata
+          : AOA_WORD_W'(regs_table_wdata[TABLE_WORD_W-1:0]);
+    end
+  end
+
+  // Owner of the read in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_owner_q <= OWNER_RFFT;
+      read_wide_q  <= 1'b0;
     end else if (issue) begin
-      req_owner_q <= owner;
-      req_write_q <= regs_table_write;
-      req_select_q <= select_q[AOA_SELECT_W-1:0];
-      req_wide_q <= wide_word;
-      req_index_q <= index_q;
-      req_wdata_q <= wide_word ? regs_table_wdata : AOA_WORD_W'(regs_table_wdata[TABLE_WORD_W-1:0]);
+      read_owner_q <= owner;
+      read_wide_q  <= wide_word;
     end
   end
 
-  assign seq_rfft_table_req = req_q && req_owner_q == 3'd0;
-  assign seq_rfft_table_write = req_write_q;
-  assign seq_rfft_table_index = req_index_q[WINDOW_INDEX_W-1:0];
-  assign seq_rfft_table_wdata = req_wdata_q[TABLE_WORD_W-1:0];
-  assign seq_ifm_table_req = req_q && req_owner_q == 3'd1;
-  assign seq_ifm_table_write = req_write_q;
-  assign seq_ifm_table_index = req_index_q[TAPER_INDEX_W-1:0];
-  assign seq_ifm_table_wdata = req_wdata_q[TABLE_WORD_W-1:0];
-  assign seq_dfft_table_req = req_q && req_owner_q == 3'd2;
-  assign seq_dfft_table_write = req_write_q;
-  assign seq_dfft_table_index = req_index_q[DWIN_INDEX_W-1:0];
-  assign seq_dfft_table_wdata = req_wdata_q[TABLE_WORD_W-1:0];
-  assign seq_cfar_table_req = req_q && req_owner_q == 3'd3;
-  assign seq_cfar_table_write = req_write_q;
-  assign seq_cfar_table_index = req_index_q[WEIGHT_INDEX_W-1:0];
-  assign seq_cfar_table_wdata = req_wdata_q[TABLE_WORD_W-1:0];
-  assign seq_aoa_table_req = req_q && req_owner_q == 3'd4;
-  assign seq_aoa_table_write = req_write_q;
-  assign seq_aoa_table_select = req_select_q;
-  assign seq_aoa_table_index = req_index_q;
-  assign seq_aoa_table_wdata = req_wdata_q;
+  assign seq_rfft_table_req = owner_req_q[OWNER_RFFT];
+  assign seq_rfft_table_write = owner_write_q[OWNER_RFFT];
+  assign seq_rfft_table_index = rfft_index_q;
+  assign seq_rfft_table_wdata = rfft_wdata_q;
+  assign seq_ifm_table_req = owner_req_q[OWNER_IFM];
+  assign seq_ifm_table_write = owner_write_q[OWNER_IFM];
+  assign seq_ifm_table_index = ifm_index_q;
+  assign seq_ifm_table_wdata = ifm_wdata_q;
+  assign seq_dfft_table_req = owner_req_q[OWNER_DFFT];
+  assign seq_dfft_table_write = owner_write_q[OWNER_DFFT];
+  assign seq_dfft_table_index = dfft_index_q;
+  assign seq_dfft_table_wdata = dfft_wdata_q;
+  assign seq_cfar_table_req = owner_req_q[OWNER_CFAR];
+  assign seq_cfar_table_write = owner_write_q[OWNER_CFAR];
+  assign seq_cfar_table_index = cfar_index_q;
+  assign seq_cfar_table_wdata = cfar_wdata_q;
+  assign seq_aoa_table_req = owner_req_q[OWNER_AOA];
+  assign seq_aoa_table_write = owner_write_q[OWNER_AOA];
+  assign seq_aoa_table_select = aoa_select_q;
+  assign seq_aoa_table_index = aoa_index_q;
+  assign seq_aoa_table_wdata = aoa_wdata_q;
 
   // READ RETURN
   always_comb begin
-    unique case (req_owner_q)
-      3'd0: begin
+    unique case (read_owner_q)
+      OWNER_RFFT: begin
         read_return = rfft_seq_table_rvalid;
         read_data   = AOA_WORD_W'(rfft_seq_table_rdata);
       end
-      3'd1: begin
+      OWNER_IFM: begin
         read_return = ifm_seq_table_rvalid;
         read_data   = AOA_WORD_W'(ifm_seq_table_rdata);
       end
-      3'd2: begin
+      OWNER_DFFT: begin
         read_return = dfft_seq_table_rvalid;
         read_data   = AOA_WORD_W'(dfft_seq_table_rdata);
       end
-      3'd3: begin
+      OWNER_CFAR: begin
         read_return = cfar_seq_table_rvalid;
         read_data   = AOA_WORD_W'(cfar_seq_table_rdata);
       end
       default: begin
         read_return = aoa_seq_table_rvalid;
-        read_data   = req_wide_q ? aoa_seq_table_rdata
+        read_data   = read_wide_q ? aoa_seq_table_rdata
             : AOA_WORD_W'(aoa_seq_table_rdata[TABLE_WORD_W-1:0]);
       end
     endcase
