@@ -78,7 +78,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``cfar_seq_table_rvalid``, ``cfar_seq_table_rdata``
      - out
      - 1, 16
-     - read data, three cycles after the request
+     - read data, four cycles after the request
    * - ``dfft_cfar_cell_valid``, ``dfft_cfar_cell_ready``
      - in, out
      - 1
@@ -119,10 +119,12 @@ Range arm
 
 Every slot has a tap of weight, lead flag and lag flag, and every column word is multiplied by its slot's weight in one stage. Each slot has its own copies of the ring fill and move controls and of the column valid. Slots on the lead side and on the lag side feed two 33-input adder trees of six stages. Every add of a tree has its own copy of the valid, which loads its sum and the copy of the add it feeds. The taps form a ring that moves one slot per row period with the row under test. The ring is loaded at each start through its shift path in 33 cycles, from table 3 and Gr and Tr, for offsets 1 to 16, -16 to -1 and 0, so the weights follow the table at the start of the frame. The edge rule, the >> 16 and the mode take one stage, the multiply by RANGE_SCALE the next, and the comparison with P x 256 the third.
 
+Table 3 is 32 words of flops behind a table port that the unit registers once. The request, its direction and the index are kept in two copies, one per half of the weight bits, and the write data once, so the port registers of ctg_seq_table drive only these flops. Reads take the same stage as writes, which keeps the accesses in port order. An access reaches the table at the latest in the cycle of a start, and the ring reads of that start begin three cycles later.
+
 Doppler arm
 ~~~~~~~~~~~
 
-The Doppler buffer holds the row under test and the next row, in four copies. Each copy is a pair of ``ctg_ram_1r1w`` of 256 words of 24 bits, one per row, and each RAM has its own write enable and address, registered from stage 2, so the write stays in stage 3. The RAM wrapper folds two words into a macro row, so the low address bit of a write drives 48 mask pins of each macro, and one RAM of 512 words would put 96 of them on one flop. A read returns after one cycle from the RAM of the row under test, and a register per copy takes it in the next, so the word arrives in stage 5 as before. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
+The Doppler buffer holds the row under test and the next row, in four copies. Each copy is one ``ctg_ram_1r1w`` of 512 words of 24 bits, whose top address bit is the row, so each row sits in its own macro. The RAM wrapper folds two words into a macro row, so the low address bit of a write drives 48 mask pins of the macro. The RAM therefore takes two copies of the write enable and address, one per macro, registered from stage 2 and kept apart in synthesis, and the write stays in stage 3. A read returns after one cycle from the row under test, and a register per copy takes it in the next, so the word arrives in stage 5. Going from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd and takes out bins d + Gd + 1 and d - Gd - Td, all modulo Nc, and each copy reads one of them every step.
 
 In CA, GO and SO modes the two side sums run on. The sums of cell 0 are formed while the row enters the buffer in the period before, from the bins Gd + 1 to Gd + Td and Nc - Gd - Td to Nc - Gd - 1, and are loaded at step 0. Every later step adds the change of each side (one subtraction in the stage before and one addition in the loop).
 
@@ -194,6 +196,8 @@ Synthesis of the unit alone (Yosys, ``synth -flatten`` with the ASAP7 macro mode
 
 The count above 32 rose because each copy drives 25 to 50 loads.
 
+The frame settings and the scan counters load in every idle cycle, the start cycle among them, instead of on the start pulse, so ``seq_cfar_start`` selects about 40 flops instead of 261. The settings hold from the cycle before the start, and a start always finds the unit idle.
+
 The 29 x 16 threshold multiply of each arm and the 24 x 16 tap multiplies stay in one stage. A registered multiply alone, mapped to ASAP7 RVT cells at the slow corner without wires, had its output settle 1.80 ns (29 x 16) and 1.63 ns (24 x 16) after the clock edge, against 1.48 ns for 16 x 16, which leaves about 0.8 ns of the 2.6 ns period. No placed timing of the unit has been run.
 
 List
@@ -221,7 +225,7 @@ Storage
    * - line buffers
      - 33 RAMs of 256 x 24 bits (202,752 bits)
    * - Doppler buffer
-     - 8 RAMs of 256 x 24 bits (49,152 bits)
+     - 4 RAMs of 512 x 24 bits (49,152 bits)
    * - list
      - 1 RAM of 1,024 x 73 bits (74,752 bits)
    * - table 3
@@ -236,7 +240,8 @@ Assertions
 
 * the valid/ready rules of the cell port, and ready in every cycle from the first cell of the map to the last;
 * every cell taken at the row and bin of the scan order, with its first, last and map-last flags;
-* no table request in the cycle after busy, busy after each start, done only inside a frame and starts only outside one, idle only with no step in flight;
+* no table request in the cycle after busy, no table access at the weight RAM during a ring read, busy after each start, done only inside a frame and starts only outside one and with the unit idle, idle only with no step in flight;
+* equal copies of the weight table request and of the Doppler buffer writes;
 * line-buffer slots within the 33 slots, COUNT never above M, and list reads only between done and the next start;
 * both OS windows sorted at every cycle.
 

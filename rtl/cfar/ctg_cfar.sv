@@ -127,14 +127,23 @@ module ctg_cfar
     frame.doppler_scale   = seq_be_cfg.doppler_scale;
   end
 
+  // The frame settings and the scan counters load in every idle cycle, the start cycle
+  // among them, so the start port does not select some 250 flops. The settings hold from the
+  // cycle before the start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q      <= '0;
-      reach_q      <= '0;
+      frame_q <= '0;
+      reach_q <= '0;
+    end else if (state_q == STATE_IDLE) begin
+      frame_q <= frame;
+      reach_q <= CFAR_WIN_W'(range_reach);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       list_depth_q <= LIST_COUNT_W'(1);
     end else if (seq_cfar_start) begin
-      frame_q      <= frame;
-      reach_q      <= CFAR_WIN_W'(range_reach);
       list_depth_q <= seq_be_cfg.list_depth;
     end
   end
@@ -187,21 +196,20 @@ module ctg_cfar
 
   // STEP COUNTERS
   // Row period p writes input row R - 1 - p into slot p + lag + 1 and tests row
-  // R + lag - p, held in slot p (modulo 33).
+  // R + lag - p, held in slot p (modulo 33). The write slot loads on the start, because
+  // settings seen while idle need not be valid and the slot must stay inside the 33.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bin_q         <= '0;
       parity_q      <= 1'b0;
       period_zero_q <= 1'b1;
       cut_slot_q    <= '0;
-      write_slot_q  <= '0;
       test_row_q    <= '0;
-    end else if (seq_cfar_start) begin
+    end else if (state_q == STATE_IDLE) begin
       bin_q         <= '0;
       parity_q      <= 1'b0;
       period_zero_q <= 1'b1;
       cut_slot_q    <= '0;
-      write_slot_q  <= LINE_SLOT_W'(lag_rows) + 1'b1;
       test_row_q    <= TEST_ROW_W'(seq_be_cfg.bin_count) + TEST_ROW_W'(lag_rows);
     end else if (step_valid) begin
       if (row_end) begin
@@ -209,7 +217,6 @@ module ctg_cfar
         parity_q      <= !parity_q;
         period_zero_q <= 1'b0;
         cut_slot_q    <= (cut_slot_q == LINE_SLOT_W'(LINE_SLOTS - 1)) ? '0 : cut_slot_q + 1'b1;
-        write_slot_q  <= (write_slot_q == LINE_SLOT_W'(LINE_SLOTS - 1)) ? '0 : write_slot_q + 1'b1;
         test_row_q    <= test_row_q - ROW_ONE;
       end else begin
         bin_q <= bin_q + 1'b1;
@@ -217,9 +224,19 @@ module ctg_cfar
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_slot_q <= '0;
+    end else if (seq_cfar_start) begin
+      write_slot_q <= LINE_SLOT_W'(lag_rows) + 1'b1;
+    end else if (step_valid && row_end) begin
+      write_slot_q <= (write_slot_q == LINE_SLOT_W'(LINE_SLOTS - 1)) ? '0 : write_slot_q + 1'b1;
+    end
+  end
+
   // Value of bin_q in the next cycle, for the registered address copies of the line buffers
   always_comb begin
-    if (seq_cfar_start) begin
+    if (state_q == STATE_IDLE) begin
       bin_next = '0;
     end else if (step_valid) begin
       bin_next = row_end ? '0 : bin_q + 1'b1;
@@ -389,11 +406,24 @@ module ctg_cfar
   end
 
   // LIST
+  // The list clears a cycle after the start, with M already registered, so the start port
+  // does not select the list's counters. Reads are closed from the start on, and the first
+  // write comes many cycles later.
+  logic list_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_clear_q <= 1'b0;
+    end else begin
+      list_clear_q <= seq_cfar_start;
+    end
+  end
+
   ctg_cfar_list u_list (
       .clk                (clk),
       .rst_n              (rst_n),
-      .clear              (seq_cfar_start),
-      .depth              (seq_cfar_start ? seq_be_cfg.list_depth : list_depth_q),
+      .clear              (list_clear_q),
+      .depth              (list_depth_q),
       .write_valid        (list_write_q),
       .write_entry        (list_entry_q),
       .reads_open         (reads_open_q),

@@ -26,14 +26,14 @@ module ctg_cfar_doppler
   localparam int unsigned FILL_DELAY = STAGE_DOPPLER_ENGINE - STAGE_NEIGHBOURS;
   localparam int unsigned SORT_COPIES = 2;  // operand copies, one per half of the window
   localparam int unsigned HALVES = DOPPLER_ROWS;
+  localparam int unsigned ROW_ADDR_W = $clog2(HALVES) + DBIN_W;
 
   logic [COPIES-1:0][DBIN_W-1:0]    address;
   logic [COPIES-1:0][DBIN_W-1:0]    address_q;
   logic [COPIES-1:0][RD_W-1:0]      cell_power;
-  logic [COPIES-1:0][HALVES-1:0][RD_W-1:0]   half_power;
-  logic [COPIES-1:0][HALVES-1:0]             write_enable_q;
-  logic [COPIES-1:0][HALVES-1:0][DBIN_W-1:0] write_bin_q;
-  logic [COPIES-1:0]                read_half_q;
+  logic [COPIES-1:0][RD_W-1:0]      row_power;
+  logic [COPIES-1:0][HALVES-1:0]               write_enable_q;  // [copy][macro]
+  logic [COPIES-1:0][HALVES-1:0][ROW_ADDR_W-1:0] write_address_q;
   logic                             fill_lead;
   logic                             fill_lag;
   logic [FILL_DELAY-2:0][RD_W-1:0]  fill_power_q;
@@ -81,57 +81,50 @@ module ctg_cfar_doppler
   end
 
   // ROW BUFFER
-  // Half "parity" holds the row under test and the other half takes the next row. Each
-  // copy keeps its halves in separate RAMs, and each RAM has its own write controls,
-  // registered from the stage before and kept apart in synthesis. The RAM folds two words
-  // into a macro row, so the low write address bit drives 48 mask pins of every macro it
-  // reaches. One flop per RAM keeps that net at one macro.
+  // Half "parity" of each copy holds the row under test and the other half takes the next
+  // row, the half being the top address bit. The wrapper folds two words into a macro row,
+  // so the low write address bit drives 48 mask pins of every macro it reaches. Each half
+  // sits in its own macro, and the RAM takes a copy of the write enable and address per
+  // macro, registered from the stage before and kept apart in synthesis, so every such flop
+  // drives one macro.
   for (genvar n = 0; n < COPIES; n++) begin : g_copy
-    for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar h = 0; h < HALVES; h++) begin : g_macro
       (* keep *)
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          write_enable_q[n][h] <= 1'b0;
-          write_bin_q[n][h]    <= '0;
+          write_enable_q[n][h]  <= 1'b0;
+          write_address_q[n][h] <= '0;
         end else begin
-          write_enable_q[n][h] <= column_valid && column_step.parity != 1'(h);
-          if (column_valid && column_step.parity != 1'(h)) begin
-            write_bin_q[n][h] <= column_step.bin;
+          write_enable_q[n][h] <= column_valid;
+          if (column_valid) begin
+            write_address_q[n][h] <= {!column_step.parity, column_step.bin};
           end
         end
       end
-
-      ctg_ram_1r1w #(
-          .WIDTH       (RD_W),
-          .DEPTH       (CHIRPS_MAX),
-          .READ_LATENCY(1)
-      ) u_row (
-          .clk    (clk),
-          .wr_en  (write_enable_q[n][h]),
-          .wr_addr(write_bin_q[n][h]),
-          .wr_data(next_row_power),
-          .rd_en  (neighbour_step.valid && neighbour_step.parity == 1'(h)),
-          .rd_addr(address_q[n]),
-          .rd_data(half_power[n][h])
-      );
     end
 
-    // Half of the last read, one copy per RAM pair
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_half_q[n] <= 1'b0;
-      end else if (neighbour_step.valid) begin
-        read_half_q[n] <= neighbour_step.parity;
-      end
-    end
+    ctg_ram_1r1w #(
+        .WIDTH        (RD_W),
+        .DEPTH        (HALVES * CHIRPS_MAX),
+        .READ_LATENCY (1),
+        .ADDR_COPIES  (HALVES),
+        .ENABLE_COPIES(HALVES)
+    ) u_row (
+        .clk    (clk),
+        .wr_en  (write_enable_q[n]),
+        .wr_addr(write_address_q[n]),
+        .wr_data(next_row_power),
+        .rd_en  ({HALVES{neighbour_step.valid}}),
+        .rd_addr({HALVES{neighbour_step.parity, address_q[n]}}),
+        .rd_data(row_power[n])
+    );
 
-    // Both halves hold their last read, so the register loads every cycle.
+    // The RAM output holds its last read, so the register loads every cycle.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cell_power[n] <= '0;
       end else begin
-        cell_power[n] <= read_half_q[n] ? half_power[n][1] : half_power[n][0];
+        cell_power[n] <= row_power[n];
       end
     end
   end

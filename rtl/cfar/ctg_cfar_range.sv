@@ -34,6 +34,7 @@ module ctg_cfar_range
   localparam int unsigned RING_STEPS = LINE_SLOTS;
   localparam int unsigned RING_COUNT_W = 6;
   localparam int unsigned PAIRS = (LINE_SLOTS + 1) / 2;
+  localparam int unsigned WEIGHT_COPIES = 2;  // request copies, eight weight bits each
 
   typedef enum logic [1:0] {
     RING_IDLE  = 2'd0,
@@ -56,7 +57,13 @@ module ctg_cfar_range
   logic          [            CFAR_WIN_W-1:0]            ring_position;
   logic                                                  ring_in_arm;
   logic                                                  table_read;
-  logic          [        WEIGHT_INDEX_W-1:0]            weight_raddr;
+  logic          [         WEIGHT_COPIES-1:0]            weight_wr_en;
+  logic          [         WEIGHT_COPIES-1:0]            weight_rd_en;
+  logic          [         WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] weight_raddr;
+  logic          [         WEIGHT_COPIES-1:0]            table_req_q;
+  logic          [         WEIGHT_COPIES-1:0]            table_write_q;
+  logic          [         WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] table_index_q;
+  logic          [         CFAR_WEIGHT_W-1:0]            table_wdata_q;
   ctg_cfar_tap_t [            LINE_SLOTS-1:0]            ring_q;
   ctg_cfar_tap_t                                         ring_entry;
 
@@ -83,19 +90,49 @@ module ctg_cfar_range
   logic                                                  pass_q;
 
   // WEIGHT TABLE
-  assign table_read   = seq_cfar_table_req && !seq_cfar_table_write;
-  assign weight_raddr = ring_read ? ring_index : seq_cfar_table_index;
+  // A table access is registered once in the unit, with a copy of the request, direction
+  // and index for each half of the weight bits, so the port registers of ctg_seq_table
+  // drive only these flops. Reads take the same stage as writes, so the port order holds.
+  for (genvar c = 0; c < WEIGHT_COPIES; c++) begin : g_table_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_req_q[c]   <= 1'b0;
+        table_write_q[c] <= 1'b0;
+      end else begin
+        table_req_q[c]   <= seq_cfar_table_req;
+        table_write_q[c] <= seq_cfar_table_write;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      table_index_q[c] <= seq_cfar_table_index;
+    end
+
+    assign weight_wr_en[c] = table_req_q[c] && table_write_q[c];
+    assign weight_rd_en[c] = ring_read || (table_req_q[c] && !table_write_q[c]);
+    assign weight_raddr[c] = ring_read ? ring_index : table_index_q[c];
+  end
+
+  always_ff @(posedge clk) begin
+    table_wdata_q <= seq_cfar_table_wdata;
+  end
+
+  assign table_read = table_req_q[0] && !table_write_q[0];
 
   ctg_ram_1r1w #(
-      .WIDTH       (CFAR_WEIGHT_W),
-      .DEPTH       (WEIGHT_ENTRIES),
-      .READ_LATENCY(2)
+      .WIDTH        (CFAR_WEIGHT_W),
+      .DEPTH        (WEIGHT_ENTRIES),
+      .READ_LATENCY (2),
+      .ADDR_COPIES  (WEIGHT_COPIES),
+      .ENABLE_COPIES(WEIGHT_COPIES)
   ) u_weights (
       .clk    (clk),
-      .wr_en  (seq_cfar_table_req && seq_cfar_table_write),
-      .wr_addr(seq_cfar_table_index),
-      .wr_data(seq_cfar_table_wdata),
-      .rd_en  (ring_read || table_read),
+      .wr_en  (weight_wr_en),
+      .wr_addr(table_index_q),
+      .wr_data(table_wdata_q),
+      .rd_en  (weight_rd_en),
       .rd_addr(weight_raddr),
       .rd_data(weight_rdata)
   );
@@ -122,7 +159,8 @@ module ctg_cfar_range
   // RING LOAD
   // The ring is filled through its shift path with the taps of row offsets 1 to 16,
   // -16 to -1 and 0, so slot s ends at offset -s as the first row period needs. The
-  // reads wait two cycles after the start, past a table access already on its way.
+  // reads wait two cycles after the start, past a table access already on its way, which
+  // reaches the RAM by the cycle of the start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_state_q <= RING_IDLE;

@@ -22,7 +22,14 @@ bind ctg_cfar ctg_cfar_checker u_cfar_checker (
     .list_depth_q        (list_depth_q),
     .reads_open_q        (reads_open_q),
     .cut_slot_q          (cut_slot_q),
-    .write_slot_q        (write_slot_q)
+    .write_slot_q        (write_slot_q),
+    .weight_table_access (u_range.table_req_q[0]),
+    .weight_ring_read    (u_range.ring_read),
+    .weight_requests     (u_range.table_req_q),
+    .weight_writes       (u_range.table_write_q),
+    .weight_indices      (u_range.table_index_q),
+    .row_write_enables   (u_doppler.write_enable_q),
+    .row_write_addresses (u_doppler.write_address_q)
 );
 
 bind ctg_cfar_sorter ctg_cfar_sorter_checker u_sorter_checker (

@@ -24,7 +24,14 @@ module ctg_cfar_checker
     input logic          [LIST_COUNT_W-1:0]    list_depth_q,
     input logic                                reads_open_q,
     input logic          [ LINE_SLOT_W-1:0]    cut_slot_q,
-    input logic          [ LINE_SLOT_W-1:0]    write_slot_q
+    input logic          [ LINE_SLOT_W-1:0]    write_slot_q,
+    input logic                                weight_table_access,
+    input logic                                weight_ring_read,
+    input logic          [               1:0]  weight_requests,
+    input logic          [               1:0]  weight_writes,
+    input logic          [               1:0][WEIGHT_INDEX_W-1:0] weight_indices,
+    input logic          [               3:0][1:0] row_write_enables,
+    input logic          [               3:0][1:0][DBIN_W:0] row_write_addresses
 );
 
   logic                             running_q;
@@ -70,6 +77,12 @@ module ctg_cfar_checker
   assert property (@(posedge clk) disable iff (!rst_n) seq_cfar_start && !seq_be_abort |=> cfar_seq_busy)
   else $error("busy not raised after the start");
 
+  // The frame settings and scan counters load while the unit is idle, so a start must find
+  // it idle.
+  a_start_finds_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfar_start |-> cfar_seq_idle)
+  else $error("start while the unit is not idle");
+
   a_idle_without_frame :
   assert property (@(posedge clk) disable iff (!rst_n) cfar_seq_idle |-> !cfar_seq_busy && !step_valid)
   else $error("idle with work in progress");
@@ -79,6 +92,30 @@ module ctg_cfar_checker
   a_table_refused_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cfar_seq_busy |=> !seq_cfar_table_req)
   else $error("table request while the unit is busy");
+
+  // The access reaches the weight RAM a cycle after the port, at the latest in the cycle of
+  // a start, and the ring reads of that start begin three cycles later.
+  a_weight_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) weight_table_access |-> !weight_ring_read)
+  else $error("table access at the weight RAM during a ring read");
+
+  // COPIES
+  // The weight RAM and the Doppler row buffers take equal copies of each request, enable
+  // and address.
+  a_weight_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weight_requests[1] == weight_requests[0]
+      && (!weight_requests[0] || weight_writes[1] == weight_writes[0]
+      && weight_indices[1] == weight_indices[0]))
+  else $error("weight table request copies disagree");
+
+  for (genvar n = 0; n < 4; n++) begin : g_row_copy
+    a_row_write_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_write_enables[n][1] == row_write_enables[n][0]
+        && (!row_write_enables[n][0] || row_write_addresses[n][1] == row_write_addresses[n][0]))
+    else $error("Doppler row buffer write copies disagree");
+  end
 
   // SCAN ORDER
   // Input row R - 1 - p arrives in row period p, while row R + lag - p is tested.
@@ -109,8 +146,10 @@ module ctg_cfar_checker
   else $error("line-buffer slot beyond the slot count");
 
   // LIST
+  // The list clears in the cycle after the start.
   a_count_within_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) running_q |-> cfar_out_count <= list_depth_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q && !$past(seq_cfar_start) |-> cfar_out_count <= list_depth_q)
   else $error("list count above M");
 
   a_reads_after_done :
