@@ -310,8 +310,30 @@ module ctg_out_list
   assign out_aoa_rd_valid  = read_issue;
   assign out_aoa_rd_index  = LIST_INDEX_W'(read_index_q);
 
-  // The angle fields are zero with AOA_CTRL.ENABLE clear, whatever ctg_aoa returns.
-  assign angle_in = seq_be_cfg.aoa.enable ? aoa_out_rd_angle : '0;
+  // The angle fields are zero with AOA_CTRL.ENABLE clear, whatever ctg_aoa returns. Every
+  // 32-bit group gates with its own registered copy of ENABLE, which holds from the back
+  // end's start, so the setting port does not drive all 176 gates.
+  localparam int unsigned ANGLE_W = $bits(ctg_angle_t);
+  localparam int unsigned ANGLE_GROUP_W = 32;
+  localparam int unsigned ANGLE_GROUPS = (ANGLE_W + ANGLE_GROUP_W - 1) / ANGLE_GROUP_W;
+
+  for (genvar g = 0; g < ANGLE_GROUPS; g++) begin : g_angle_group
+    localparam int unsigned LOW = g * ANGLE_GROUP_W;
+    localparam int unsigned BITS = (ANGLE_W - LOW < ANGLE_GROUP_W) ? ANGLE_W - LOW : ANGLE_GROUP_W;
+
+    logic angles_on_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        angles_on_q <= 1'b0;
+      end else begin
+        angles_on_q <= seq_be_cfg.aoa.enable;
+      end
+    end
+
+    assign angle_in[LOW+:BITS] = angles_on_q ? aoa_out_rd_angle[LOW+:BITS] : '0;
+  end
 
   ctg_fifo_sync #(
       .WIDTH($bits(ctg_detection_t) + $bits(ctg_angle_t)),
