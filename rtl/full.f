@@ -96,6 +96,7 @@ rtl/aoa/ctg_aoa_fetch.sv
 rtl/aoa/ctg_aoa_correct.sv
 rtl/aoa/ctg_aoa_beam.sv
 rtl/aoa/ctg_aoa_peak.sv
+rtl/aoa/ctg_aoa_table.sv
 rtl/aoa/ctg_aoa.sv
 rtl/top/ctg_rsp_front.sv
 rtl/top/ctg_rsp_full.sv

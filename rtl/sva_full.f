@@ -29,3 +29,5 @@ rtl/sva/ctg_out_list_checker.sv
 rtl/sva/ctg_out_list_bind.sv
 rtl/sva/ctg_aoa_checker.sv
 rtl/sva/ctg_aoa_bind.sv
+rtl/sva/ctg_aoa_table_checker.sv
+rtl/sva/ctg_aoa_table_bind.sv

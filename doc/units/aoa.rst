@@ -113,9 +113,13 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``aoa_seq_table_rvalid``, ``aoa_seq_table_rdata``
      - out
      - 1 pulse, 32
-     - read data, 3 cycles after the request (1 cycle for the phase step)
+     - read data, 5 cycles after the request (3 cycles for the phase step)
 
-ctg_seq refuses every table access while ``aoa_seq_busy`` is high or the back end is in AOA, so the tables never see a table request and a read of the MACs in one cycle.
+ctg_seq refuses every table access while ``aoa_seq_busy`` is high or the back end is in AOA.
+
+Every access reaches its table two cycles after the port, through ctg_aoa_table. The first stage keeps one copy of the request per group of eight steering lanes, per group of eight calibration RAMs and for the phase steps, and the second stage keeps one copy per steering RAM and per calibration RAM, so no flop drives more than eight copies or the pins of one RAM. Reads take the same two stages as writes, so accesses reach a table in port order and a read after a write returns the new word. The request registers of ctg_seq_table therefore drive only the first stage.
+
+An access lands two cycles after ctg_seq_table let it through with the unit idle. A phase started in between takes its first slot only after a list read and a cube read have returned, several cycles later, so the RAM ports and the phase steps are still free. The checker asserts this and compares every copy with the port two cycles earlier.
 
 Fetch
 -----
@@ -153,7 +157,7 @@ The correction takes a slot when both beat queues and the detection queue have a
    * - 8, 9
      - rounding constant, then the shift by 16 and sat\ :sub:`16`, giving z
 
-The sine table is the FFT's quarter-wave table, looked up twice per slot. Slots 2c and 2c + 1 form z row c of 32 channels, and the even slot waits in a register for the odd one. With S odd the upper half of the last row is written as zero, so those MAC lanes add nothing. The calibration RAM is one 12-entry RAM per receiver, and the phase steps are 12 flops.
+The sine table is the FFT's quarter-wave table, looked up twice per slot. Slots 2c and 2c + 1 form z row c of 32 channels, and the even slot waits in a register for the odd one. With S odd the upper half of the last row is written as zero, so those MAC lanes add nothing. The calibration RAM is one 12-entry RAM per receiver, each with its own copy of a table access, and the phase steps are 12 flops.
 
 Beamformer
 ----------

@@ -87,9 +87,13 @@ module ctg_aoa
   logic peak_idle;
 
   // Tables
-  logic table_cal_req;
-  logic table_step_req;
   logic table_steer_req;
+  logic table_steer_write;
+  ctg_aoa_steer_access_t [LANES-1:0] table_steer_lane;
+  logic table_cal_req;
+  logic table_cal_write;
+  ctg_aoa_cal_access_t [NUM_RX-1:0] table_cal_rx;
+  ctg_aoa_step_access_t table_step;
   logic correct_table_rvalid;
   logic [AOA_WORD_W-1:0] correct_table_rdata;
   logic beam_table_rvalid;
@@ -126,30 +130,43 @@ module ctg_aoa
   assign last_result = peak_result_valid && (results_q + 1'b1 == count_q);
   assign units_idle = fetch_idle && correct_idle && beam_idle && peak_idle;
 
+  // COUNT loads on the start, because the fetch reads the list up to it. The result count
+  // clears in every cycle outside the phase, so the start port does not select it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (seq_aoa_start) begin
+      count_q <= cfar_out_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_q <= '0;
+    end else if (!running_q) begin
+      results_q <= '0;
+    end else if (peak_result_valid && !stop) begin
+      results_q <= results_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
       done_q    <= 1'b0;
       idle_q    <= 1'b0;
-      count_q   <= '0;
-      results_q <= '0;
     end else begin
       done_q <= 1'b0;
       idle_q <= !running_q && !seq_aoa_start && units_idle;
       if (seq_aoa_start) begin
         running_q <= begin_work;
         done_q    <= !begin_work;
-        count_q   <= cfar_out_count;
-        results_q <= '0;
       end else if (running_q) begin
         if (stop) begin
           running_q <= 1'b0;
-        end else if (peak_result_valid) begin
-          results_q <= results_q + 1'b1;
-          if (last_result) begin
-            running_q <= 1'b0;
-            done_q    <= 1'b1;
-          end
+        end else if (last_result) begin
+          running_q <= 1'b0;
+          done_q    <= 1'b1;
         end
       end
     end
@@ -189,10 +206,24 @@ module ctg_aoa
   );
 
   // TABLE PORT
-  assign table_cal_req   = seq_aoa_table_req && seq_aoa_table_select == AOA_TABLE_CALIBRATION;
-  assign table_step_req  = seq_aoa_table_req && seq_aoa_table_select == AOA_TABLE_PHASE_STEP;
-  assign table_steer_req = seq_aoa_table_req && (seq_aoa_table_select == AOA_TABLE_STEERING_LOW
-      || seq_aoa_table_select == AOA_TABLE_STEERING_HIGH);
+  // Every access reaches its RAM two cycles after the port, reads and writes alike, so the
+  // port order holds.
+  ctg_aoa_table u_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_aoa_table_req   (seq_aoa_table_req),
+      .seq_aoa_table_write (seq_aoa_table_write),
+      .seq_aoa_table_select(seq_aoa_table_select),
+      .seq_aoa_table_index (seq_aoa_table_index),
+      .seq_aoa_table_wdata (seq_aoa_table_wdata),
+      .table_steer_req     (table_steer_req),
+      .table_steer_write   (table_steer_write),
+      .table_steer_lane    (table_steer_lane),
+      .table_cal_req       (table_cal_req),
+      .table_cal_write     (table_cal_write),
+      .table_cal_rx        (table_cal_rx),
+      .table_step          (table_step)
+  );
 
   assign aoa_seq_table_rvalid = correct_table_rvalid || beam_table_rvalid;
   assign aoa_seq_table_rdata = beam_table_rvalid ? beam_table_rdata : correct_table_rdata;
@@ -206,10 +237,9 @@ module ctg_aoa
       .num_slots           (seq_be_cfg.num_slots),
       .log2_chirps         (seq_be_cfg.log2_chirps),
       .table_cal_req       (table_cal_req),
-      .table_step_req      (table_step_req),
-      .table_write         (seq_aoa_table_write),
-      .table_index         (seq_aoa_table_index),
-      .table_wdata         (seq_aoa_table_wdata),
+      .table_cal_write     (table_cal_write),
+      .table_cal_rx        (table_cal_rx),
+      .table_step          (table_step),
       .table_rvalid        (correct_table_rvalid),
       .table_rdata         (correct_table_rdata),
       .fetch_slot_valid    (fetch_slot_valid),
@@ -241,10 +271,8 @@ module ctg_aoa
       .el_count            (aoa_cfg.el_count),
       .beam_shift          (aoa_cfg.beam_shift),
       .table_req           (table_steer_req),
-      .table_high          (seq_aoa_table_select == AOA_TABLE_STEERING_HIGH),
-      .table_write         (seq_aoa_table_write),
-      .table_index         (seq_aoa_table_index),
-      .table_wdata         (seq_aoa_table_wdata),
+      .table_write         (table_steer_write),
+      .table_lane          (table_steer_lane),
       .table_rvalid        (beam_table_rvalid),
       .table_rdata         (beam_table_rdata),
       .correct_z_wr_en     (correct_z_wr_en),

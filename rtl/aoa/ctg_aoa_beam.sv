@@ -13,13 +13,11 @@ module ctg_aoa_beam
     input logic [SHIFT_W-1:0] beam_shift,
 
     // TABLES 5 AND 6
-    input  logic                   table_req,
-    input  logic                   table_high,
-    input  logic                   table_write,
-    input  logic [AOA_INDEX_W-1:0] table_index,
-    input  logic [ AOA_WORD_W-1:0] table_wdata,
-    output logic                   table_rvalid,
-    output logic [ AOA_WORD_W-1:0] table_rdata,
+    input  logic                                table_req,    // any lane
+    input  logic                                table_write,
+    input  ctg_aoa_steer_access_t [LANES-1:0]   table_lane,
+    output logic                                table_rvalid,
+    output logic                  [AOA_WORD_W-1:0] table_rdata,
 
     // Z ROWS
     input  logic                         correct_z_wr_en,
@@ -40,7 +38,6 @@ module ctg_aoa_beam
     output logic          beam_idle
 );
 
-  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned READ_STAGES = 2;  // RAM read and its output register
   localparam int unsigned ACC_STAGE = READ_STAGES + 2 + TREE_LEVELS;  // tree sum registered
   localparam int unsigned STAGES = ACC_STAGE + 6;  // accumulate, round, shift, saturate, square, sum
@@ -110,8 +107,6 @@ module ctg_aoa_beam
   logic [POWER_W-1:0] power_q;
 
   // Table access
-  logic [STEER_ROW_W-1:0] table_row;
-  logic [LANE_W-1:0] table_lane;
   logic [2:0] table_pipe_q;
   logic [LANES-1:0] table_pick_q;
   logic [AOA_WORD_W-1:0] table_word_q;
@@ -261,25 +256,19 @@ module ctg_aoa_beam
   );
 
   // STEERING VECTORS
-  // Entry 192 a + v of the two tables is row 6 a + v div 32 of lane v mod 32.
-  assign table_row = STEER_ROW_W'(table_index[AOA_INDEX_W-1:LANE_W])
-      + (table_high ? STEER_ROW_W'(STEER_TABLE_ROWS) : '0);
-  assign table_lane = table_index[LANE_W-1:0];
-
+  // Vector a occupies rows 6 a to 6 a + 5 of every lane. A table access comes with its own
+  // registered copy per lane.
   for (genvar l = 0; l < LANES; l++) begin : g_steer
-    logic table_here;
-    assign table_here = table_req && table_lane == l[LANE_W-1:0];
-
     ctg_ram_sp #(
         .WIDTH(AOA_WORD_W),
         .DEPTH(STEER_ROWS),
         .READ_LATENCY(READ_STAGES)
     ) u_steer (
         .clk  (clk),
-        .en   (table_here || issue),
-        .we   (table_here && table_write),
-        .addr (table_here ? table_row : steer_row_q),
-        .wdata(table_wdata),
+        .en   (table_lane[l].req || issue),
+        .we   (table_lane[l].req && table_lane[l].write),
+        .addr (table_lane[l].req ? table_lane[l].row : steer_row_q),
+        .wdata(table_lane[l].wdata),
         .rdata(steer_rdata[l])
     );
 
@@ -448,26 +437,40 @@ module ctg_aoa_beam
   end
 
   // ROUND, SHIFT AND SATURATE
-  // rnd(y, BEAM_SHIFT) with nothing added for a shift of 0.
-  logic [ROUND_W-1:0] half;
+  // rnd(y, BEAM_SHIFT) with nothing added for a shift of 0. Each part shifts by its own
+  // registered copy of BEAM_SHIFT, because the setting port would otherwise drive both
+  // 42-bit shifters. The setting holds from the back end's start, long before the first row.
+  logic [PARTS-1:0][SHIFT_W-1:0] shift_copy_q;
+  logic [PARTS-1:0][ROUND_W-1:0] half;
 
-  assign half = (beam_shift == '0) ? '0 : ROUND_W'(1) << (beam_shift - 1'b1);
+  for (genvar h = 0; h < PARTS; h++) begin : g_shift_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shift_copy_q[h] <= '0;
+      end else begin
+        shift_copy_q[h] <= beam_shift;
+      end
+    end
+
+    assign half[h] = (shift_copy_q[h] == '0) ? '0 : ROUND_W'(1) << (shift_copy_q[h] - 1'b1);
+  end
 
   always_ff @(posedge clk) begin
     if (finish_load[0][0]) begin
-      round_i_q <= ROUND_W'(acc_i_q) + $signed(half);
+      round_i_q <= ROUND_W'(acc_i_q) + $signed(half[0]);
     end
     if (finish_load[1][0]) begin
-      round_q_q <= ROUND_W'(acc_q_q) + $signed(half);
+      round_q_q <= ROUND_W'(acc_q_q) + $signed(half[1]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (finish_load[0][1]) begin
-      shift_i_q <= round_i_q >>> beam_shift;
+      shift_i_q <= round_i_q >>> shift_copy_q[0];
     end
     if (finish_load[1][1]) begin
-      shift_q_q <= round_q_q >>> beam_shift;
+      shift_q_q <= round_q_q >>> shift_copy_q[1];
     end
   end
 
@@ -574,7 +577,7 @@ module ctg_aoa_beam
   always_ff @(posedge clk) begin
     if (table_req) begin
       for (int l = 0; l < LANES; l++) begin
-        table_pick_q[l] <= table_lane == LANE_W'(l);
+        table_pick_q[l] <= table_lane[l].req;
       end
     end
     if (table_pipe_q[1]) begin
@@ -582,12 +585,14 @@ module ctg_aoa_beam
     end
   end
 
-  always_comb begin
-    table_picked = '0;
-    for (int l = 0; l < LANES; l++) begin
-      table_picked = table_picked | (steer_rdata[l] & {AOA_WORD_W{table_pick_q[l]}});
-    end
-  end
+  ctg_onehot_pick #(
+      .WIDTH  (AOA_WORD_W),
+      .SOURCES(LANES)
+  ) u_table_pick (
+      .sources(steer_rdata),
+      .pick   (table_pick_q),
+      .picked (table_picked)
+  );
 
   assign table_rvalid = table_pipe_q[2];
   assign table_rdata  = table_word_q;

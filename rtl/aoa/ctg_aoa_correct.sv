@@ -11,13 +11,12 @@ module ctg_aoa_correct
     input logic [       3:0] log2_chirps,
 
     // TABLES 4 AND 7
-    input  logic                   table_cal_req,
-    input  logic                   table_step_req,
-    input  logic                   table_write,
-    input  logic [AOA_INDEX_W-1:0] table_index,
-    input  logic [ AOA_WORD_W-1:0] table_wdata,
-    output logic                   table_rvalid,
-    output logic [ AOA_WORD_W-1:0] table_rdata,
+    input  logic                                 table_cal_req,    // any receiver
+    input  logic                                 table_cal_write,
+    input  ctg_aoa_cal_access_t [NUM_RX-1:0]     table_cal_rx,
+    input  ctg_aoa_step_access_t                 table_step,
+    output logic                                 table_rvalid,
+    output logic                [AOA_WORD_W-1:0] table_rdata,
 
     // FROM THE FETCH
     input  logic                  fetch_slot_valid,
@@ -242,21 +241,19 @@ module ctg_aoa_correct
   end
 
   // CALIBRATION TABLE
-  // One RAM per receiver, row t for slot t, so a slot reads its 16 entries at once.
+  // One RAM per receiver, row t for slot t, so a slot reads its 16 entries at once. A table
+  // access comes with its own registered copy per receiver.
   for (genvar r = 0; r < NUM_RX; r++) begin : g_cal
-    logic table_here;
-    assign table_here = table_cal_req && table_index[3:0] == r[3:0];
-
     ctg_ram_sp #(
         .WIDTH(AOA_WORD_W),
         .DEPTH(NUM_SLOTS),
         .READ_LATENCY(2)
     ) u_cal (
         .clk  (clk),
-        .en   (table_here || take),
-        .we   (table_here && table_write),
-        .addr (table_here ? table_index[CAL_ROW_W+3:4] : take_slot_q),
-        .wdata(table_wdata),
+        .en   (table_cal_rx[r].req || take),
+        .we   (table_cal_rx[r].req && table_cal_rx[r].write),
+        .addr (table_cal_rx[r].req ? table_cal_rx[r].row : take_slot_q),
+        .wdata(table_cal_rx[r].wdata),
         .rdata(cal_rdata[r])
     );
   end
@@ -468,8 +465,8 @@ module ctg_aoa_correct
 
   // PHASE STEP TABLE
   always_ff @(posedge clk) begin
-    if (table_step_req && table_write && table_index < AOA_INDEX_W'(NUM_SLOTS)) begin
-      step_q[table_index[SLOT_W-1:0]] <= table_wdata[STEP_W-1:0];
+    if (table_step.req && table_step.write && table_step.slot < SLOT_W'(NUM_SLOTS)) begin
+      step_q[table_step.slot] <= table_step.wdata;
     end
   end
 
@@ -479,19 +476,19 @@ module ctg_aoa_correct
       table_cal_pipe_q  <= '0;
       table_step_read_q <= 1'b0;
     end else begin
-      table_cal_pipe_q  <= {table_cal_pipe_q[1:0], table_cal_req && !table_write};
-      table_step_read_q <= table_step_req && !table_write;
+      table_cal_pipe_q  <= {table_cal_pipe_q[1:0], table_cal_req && !table_cal_write};
+      table_step_read_q <= table_step.req && !table_step.write;
     end
   end
 
   always_ff @(posedge clk) begin
     if (table_cal_req) begin
       for (int r = 0; r < NUM_RX; r++) begin
-        table_pick_q[r] <= table_index[3:0] == 4'(r);
+        table_pick_q[r] <= table_cal_rx[r].req;
       end
     end
-    if (table_step_req) begin
-      table_step_q <= step_q[table_index[SLOT_W-1:0]];
+    if (table_step.req) begin
+      table_step_q <= step_q[table_step.slot];
     end
   end
 
@@ -500,12 +497,14 @@ module ctg_aoa_correct
 
   logic [AOA_WORD_W-1:0] table_cal_picked;
 
-  always_comb begin
-    table_cal_picked = '0;
-    for (int r = 0; r < NUM_RX; r++) begin
-      table_cal_picked = table_cal_picked | (cal_rdata[r] & {AOA_WORD_W{table_pick_q[r]}});
-    end
-  end
+  ctg_onehot_pick #(
+      .WIDTH  (AOA_WORD_W),
+      .SOURCES(NUM_RX)
+  ) u_table_pick (
+      .sources(cal_rdata),
+      .pick   (table_pick_q),
+      .picked (table_cal_picked)
+  );
 
   always_ff @(posedge clk) begin
     if (table_cal_pipe_q[1]) begin

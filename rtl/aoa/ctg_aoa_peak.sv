@@ -124,13 +124,14 @@ module ctg_aoa_peak
     end
   end
 
-  always_comb begin
-    power_rdata = '0;
-    for (int k = 0; k < 4; k++) begin
-      power_rdata = power_rdata
-          | (bank_rdata[k/2][(k%2)*NEIGHBOUR_W+:NEIGHBOUR_W] & {NEIGHBOUR_W{read_pick_q[k]}});
-    end
-  end
+  ctg_onehot_pick #(
+      .WIDTH  (NEIGHBOUR_W),
+      .SOURCES(4)
+  ) u_power_pick (
+      .sources(bank_rdata),
+      .pick   (read_pick_q),
+      .picked (power_rdata)
+  );
 
   // NEIGHBOUR READS
   // Steps 0 to 3 read az - 1, az + 1, el - 1 and el + 1 of the peak in consecutive cycles.

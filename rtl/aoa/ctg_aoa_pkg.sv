@@ -34,6 +34,31 @@ package ctg_aoa_pkg;
     AOA_TABLE_PHASE_STEP    = 2'd3
   } ctg_aoa_table_e;
 
+  localparam int unsigned STEER_GROUPS = 4;  // request copies, eight lanes each
+  localparam int unsigned CAL_GROUPS = 2;  // request copies, eight receivers each
+
+  // Table access as it reaches one steering RAM, calibration RAM or the phase steps
+  typedef struct packed {
+    logic                   req;
+    logic                   write;
+    logic [STEER_ROW_W-1:0] row;
+    logic [AOA_WORD_W-1:0]  wdata;
+  } ctg_aoa_steer_access_t;
+
+  typedef struct packed {
+    logic                  req;
+    logic                  write;
+    logic [CAL_ROW_W-1:0]  row;
+    logic [AOA_WORD_W-1:0] wdata;
+  } ctg_aoa_cal_access_t;
+
+  typedef struct packed {
+    logic              req;
+    logic              write;
+    logic [SLOT_W-1:0] slot;
+    logic [STEP_W-1:0] wdata;
+  } ctg_aoa_step_access_t;
+
   // ARITHMETIC
   localparam int unsigned COEF_W = 16;  // calibration and steering parts
   localparam int unsigned Z_W = 16;

@@ -10,11 +10,12 @@ RTL ?= $(ROOT)/rtl
 MODEL := $(ROOT)/dv/model
 RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/fft/ctg_fft_twiddle_pkg.sv $(RTL)/aoa/ctg_aoa_pkg.sv \
 	$(wildcard $(RTL)/common/*.sv) $(RTL)/aoa/ctg_aoa_fetch.sv $(RTL)/aoa/ctg_aoa_correct.sv \
-	$(RTL)/aoa/ctg_aoa_beam.sv $(RTL)/aoa/ctg_aoa_peak.sv $(RTL)/aoa/ctg_aoa.sv
+	$(RTL)/aoa/ctg_aoa_beam.sv $(RTL)/aoa/ctg_aoa_peak.sv $(RTL)/aoa/ctg_aoa_table.sv \
+	$(RTL)/aoa/ctg_aoa.sv
 CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
 	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_aoa_checker.sv $(RTL)/sva/ctg_common_bind.sv \
-	$(RTL)/sva/ctg_aoa_bind.sv
+	$(RTL)/sva/ctg_aoa_bind.sv $(RTL)/sva/ctg_aoa_table_checker.sv $(RTL)/sva/ctg_aoa_table_bind.sv
 
 MODEL_CPP := $(MODEL)/angle.cpp $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp \
 	$(MODEL)/fft.cpp $(MODEL)/output.cpp
