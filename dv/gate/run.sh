@@ -122,17 +122,22 @@ run_harness() {
     return 1
   }
 
-  # The netlist's initial and settle code is as large as its evaluation code but runs once,
-  # so it is compiled without optimization.
+  # Verilator holds its whole netlist in memory until the end of a --build, so the C++ is
+  # built by a separate make. The netlist's initial and settle code is as large as its
+  # evaluation code but runs once, so it is compiled without optimization.
   local flags="-std=c++17 -I$root/dv/harness -I$root/dv/tests -I$root/dv/model -I$root/dv/scene"
-  measure verilator_build "$dir/verilator.log" verilator --cc --exe --build --build-jobs "$jobs" \
-    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O3 --output-groups 0 \
-    -CFLAGS "$flags" -CFLAGS -DCTG_BUILD_HEAD -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    --top-module "$top" "$flat" \
+  measure verilator "$dir/verilator.log" verilator --cc --exe --x-assign unique \
+    --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O3 --output-groups 0 \
+    -CFLAGS "$flags" -CFLAGS -DCTG_BUILD_HEAD --top-module "$top" "$flat" \
     --Mdir "$dir/obj" -o ctg_gate_tests \
     "$root"/dv/harness/*.cpp "$root/dv/tests/common.cpp" "$root/dv/gate/test_gate.cpp" \
     "$out/model/libctg_model.a" || {
-    grep -m 20 -E "%Error|error:" "$dir/verilator.log"
+    grep -m 20 -E "%Error" "$dir/verilator.log"
+    return 1
+  }
+  measure cxx_build "$dir/cxx.log" make --no-print-directory -C "$dir/obj" -f V$top.mk \
+    -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 || {
+    grep -m 20 -E "error" "$dir/cxx.log"
     return 1
   }
 
