@@ -22,6 +22,9 @@ BACKEND_LONG_TESTS := \
 	backend_size_default \
 	backend_chapter_example
 
+# Float checks that the back-end cases call on their own files
+export CTG_PY_DIR := $(ROOT)/dv/py
+
 # RD-map monitor, bound into ctg_cfar once the full build carries that unit
 RD_MONITOR_SV := $(ROOT)/dv/harness/ctg_rd_cell_monitor.sv
 RD_MONITOR_F := $(BUILD)/full_monitor.f

@@ -1,7 +1,9 @@
 #include <algorithm>
 #include <cmath>
+#include <filesystem>
 
 #include "backend_check.h"
+#include "backend_files.h"
 
 namespace ctg::tests {
 
@@ -59,6 +61,39 @@ BackendRun run_backend(TestContext& ctx, Bench& bench, const model::Config& conf
     if (order) check_backend_order(ctx, dut, expected, backend);
   }
   return result;
+}
+
+// FLOAT CHECKS
+
+std::string case_folder(const TestContext& ctx, const std::string& part) {
+  return ctx.out_dir + "/" + ctx.name + "/" + part;
+}
+
+BackendFiles float_files(TestContext& ctx, Bench& bench, const std::string& part, const model::Config& config,
+                         const model::BackendConfig& backend, const FullRun& run,
+                         const std::vector<BackendFrame>& frames) {
+  return write_backend_files(ctx, bench.dut(), case_folder(ctx, part), config, backend, run, frames, false);
+}
+
+// One interpreter for every set of files, because loading SciPy takes
+// longer than checking a small frame
+bool float_cfar(TestContext& ctx, const std::vector<BackendFiles>& sets, const std::vector<std::string>& extra = {}) {
+  std::vector<std::string> arguments;
+  for (const BackendFiles& files : sets) {
+    if (!arguments.empty()) arguments.push_back("--next");
+    arguments.insert(arguments.end(), {"--config", files.config, "--schedule", files.schedule, "--samples",
+                                       files.samples, "--backend", files.backend});
+    arguments.insert(arguments.end(), extra.begin(), extra.end());
+  }
+  return run_script(ctx, "check_cfar_float_sets.py", arguments);
+}
+
+// The model's lists against a float64 CFAR on the pins the device was
+// driven with. The samples are the bulk of the files, so they are removed
+// once the check passes, and every file stays after a failure.
+void check_in_float(TestContext& ctx, const std::vector<BackendFiles>& sets) {
+  if (float_cfar(ctx, sets))
+    for (const BackendFiles& files : sets) std::filesystem::remove(files.samples);
 }
 
 scene::Scene quiet_scene(std::mt19937_64& random) {
@@ -156,6 +191,7 @@ void size_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned 
                   1u << log2_chirps, 1u << log2_fft, config.first_bin, bin_count, backend.window_en,
                   backend.doppler_shift, backend.nci_shift));
   const BackendRun run = run_backend(ctx, bench, config, backend, busy_scene(random, config), 1, 0);
+  check_in_float(ctx, {float_files(ctx, bench, "frame0", config, backend, run.run, run.frames)});
   const uint32_t wanted = run.frames[0].result.list_overflow() ? 1u << reg::err::kListOverflow : 0u;
   const uint32_t errors = dut.host.read(reg::kErrStatus);
   ctx.check(errors == wanted, format("ERR_STATUS 0x%03x, 0x%03x expected", errors, wanted));
@@ -203,6 +239,7 @@ void cfar_sweep(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned
   model::Config config = backend_front(random, slots, log2_chirps, 7, bin_count);
 
   uint32_t frame = 0;
+  std::vector<BackendFiles> sets;
   for (const CfarSetting& setting : settings) {
     model::BackendConfig backend = backend_of(config);
     backend.range_mode = setting.range_mode;
@@ -233,8 +270,10 @@ void cfar_sweep(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned
                     frame, setting.range_mode, setting.range_guard, setting.range_train, setting.doppler_mode,
                     setting.doppler_guard, setting.doppler_train, setting.os_rank, setting.list_depth,
                     result.result.found.size(), result.result.list.size(), result.result.overwritten));
+    sets.push_back(float_files(ctx, bench, format("frame%u", frame), config, backend, run.run, run.frames));
     ++frame;
   }
+  check_in_float(ctx, sets);
 }
 
 }  // namespace
@@ -353,6 +392,19 @@ CTG_TEST(backend_chapter_example) {
   ctx.check(seen == wanted, "the list does not hold exactly the three targets at their bins");
   ctx.check(run.frames[0].result.list.size() == 3,
             format("the model lists %zu detections, three expected", run.frames[0].result.list.size()));
+
+  // Float CFAR, and the float Doppler spectra and map against their error
+  // budget, on the same frame
+  const BackendFiles files =
+      write_backend_files(ctx, dut, case_folder(ctx, "frame0"), config, backend, run.run, run.frames, true);
+  std::string cells;
+  for (const auto& [range_bin, doppler_bin] : wanted)
+    cells += format("%s%u:%u", cells.empty() ? "" : ",", range_bin, doppler_bin);
+  const bool cfar = float_cfar(ctx, {files}, {"--expect-detections", "3", "--expect-cells", cells});
+  const bool spectra = run_script(ctx, "check_backend.py",
+                                  {"--config", files.config, "--schedule", files.schedule, "--cube", files.cube,
+                                   "--backend", files.backend, "--expect-detections", "3", "--expect-cells", cells});
+  if (cfar && spectra) std::filesystem::remove(files.samples);
 }
 
 // LIST DEPTH
@@ -590,7 +642,7 @@ CTG_TEST(backend_read_decerr) {
   dut.memory.storage().clear_counts();
   dut.memory.clear_log();
   harness::RdMonitor::instance().clear();
-  full_frames(bench, config, random_scene(random, config, false), 1, 0, 0, [&](Device& device) {
+  const FullRun run = full_frames(bench, config, random_scene(random, config, false), 1, 0, 0, [&](Device& device) {
     program_backend(device, backend);
     write_backend_tables(device, backend);
   });
@@ -606,6 +658,10 @@ CTG_TEST(backend_read_decerr) {
   ctx.note(format("FRAME_STATUS 0x%04x after the back end", report.status));
   wait_backend_idle(dut, 100000);
   ctx.check(dut.host.read(reg::kCubeStatus) == 0, "cube buffer still held after the list");
+
+  // The device's list is not the model's here, so this checks the model alone
+  const BackendFrame model_frame = backend_frame(backend, run.expected, 0, true);
+  check_in_float(ctx, {float_files(ctx, bench, "frame0", config, backend, run, {model_frame})});
 }
 
 // RESETS AND ABORT IN THE BACK END
@@ -801,7 +857,8 @@ CTG_TEST(backend_dr7_back_to_back_pairs) {
   mean_weights(backend);
   backend.range_scale = 0x200;
   backend.doppler_scale = 0x300;
-  run_backend(ctx, bench, config, backend, random_scene(random, config, false), 1, 0);
+  const BackendRun run = run_backend(ctx, bench, config, backend, random_scene(random, config, false), 1, 0);
+  check_in_float(ctx, {float_files(ctx, bench, "frame0", config, backend, run.run, run.frames)});
 }
 
 // DR8: a strong target through a Hann Doppler window at Nc = 64, with the
