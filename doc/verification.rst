@@ -241,7 +241,7 @@ The check also requires every cell of the model's map to lie within the same tol
 Cases and results
 ^^^^^^^^^^^^^^^^^
 
-``run_checks.py`` runs the check on the three back-end scenes above and in eight cases of its own, with one scene per CFAR setting. Six use the sizes and CFAR settings of the random top-level cases of the CI set (``backend_size_*`` and ``backend_cfar_*``): one profile in every slot, D = 1, RANGE_SHIFT = LOG2_FFT, random transmitters, noise at -60 dBFS with two weak targets and scales near each arm's mean. The harness does not write its scenes, configurations or model exports, so these scenes are drawn by ``run_checks.py`` with the same recipe and are not the harness's own samples. One case has the settings of the top-level ``backend_chapter_example`` (N = 1,024 at 25 Msps, 51.2 us of sampling and 5 us between chirps, Hann windows, reset CFAR settings) and requires exactly three model detections at the cells (8, 216), (9, 10) and (9, 164), each also detected in float. It runs in ``make test`` with the model suite, not in ``make long``. The fine-level case keeps the map well above its LSB (noise at -40 dBFS, S = 4, Nc = 32, N = 256, CA in range and GO in Doppler). Three further cases must fail and do: a wrong Doppler guard given to the check on the fine-level scene (8 differences outside the band), a missing sample file and an unparsed configuration line.
+``run_checks.py`` runs the check on the three back-end scenes above and in eight cases of its own, with one scene per CFAR setting. Six use the sizes and CFAR settings of the random top-level cases of the CI set (``backend_size_*`` and ``backend_cfar_*``): one profile in every slot, D = 1, RANGE_SHIFT = LOG2_FFT, random transmitters, noise at -60 dBFS with two weak targets and scales near each arm's mean. These scenes are drawn by ``run_checks.py`` with the same recipe, so they are of the same kind as the harness's but not its samples. The top-level cases check their own samples as described below. One case has the settings of the top-level ``backend_chapter_example`` (N = 1,024 at 25 Msps, 51.2 us of sampling and 5 us between chirps, Hann windows, reset CFAR settings) and requires exactly three model detections at the cells (8, 216), (9, 10) and (9, 164), each also detected in float. It runs in ``make test`` with the model suite, not in ``make long``. The fine-level case keeps the map well above its LSB (noise at -40 dBFS, S = 4, Nc = 32, N = 256, CA in range and GO in Doppler). Three further cases must fail and do: a wrong Doppler guard given to the check on the fine-level scene (8 differences outside the band), a missing sample file and an unparsed configuration line.
 
 The relation is the mean and standard deviation of 10 log10(P model / P float) over the cells above 16 LSBs. The band is the median band of an arm test over the cells within 3 dB of its threshold, given from the lowest to the highest over the arms and frames of a case.
 
@@ -336,6 +336,123 @@ The relation is the mean and standard deviation of 10 log10(P model / P float) o
 Over all frames the model's map stayed within the tolerance of the rounded float map in every cell. Its deviation from the rounded float map, less the expected offset and over the predicted standard deviation, had an rms of 0.69 to 1.70 per frame and never exceeded 4.1. The low-level cases show why the band is needed. Their cube samples are a few LSBs, so the roundings add power (the model's map is up to 1.1 dB above float on average), and in the top-level chapter settings most of the map lies below one LSB. There the tests near a threshold are decided by the integer formats, so these cases check the list only where the margin exceeds several dB. The fine-level case and ``model_backend_os_list_overflow`` check it at a fraction of a dB.
 
 With the float check the Python cases of ``make -C dv/unit/model test`` took about 2.5 min on this machine instead of about 80 s, and the suite passed 41 Python cases and 120 C++ tests.
+
+Top-level back-end cases
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The top-level back-end cases with random scenes and the chapter example check their own frames in float. These are ``backend_size_s1_nc256``, ``backend_size_s12_nc16``, ``backend_size_n1024``, ``backend_cfar_arm_modes``, ``backend_cfar_os_ranks``, ``backend_cfar_limits``, ``backend_dr7_back_to_back_pairs`` and ``backend_read_decerr`` in the CI set, and ``backend_chapter_example`` in ``make long``. After the device's write-back, map and list have been compared with the model, a case writes the files below for every APPLY into the folder ``CASE/frameF`` under the harness's output folder (``--out``, which is ``logs/test`` of the harness's build folder in ``make test``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``config.txt``
+     - front-end and back-end registers and tables 0 to 7 as programmed, in the model's text form
+   * - ``schedule.txt``
+     - the model's schedule of the frames, in the form ``ctg_model --schedule`` writes
+   * - ``samples.adc``
+     - ``CTGADC01``, the pins that the harness drove over every chirp window, read back from its ADC source
+   * - ``backend.bef``
+     - ``CTGBEF01``, the model's back end of the frames with its kept list
+   * - ``cube.cub``
+     - ``CTGCUB01``, the model's cube writes, for ``check_backend.py`` in ``backend_chapter_example`` only
+
+The case reads the configuration back and fails when it does not give the back end that was programmed. It then runs ``check_cfar_float_sets.py``, which calls ``check_cfar_float.py`` on every folder of the case in one Python process, because loading SciPy takes longer than checking a small frame. The scripts are found through ``CTG_PY_DIR``, which the test makefile exports, and run with the ``python3`` on the path. A failed check, a missing file, a script that cannot start or a missing SciPy fails the case. The samples are the bulk of the files, so they are deleted once the check passes, and the case makes them again from its seed. After a failure every file is kept. In ``backend_read_decerr`` the device's list is not compared with the model because of the DECERR beat, so there the check covers the model alone.
+
+We ran these cases on the RTL of commit b884560 with seed 1. The columns are those of the table above, summed over the frames of a case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frames
+     - Cells compared
+     - Float / model detections
+     - Differences inside / outside
+     - Band (dB)
+     - Relation (dB)
+     - Result
+   * - ``backend_size_s1_nc256``
+     - 1
+     - 16,384
+     - 724 / 806
+     - 612 / 0
+     - 4.5 to 5.0
+     - +0.06, 0.32
+     - pass
+   * - ``backend_size_s12_nc16``
+     - 1
+     - 2,048
+     - 2 / 2
+     - 0 / 0
+     - 0.51 to 0.54
+     - +0.11, 0.07
+     - pass
+   * - ``backend_size_n1024``
+     - 1
+     - 13,683
+     - 855 / 1,024
+     - 871 / 0
+     - 3.9 to 4.1
+     - +0.05, 0.36
+     - pass
+   * - ``backend_cfar_arm_modes``
+     - 8
+     - 8,192
+     - 440 / 448
+     - 346 / 0
+     - 2.4 to 3.7
+     - +0.48 to +0.65, 0.42 to 0.86
+     - pass
+   * - ``backend_cfar_os_ranks``
+     - 4
+     - 8,192
+     - 238 / 223
+     - 229 / 0
+     - 2.8 to 4.9
+     - +0.60 to +0.94, 0.86 to 1.03
+     - pass
+   * - ``backend_cfar_limits``
+     - 5
+     - 5,140
+     - 10 / 18
+     - 12 / 0
+     - 3.8 to 7.9
+     - +0.65 to +1.55, 1.53 to 2.59
+     - pass
+   * - ``backend_dr7_back_to_back_pairs``
+     - 1
+     - 10,240
+     - 2 / 2
+     - 0 / 0
+     - 0.03 to 8.0
+     - -0.03, 0.12
+     - fail, saturation
+   * - ``backend_read_decerr``
+     - 1
+     - 1,024
+     - 3 / 3
+     - 0 / 0
+     - 1.9 to 4.8
+     - -0.04, 0.06
+     - pass
+   * - ``backend_chapter_example``
+     - 1
+     - 16,384
+     - 3 / 3
+     - 0 / 0
+     - 44.7 to 50.3
+     - -0.05, 0.21
+     - pass
+
+Every map cell of every frame lay within the tolerance of the rounded float map, with an rms deviation of 0.77 to 1.70 per frame and no cell above 3.95 predicted deviations.
+
+``backend_dr7_back_to_back_pairs`` fails the check and is a failing case. Its random scene has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler values exceed 16 bits (the largest component is 37,558). The float chain does not model saturation, so the check stops there. One map cell of the model is at 2\ :sup:`24` - 1, and the cells that were compared agree.
+
+In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame fails ``check_backend.py``, so the case fails in ``make long``. Its Doppler spectra are at 59.25 dB against a bound of 46.23 dB, but its map is at 82.586 dB against a bound of 82.589 dB. The three cells with the largest map error, at or next to the targets, hold two thirds of it, and each has A above A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`, all of one sign. The bound assumes errors that are independent across channels, which these are not. We have left the bound as it is.
+
+Writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6 s of wall time per CI case, 26 s over the eight cases, on a machine with a load of about 20 on 8 cores. A CI case writes 0.5 to 4.1 MB and keeps 0.3 to 2.4 MB after a pass. ``backend_chapter_example`` writes 36 MB, of which 34 MB are samples, and took 6 to 9 min on the same machine, 7 s of it in the two scripts.
 
 Model tests and SQNR
 --------------------
