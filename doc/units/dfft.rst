@@ -115,7 +115,7 @@ Corner-turn ring
 
 The ring holds 3,072 records of 64 bytes with the exponent nibble of each half, and is used whole as 3,072 / Nc segment slots (12 at Nc = 256, 192 at Nc = 16). Record k of a segment in slot s sits in bank k[L-1] at row s Nc/2 + (k mod Nc/2), so records k and k + Nc/2 are in different banks and one cycle reads both. Each bank is split into the two 32-byte halves of a record, which are the two bins of the pair, and a channel of bin b reads only half b. The word of a half carries its 4-bit exponent next to the 256 data bits, so the feed decodes a sample from one word.
 
-Each of the four RAMs is built as five column RAMs of 52 bits. Every column RAM takes its own registered copy of the write enable, write row, read enable and read row, and each of the four RAMs has its own 260-bit write-data register, so no flop drives more than one column's macros. A write lands one cycle after the fetch presents it. The segment-ready pulse follows the last write by one cycle, so the feed still reads only rows already written. A read returns its words three cycles after the feed issues it, and all four RAMs return their words. The feed picks the half and receiver of its channel from them with one-hot picks registered a cycle ahead.
+Each of the four RAMs is one ``ctg_ram_1r1w`` of 260 bits with five address and enable copies, one per column group of 52 bits, which the wrapper spreads over its tiles. Every column group takes its own registered copy of the write enable, write row, read enable and read row, and each of the four RAMs has its own 260-bit write-data register, so no flop drives more than one column group's macros. A write lands one cycle after the fetch presents it. The segment-ready pulse follows the last write by one cycle, so the feed still reads only rows already written. A read returns its words three cycles after the feed issues it, and all four RAMs return their words. The feed picks the half and receiver of its channel from them with one-hot picks registered a cycle ahead.
 
 The fetch asks for a chunk of 32 records as its exponent beat followed by its mantissa beats. The exponent beat is kept in a register and gives each mantissa beat that follows its nibble, so the exponent plane needs no storage of its own. At Nc = 16 one exponent beat holds two segments, and a read must start on a beat boundary. The request for an odd segment then names the segment before it with loop 0, and the fetch takes the upper 16 bytes. That beat is read once for each of the two segments, and only the bytes of the asking segment are used.
 
@@ -136,7 +136,7 @@ The feed starts a segment when all of it is in the ring, a write-back staging sl
    * - 0
      - ring read of rows n in both banks issued, hint read at a segment start
    * - 1
-     - ring and hint rows registered per column RAM, window reads of entries n and n + Nc/2
+     - ring and hint rows registered per column group, window reads of entries n and n + Nc/2
    * - 3
      - registered ring words, window data
    * - 4
@@ -191,39 +191,39 @@ The fixed fill is the fetch of the first segment (58 cycles of memory latency in
      - 256
      - 64
      - 131,072
-     - 132,440
-     - 1.0104
+     - 132,442
+     - 1.0105
      - 141,722
    * - 12
      - 16
      - 64
      - 98,304
-     - 98,705
+     - 98,707
      - 1.0041
      - 107,315
    * - 12
      - 64
      - 512 (default)
      - 3,145,728
-     - 3,146,322
+     - 3,146,324
      - 1.0002
      - 3,307,110
    * - 1
      - 16
      - 64
      - 8,192
-     - 8,593
-     - 1.0490
+     - 8,595
+     - 1.0492
      - 12,698
    * - 12
      - 256
      - 4
      - 98,304
-     - 99,672
+     - 99,674
      - 1.0139
      - 107,315
 
-Every run above took the minimum plus a fill of 401 to 1,368 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite, and their results are compared bit for bit like every other case.
+Every run above took the minimum plus a fill of 403 to 1,370 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite, and their results are compared bit for bit like every other case.
 
 Storage
 -------
@@ -235,7 +235,7 @@ Storage
      - Organization
      - Size
    * - corner-turn ring
-     - 2 banks (loop below or from Nc/2) x 2 halves (bins 2p and 2p + 1), 1,536 x 260 bits each, as five column RAMs of 52 bits
+     - 2 banks (loop below or from Nc/2) x 2 halves (bins 2p and 2p + 1), 1,536 x 260 bits each, with five address copies
      - 1,597,440 bits
    * - segment hints
      - 192 slots x 32 channels x 4 bits
@@ -285,6 +285,8 @@ Synthesis of the unit alone, core included (Yosys, ``synth -flatten`` with the A
 The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets above 64 after that change, 32 were the word bit of the staging write rows at 65 loads, because the macro wrapper drove the write mask of both halves of a folded row from it (the 64-bit staging words below removed them). The others were the valids of the scale input and shift stages (98 and 71, one of them merged by Yosys with a copy), the read pointer of the map-cell FIFO (``ctg_fifo_sync``, 85 to 94), the feed valids of the window, product and rounding stages (68 to 75) and the ring write half (67). The FFT core keeps 29 nets above 64 (largest 102), and the shared encoder ``ctg_bfp_encoder`` drives its 512 mantissa selects from its exponent flops (515 loads). Neither is part of this unit's RTL. The core's input valid has 68 loads.
 
 The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
+
+A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). ``seq_be_abort`` and ``dfft_cube_wb_ready`` still reach several thousand flops through the stall and abort logic (see :doc:`../synthesis`).
 
 Verification
 ------------

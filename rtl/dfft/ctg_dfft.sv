@@ -131,6 +131,40 @@ module ctg_dfft
 
   assign stop = seq_be_abort || halted_q;
 
+  // START COPIES
+  // Each part starts from its own registered copy of the start, a cycle after the phase
+  // control, so the start port does not select the start values of some 300 flops. The
+  // settings hold through that cycle, and the parts are idle until they start. A part sees
+  // its start with the abort raised, as it did when the start met the level left by an
+  // aborted phase, so work counted before an abort is not taken up again in that cycle.
+  localparam int unsigned PARTS = 5;
+  localparam int unsigned PART_FETCH = 0;
+  localparam int unsigned PART_FEED = 1;
+  localparam int unsigned PART_SCALE = 2;
+  localparam int unsigned PART_WRITEBACK = 3;
+  localparam int unsigned PART_NCI = 4;
+
+  logic [PARTS-1:0] part_start_q;
+  logic [PARTS-1:0] part_stop;
+
+  for (genvar k = 0; k < PARTS; k++) begin : g_part_start
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_start_q[k] <= 1'b0;
+      end else begin
+        part_start_q[k] <= seq_dfft_start;
+      end
+    end
+
+    assign part_stop[k] = stop || part_start_q[k];
+  end
+
+  // The scale follows the core's output and takes no abort.
+  logic unused_scale_stop;
+
+  assign unused_scale_stop = part_stop[PART_SCALE];
+
   // PHASE CONTROL
   // The phase ends when the last write-back record and the last map cell have been taken.
   // An abort ends it once nothing of the unit is in flight.
@@ -176,8 +210,8 @@ module ctg_dfft
   ctg_dfft_fetch u_fetch (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .start                   (seq_dfft_start),
-      .abort                   (stop),
+      .start                   (part_start_q[PART_FETCH]),
+      .abort                   (part_stop[PART_FETCH]),
       .buffer                  (seq_be_frame.buffer),
       .num_slots               (seq_be_cfg.num_slots),
       .log2_chirps             (log2_chirps),
@@ -245,8 +279,8 @@ module ctg_dfft
   ctg_dfft_feed u_feed (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .start                   (seq_dfft_start),
-      .abort                   (stop),
+      .start                   (part_start_q[PART_FEED]),
+      .abort                   (part_stop[PART_FEED]),
       .num_slots               (seq_be_cfg.num_slots),
       .log2_chirps             (log2_chirps),
       .last_pair               (last_pair),
@@ -314,7 +348,7 @@ module ctg_dfft
   ctg_dfft_scale u_scale (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .start                       (seq_dfft_start),
+      .start                       (part_start_q[PART_SCALE]),
       .num_slots                   (seq_be_cfg.num_slots),
       .log2_chirps                 (log2_chirps),
       .doppler_shift               (seq_be_cfg.doppler_shift),
@@ -338,8 +372,8 @@ module ctg_dfft
   ctg_dfft_writeback u_writeback (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .start                       (seq_dfft_start),
-      .abort                       (stop),
+      .start                       (part_start_q[PART_WRITEBACK]),
+      .abort                       (part_stop[PART_WRITEBACK]),
       .buffer                      (seq_be_frame.buffer),
       .num_slots                   (seq_be_cfg.num_slots),
       .log2_chirps                 (log2_chirps),
@@ -361,8 +395,8 @@ module ctg_dfft
   ctg_dfft_nci u_nci (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .start               (seq_dfft_start),
-      .abort               (stop),
+      .start               (part_start_q[PART_NCI]),
+      .abort               (part_stop[PART_NCI]),
       .log2_chirps         (log2_chirps),
       .last_pair           (last_pair),
       .nci_shift           (seq_be_cfg.nci_shift),

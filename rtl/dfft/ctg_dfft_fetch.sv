@@ -272,22 +272,22 @@ module ctg_dfft_fetch
     end
   end
 
+  // The beat registers load in every cycle and are used only behind beat_valid_r1, so the
+  // beat valid port does not enable about 350 flops.
   always_ff @(posedge clk) begin
-    if (cube_dfft_rd_beat_valid) begin
-      beat_exponent_r1 <= (receive_beat_q == '0);
-      beat_half_r1 <= mantissa_beat[0];
-      beat_bank_r1 <= receive_record[log2_chirps-1];
-      beat_first_r1 <= (receive_record == '0);
-      beat_segment_end_r1 <= receive_segment_end;
-      beat_row_r1         <= receive_row_base_q +
-                             RING_ROW_W'(receive_record & LOG2_LOOPS_MAX'(half_rows - 1'b1));
-      for (int n = 0; n < NIBBLES; n++) begin
-        beat_nibble_r1[n] <= NIBBLE_W'(n) == {small_segment ? {receive_parity, receive_record[3:0]}
-                                                 : receive_record[4:0], mantissa_beat[0]};
-      end
-      beat_hint_slot_r1 <= receive_hint_slot_q;
-      beat_data_r1 <= cube_dfft_rd_beat.data;
+    beat_exponent_r1 <= (receive_beat_q == '0);
+    beat_half_r1 <= mantissa_beat[0];
+    beat_bank_r1 <= receive_record[log2_chirps-1];
+    beat_first_r1 <= (receive_record == '0);
+    beat_segment_end_r1 <= receive_segment_end;
+    beat_row_r1         <= receive_row_base_q +
+                           RING_ROW_W'(receive_record & LOG2_LOOPS_MAX'(half_rows - 1'b1));
+    for (int n = 0; n < NIBBLES; n++) begin
+      beat_nibble_r1[n] <= NIBBLE_W'(n) == {small_segment ? {receive_parity, receive_record[3:0]}
+                                               : receive_record[4:0], mantissa_beat[0]};
     end
+    beat_hint_slot_r1 <= receive_hint_slot_q;
+    beat_data_r1 <= cube_dfft_rd_beat.data;
   end
 
   // EXPONENT BEAT

@@ -31,6 +31,8 @@ bind ctg_dfft ctg_dfft_checker u_dfft_checker (
     .writeback_read_rows(u_writeback.read_row_q),
     .ring_read_enables(u_ring.read_enable_q),
     .ring_read_rows(u_ring.read_row_q),
+    .ring_write_enables(u_ring.write_enable_q),
+    .ring_write_rows(u_ring.write_row_q),
     .nci_queue_valid(u_nci.cell_valid_q),
     .nci_queue_ready(u_nci.queue_in_ready),
     .nci_accumulate_valid(scale_valid),

@@ -33,6 +33,8 @@ module ctg_dfft_checker
     input logic             [       NUM_RX-1:0][ STAGE_ROW_W-1:0] writeback_read_rows,
     input logic             [              1:0][             1:0][RING_COLUMNS-1:0] ring_read_enables,
     input logic             [              1:0][             1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_read_rows,
+    input logic             [              1:0][             1:0][RING_COLUMNS-1:0] ring_write_enables,
+    input logic             [              1:0][             1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_write_rows,
     input logic                                 nci_queue_valid,
     input logic                                 nci_queue_ready,
     input logic                                 nci_accumulate_valid,
@@ -98,8 +100,10 @@ module ctg_dfft_checker
   assert property (@(posedge clk) disable iff (!rst_n) cube_dfft_rd_beat_valid |-> fetch_outstanding != '0)
   else $error("read beat with no request outstanding");
 
+  // The fetch takes its credit in the cycle after the start.
   a_ring_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_busy |-> fetch_credit <= ring_slots)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfft_seq_busy && !$past(seq_dfft_start) |-> fetch_credit <= ring_slots)
   else $error("ring slot credit above the slot count");
 
   // QUEUES NEVER REFUSE
@@ -142,6 +146,17 @@ module ctg_dfft_checker
           ring_read_enables[bank][half][0] |->
           ring_read_rows[bank][half] == {RING_COLUMNS{ring_read_rows[bank][half][0]}})
       else $error("ring read row copies disagree");
+
+      a_ring_write_enables :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (ring_write_enables[bank][half] == '0) || (ring_write_enables[bank][half] == '1))
+      else $error("ring write enable copies disagree");
+
+      a_ring_write_rows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ring_write_enables[bank][half][0] |->
+          ring_write_rows[bank][half] == {RING_COLUMNS{ring_write_rows[bank][half][0]}})
+      else $error("ring write row copies disagree");
     end
   end
 
