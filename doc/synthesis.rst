@@ -165,7 +165,7 @@ Timing of that netlist before placement: adc_clk +11,986 ps, core_clk to adc_clk
    * - ctg_seq_table to the table RAMs of ctg_aoa (steering and calibration), ctg_dfft and ctg_rfft (window), ctg_cfar (range weights), ctg_ifm (taper)
      - 23,760
      - -13,569
-     - the window tables are fixed (writes registered per copy, f864599). The rest stands.
+     - the window tables are fixed (writes registered per copy, f864599), and ctg_aoa and ctg_cfar register their writes in copies with one set of request registers per owner in ctg_seq_table (below). The taper of ctg_ifm is outside these changes. Not timed in the full build.
    * - ctg_fifo_async to ctg_fifo_async (descriptor FIFO valid through ctg_ifm's admission to the beat FIFO's output register)
      - 651
      - -13,892
@@ -183,7 +183,7 @@ Timing of that netlist before placement: adc_clk +11,986 ps, core_clk to adc_clk
      - -142
      - fixed (be90dde)
 
-The first two groups cross units, so the unit runs below cannot show them: a unit's input port is driven ideally there and only carries the 30% budget. In the whole build the table request registers of ctg_seq_table drive the write index and data of every table RAM of every unit, one flop per bit, and the descriptor FIFO's valid reaches the beat FIFO's 514 output flops through ctg_ifm's admission logic in the same cycle. The slew on those nets reaches tens of nanoseconds because nothing buffers them before placement. The fix that remains is the one made for the window tables: each unit registers a table write in copies per RAM group before it reaches the RAMs, and ctg_seq_table keeps its request registers once per owner. It was not made for ctg_aoa, ctg_cfar and ctg_ifm, and the full build was not synthesized again after the changes, so the whole-build figure on the current tree is not known. Note that the fanout the report gives for a path counts the loads of one hierarchical segment of a net, so across kept units it understates the load, and the count of failing endpoints "without a net of fanout over 32" includes these nets.
+The first two groups cross units, so the unit runs below cannot show them: a unit's input port is driven ideally there and only carries the 30% budget. In the whole build the table request registers of ctg_seq_table drive the write index and data of every table RAM of every unit, one flop per bit, and the descriptor FIFO's valid reaches the beat FIFO's 514 output flops through ctg_ifm's admission logic in the same cycle. The slew on those nets reaches tens of nanoseconds because nothing buffers them before placement. The fix is the one made for the window tables: each unit registers a table write in copies per RAM group before it reaches the RAMs, and ctg_seq_table keeps its request registers once per owner. It is now made for ctg_aoa and ctg_cfar (see Table writes and unit inputs below) but not for the taper of ctg_ifm, and the full build was not synthesized again after the changes, so the whole-build figure on the current tree is not known. Note that the fanout the report gives for a path counts the loads of one hierarchical segment of a net, so across kept units it understates the load, and the count of failing endpoints "without a net of fanout over 32" includes these nets.
 
 The figures of every unit synthesized alone with the full build's sources (``make synth-unit``, OpenSTA before placement at WC, ideal clocks, no wires, ports with the SoC budgets). The first column is the tree of the first attempt (aa695f8), which is also the tree on which the failing paths were found, and the second is the unit after its timing changes.
 
@@ -300,6 +300,151 @@ The failing paths had one cause in common: a flop that drove the address, write-
 
 Every copy is marked ``(* keep *)`` and was found in the netlists, because Yosys merges equal flops otherwise. The unit suites, the CI cases of both builds, ``make target3`` and ``make target4`` gave the same results after the changes, apart from the longer Doppler phase (see :doc:`units/dfft`).
 
+Table writes and unit inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ctg_seq_table now keeps its request, direction, index and write data registers once per owning unit, so no request flop drives the table ports of two units. ctg_aoa registers every access twice in ctg_aoa_table, first in a copy per group of eight steering lanes, per group of eight calibration RAMs and for the phase steps, then in a copy per steering RAM and per calibration RAM. ctg_cfar registers an access to table 3 once, with the request, direction and index kept twice. Reads take the same stages as writes in both units, so the table rules of :doc:`interface` (Indirect table port) hold at the register port, and a read returns later (5 cycles in ctg_aoa, 3 for the phase step, 4 in ctg_cfar). The checkers compare every copy with the port and assert that an access never meets the datapath at a shared RAM port.
+
+A unit run drives its inputs ideally, so it cannot show an input that loads many pins of the unit in the same cycle. We therefore counted the loads of every unit input in the full build's sources. Each unit was read by Yosys (read_slang with CTG_ASAP7_MACROS and the macro models as black boxes), then flattened, optimized, with memories mapped to flops, reduced in width and mapped to generic gates, and a script counted for each input bit the gate, flop and macro pins on its net inside the unit (direct loads) and the flops and macro pins it reaches through logic in the same cycle. The direct loads are what the driving flop in another unit carries in the whole build before placement. The tables give the largest bit of each port.
+
+.. list-table:: Inputs of the changed units, before (a639d21) and after
+   :header-rows: 1
+
+   * - Unit and input
+     - Direct loads before
+     - Direct loads after
+     - Same-cycle reach before
+     - Same-cycle reach after
+     - Change
+   * - ctg_aoa ``seq_aoa_table_wdata``
+     - 588
+     - 7
+     - 588
+     - 7
+     - two registered copy stages in ctg_aoa_table
+   * - ctg_aoa ``seq_aoa_table_index``
+     - 133
+     - 7
+     - 11,168
+     - 12
+     - as above
+   * - ctg_aoa ``seq_aoa_table_write``
+     - 50
+     - 6
+     - 7,651
+     - 6
+     - as above
+   * - ctg_aoa ``seq_be_cfg`` (BEAM_SHIFT)
+     - 88
+     - 12
+     - 3,405 (another field)
+     - 3,405 (another field)
+     - a registered copy of BEAM_SHIFT per part, I and Q
+   * - ctg_aoa ``seq_aoa_start``
+     - 36
+     - 22
+     - 3,429
+     - 3,418
+     - the result count clears while idle
+   * - ctg_cfar ``seq_cfar_table_wdata``
+     - 32
+     - 1
+     - 32
+     - 1
+     - access registered once, with two copies of request, direction and index
+   * - ctg_cfar ``seq_cfar_table_index``, ``_req``, ``_write``
+     - 6
+     - 2
+     - 529
+     - 2
+     - as above
+   * - ctg_cfar ``seq_cfar_start``
+     - 248
+     - 37
+     - 450
+     - 180
+     - frame settings and scan counters load while idle, the list clears a cycle after the start
+   * - ctg_dfft ``seq_dfft_start``
+     - 308
+     - 15
+     - 267
+     - 11
+     - a registered start copy per part, a cycle later
+   * - ctg_dfft ``cube_dfft_rd_beat_valid``
+     - 381
+     - 37
+     - 389
+     - 45
+     - beat registers load in every cycle
+   * - ctg_out_list ``seq_be_cfg`` (AOA ENABLE)
+     - 160
+     - 5
+     - 1,440
+     - 36
+     - a registered copy of ENABLE per 32-bit group of the angle fields
+
+The registered copies of settings rely on the settings holding from the back end's start (``cfg_q`` of ctg_seq_backend loads only then), long before the angle phase and the list writer use them. ctg_cfar must find itself idle at a start, which its checker asserts. ctg_cfar synthesized alone after the change (commit 431f47d, ``make synth-unit SYNTH_UNIT=ctg_cfar``, 1,610 s on a shared machine) has 156,847 cells, 36,020 um\ :sup:`2` and 57 macros, worst setup slack +265 ps at WC with no failing endpoint, and hold +1.3 ps at BC, the same worst slack as before. ctg_aoa and ctg_dfft were not synthesized again.
+
+Inputs of these units still above 32 are left as they are. ``seq_be_abort`` and the handshakes that stall or drain a unit reach thousands of flops in the same cycle through two or fewer direct loads: ``seq_be_abort`` 11,593 flops in ctg_aoa, 7,837 in ctg_dfft and 1,739 in ctg_cfar, ``dfft_cube_wb_ready`` 7,083, ``out_cube_list_w_ready`` 2,440, ``cfar_out_rd_valid`` 2,130 in ctg_out_list, ``cube_aoa_rd_beat_valid`` 2,462, ``bfp_out_record_ready`` 1,587 and ``dfft_cfar_cell_valid`` 1,323. Registering them would move the cycle of a handshake or of the abort, which needs a skid stage or a registered abort with its own rules, and none of them was in the failing groups of the whole build at 5871d11. The LOG2_CHIRPS bits of ``seq_be_cfg`` drive 49 gates across the parts of ctg_dfft, ``out_aoa_rd_valid`` 53 (the read picks and tile enables of the result RAM) and ``dfft_cfar_cell`` 33.
+
+.. list-table:: Inputs of the other units with more than 32 direct loads or a large same-cycle reach, on a639d21
+   :header-rows: 1
+
+   * - Unit and input
+     - Direct loads
+     - Same-cycle reach
+     - Suggested change
+   * - ctg_adc ``tmg_adc_cfg``
+     - 1,088
+     - 1,600
+     - register a copy of the settings per lane group (adc_clk)
+   * - ctg_adc ``tmg_adc_window``
+     - 518
+     - 1,609
+     - register the window per lane group
+   * - ctg_ifm ``seq_ifm_table_index``, ``_req``, ``_write``
+     - 131
+     - 272
+     - register the taper write per copy, as in the window tables
+   * - ctg_ifm ``cfg_bank0``, ``cfg_bank1``
+     - 35
+     - 256
+     - copy per use
+   * - ctg_ifm ``tmg_ifm_desc_valid``, ``adc_ifm_valid``
+     - 4
+     - 1,026 and 1,837
+     - the descriptor admission group above
+   * - ctg_seq ``tmg_seq_event``
+     - 105
+     - 105
+     - register the event word once
+   * - ctg_rfft ``ifm_rfft_chirp``
+     - 32
+     - 176
+     - register the chirp descriptor once
+   * - ctg_rfft ``ifm_rfft_valid``, ``ifm_rfft_beat``
+     - 16
+     - 2,683
+     - an input register before the chirp buffer
+   * - ctg_cube ``bfp_cube_chirp``
+     - 16
+     - 107
+     - register the chirp record once
+   * - ctg_cube ``seq_cube_buffer``
+     - 3
+     - 105
+     - copy per use
+   * - ctg_cube ``seq_fe_abort``, ``seq_fe_flush``, ``seq_be_abort``
+     - 15 or fewer
+     - 1,835 to 1,975
+     - a registered abort
+   * - ctg_tmg ``tmg_ifm_desc_ready``
+     - 2
+     - 150
+     - a skid stage
+
+The whole build was not synthesized again, so these counts are not timing results.
+
 Units after placement
 ---------------------
 
@@ -391,7 +536,7 @@ Units after routing
 What was not run
 ----------------
 
-* The full build was synthesized once, on commit 5871d11, and the head build not since commit 80dc4d6, so neither build has a timing report on its current RTL.
+* The full build was synthesized once, on commit 5871d11, and the head build not since commit 80dc4d6, so neither build has a timing report on its current RTL. The table-write and input changes above were checked by load counts and by the unit run of ctg_cfar only.
 * Clock tree synthesis and routing were run for ctg_bfp only. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
 * ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.

@@ -196,7 +196,7 @@ Synthesis of the unit alone (Yosys, ``synth -flatten`` with the ASAP7 macro mode
 
 The count above 32 rose because each copy drives 25 to 50 loads.
 
-The frame settings and the scan counters load in every idle cycle, the start cycle among them, instead of on the start pulse, so ``seq_cfar_start`` selects about 40 flops instead of 261. The settings hold from the cycle before the start, and a start always finds the unit idle.
+The frame settings and the scan counters load in every idle cycle, the start cycle among them, instead of on the start pulse, and the list clears in the cycle after the start, with M already registered. ``seq_cfar_start`` then drives 37 gate inputs instead of 248. The settings hold from the cycle before the start, and a start always finds the unit idle.
 
 The 29 x 16 threshold multiply of each arm and the 24 x 16 tap multiplies stay in one stage. A registered multiply alone, mapped to ASAP7 RVT cells at the slow corner without wires, had its output settle 1.80 ns (29 x 16) and 1.63 ns (24 x 16) after the clock edge, against 1.48 ns for 16 x 16, which leaves about 0.8 ns of the 2.6 ns period. No placed timing of the unit has been run.
 
