@@ -114,7 +114,7 @@ The MACs take 32 channels a cycle, so each detection costs ceil(16 S / 32) cycle
 * ctg_cube keeps at most 16 reads outstanding. A read holds its place for T = L + 1 cycles, from its issue into the address register to the arrival of its beat, with L the memory latency in cycles from the address handshake to the data. The arriving beat hands the place to the next read in the same cycle. This limit gives 2 S T / 16 cycles per detection.
 * The fetch holds a credit for each read from the request to the cycle after the correction takes the slot, about T + 9 cycles, and has D credits per plane for beat queues of D entries (BEAT_QUEUE_DEPTH). This limit gives S (T + 9) / D cycles per detection.
 
-The fetch of a detection takes the larger of the two. The memory's 8 GB/s would carry the 2 S beats in 3.1 S cycles, so latency, not bandwidth, sets both. With 150 ns (L = 59 and T = 60 in the testbench memory) and S = 12 the first limit is 90 cycles. With D = 8 the second is 103.5 cycles, and ``angle_ar1_fetch_s12_one_vector`` measures 103.6 cycles a detection with 13.7 reads outstanding on average. From D = 10 the first limit sets the rate, and the same case measures 90.1 cycles a detection with D = 10 and with D = 12, with 15.7 reads outstanding on average. A detection therefore costs the larger of V ceil(16 S / 32) and its fetch time for V = AZ_COUNT x EL_COUNT vectors. Where the 16 reads set the fetch, it is hidden only where V ceil(16 S / 32) is at least 7.5 S (V of 8 or more at S = 1, 15 or more at S = 12). Smaller grids with many detections make the AOA phase longer than its MAC cycles.
+The fetch of a detection takes the larger of the two. The memory's 8 GB/s would carry the 2 S beats in 3.1 S cycles, so latency, not bandwidth, sets both. With 150 ns (L = 59 and T = 60 in the testbench memory) and S = 12 the first limit is 90 cycles. The second is 69 cycles with D = 12 and would be 103.5 cycles with D = 8, so from D = 10 the 16 reads set the rate. ``angle_ar1_fetch_s12_one_vector`` measures 90.1 cycles a detection with D = 12, with 15.7 reads outstanding on average, against 103.6 cycles and 13.7 reads with D = 8. A detection therefore costs the larger of V ceil(16 S / 32) and its fetch time for V = AZ_COUNT x EL_COUNT vectors. Where the 16 reads set the fetch, it is hidden only where V ceil(16 S / 32) is at least 7.5 S (V of 8 or more at S = 1, 15 or more at S = 12). Smaller grids with many detections make the AOA phase longer than its MAC cycles.
 
 A read beat returned with SLVERR or DECERR reaches the back end as all zero, so every mantissa it carries is 0 and every exponent byte it carries is 0, in the Doppler fetch and in the angle fetch alike. The frame is marked BAD.
 

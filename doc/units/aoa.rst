@@ -5,7 +5,7 @@ ctg_aoa runs the AOA phase of the full build. It walks the detection list of ctg
 
 The unit is a chain of four parts with queues between them, so the fetch of later detections runs while the MACs work on an earlier one:
 
-* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat and one exponent beat per slot of each detection, up to 16 reads outstanding across detections.
+* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat and one exponent beat per slot of each detection. Up to 2 D reads are in flight across detections, of which ctg_cube keeps 16 outstanding at the memory.
 * The correction decodes one slot (16 receivers) per cycle, applies the calibration and the phase rotation, and writes the 16 S corrected samples z of a detection into one of four z banks.
 * The beamformer reads one z row of 32 channels and the matching steering row per cycle, ceil(16 S / 32) cycles per vector, and gives the beam power B of every vector.
 * The peak part keeps the running peak, writes every B into a power RAM and reads back the four neighbours of the peak.
@@ -124,7 +124,7 @@ An access lands two cycles after ctg_seq_table let it through with the unit idle
 Fetch
 -----
 
-List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat, so the beats alternate on return and a toggle sorts them. Two queues of eight beats hold the returned mantissa beats and the selected exponent nibbles, and a credit per queue keeps room for every beat before it is asked for. The two credits together allow 16 reads outstanding, which reach across eight detections at S = 1.
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat, so the beats alternate on return and a toggle sorts them. Two queues of D beats (BEAT_QUEUE_DEPTH, 12) hold the returned mantissa beats and the selected exponent nibbles, and a credit per queue keeps room for every beat before it is asked for. A credit returns only when the correction takes the slot, about nine cycles after its beat arrives, so all 16 reads of ctg_cube are kept outstanding only with D of 10 or more.
 
 The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used when the beat returns.
 
@@ -201,7 +201,7 @@ While ``seq_be_abort`` is high no list read or request is issued and every queue
 Throughput
 ----------
 
-A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, and with a memory latency of L cycles the 16 outstanding reads bring them in 2 S L / 16 cycles. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
+A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 9) / D cycles (the beat credits). The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
 
 .. list-table:: AOA cycles in the unit testbench
    :header-rows: 1
@@ -219,28 +219,28 @@ A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at l
      - 1,024
      - 40 to 100
      - 16 (MAC)
-     - 16.12 (16,506 cycles against 16,384)
+     - 16.12 (16,508 cycles against 16,384)
    * - mac_bound
      - 12
      - 8 x 4
      - 20
      - 64
      - 192 (MAC)
-     - 200.9
+     - 198.3
    * - fetch_bound
      - 12
      - 4 x 4
      - 40
      - 64
      - 96 (MAC and fetch)
-     - 106.2
+     - 99.2
    * - s12_grid512
      - 12
      - 512 x 1
      - 3
      - 10 to 40
      - 3,072 (MAC)
-     - 3,110
+     - 3,105
    * - tiny_grid
      - 1
      - 1 x 1
@@ -248,6 +248,8 @@ A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at l
      - 5 to 20
      - 4 (minimum length)
      - 5.35
+
+The testbench memory has no read limit of its own, so up to 2 D = 24 reads are outstanding there, where ctg_cube would keep 16.
 
 The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency. In the full-build DR5 case (R = 1,024, 1,024 detections) AOA_CYCLES read 16,493 against 16,384 MAC cycles.
 

@@ -903,9 +903,9 @@ class LatticeSource : public harness::AdcSource {
 };
 
 // Angle fetch time of one detection as the angle estimation section of the
-// back-end arithmetic gives it: 2 S single-beat reads, 16 outstanding, 58
-// core cycles of read latency
-double fetch_cycles(unsigned slots) { return 2.0 * slots * 58.0 / 16.0; }
+// back-end arithmetic gives it: 2 S single-beat reads, 16 outstanding, each
+// holding its place for 60 core cycles
+double fetch_cycles(unsigned slots) { return 2.0 * slots * 60.0 / 16.0; }
 
 void note_fetch(TestContext& ctx, const model::BackendConfig& backend, const LatencyFigures& figures) {
   const double detections = double(std::max<size_t>(figures.detections, 1));

@@ -80,7 +80,7 @@ package ctg_aoa_pkg;
 
   // QUEUES
   localparam int unsigned LIST_QUEUE_DEPTH = 4;
-  localparam int unsigned BEAT_QUEUE_DEPTH = 8;  // mantissa and exponent beats each
+  localparam int unsigned BEAT_QUEUE_DEPTH = 12;  // mantissa and exponent beats each
   localparam int unsigned DETECTION_QUEUE_DEPTH = 16;
   localparam int unsigned CREDIT_W = 4;
   localparam int unsigned DETECTION_CYCLES_MIN = 4;  // one neighbour read per cycle

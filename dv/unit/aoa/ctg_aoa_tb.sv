@@ -64,7 +64,10 @@ module ctg_aoa_tb
     output logic [            23:0] angle_az_left,
     output logic [            23:0] angle_az_right,
     output logic [            23:0] angle_el_down,
-    output logic [            23:0] angle_el_up
+    output logic [            23:0] angle_el_up,
+
+    // CONSTANTS
+    output logic [             7:0] beat_queue_depth
 );
 
   ctg_be_cfg_t       cfg;
@@ -123,6 +126,8 @@ module ctg_aoa_tb
       .aoa_out_rd_valid      (angle_valid),
       .aoa_out_rd_angle      (angle)
   );
+
+  assign beat_queue_depth = 8'(BEAT_QUEUE_DEPTH);
 
   assign req_buffer         = req.buffer;
   assign req_exponent_plane = req.exponent_plane;

@@ -501,7 +501,11 @@ int Bench::run() {
   size_t expected_requests = size_t(spec_.count) * 2 * spec_.slots;
   if (request_count_ != expected_requests)
     fail("cube requests " + std::to_string(request_count_) + ", expected " + std::to_string(expected_requests));
-  if (outstanding_max_ > 16) fail("more than 16 reads outstanding");
+  // This memory has no read limit of its own (ctg_cube keeps 16), so the fetch may have a
+  // request for every beat queue entry of both planes outstanding here.
+  const int outstanding_limit = 2 * int(top_->beat_queue_depth);
+  if (outstanding_max_ > outstanding_limit)
+    fail("more than " + std::to_string(outstanding_limit) + " reads outstanding");
 
   if (spec_.measure) {
     int mac = ((16 * spec_.slots + 31) / 32) * vectors();
