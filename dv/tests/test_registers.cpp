@@ -35,6 +35,8 @@ CTG_TEST(registers_reset_and_map) {
       {reg::kIrqStatus, 0, "IRQ_STATUS"},
       {reg::kIrqEnable, 0, "IRQ_ENABLE"},
       {reg::kErrStatus, 0, "ERR_STATUS"},
+      {reg::kSkippedChirps, 0, "SKIPPED_CHIRPS"},
+      {reg::kFrameChirps, 0, "FRAME_CHIRPS"},
       {reg::kFrameStatus, 0, "FRAME_STATUS"},
       {reg::kFrameNumber, 0, "FRAME_NUMBER"},
       {reg::kStartGen, 0, "START_GEN"},
@@ -100,7 +102,7 @@ CTG_TEST(registers_reset_and_map) {
   if (enable != enable_bits) ctx.note(format("IRQ_ENABLE.DETECTIONS is writable in the %s build", harness::kBuildName));
 
   // Addresses outside the map of this build
-  std::vector<uint32_t> absent = {0x04C, 0x06C, 0x078, 0x0FC, 0x114, 0x224, 0x2E0, 0xFFC};
+  std::vector<uint32_t> absent = {0x078, 0x0FC, 0x114, 0x224, 0x2E0, 0xFFC};
   if (harness::kFullBuild) {
     for (uint32_t address = 0x2A0; address <= 0x2B4; address += 4) absent.push_back(address);
   } else {
