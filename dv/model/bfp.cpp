@@ -13,21 +13,22 @@ int64_t bfp_round(int64_t value, unsigned exponent) {
   return shift_floor(value + (int64_t(1) << (exponent - 1)), exponent);
 }
 
-bool fits(const Group& group, unsigned exponent) {
-  for (int lane = 0; lane < kLanes; ++lane) {
-    for (int64_t v : {int64_t(group.i[lane]), int64_t(group.q[lane])}) {
-      const int64_t r = bfp_round(v, exponent);
-      if (r < -128 || r > 127) return false;
-    }
-  }
+bool group_fits(const Group& group, unsigned exponent) {
+  for (int lane = 0; lane < kLanes; ++lane)
+    if (!BfpCodec::fits(group.i[lane], exponent) || !BfpCodec::fits(group.q[lane], exponent)) return false;
   return true;
 }
 
 }  // namespace
 
+bool BfpCodec::fits(int32_t value, unsigned exponent) {
+  const int64_t r = bfp_round(value, exponent);
+  return r >= -128 && r <= 127;
+}
+
 unsigned BfpCodec::exponent(const Group& group) {
   for (unsigned e = 0; e <= kMaxExponent; ++e)
-    if (fits(group, e)) return e;
+    if (group_fits(group, e)) return e;
   return kMaxExponent;
 }
 

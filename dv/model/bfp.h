@@ -24,6 +24,8 @@ class BfpCodec {
  public:
   static unsigned exponent(const Group& group);
   static int32_t mantissa(int32_t value, unsigned exponent);
+  // Whether a value rounds into 8 bits at an exponent
+  static bool fits(int32_t value, unsigned exponent);
 
   static Record encode(const Group& even, const Group& odd);
   static void decode(const Record& record, Group& even, Group& odd);

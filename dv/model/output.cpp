@@ -52,6 +52,7 @@ std::vector<Packet> Packetizer::chirp(const Config& config, const ChirpStatus& s
     flags |= status.first_of_frame ? 0x10 : 0;
     flags |= status.last_of_frame ? 0x20 : 0;
     flags |= status.frame_overrun ? 0x40 : 0;
+    flags |= status.samples_lost ? 0x80 : 0;
     bytes[15] = flags;
     put_be(bytes, 16, status.frame, 4);
     put_be(bytes, 20, status.loop, 2);
@@ -63,6 +64,7 @@ std::vector<Packet> Packetizer::chirp(const Config& config, const ChirpStatus& s
     bytes[36] = status.generation;
     bytes[37] = uint8_t(index);
     put_be(bytes, 38, config.bin_count, 2);
+    bytes[40] = status.no_buffer ? 0x01 : 0;
 
     // Exponents, padding, records
     const size_t body = kPacketHeaderBytes + 16 * ((pairs + 15) / 16);

@@ -33,7 +33,9 @@ struct ChirpStatus {
   bool last_of_frame = false;
   bool frame_overrun = false;
   bool ifm_hit = false;
-  bool chirp_overrun = false;
+  bool chirp_overrun = false;  // either of the two below
+  bool samples_lost = false;   // fewer than N samples reached the range FFT
+  bool no_buffer = false;      // no free range-FFT buffer half
 };
 
 inline int32_t saturate(int64_t value, unsigned width) {
