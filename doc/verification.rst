@@ -213,7 +213,7 @@ Float CFAR check
 
 ``check_cfar_float.py`` computes the RD map and the CFAR thresholds in float64 from the scene's ADC samples and compares the result with the model's map and list. It reads the configuration, the schedule, the ``CTGADC01`` samples and the ``CTGBEF01`` export, and it never calls the model.
 
-The map follows the scale conventions of :doc:`datapath`, :doc:`fft` and :doc:`backend` without any rounding. Each chirp window becomes x = 4 a, less the programmed DC offset, and passes the halfband taps of :doc:`datapath` (``scipy.signal.lfilter``, odd outputs kept) once or twice. It is then multiplied by the range window, transformed by ``numpy.fft``, divided by 2\ :sup:`RANGE_SHIFT` and cut to the selected bins. Each channel is multiplied by the Doppler window over the loops, transformed and divided by 2\ :sup:`DOPPLER_SHIFT`. The map is the sum of \|z\|\ :sup:`2` over all slots and receivers divided by 2\ :sup:`NCI_SHIFT` and clamped at 2\ :sup:`24` - 1, so float and model cells compare one to one.
+The map follows the scale conventions of :doc:`datapath`, :doc:`fft` and :doc:`backend` without any rounding. Each chirp window becomes x = 4 a, less the programmed DC offset, and passes the halfband taps of :doc:`datapath` (``scipy.signal.lfilter``, odd outputs kept) once or twice. It is then multiplied by the range window, transformed by ``numpy.fft``, divided by 2\ :sup:`RANGE_SHIFT` and cut to the selected bins. Each channel is multiplied by the Doppler window over the loops, transformed and divided by 2\ :sup:`DOPPLER_SHIFT`. The map is the sum of \|z\|\ :sup:`2` over all slots and receivers divided by 2\ :sup:`NCI_SHIFT` and clamped at 2\ :sup:`24` - 1, so float and model cells compare one to one. The float values saturate where those notes saturate, with I and Q clipped separately: after the DC offset, after each halfband stage, at the cube conversion, in the BFP encoder (at exponent 8 a decoded component lies between -32,768 and 32,512) and at the Doppler scale.
 
 The thresholds use ``scipy.ndimage`` in float arithmetic, without the floors of the hardware sums:
 
@@ -221,7 +221,7 @@ The thresholds use ``scipy.ndimage`` in float arithmetic, without the floors of 
 * Doppler arm: ``correlate1d`` with unit weights in wrap mode for CA, GO and SO, and ``rank_filter`` over a footprint of the 2 Td training cells in wrap mode for OS;
 * local maximum: ``maximum_filter`` over the earlier and the later neighbours of the 3 x 3 window, with rows outside the map padded low, so that an earlier neighbour must be strictly smaller and a later one smaller or equal.
 
-With ``--self-test`` the script compares these filters with a cell-by-cell loop over the rules of :doc:`backend` on 40 random maps and settings, half of the maps with only four levels so that ties are common. ``run_checks.py`` runs it as ``model_cfar_float_filters_against_loops``.
+With ``--self-test`` the script compares these filters with a cell-by-cell loop over the rules of :doc:`backend` on 40 random maps and settings, half of the maps with only four levels so that ties are common. It also tests the saturation. I and Q must clip apart, and the classes below are checked on 20,000 values near both limits against the same values with a Gaussian error, rounded and saturated as the hardware does. The BFP rounding of 64 groups with components beyond 16 bits must equal the encoder of :doc:`datapath`, and a three-row map must give a Doppler value clipped in I and kept in Q, a cell at 2\ :sup:`24` that is left out and a cell clamped for certain with zero tolerance. ``run_checks.py`` runs it as ``model_cfar_float_filters_against_loops``.
 
 Quantization band
 ^^^^^^^^^^^^^^^^^
@@ -236,7 +236,18 @@ A BFP group whose exponent could differ from the model's takes the white error o
 
 A cell detected by only one of the two is a difference. It is inside the band when every test whose outcome differs between the float map and the model's own map has its float margin within the band. When no test differs, the floors of the hardware sums decided it, and it is inside when an arm's difference on the model's map is within two LSBs of the estimate. When the list overflowed, only the cells from the first kept record on in scan order are compared.
 
-The check also requires every cell of the model's map to lie within the same tolerance of the rounded float map. It fails on a difference outside the band, on such a map cell, on a missing or unreadable input file, on a configuration or schedule line it cannot parse, on a float value beyond 16 bits or beyond the BFP range, on a chirp overrun, and on DC estimation or interference mitigation being on, because the float chain has neither.
+The check also requires every cell of the model's map to lie within the same tolerance of the rounded float map. It fails on a difference outside the band, on such a map cell, on more than 1 % of a frame's decisions left out near a saturation limit (below), on a missing or unreadable input file, on a configuration or schedule line it cannot parse, on a chirp overrun, and on DC estimation or interference mitigation being on, because the float chain has neither.
+
+Saturation
+^^^^^^^^^^
+
+A clipped component is classed against the error that the band already allows for it, which is 6 standard deviations plus its mean bound and half an LSB of rounding. The band changes only for components that the arithmetic makes exact.
+
+* A component beyond the limit by more than that error is exact. The hardware gives exactly the limit, so its variance and mean bound are set to zero. A map cell whose rounded float value less its tolerance is 2\ :sup:`24` or more is exactly 2\ :sup:`24` - 1 in the model, and its tolerance is zero.
+* A component within that error of the limit is near. The hardware may or may not clip it, and clipping then biases the error in a way that the band does not model. Such a Doppler value or map cell is left out of the map comparison, and every decision that reads it (the cell itself, the training cells of both arms and its 3 x 3 window) is left out of the list comparison. A halfband output near a limit reaches every cell of its chirp, so it leaves out the whole frame.
+* A component inside the range by more than that error does not clip in the hardware either, and the band holds as it is.
+
+The range cube has no near class. Every component from 32,384 to 32,767 decodes to 32,512 at exponent 8 (and every one from -32,768 to -32,641 to -32,768), so the clip at the cube conversion and in the encoder lies inside a rounding step that the band already covers. Components beyond 32,640 or -32,641 by more than their error are exact, and a group holding a component beyond the range at exponent 8 keeps that exponent whatever its error, so it does not take the white error of a larger step. The check prints the clipped components of every step, the exact and near counts and the decisions left out.
 
 Cases and results
 ^^^^^^^^^^^^^^^^^
@@ -428,7 +439,7 @@ We ran these cases on the RTL of commit b884560 with seed 1. The columns are tho
      - 0 / 0
      - 0.03 to 8.0
      - -0.03, 0.12
-     - fail, saturation
+     - pass
    * - ``backend_read_decerr``
      - 1
      - 1,024
@@ -448,7 +459,7 @@ We ran these cases on the RTL of commit b884560 with seed 1. The columns are tho
 
 Every map cell of every frame lay within the tolerance of the rounded float map, with an rms deviation of 0.77 to 1.70 per frame and no cell above 3.95 predicted deviations.
 
-``backend_dr7_back_to_back_pairs`` fails the check and is a failing case. Its random scene has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler values exceed 16 bits (the largest component is 37,558). The float chain does not model saturation, so the check stops there. One map cell of the model is at 2\ :sup:`24` - 1, and the cells that were compared agree.
+The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler components exceed 16 bits (the largest is 37,558). All 16 are exact, and so is the one map cell at 2\ :sup:`24` - 1. No value was near a limit, so no cell or decision was left out, and the case passes. Before the float chain saturated, the check refused this frame, with the same counts and figures. This case, ``backend_size_s1_nc256`` and ``backend_cfar_arm_modes`` were run again for the saturation on the working tree at commit ab8b153 with seed 1, each with the check before and after the change. The other two have no clipped component, but 5 map cells of ``backend_size_s1_nc256`` and 3 to 6 in every frame of ``backend_cfar_arm_modes`` are clamped for certain. Their cells compared, detections, differences and relations did not change. The band narrowed only at tests that read a clamped cell, most in frame 2 of ``backend_cfar_arm_modes``, where the largest range-arm band went from 35.9 to 23.3 dB, its median from 3.098 to 3.079 dB, and one decision fewer lay within the band.
 
 In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame fails ``check_backend.py``, so the case fails in ``make long``. Its Doppler spectra are at 59.25 dB against a bound of 46.23 dB, but its map is at 82.586 dB against a bound of 82.589 dB. The three cells with the largest map error, at or next to the targets, hold two thirds of it, and each has A above A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`, all of one sign. The bound assumes errors that are independent across channels, which these are not. We have left the bound as it is.
 

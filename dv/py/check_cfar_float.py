@@ -13,6 +13,9 @@ CORE_SQNR_DB = 70.0  # least FFT-core SQNR at any size that the model's FFT test
 SIGMAS = 6.0
 LOW_CELL = 16.0  # the power relation is reported over cells above this many LSBs
 NEAR_DB = 3.0  # the band is reported over cells this close to a threshold
+EXCLUDED_SHARE = 0.01  # most decisions of a frame that clipping near its limit may leave out
+LOW16, HIGH16 = -32768.0, 32767.0
+BFP_HIGH = 127.0 * 256.0  # largest decoded value at exponent 8
 
 # Halfband taps h_k = h_(30-k) of the front-end datapath, 17 fraction bits
 HALFBAND_HALF = {0: -276, 2: 609, 4: -1235, 6: 2255, 8: -3903, 10: 6753, 12: -12900, 14: 41377}
@@ -26,8 +29,25 @@ def halfband_taps():
     return taps / 2.0 ** 17
 
 
-def over_16_bits(values):
-    return int(np.count_nonzero((np.abs(values.real) > 32767.5) | (np.abs(values.imag) > 32767.5)))
+def saturate(values, low=LOW16, high=HIGH16):
+    """sat on I and Q separately."""
+    return np.clip(values.real, low, high) + 1j * np.clip(values.imag, low, high)
+
+
+def clipped(values, low=LOW16, high=HIGH16):
+    return int(np.count_nonzero((values.real < low) | (values.real > high))
+               + np.count_nonzero((values.imag < low) | (values.imag > high)))
+
+
+def clip_classes(values, margin, low=LOW16, high=HIGH16):
+    """Per component, whether the hardware value is certainly the limit
+    (exact) and whether it may or may not be clipped (near), for a value
+    that the hardware reaches within margin."""
+    exact, near = [], []
+    for part in (values.real, values.imag):
+        exact.append((part >= high + margin) | (part <= low - margin))
+        near.append((np.abs(part - high) < margin) | (np.abs(part - low) < margin))
+    return exact, near
 
 
 def db(numerator, denominator):
@@ -56,23 +76,27 @@ def formats(bins, front, facts):
     s sqrt(2 / pi) / q, so the variance grows by s sqrt(2 / pi) q."""
     spread = np.sqrt(2.0 / np.pi)
     deviation = np.sqrt(front / 2.0)[:, None, :]
-    rounded = np.floor(bins.real + 0.5) + 1j * np.floor(bins.imag + 0.5)
+    rounded = saturate(np.floor(bins.real + 0.5) + 1j * np.floor(bins.imag + 0.5))
     before = deviation ** 2 + deviation * spread
 
     # Exponent per group, with the margin of the decision in cube LSBs
     parts = np.concatenate([rounded.real, rounded.imag], axis=-1)
     exponent, high, low = bfp_exponents(parts)
-    facts["saturated"] += int(np.count_nonzero(exponent > 8))
+    beyond = exponent > 8
     exponent = np.minimum(exponent, 8)
     step = 2.0 ** exponent
     margin = np.minimum(127.5 * step - high, low + 128.5 * step)
+
+    # A group beyond the range at exponent 8 keeps exponent 8 whatever its error
+    margin = np.where(beyond, np.inf, margin)
     below = np.where(exponent > 0, np.maximum(high - 63.75 * step, -64.25 * step - low), np.inf)
     unsure = np.minimum(margin, below) < 4.0 * np.sqrt(before.max(axis=-1)) + 1.0
 
     half = np.where(exponent > 0, step / 2.0, 0.0)[:, :, None]
-    quantized = (np.clip(np.floor((rounded.real + half) / step[:, :, None]), -128, 127)
-                 + 1j * np.clip(np.floor((rounded.imag + half) / step[:, :, None]), -128, 127)) * step[:, :, None]
-    quantized = np.where(exponent[:, :, None] > 0, quantized, rounded)
+    divisor = step[:, :, None]
+    mantissa = np.floor((rounded.real + half) / divisor) + 1j * np.floor((rounded.imag + half) / divisor)
+    facts["clipped"]["BFP encoder"] += clipped(np.where(exponent[:, :, None] > 0, mantissa, 0), -128, 127)
+    quantized = np.where(exponent[:, :, None] > 0, saturate(mantissa, -128, 127) * step[:, :, None], rounded)
     flips = np.where(exponent[:, :, None] > 0, np.sqrt(before) * spread * step[:, :, None], 0.0)
     variance = 2.0 * (before + flips)
 
@@ -85,7 +109,8 @@ def formats(bins, front, facts):
 def range_cube(config, chirps, segments, facts):
     """Float range bins u[t][k][i][r] of one frame, the same bins through
     the specification's roundings, the variance of the model's values about
-    those and a bound on the mean that the rounding leaves, in cube LSBs."""
+    those and a bound on the mean that the rounding leaves in I and in Q,
+    in cube LSBs. Both paths saturate where the specification does."""
     slots, loops, points = config.num_slots, config.chirps_per_slot, config.fft_size
     stages = {1: 0, 2: 1, 4: 2}[config.decimation]
     length = points * config.decimation
@@ -96,12 +121,20 @@ def range_cube(config, chirps, segments, facts):
     x = 4.0 * pins
     if config.dc_mode == 1:
         x = x - np.array([config.dc_offset(lane) for lane in range(cf.LANES)])[None, None, :]
-    facts["saturated"] += over_16_bits(x)
+        facts["clipped"]["DC removal"] += clipped(x)
+        x = saturate(x)
 
+    # Halfband outputs. The hardware's input to a stage differs from the
+    # float one by the earlier roundings, so an output this close to a
+    # limit may or may not clip there.
     taps = halfband_taps()
+    reach = 0.0
     for _ in range(stages):
         x = signal.lfilter(taps, 1.0, x, axis=1)[:, 1::2, :]
-        facts["saturated"] += over_16_bits(x)
+        reach = reach * np.sum(np.abs(taps)) + 0.5
+        facts["clipped"]["halfband"] += clipped(x)
+        facts["front near"] += int(sum(np.count_nonzero(near) for near in clip_classes(x, reach)[1]))
+        x = saturate(x)
 
     weights = np.ones(points)
     if config.window_en:
@@ -110,7 +143,7 @@ def range_cube(config, chirps, segments, facts):
     first, count = config.first_bin, config.bin_count
     scaled = spectrum / 2.0 ** config.range_shift
     bins = scaled[:, first:first + count, :]
-    facts["saturated"] += over_16_bits(bins)
+    facts["clipped"]["cube conversion"] += clipped(bins)
 
     # Before the cube conversion: halfband output rounding through the
     # window, window rounding and the core's error against the lane's energy
@@ -119,6 +152,14 @@ def range_cube(config, chirps, segments, facts):
     front = (front + energy * 10.0 ** (-CORE_SQNR_DB / 10.0) / points) / 4.0 ** config.range_shift
     quantized, variance = formats(bins, front, facts)
 
+    # Cube conversion and BFP encoder. A component of 32,640 or more (or
+    # -32,641 or less) decodes to exactly 32,512 (or -32,768) at exponent 8,
+    # so where the front-end error cannot bring it back it carries no error.
+    margin = SIGMAS * np.sqrt(front / 2.0)[:, None, :] + 1.0
+    exact, _ = clip_classes(bins, margin, -32640.5, 32640.0)
+    variance = variance / 2.0 * (2.0 - exact[0] - exact[1])
+    facts["exact"]["cube"] += int(np.count_nonzero(exact[0]) + np.count_nonzero(exact[1]))
+
     # The cube conversion rounds half up after dropping k bits, a mean error
     # of 2^-(k+1) per component that is the same in every chirp. Bins k and
     # k + N/2 share an exponent that leaves their larger component at 2^15
@@ -126,11 +167,13 @@ def range_cube(config, chirps, segments, facts):
     component = np.maximum(np.abs(scaled.real), np.abs(scaled.imag))
     pair = np.maximum(component, np.roll(component, points // 2, axis=1))[:, first:first + count, :]
     drift = np.minimum(0.25, pair / 2.0 ** 16)
+    drift = np.where(exact[0], 0.0, drift) + 1j * np.where(exact[1], 0.0, drift)
 
     # Cube order [t][k][i][r]
     shape = (slots, loops, count, cf.LANES)
+    bins = saturate(saturate(bins), high=BFP_HIGH)
     cube, rounded = np.zeros(shape, dtype=complex), np.zeros(shape, dtype=complex)
-    spread, mean = np.zeros(shape), np.zeros(shape)
+    spread, mean = np.zeros(shape), np.zeros(shape, dtype=complex)
     for n, chirp in enumerate(chirps):
         where = (chirp["slot"], chirp["loop"])
         cube[where], rounded[where], spread[where], mean[where] = bins[n], quantized[n], variance[n], drift[n]
@@ -151,26 +194,54 @@ class FloatMap:
         nci = 2.0 ** config.nci_shift
         window = weights[None, :, None, None]
         z = np.fft.fft(cube * window, axis=1) / scale
-        facts["saturated"] += over_16_bits(z)
+        facts["clipped"]["Doppler scale"] += clipped(z)
+        z = saturate(z)
         zq = np.fft.fft(rounded * window, axis=1) / scale
-        self.power = np.minimum(np.sum(np.abs(z) ** 2, axis=(0, 3)).T / nci, MAP_MAX)
-        self.rounded = np.minimum(np.sum(np.abs(zq) ** 2, axis=(0, 3)).T / nci, MAP_MAX)
 
         # Per Doppler value of a channel: the input errors through the
         # window and transform, the window rounding, the core, and the
         # rounding of z with the square of its mean
-        power = np.abs(zq) ** 2
         s = (np.sum(window ** 2 * spread, axis=1) + (loops / 6.0 if config.doppler_window_en else 0.0)) / scale ** 2
-        s = s + np.sum(power, axis=1) * 10.0 ** (-CORE_SQNR_DB / 10.0) / loops + 1.0 / 6.0 + 1.0 / 8.0
-        variance = np.sum(2.0 * power * s[:, None, :, :] + s[:, None, :, :] ** 2, axis=(0, 3)).T
-        self.sigma = np.sqrt(variance) / nci
-        self.offset = np.sum(s, axis=(0, 2))[:, None] / nci
+        s = s + np.sum(np.abs(zq) ** 2, axis=1) * 10.0 ** (-CORE_SQNR_DB / 10.0) / loops + 1.0 / 6.0 + 1.0 / 8.0
 
         # The mean error of the range values adds up over the loops, so it
-        # reaches the Doppler bins of the window's own spectrum around zero.
-        # The floor of A >> NCI_SHIFT adds one LSB.
-        drift = np.abs(np.fft.fft((1 + 1j) * mean * window, axis=1)) / scale
+        # reaches the Doppler bins of the window's own spectrum around zero
+        drift = np.abs(np.fft.fft(mean * window, axis=1)) / scale
+
+        # Doppler scale saturation on I and Q. A component beyond the limit
+        # by more than its error is exactly the limit, and one closer than
+        # that leaves its cell out of the comparison.
+        half = np.broadcast_to((s / 2.0)[:, None, :, :], zq.shape)
+        exact, near = clip_classes(zq, SIGMAS * np.sqrt(half) + drift + 0.5)
+        zq = saturate(zq)
+        variance_i, variance_q = np.where(exact[0], 0.0, half), np.where(exact[1], 0.0, half)
+        drift = np.where(exact[0] & exact[1], 0.0, drift)
+        facts["exact"]["Doppler"] += int(np.count_nonzero(exact[0]) + np.count_nonzero(exact[1]))
+        facts["near"]["Doppler"] += int(np.count_nonzero(near[0]) + np.count_nonzero(near[1]))
+
+        variance = np.sum(4.0 * (zq.real ** 2 * variance_i + zq.imag ** 2 * variance_q)
+                          + (variance_i + variance_q) ** 2, axis=(0, 3)).T
+        self.sigma = np.sqrt(variance) / nci
+        self.offset = np.sum(variance_i + variance_q, axis=(0, 3)).T / nci
+
+        # The floor of A >> NCI_SHIFT adds one LSB
         self.bound = np.sum(2.0 * np.abs(zq) * drift + drift ** 2, axis=(0, 3)).T / nci + 1.0
+        self.power = np.minimum(np.sum(np.abs(z) ** 2, axis=(0, 3)).T / nci, MAP_MAX)
+        free = np.sum(np.abs(zq) ** 2, axis=(0, 3)).T / nci
+        self.rounded = np.minimum(free, MAP_MAX)
+
+        # NCI clamp. A cell whose model value is at least 2^24 - 1 whatever
+        # its error is exact, and one that may or may not clamp is left out.
+        reach = self.tolerance
+        self.exact = free - reach >= MAP_MAX + 1.0
+        self.near = ~self.exact & (free + reach >= MAP_MAX + 1.0)
+        for name in ("sigma", "offset", "bound"):
+            setattr(self, name, np.where(self.exact, 0.0, getattr(self, name)))
+        facts["exact"]["map"] += int(np.count_nonzero(self.exact))
+        facts["near"]["map"] += int(np.count_nonzero(self.near))
+        self.near |= np.any(near[0] | near[1], axis=(0, 3)).T
+        if facts["front near"]:
+            self.near[:] = True
 
     @property
     def tolerance(self):
@@ -261,6 +332,24 @@ def neighbour_maxima(values):
     earlier = np.maximum(above, np.maximum(np.where(first, -1.0, left), np.where(last, right, -1.0)))
     later = np.maximum(below, np.maximum(np.where(last, -1.0, right), np.where(first, left, -1.0)))
     return earlier, later
+
+
+def reading_cells(config, marked):
+    """Cells whose arms or 3 x 3 window read a marked cell, and the marked
+    cells themselves."""
+    values = marked.astype(np.float64)
+    reach = marked.copy()
+    if config.range_mode:
+        ones = np.ones(config.range_train)
+        lead, lag = side_kernels(config.range_guard, config.range_train, ones, ones)
+        reach |= ndimage.correlate1d(values, lead + lag, axis=0, mode="constant") > 0
+    if config.doppler_mode:
+        ones = np.ones(config.doppler_train)
+        lead, lag = side_kernels(config.doppler_guard, config.doppler_train, ones, ones)
+        reach |= ndimage.correlate1d(values, lead + lag, axis=1, mode="wrap") > 0
+    padded = np.pad(values, ((1, 1), (0, 0)))
+    reach |= ndimage.maximum_filter(padded, size=3, mode="wrap")[1:-1] > 0
+    return reach
 
 
 class Criterion:
@@ -354,12 +443,26 @@ def check_frame(config, chirps, segments, entry, options, totals):
     if len(ours) != config.num_slots * config.chirps_per_slot:
         return [f"{where}: {len(ours)} chirps in the schedule, {config.num_slots * config.chirps_per_slot} expected"]
 
-    facts = {"saturated": 0}
+    facts = {"clipped": dict.fromkeys(("DC removal", "halfband", "cube conversion", "BFP encoder", "Doppler scale"), 0),
+             "exact": dict.fromkeys(("cube", "Doppler", "map"), 0), "near": dict.fromkeys(("Doppler", "map"), 0),
+             "front near": 0}
     levels = FloatMap(config, *range_cube(config, ours, segments, facts), facts)
     power = levels.power
-    if facts["saturated"]:
-        failures.append(f"{where}: {facts['saturated']} float values beyond 16 bits or the BFP range, "
-                        "the scene must stay out of saturation")
+
+    # Saturation
+    excluded = reading_cells(config, levels.near)
+    share = np.count_nonzero(excluded) / excluded.size
+    if any(facts["clipped"].values()) or facts["exact"]["map"] or facts["near"]["map"]:
+        text = ", ".join(f"{count} at the {name}" for name, count in facts["clipped"].items() if count)
+        print(f"  {where}: float I or Q values clipped: {text or 'none'}; exactly at the limit: "
+              f"{facts['exact']['cube']} cube and {facts['exact']['Doppler']} Doppler values, "
+              f"{facts['exact']['map']} map cells; near the limit: {facts['front near']} halfband and "
+              f"{facts['near']['Doppler']} Doppler values, {facts['near']['map']} map cells; "
+              f"{int(np.count_nonzero(levels.near))} map cells and {int(np.count_nonzero(excluded))} decisions "
+              f"left out ({100.0 * share:.2f} %)")
+    if share > EXCLUDED_SHARE:
+        failures.append(f"{where}: {int(np.count_nonzero(excluded))} decisions read a value near a saturation "
+                        f"limit, more than {100.0 * EXCLUDED_SHARE:g} % of the map")
 
     # Power relation, cell by cell
     model = entry["map"].astype(np.float64)
@@ -375,12 +478,12 @@ def check_frame(config, chirps, segments, entry, options, totals):
     # taken as uniform, half an LSB low on average, and the cells near zero
     # Doppler whose mean error bound exceeds one LSB are left out of the rms.
     error = model - levels.rounded
-    outside_map = int(np.count_nonzero(np.abs(error) > levels.tolerance))
-    plain = levels.bound < 2.0
+    outside_map = int(np.count_nonzero((np.abs(error) > levels.tolerance) & ~levels.near))
+    plain = (levels.bound < 2.0) & ~levels.near & ~levels.exact
     normalized = ((error - levels.offset + 0.5) / np.sqrt(levels.sigma ** 2 + 1.0 / 12.0))[plain]
     print(f"  {where}: P model less P rounded float less the expected offset, over the predicted deviation, "
           f"{normalized.size} cells: rms {np.sqrt(np.mean(normalized ** 2)):.3f}, largest "
-          f"{np.max(np.abs(normalized)):.2f}; {outside_map} of all cells outside {SIGMAS:g} deviations plus the "
+          f"{np.max(np.abs(normalized)):.2f}; {outside_map} of the other cells outside {SIGMAS:g} deviations plus the "
           "offset and bias bound")
     if outside_map:
         failures.append(f"{where}: {outside_map} map cells differ from the rounded float map by more than their "
@@ -407,13 +510,13 @@ def check_frame(config, chirps, segments, entry, options, totals):
         if value != int(entry["map"][row, doppler]):
             failures.append(f"{where}: listed power {value} at ({row}, {doppler}) differs from the exported map")
     position = (rows - 1 - np.arange(rows))[:, None] * bins + np.arange(bins)[None, :]
-    region = np.ones(power.shape, dtype=bool)
+    region = ~excluded
     if entry["found"] > len(cells):
         if not cells:
             failures.append(f"{where}: {entry['found']} found and none kept")
             return failures
         start = (rows - 1 - cells[0][0]) * bins + cells[0][1]
-        region = position >= start
+        region &= position >= start
     listed = np.zeros(power.shape, dtype=bool)
     for row, doppler, _ in cells:
         listed[row, doppler] = True
@@ -455,11 +558,11 @@ def check_frame(config, chirps, segments, entry, options, totals):
     print(f"  {where}: {compared} cells compared, {float_count} float detections, {model_count} model detections, "
           f"{int(np.count_nonzero(unsure & region))} decisions within the band, differences {inside} inside and "
           f"{outside} outside the band (model found {entry['found']}, kept {len(cells)}, float found "
-          f"{int(np.count_nonzero(detected))})")
+          f"{int(np.count_nonzero(detected))}, {int(np.count_nonzero(excluded))} left out)")
     if outside:
         failures.append(f"{where}: {outside} detections differ from float outside the quantization band")
     for name, value in (("compared", compared), ("float", float_count), ("model", model_count), ("inside", inside),
-                        ("outside", outside)):
+                        ("outside", outside), ("excluded", int(np.count_nonzero(excluded)))):
         totals[name] += value
     if options.expect_detections is not None and entry["found"] != options.expect_detections:
         failures.append(f"{where}: the model found {entry['found']}, the scene expects {options.expect_detections}")
@@ -537,6 +640,93 @@ def self_test(trials):
         if not np.array_equal((power > earlier) & (power >= later), peak):
             failures.append(f"trial {trial}: local maxima differ from the loop")
     print(f"check_cfar_float: {trials} random maps, ndimage filters against the rules cell by cell")
+    return failures + clip_self_test(generator)
+
+
+def bfp_decode(group):
+    """Encoder and decoder of the datapath note on one group of integers."""
+    exponent = 8
+    for e in range(9):
+        scaled = group if e == 0 else np.floor((group + 2.0 ** (e - 1)) / 2.0 ** e)
+        if np.all((scaled >= -128) & (scaled <= 127)):
+            exponent = e
+            break
+    if exponent == 0:
+        return group
+    return np.clip(np.floor((group + 2.0 ** (exponent - 1)) / 2.0 ** exponent), -128, 127) * 2.0 ** exponent
+
+
+def clip_self_test(generator):
+    """Saturation of the float chain against its integer rules."""
+    failures = []
+
+    # I and Q apart
+    values = np.array([40000 - 50000j, 40000 + 100j, -100 - 32769j, 5 + 5j])
+    if not np.array_equal(saturate(values), np.array([32767 - 32768j, 32767 + 100j, -100 - 32768j, 5 + 5j])):
+        failures.append("clipping: saturate does not clip I and Q separately")
+
+    # Classes against a rounded and saturated value with a random error
+    deviation = 3.0
+    reference = generator.uniform(32700, 32840, 20000) * generator.choice([-1.0, 1.0], 20000)
+    reference = reference + 1j * generator.uniform(-40000, 40000, 20000)
+    error = generator.normal(0.0, deviation, reference.shape) + 1j * generator.normal(0.0, deviation, reference.shape)
+    hardware = saturate(np.floor((reference + error).real + 0.5) + 1j * np.floor((reference + error).imag + 0.5))
+    exact, near = clip_classes(reference, SIGMAS * deviation + 0.5)
+    for part, hard, free, wrong in ((0, hardware.real, reference.real, error.real),
+                                    (1, hardware.imag, reference.imag, error.imag)):
+        limit = np.where(free > 0, HIGH16, LOW16)
+        plain = ~exact[part] & ~near[part]
+        if np.any(exact[part] & (hard != limit)) or np.any(plain & (hard != np.floor(free + wrong + 0.5))):
+            failures.append("clipping: a component classed exact or unclipped is not")
+        if np.any(np.abs(hard - np.clip(free, LOW16, HIGH16)) > np.abs(wrong) + 0.5):
+            failures.append("clipping: a clipped error exceeds the error before the clip")
+        if not (np.any(exact[part]) and np.any(near[part]) and np.any(plain)):
+            failures.append("clipping: the random values miss a class")
+
+    # BFP groups beyond 16 bits
+    class Settings:
+        pass
+
+    facts = {"clipped": dict.fromkeys(("BFP encoder",), 0)}
+    bins = generator.uniform(-40000, 40000, (64, 1, 16)) + 1j * generator.uniform(-40000, 40000, (64, 1, 16))
+    bins[::2] *= generator.uniform(0.0, 0.01, (32, 1, 16))
+    quantized, variance = formats(bins, np.zeros((64, 16)), facts)
+    rounded = saturate(np.floor(bins.real + 0.5) + 1j * np.floor(bins.imag + 0.5))
+    beyond = np.any((np.abs(rounded.real) > 32640.5) | (np.abs(rounded.imag) > 32640.5), axis=-1)
+    if np.any(variance[beyond] != 0.0):
+        failures.append("clipping: a group beyond the range at exponent 8 without error takes a rounding error")
+    for group, got in zip(rounded[:, 0, :], quantized[:, 0, :]):
+        parts = np.concatenate([group.real, group.imag])
+        if not np.array_equal(np.concatenate([got.real, got.imag]), bfp_decode(parts)):
+            failures.append("clipping: BFP rounding of a group differs from the encoder")
+            break
+    exact, _ = clip_classes(bins, 1.0, -32640.5, 32640.0)
+    limit = np.where(bins.real > 0, BFP_HIGH, LOW16)
+    if np.any(exact[0] & (quantized.real != limit)) or not facts["clipped"]["BFP encoder"]:
+        failures.append("clipping: a BFP component classed exact does not decode to the limit")
+
+    # Doppler scale and NCI clamp on a map of three rows. Row 0 clips I and
+    # keeps Q, row 1 sums to 2^24 and row 2 is clamped whatever its error.
+    config = Settings()
+    config.doppler_window_en, config.doppler_shift, config.nci_shift = False, 0, 8
+    cube = np.zeros((1, 8, 3, 16), dtype=complex)
+    cube[0, :, 0, 0] = 20000 + 100j
+    cube[0, :, 1, :] = 2048
+    cube[0, :, 2, :] = 20000
+    facts = {"clipped": {"Doppler scale": 0}, "exact": dict.fromkeys(("Doppler", "map"), 0),
+             "near": dict.fromkeys(("Doppler", "map"), 0), "front near": 0}
+    levels = FloatMap(config, cube, cube, np.ones(cube.shape), np.zeros(cube.shape, dtype=complex), facts)
+    expected = (32767.0 ** 2 + 800.0 ** 2) / 256.0
+    if not np.allclose([levels.rounded[0, 0], levels.power[0, 0]], expected, rtol=1e-12, atol=0.0):
+        failures.append("clipping: the Doppler value of row 0 is not I clipped with Q kept")
+    if not levels.near[1, 0] or levels.exact[1, 0]:
+        failures.append("clipping: the map cell at 2^24 is not left out")
+    if not levels.exact[2, 0] or levels.rounded[2, 0] != MAP_MAX or levels.tolerance[2, 0] != 0.0:
+        failures.append("clipping: the clamped map cell is not exact")
+    if levels.near[0].any() or levels.near[2].any() or facts["exact"]["Doppler"] != 17:
+        failures.append("clipping: the Doppler values are not classed as expected")
+    print("check_cfar_float: saturation of I and Q, classes against rounded values with errors, BFP groups beyond "
+          "16 bits, Doppler scale and NCI clamp on a three-row map")
     return failures
 
 
@@ -562,7 +752,7 @@ def main():
         return failed
 
     failures = []
-    totals = dict.fromkeys(("compared", "float", "model", "inside", "outside"), 0)
+    totals = dict.fromkeys(("compared", "float", "model", "inside", "outside", "excluded"), 0)
     try:
         config = cf.Config(options.config, strict=True)
         chirps = cf.read_schedule(options.schedule, strict=True)
@@ -579,7 +769,8 @@ def main():
     except (OSError, ValueError, KeyError, IndexError, struct.error) as error:
         failures.append(f"cannot run: {error}")
     print(f"check_cfar_float: {totals['compared']} cells compared, {totals['float']} float and {totals['model']} "
-          f"model detections, {totals['inside']} differences inside and {totals['outside']} outside the band")
+          f"model detections, {totals['inside']} differences inside and {totals['outside']} outside the band, "
+          f"{totals['excluded']} left out near a saturation limit")
     for text in failures[:20]:
         print("FAIL " + text)
     failed = 1 if failures else 0
