@@ -35,12 +35,14 @@ PacketHeader PacketHeader::parse(const std::vector<uint8_t>& bytes) {
   header.generation = bytes[36];
   header.index = bytes[37];
   header.bin_count = uint16_t(get_be(bytes, 38, 2));
+  header.chirp_flags = bytes[40];
   return header;
 }
 
 std::string PacketHeader::describe() const {
-  return format("frame %u loop %u slot %u profile %u gen %u packet %u flags 0x%02x bins %u+%u ts %llu", frame,
-                loop, slot, profile, generation, index, flags, first_bin, bins, (unsigned long long)timestamp);
+  return format("frame %u loop %u slot %u profile %u gen %u packet %u flags 0x%02x/0x%02x bins %u+%u ts %llu", frame,
+                loop, slot, profile, generation, index, flags, chirp_flags, first_bin, bins,
+                (unsigned long long)timestamp);
 }
 
 StreamSink::StreamSink(Sim& sim, Top* top) : sim_(sim), top_(top) {

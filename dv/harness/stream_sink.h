@@ -26,6 +26,7 @@ struct PacketHeader {
   uint8_t generation = 0;
   uint8_t index = 0;
   uint16_t bin_count = 0;
+  uint8_t chirp_flags = 0;  // byte 40
 
   enum Flag : uint8_t {
     kChirpOverrun = 1u << 0,
@@ -35,6 +36,10 @@ struct PacketHeader {
     kFirstChirp = 1u << 4,
     kLastChirp = 1u << 5,
     kFrameOverrun = 1u << 6,
+    kSamplesLost = 1u << 7,
+  };
+  enum ChirpFlag : uint8_t {
+    kNoBuffer = 1u << 0,
   };
   static constexpr unsigned kBytes = 48;
   static PacketHeader parse(const std::vector<uint8_t>& bytes);

@@ -249,46 +249,6 @@ class ChirpStallPlan {
   std::vector<std::pair<int64_t, int64_t>> intervals_;
 };
 
-// CHIRPS THAT LOST BEATS
-
-// A chirp the device delivered with fewer than N of its samples: kept is the
-// smallest K from 0 to N for which the model's chirp cut after K decimated
-// samples gives what was delivered, -1 when no K does, and last the largest.
-// Compression can hide the last few samples, so the first lost beat can lie
-// anywhere from kept to last.
-struct CutChirp {
-  ChirpKey key{};
-  int kept = -1;
-  int last = -1;
-};
-
-struct CutSummary {
-  std::vector<CutChirp> chirps;
-  size_t unexplained() const;
-  // Loop.slot:K of each chirp by frame, for instance "frame 0: 8.0:0 11.0:17-19"
-  std::string describe() const;
-};
-
-// Smallest K whose cut chirp has the delivered records, -1 for none, and
-// optionally the largest
-int find_cut(const model::FrameModel& frame_model, const model::Config& config, const model::ChirpResult& whole,
-             const std::vector<model::Record>& delivered, model::ChirpResult* cut = nullptr, int* last = nullptr);
-
-// Replaces each chirp of expected that the device delivered cut by the cut
-// chirp that matches it, and sets CHIRP_OVERRUN in its frame. The head
-// build searches the chirps whose packets carry CHIRP_OVERRUN. The full
-// build has no per-chirp flag in memory, so it searches every chirp whose
-// cube bytes differ from the whole chirp. A chirp that no K explains stays
-// as it was, so the comparison after this one reports it.
-CutSummary settle_cut_chirps(TestContext& ctx, Device& device, const model::FrameModel& frame_model,
-                             const model::Config& config, Expected& expected);
-
-// The same with the delivered records from a source, which returns false
-// for a chirp that is not to be searched
-using RecordSource = std::function<bool(const model::ChirpResult& chirp, std::vector<model::Record>& delivered)>;
-CutSummary settle_cut_chirps(TestContext& ctx, const model::FrameModel& frame_model, const model::Config& config,
-                             Expected& expected, const RecordSource& source);
-
 // SCENES
 
 scene::Scene random_scene(std::mt19937_64& random, const model::Config& config, bool interferer);

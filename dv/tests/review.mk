@@ -4,6 +4,8 @@ REVIEW_FULL_TESTS := \
 	review_br6_stall_each_chirp_overlap_s2_nc32 \
 	review_overflow_frame_ends \
 	review_descriptor_fifo_full \
+	review_descriptor_fifo_full_adc_reset \
+	review_descriptor_fifo_full_core_reset \
 	review_br1_last_write_back_queued \
 	review_br2_list_queued_last_record_slverr \
 	review_br3_release_during_doppler \

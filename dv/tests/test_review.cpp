@@ -3,6 +3,7 @@
 #include <unordered_map>
 
 #include "backend_check.h"
+#include "backlog.h"
 
 namespace ctg::tests {
 
@@ -323,10 +324,12 @@ CTG_TEST(review_br6_stall_each_chirp_overlap_s2_nc32_write_first) { overlap_stal
 CTG_TEST(review_br6_stall_each_chirp_overlap_default) { overlap_stall(ctx, false, 12, 6); }
 CTG_TEST(review_br6_stall_random_overlap_default) { overlap_stall(ctx, true, 12, 6); }
 
-// Front end alone, default chirps, one 300 us stall of the write channels
-// from frame 0's second ramp: chirps overrun and lose beats, both frames
-// must still end and free their buffers, and every chirp's cube must be the
-// model's chirp cut after some number of samples
+// Front end alone, default chirps, interference mitigation on with an
+// interfering chirp, one 300 us stall of the write channels from frame 0's
+// second ramp: chirps lose beats or find no buffer half, both frames must
+// end and free their buffers, and every chirp's cube must be what the model
+// gives for some way it crossed, with the running averages that the chirps
+// before it left
 CTG_TEST(review_overflow_frame_ends) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -337,6 +340,7 @@ CTG_TEST(review_overflow_frame_ends) {
   config.num_slots = 1;
   config.log2_chirps = 4;
   config.range_shift = 9;
+  backlog_mitigation(config);
   config.frame_period = uint32_t(longest_frame(config) + 64);
   Device* target = &dut;
   int ramps = 0;
@@ -344,40 +348,29 @@ CTG_TEST(review_overflow_frame_ends) {
     if (value.ramp_start && ++ramps == 2) target->memory.stall_writes(300 * kMicrosecond);
   });
 
-  const Started started = start_frames(bench, config, random_scene(random, config, false), 2, 0, 0, {});
-  Expected expected = finish_frames(bench, started);
-  const int64_t limit = 4 * frame_core_cycles(config) + 400000;
-  FrameReport report;
-  try {
-    report = wait_frame_report(dut, 1, limit);
-  } catch (const Failure&) {
-    ctx.note("state: " + back_end_state(dut));
-    ctx.note(format("front-end bursts taken: %zu, CHIRP_OVERRUN count %u, FIFO_OVERFLOW count %u",
-                    dut.memory.bursts().size(), read_err_count(dut, reg::err::kChirpOverrun),
-                    read_err_count(dut, reg::err::kFifoOverflow)));
-    throw;
-  }
-  const uint32_t errors = dut.host.read(reg::kErrStatus);
-  ctx.note(format("frame 1 report: FRAME_STATUS 0x%04x; ERR_STATUS 0x%03x, CHIRP_OVERRUN count %u, FIFO_OVERFLOW "
-                  "count %u",
-                  report.status, errors, read_err_count(dut, reg::err::kChirpOverrun),
-                  read_err_count(dut, reg::err::kFifoOverflow)));
-  ctx.check(errors & (1u << reg::err::kChirpOverrun), "no CHIRP_OVERRUN under a 300 us stall");
-  bench.sim.run_core_cycles(20000);
+  scene::Scene scene = random_scene(random, config, true);
+  spread_interferer(scene, 3, 3, 32);
+  const Started started = start_frames(bench, config, scene, 2, 0, 0, {});
+  BacklogWatch watch(dut);
+  watch.run([&] { return watch.ended(1, started.generation); }, 4 * frame_core_cycles(config) + 400000);
+  watch.run_for(20000);
   const uint32_t status = dut.host.read(reg::kStatus);
   const uint32_t cubes = dut.host.read(reg::kCubeStatus);
   ctx.check(!(status & reg::kFrameActive) && cubes == 0,
             format("STATUS 0x%x, CUBE_STATUS 0x%x after both frames", status, cubes));
 
-  // Cube values of the chirps that lost beats
-  const model::FrameModel frame_model(model::Build::kFull);
-  const CutSummary cuts = settle_cut_chirps(ctx, dut, frame_model, started.run, expected);
-  const uint32_t overruns = read_err_count(dut, reg::err::kChirpOverrun);
-  ctx.check(cuts.chirps.size() <= overruns,
-            format("%zu chirps delivered cut, ERR_COUNT[CHIRP_OVERRUN] %u", cuts.chirps.size(), overruns));
-  ctx.check(!expected.frames.back().chirp_overrun || report.has(reg::kFrameChirpOverrun),
-            format("frame 1 has cut chirps and FRAME_STATUS 0x%04x", report.status));
-  compare_cube(ctx, dut, expected, true);
+  std::vector<SeenFrame> seen = seen_frames(started.run, started.frames);
+  attach_ends(ctx, watch, seen);
+  for (const SeenFrame& frame : seen)
+    ctx.check(frame.end_seen,
+              format("frame %u was not seen to end (%s)", frame.schedule.frame, back_end_state(dut).c_str()));
+  place_skips(ctx, dut, watch, seen);
+  collect_writes(ctx, dut, seen, bench.sim.core_cycle());
+  const BacklogResult result = check_backlog(ctx, dut, seen, model::Build::kFull);
+  if (result.explained) {
+    check_backlog_counts(ctx, dut, result);
+    ctx.check(result.total().overrun_chirps > 0, "no chirp overran under a 300 us stall");
+  }
   check_bursts(ctx, dut);
 }
 
@@ -385,65 +378,28 @@ CTG_TEST(review_overflow_frame_ends) {
 
 namespace {
 
-// Every frame end seen in FRAME_NUMBER and FRAME_STATUS until the last
-// frame is reported, polled back to back so that ends a few hundred cycles
-// apart are all seen
-std::map<uint32_t, uint32_t> watch_frame_ends(Device& dut, uint32_t last, int64_t max_core_cycles) {
-  Sim& sim = dut.sim();
-  const int64_t limit = sim.core_cycle() + max_core_cycles;
-  std::map<uint32_t, uint32_t> ends;
-  for (;;) {
-    const uint32_t number = dut.host.read(reg::kFrameNumber);
-    const uint32_t status = dut.host.read(reg::kFrameStatus);
-    if ((status & reg::kFrameValid) && dut.host.read(reg::kFrameNumber) == number) {
-      ends[number] = status;
-      if (number == last) return ends;
-    }
-    if (sim.core_cycle() >= limit) return ends;
-  }
-}
+enum class BacklogReset { kNone, kAdc, kCore };
 
-// Front-end bursts into a frame's buffer between two core cycles against
-// the model's writes of that frame: every byte once and equal
-size_t compare_frame_writes(TestContext& ctx, Device& dut, const Expected& expected, uint32_t frame, int64_t from,
-                            int64_t to) {
-  std::map<uint64_t, uint8_t> wanted;
-  for (const model::ChirpResult& chirp : expected.chirps)
-    if (chirp.status.frame == frame)
-      for (const model::CubeWrite& write : chirp.writes)
-        for (size_t b = 0; b < write.data.size(); ++b) wanted[write.address + b] = write.data[b];
-  std::map<uint64_t, unsigned> counts;
-  size_t wrong = 0;
-  for (const harness::WriteBurst& burst : dut.memory.bursts()) {
-    if (burst.id != reg::kClientFrontEnd || burst.address_cycle < from || burst.address_cycle >= to) continue;
-    for (size_t b = 0; b < burst.bytes.size(); ++b) {
-      auto it = wanted.find(burst.bytes[b]);
-      if (it == wanted.end()) continue;
-      ++counts[it->first];
-      wrong += it->second != burst.data[b];
-    }
+// Frames of a schedule that took a number before an ADC cycle, with the
+// chirps whose ramp came before it
+std::vector<SeenFrame> frames_before(const model::Config& config, const std::vector<model::FrameSchedule>& frames,
+                                     int64_t adc_cycle) {
+  std::vector<SeenFrame> seen;
+  for (SeenFrame& frame : seen_frames(config, frames)) {
+    if (frame.schedule.first_ramp >= adc_cycle) break;
+    frame.issued = 0;
+    while (frame.issued < frame.chirps.size() && frame.schedule.chirps[frame.issued].ramp < adc_cycle) ++frame.issued;
+    seen.push_back(std::move(frame));
   }
-  size_t not_once = 0;
-  for (const auto& [address, value] : wanted) {
-    (void)value;
-    auto it = counts.find(address);
-    not_once += it == counts.end() || it->second != 1;
-  }
-  ctx.note(format("frame %u: %zu model bytes, %zu differ, %zu not written once", frame, wanted.size(), wrong,
-                  not_once));
-  ctx.check(wrong == 0 && not_once == 0, format("frame %u's cube differs from the model", frame));
-  return wrong + not_once;
+  return seen;
 }
-
-}  // namespace
 
 // Short chirps (N = 128, 16 loops of one slot, 3.4 us apart, frames 56 us
-// apart) and one 300 us write stall from frame 0's second ramp, so many more
-// than four chirp descriptors wait for the front end. Every frame must end,
-// both buffers must be free afterwards, CHIRP_OVERRUN must be raised, and
-// the frames that start a frame period after the stall must be written
-// whole as the model gives them.
-CTG_TEST(review_descriptor_fifo_full) {
+// apart), interference mitigation on with an interfering chirp, and one
+// 300 us write stall from frame 0's second ramp, so the crossing FIFOs fill
+// and chirps and frames are skipped. Optionally one domain's reset alone
+// 150 us into the stall, with an access in the first cycle after it.
+void descriptor_backlog(TestContext& ctx, BacklogReset reset) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
@@ -451,9 +407,11 @@ CTG_TEST(review_descriptor_fifo_full) {
   Sim& sim = bench.sim;
   dut.adc.set_time_start(random() >> 4);
   model::Config config = review_front(random, 1, 4, 128);
+  backlog_mitigation(config);
   config.frame_period = uint32_t(frame_length(config, 0) + 64);
   const unsigned frames = 10;
   const int64_t stall = 300 * kMicrosecond;
+  const int64_t period = frame_core_cycles(config);
 
   Device* target = &dut;
   int ramps = 0;
@@ -465,105 +423,234 @@ CTG_TEST(review_descriptor_fifo_full) {
   });
   clear_logs(dut);
 
-  const Started started = start_frames(bench, config, random_scene(random, config, false), frames, 0, 0, {});
-  const int64_t period = frame_core_cycles(config);
-  const std::map<uint32_t, uint32_t> ends = watch_frame_ends(dut, frames - 1, int64_t(frames + 4) * period + stall);
-  const Expected expected = finish_frames(bench, started);
-  sim.run_core_cycles(20000);
+  scene::Scene scene = random_scene(random, config, true);
+  spread_interferer(scene, 2, 5, 400);
+  const Started started = start_frames(bench, config, scene, frames, 0, 0, {});
+  BacklogWatch watch(dut);
+  std::vector<SeenFrame> seen;
+  size_t counted_from = 0;         // first frame of the walk that the error counts still hold
+  std::vector<size_t> exact;       // frames that must run as without the stall
+  int64_t first_after_reset = -1;  // SKIPPED_CHIRPS in the first cycle after an ADC reset
+  size_t reset_frames = 0;         // frames of the walk before that reset
 
-  // Every frame ends
-  std::string seen;
-  for (const auto& [number, status] : ends) seen += format(" %u:0x%04x", number, status);
-  std::string starts;
-  for (const model::FrameSchedule& frame : started.frames)
-    starts += format(" %lld", (long long)core_cycle_of_adc(sim, frame.start));
-  const uint32_t overruns = read_err_count(dut, reg::err::kChirpOverrun);
-  const uint32_t overflows = read_err_count(dut, reg::err::kFifoOverflow);
-  const uint32_t dropped = read_err_count(dut, reg::err::kFrameDropped);
-  ctx.note(format("stall from core cycle %lld for %lld cycles; frame starts at core cycles%s; frame ends "
-                  "(number:FRAME_STATUS)%s; CHIRP_OVERRUN count %u, FIFO_OVERFLOW count %u, FRAME_DROPPED count %u",
-                  (long long)stall_start, (long long)stall, starts.c_str(), seen.c_str(), overruns, overflows,
-                  dropped));
-  for (uint32_t frame = 0; frame < frames; ++frame)
-    ctx.check(ends.count(frame) != 0, format("frame %u was not seen to end", frame));
+  if (reset == BacklogReset::kNone) {
+    watch.run([&] { return watch.ended(frames - 1, started.generation); }, int64_t(frames + 4) * period + stall);
+    watch.run_for(20000);
+    seen = seen_frames(started.run, started.frames);
+  } else {
+    // Into the backlog
+    watch.run([&] { return stall_start >= 0 && sim.core_cycle() >= stall_start + 150 * kMicrosecond; },
+              4 * period + stall);
+    ctx.check(stall_start >= 0, "the stall did not start");
+    sim.run_ticks(1 + int64_t(random() % (Sim::kAdcPeriod - 1)));
+    const int64_t assert_adc = sim.adc_cycle();
+    const int64_t assert_core = sim.core_cycle();
+    const uint32_t skipped_before = watch.polls().empty() ? 0 : watch.polls().back().skipped;
+
+    if (reset == BacklogReset::kAdc) {
+      // APPLY written while the ADC domain is in reset is taken as it leaves
+      // it, so the first thing the ADC side does is start a run of three
+      // frames under the stall
+      dut.set_adc_reset(true);
+      ctx.check(harness::inactive(dut.mmic.read_now()), "MMIC outputs not inactive at the ADC reset assertion");
+      model::Config second = started.run;
+      second.frame_limit = 3;
+      dut.host.write(reg::kFrameLimit, second.frame_limit);
+      dut.host.write(reg::kCtrl, reg::kRun | reg::kApply);
+      const size_t starts = frame_starts(dut).size();
+      sim.run_ticks(40 * Sim::kAdcPeriod + int64_t(random() % Sim::kAdcPeriod));
+      dut.set_adc_reset(false);
+      const int64_t release_core = sim.core_cycle_at(sim.now());
+      const int64_t release_adc = sim.adc_cycle();
+
+      // A read in the first core cycle after the release sees the counts as
+      // they stood
+      harness::AxilHandle first = dut.host.post_read(reg::kSkippedChirps, release_core + 1, true);
+      dut.host.wait(first);
+      ctx.note(
+          format("ADC reset from ADC cycle %lld to %lld (core %lld to %lld), %lld core cycles into the stall; "
+                 "SKIPPED_CHIRPS %u read in core cycle %lld, %u before the reset",
+                 (long long)assert_adc, (long long)release_adc, (long long)assert_core, (long long)release_core,
+                 (long long)(assert_core - stall_start), first->data, (long long)first->address_cycle, skipped_before));
+      ctx.check(first->response == reg::kOkay && first->address_cycle <= release_core + 3,
+                format("read after the ADC reset: response %u in cycle %lld", first->response,
+                       (long long)first->address_cycle));
+
+      // The run the APPLY started, then the last frames of the stall drained
+      watch.run([&] { return frame_starts(dut).size() > starts; }, 4000);
+      ctx.check(frame_starts(dut).size() > starts, "no frame started after the ADC reset with APPLY pending");
+      if (frame_starts(dut).size() <= starts) return;
+      const int64_t second_start = frame_starts(dut)[starts];
+      const uint8_t second_generation = uint8_t(dut.host.read(reg::kGeneration) & 0xff);
+      ctx.note(format("first frame after the reset starts %lld ADC cycles after the release, generation %u",
+                      (long long)(second_start - release_adc), second_generation));
+      const auto second_frames = master_frames(second, second_start, 0, 3, second_generation, time_bus(dut));
+      watch.run([&] { return watch.ended(2, second_generation); }, 6 * period + stall);
+      watch.run([&] { return sim.core_cycle() >= stall_start + stall + 2 * period; }, stall + 4 * period);
+
+      // Then APPLY and two frames that run exactly
+      model::Config third = started.run;
+      third.frame_limit = 2;
+      dut.host.write(reg::kFrameLimit, third.frame_limit);
+      const size_t third_starts = frame_starts(dut).size();
+      dut.host.write(reg::kCtrl, reg::kRun | reg::kApply);
+      watch.run([&] { return frame_starts(dut).size() > third_starts; }, 4 * period);
+      ctx.check(frame_starts(dut).size() > third_starts, "no frame started after the last APPLY");
+      if (frame_starts(dut).size() <= third_starts) return;
+      const uint8_t third_generation = uint8_t(dut.host.read(reg::kGeneration) & 0xff);
+
+      // Frame numbers count on from the reset
+      const auto third_frames = master_frames(third, frame_starts(dut)[third_starts], uint32_t(second_frames.size()), 2,
+                                              third_generation, time_bus(dut));
+      watch.run([&] { return watch.ended(third_frames.back().frame, third_generation); }, 4 * period + 400000);
+      watch.run_for(20000);
+      wait_adc_cycle(sim, third_frames.back().last_end + 8);
+      check_schedule(ctx, dut, second_frames, second_frames.front().start - 1, second_frames.back().last_end + 8,
+                     "MMIC event schedule after the ADC reset");
+      check_schedule(ctx, dut, third_frames, third_frames.front().start - 1, third_frames.back().last_end + 8,
+                     "MMIC event schedule of the last run");
+
+      seen = frames_before(started.run, started.frames, assert_adc);
+      if (!seen.empty()) seen.back().adc_reset_after = true;
+      const size_t before = seen.size();
+      for (SeenFrame& frame : seen_frames(second, second_frames)) seen.push_back(std::move(frame));
+      for (SeenFrame& frame : seen_frames(third, third_frames)) seen.push_back(std::move(frame));
+      for (size_t f = before + 3; f < seen.size(); ++f) exact.push_back(f);
+
+      first_after_reset = first->data;
+      reset_frames = before;
+    } else {
+      // Core reset: ports idle, then the register file at its reset values
+      dut.set_core_reset(true);
+      sim.run_ticks(8 * Sim::kAdcPeriod + int64_t(random() % Sim::kAdcPeriod));
+      dut.set_core_reset(false);
+      const int64_t release_core = sim.core_cycle_at(sim.now());
+      harness::AxilHandle first = dut.host.post_read(reg::kSkippedChirps, release_core + 1, true);
+      dut.host.wait(first);
+      ctx.note(
+          format("core reset from core cycle %lld to %lld, %lld core cycles into the stall; SKIPPED_CHIRPS %u "
+                 "read in cycle %lld, %u before the reset",
+                 (long long)assert_core, (long long)release_core, (long long)(assert_core - stall_start), first->data,
+                 (long long)first->address_cycle, skipped_before));
+      ctx.check(first->response == reg::kOkay && first->address_cycle == release_core + 3 && first->data == 0,
+                format("first read after the core reset: response %u, SKIPPED_CHIRPS %u, taken in cycle %lld after "
+                       "the pin rose (3 expected)",
+                       first->response, first->data, (long long)(first->address_cycle - release_core)));
+      const uint32_t frame_chirps = dut.host.read(reg::kFrameChirps);
+      const uint32_t frame_status = dut.host.read(reg::kFrameStatus);
+      ctx.check(frame_chirps == 0 && frame_status == 0,
+                format("FRAME_CHIRPS 0x%08x, FRAME_STATUS 0x%04x after the core reset", frame_chirps, frame_status));
+      for (unsigned e = 0; e < reg::kErrors; ++e)
+        ctx.check(read_err_count(dut, e) == 0, format("ERR_COUNT[%u] not 0 after the core reset", e));
+
+      // Nothing of the frames before the reset reaches the memory afterwards
+      watch.run([&] { return sim.core_cycle() >= stall_start + stall + 2 * period; }, stall + 4 * period);
+      size_t late = 0;
+      for (const harness::WriteBurst& burst : dut.memory.bursts()) late += burst.address_cycle >= assert_core ? 1 : 0;
+      ctx.check(late == 0, format("%zu write bursts after the core reset, before any APPLY", late));
+      ctx.check(dut.host.read(reg::kSkippedChirps) == 0, "chirps skipped after the core reset");
+
+      // APPLY and two frames that run exactly, frame numbers going on
+      model::Config third = started.run;
+      third.frame_limit = 2;
+      program(dut, third);
+      const uint32_t next_frame = numbered_frames(dut);
+      const size_t third_starts = frame_starts(dut).size();
+      dut.host.write(reg::kCtrl, reg::kRun | reg::kApply);
+      watch.run([&] { return frame_starts(dut).size() > third_starts; }, 4 * period);
+      ctx.check(frame_starts(dut).size() > third_starts, "no frame started after APPLY");
+      if (frame_starts(dut).size() <= third_starts) return;
+      const uint8_t third_generation = uint8_t(dut.host.read(reg::kGeneration) & 0xff);
+      ctx.check(third_generation == 1, format("first APPLY after the core reset made generation %u", third_generation));
+      const auto third_frames =
+          master_frames(third, frame_starts(dut)[third_starts], next_frame, 2, third_generation, time_bus(dut));
+      watch.run([&] { return watch.ended(next_frame + 1, third_generation); }, 4 * period + 400000);
+      watch.run_for(20000);
+      wait_adc_cycle(sim, third_frames.back().last_end + 8);
+      check_schedule(ctx, dut, third_frames, third_frames.front().start - 1, third_frames.back().last_end + 8,
+                     "MMIC event schedule after the core reset");
+
+      seen = frames_before(started.run, started.frames, assert_adc);
+      for (SeenFrame& frame : seen) {
+        frame.window_end = assert_core;
+        frame.reports_to = assert_core;
+      }
+      if (!seen.empty()) seen.back().core_reset_after = true;
+      counted_from = seen.size();
+      for (SeenFrame& frame : seen_frames(third, third_frames)) {
+        frame.reports_from = release_core;
+        seen.push_back(std::move(frame));
+      }
+      for (size_t f = counted_from; f < seen.size(); ++f) exact.push_back(f);
+    }
+  }
+
+  // How every frame ended and what crossed
   const uint32_t status = dut.host.read(reg::kStatus);
   const uint32_t cubes = dut.host.read(reg::kCubeStatus);
   ctx.check(!(status & reg::kFrameActive) && cubes == 0,
             format("STATUS 0x%x, CUBE_STATUS 0x%x after the last frame", status, cubes));
-  ctx.check(err_status(dut, reg::err::kChirpOverrun), "no CHIRP_OVERRUN under the stall");
+  attach_ends(ctx, watch, seen);
+  for (size_t f = 0; f < seen.size(); ++f) {
+    const bool forgotten = reset == BacklogReset::kCore && f < counted_from && !seen[f].end_seen;
+    if (forgotten) continue;
+    ctx.check(seen[f].end_seen, format("frame %u (generation %u) was not seen to end", seen[f].schedule.frame,
+                                       seen[f].schedule.generation));
+  }
+  place_skips(ctx, dut, watch, seen);
+  collect_writes(ctx, dut, seen, sim.core_cycle());
 
-  // Frames well after the stall, whole
+  // The counts as they stood at the ADC reset
+  if (first_after_reset >= 0) {
+    unsigned skipped = 0;
+    for (size_t f = 0; f < reset_frames; ++f)
+      for (const SeenChirp& chirp : seen[f].chirps) skipped += chirp.skipped ? 1 : 0;
+    ctx.check(first_after_reset == int64_t(skipped),
+              format("SKIPPED_CHIRPS %lld in the first cycle after the ADC reset, %u chirps skipped before it",
+                     (long long)first_after_reset, skipped));
+  }
+
+  const BacklogResult result = check_backlog(ctx, dut, seen, model::Build::kFull);
+  if (!result.explained) return;
+  check_backlog_counts(ctx, dut, result, counted_from);
+  ctx.check(err_status(dut, reg::err::kChirpOverrun) || reset == BacklogReset::kCore,
+            "no CHIRP_OVERRUN under the stall");
+  ctx.check(result.total().skipped_chirps > 0, "no chirp skipped under the stall");
+
+  // An aborted frame never delivered its last chirp
+  for (size_t f = 0; f < seen.size(); ++f)
+    if (seen[f].end == FrameEnd::kAborted)
+      ctx.check(!seen[f].chirps.back().delivered,
+                format("frame %u ended aborted after delivering its last chirp", seen[f].schedule.frame));
+
+  // Frames a period after the stall, and the runs after a reset, as without it
   const int64_t settled = stall_start + stall + period;
-  unsigned whole = 0;
-  for (unsigned f = 0; f < frames; ++f) {
-    const int64_t from = core_cycle_of_adc(sim, started.frames[f].start);
-    if (stall_start < 0 || from < settled) continue;
-    ++whole;
-    auto end = ends.find(f);
-    const uint32_t report = end == ends.end() ? 0 : end->second;
-    ctx.check(end != ends.end() && !(report & (reg::kFrameChirpOverrun | reg::kFrameDropped | reg::kFrameAborted |
-                                                reg::kFrameBad)),
-              format("frame %u after the stall: FRAME_STATUS 0x%04x", f, report));
-    const int64_t to = f + 2 < frames ? core_cycle_of_adc(sim, started.frames[f + 2].start) : INT64_MAX;
-    compare_frame_writes(ctx, dut, expected, f, from, to);
+  for (size_t f = 0; f < seen.size(); ++f) {
+    const bool late = reset == BacklogReset::kNone && core_cycle_of_adc(sim, seen[f].schedule.start) >= settled;
+    const bool listed = std::find(exact.begin(), exact.end(), f) != exact.end();
+    if (!late && !listed) continue;
+    const model::FrameResult& frame = result.frames[f];
+    const BacklogTally& tally = result.tallies[f];
+    ctx.check(seen[f].end == FrameEnd::kDone && !frame.chirp_overrun && tally.skipped_chirps == 0,
+              format("frame %u (generation %u) after the stall: FRAME_STATUS 0x%04x, %u chirps skipped",
+                     seen[f].schedule.frame, seen[f].schedule.generation, seen[f].report.status, tally.skipped_chirps));
   }
-  ctx.check(whole >= 2, format("%u frames start a frame period after the stall", whole));
-
-  // Earlier frames that ended done: each chirp whole or cut at some K. A
-  // frame owns its buffer from its start until the next frame on that buffer
-  // that was not dropped starts.
-  std::map<uint32_t, std::unordered_map<uint64_t, uint8_t>> images;
-  for (unsigned f = 0; f < frames; ++f) {
-    const int64_t from = core_cycle_of_adc(sim, started.frames[f].start);
-    auto end = ends.find(f);
-    if (from >= settled || end == ends.end() || (end->second & (reg::kFrameDropped | reg::kFrameAborted))) continue;
-    int64_t to = INT64_MAX;
-    for (unsigned g = f + 2; g < frames && to == INT64_MAX; g += 2) {
-      auto later = ends.find(g);
-      if (later == ends.end() || !(later->second & reg::kFrameDropped))
-        to = core_cycle_of_adc(sim, started.frames[g].start);
-    }
-    std::unordered_map<uint64_t, uint8_t>& image = images[f];
-    for (const harness::WriteBurst& burst : dut.memory.bursts())
-      if (burst.id == reg::kClientFrontEnd && burst.address_cycle >= from && burst.address_cycle < to)
-        for (size_t b = 0; b < burst.bytes.size(); ++b) image[burst.bytes[b]] = burst.data[b];
-  }
-  auto source = [&](const model::ChirpResult& chirp, std::vector<model::Record>& delivered) {
-    auto image = images.find(chirp.status.frame);
-    if (image == images.end()) return false;
-    bool missing = false;
-    auto byte = [&image, &missing](uint64_t address) {
-      auto it = image->second.find(address);
-      missing = missing || it == image->second.end();
-      return it == image->second.end() ? uint8_t(0) : it->second;
-    };
-    const unsigned buffer = model::CubeWriter::buffer(chirp.status.frame);
-    delivered.assign(chirp.records.size(), model::Record{});
-    for (unsigned p = 0; p < delivered.size(); ++p) {
-      const uint64_t address =
-          model::CubeWriter::record_address(started.run, buffer, p, chirp.status.slot, chirp.status.loop);
-      for (unsigned b = 0; b < unsigned(model::kRecordBytes); ++b) delivered[p].bytes[b] = byte(address + b);
-      delivered[p].exponents =
-          byte(model::CubeWriter::exponent_address(started.run, buffer, p, chirp.status.slot, chirp.status.loop));
-    }
-
-    // A chirp not written at all is no cut chirp
-    if (missing) {
-      delivered.clear();
-      return true;
-    }
-    for (size_t p = 0; p < delivered.size(); ++p)
-      if (delivered[p].bytes != chirp.records[p].bytes || delivered[p].exponents != chirp.records[p].exponents)
-        return true;
-    return false;
-  };
-  std::string earlier;
-  for (const auto& entry : images) earlier += format(" %u", entry.first);
-  ctx.note("earlier frames done:" + (earlier.empty() ? std::string(" none") : earlier));
-  Expected settled_expected = expected;
-  settle_cut_chirps(ctx, model::FrameModel(model::Build::kFull), started.run, settled_expected, source);
   check_bursts(ctx, dut);
 }
+
+}  // namespace
+
+// The backlog alone: every frame ends as the crossing rules say, and every
+// chirp that crossed equals the model
+CTG_TEST(review_descriptor_fifo_full) { descriptor_backlog(ctx, BacklogReset::kNone); }
+
+// The same with an ADC-domain reset in the middle of the backlog, APPLY
+// pending across it, and a run that ends exactly
+CTG_TEST(review_descriptor_fifo_full_adc_reset) { descriptor_backlog(ctx, BacklogReset::kAdc); }
+
+// The same with a core reset in the middle of the backlog and a read in
+// the first core cycle after it
+CTG_TEST(review_descriptor_fifo_full_core_reset) { descriptor_backlog(ctx, BacklogReset::kCore); }
 
 // BR1 AND BR2: BURSTS HELD IN THE CUBE PORT QUEUE
 

@@ -1,5 +1,4 @@
-#include <set>
-
+#include "backlog.h"
 #include "common.h"
 
 namespace ctg::tests {
@@ -55,19 +54,19 @@ CTG_TEST(stream_stall_random_reduced) { stream_random_stall(ctx, 1, 4); }
 // Target 2 with the stalls at random points, over the default frame
 CTG_TEST(target2_stream_stall_random) { stream_random_stall(ctx, 12, 6); }
 
-// Default chirps, 16 loops of one slot, and one 300 us tready stall from
-// frame 0's second ramp: chirps overrun and lose beats, both frames must end,
-// and every chirp flagged CHIRP_OVERRUN must stream the model's chirp cut
-// after some number of samples
+// Default chirps, 16 loops of one slot, interference mitigation on with an
+// interfering chirp, and one 300 us tready stall from frame 0's second
+// ramp: chirps lose beats or find no buffer half, both frames must end, and
+// every chirp must stream what the model gives for the way its flags say it
+// crossed, with the running averages that the chirps before it left
 CTG_TEST(stream_stall_lost_beats) {
-  namespace reg = harness::reg;
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
   Device& dut = bench.dut();
-  Sim& sim = bench.sim;
   dut.adc.set_time_start(random() >> 4);
   model::Config config = stall_config(random, 1, 4);
+  backlog_mitigation(config);
   config.frame_period = uint32_t(longest_frame(config) + 64);
   config.frame_limit = 2;
   Device* target = &dut;
@@ -76,41 +75,36 @@ CTG_TEST(stream_stall_lost_beats) {
     if (value.ramp_start && ++ramps == 2) target->stream.stall(300 * kMicrosecond);
   });
 
-  dut.adc.set_source(std::make_shared<harness::SceneSource>(random_scene(random, config, false), config));
+  scene::Scene scene = random_scene(random, config, true);
+  spread_interferer(scene, 3, 3, 32);
+  dut.adc.set_source(std::make_shared<harness::SceneSource>(scene, config));
   program(dut, config);
+  BacklogWatch watch(dut);
+  watch.run_for(200);
   apply(dut);
   wait_frame_starts(dut, 1, 1000);
   const auto frames = master_frames(config, frame_starts(dut)[0], 0, 2, 1, time_bus(dut));
-  wait_adc_cycle(sim, frames.back().last_end + 8);
   const int64_t limit = 4 * int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod + 400000;
-  const FrameReport report = wait_frame_report(dut, 1, limit);
-  sim.run_core_cycles(20000);
+  watch.run([&] { return watch.ended(1, 1); }, limit);
+  watch.run_for(20000);
   check_schedule(ctx, dut, frames, frames.front().start - 1, frames.back().last_end + 8, "MMIC event schedule");
 
-  // Flags and counts
-  const uint32_t errors = dut.host.read(reg::kErrStatus);
-  const uint32_t overruns = read_err_count(dut, reg::err::kChirpOverrun);
-  std::set<std::pair<uint32_t, uint32_t>> flagged;
-  for (const harness::StreamPacket& packet : dut.stream.packets()) {
-    const harness::PacketHeader header = packet.header();
-    if (header.flags & harness::PacketHeader::kChirpOverrun) flagged.insert({header.frame, header.loop});
+  // What crossed, and how each frame ended
+  std::vector<SeenFrame> seen = seen_frames(config, frames);
+  attach_ends(ctx, watch, seen);
+  for (const SeenFrame& frame : seen)
+    ctx.check(frame.end_seen, format("frame %u was not seen to end", frame.schedule.frame));
+  place_skips(ctx, dut, watch, seen);
+  collect_packets(ctx, dut, seen);
+
+  // Every chirp against the model, then the counts
+  const BacklogResult result = check_backlog(ctx, dut, seen, model::Build::kHead);
+  if (result.explained) {
+    check_backlog_counts(ctx, dut, result);
+    ctx.check(result.total().overrun_chirps > 0, "no chirp overran under a 300 us stall");
   }
-  ctx.note(format("frame 1 report: FRAME_STATUS 0x%04x; ERR_STATUS 0x%03x, CHIRP_OVERRUN count %u, FIFO_OVERFLOW "
-                  "count %u, %zu chirps flagged in the stream",
-                  report.status, errors, overruns, read_err_count(dut, reg::err::kFifoOverflow), flagged.size()));
-  ctx.check(errors & (1u << reg::err::kChirpOverrun), "no CHIRP_OVERRUN under a 300 us stall");
-  ctx.check(overruns == flagged.size(),
-            format("ERR_COUNT[CHIRP_OVERRUN] %u, %zu chirps flagged in the stream", overruns, flagged.size()));
   const uint32_t status = dut.host.read(reg::kStatus);
   ctx.check(!(status & reg::kFrameActive), format("STATUS 0x%x after both frames", status));
-
-  // Values of the flagged chirps, then the whole stream
-  model::FrameModel frame_model(model::Build::kHead);
-  Expected expected = model_frames(frame_model, config, frames, dut);
-  settle_cut_chirps(ctx, dut, frame_model, config, expected);
-  compare_stream(ctx, dut, expected, 0);
-  ctx.check(report.has(reg::kFrameChirpOverrun) == expected.frames.back().chirp_overrun,
-            format("FRAME_STATUS 0x%04x, model CHIRP_OVERRUN %d", report.status, expected.frames.back().chirp_overrun));
 }
 
 #else
