@@ -47,12 +47,20 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - CHIRP_OVERRUN raised, and both frames end with both buffers free. This failed (frame 1 never ended) until a chirp that loses beats at the ADC crossing was closed by a zero beat or sent as a marker, and passes since.
    * - BR6 (overrun path, values)
      - ``review_overflow_frame_ends``, and in the head build ``stream_stall_lost_beats``
-     - As above, and in the head build one 300 us ``m_axis_tready`` stall over default chirps.
-     - Every chirp flagged CHIRP_OVERRUN equals the model's chirp cut after K samples for some K found by search (smallest and largest K reported), and every other chirp equals the model. No more chirps are cut than ERR_COUNT[CHIRP_OVERRUN].
+     - As above with interference mitigation on (FACTOR 3, IFM_MIN 512, a four-entry taper) and an interfering chirp on every third chirp, and in the head build one 300 us ``m_axis_tready`` stall over default chirps.
+     - Every chirp equals the model byte for byte for the way it crossed: whole, without a buffer half, or after losing its beats from some K, with the running averages that the chirps before it left. The head build takes the way from SAMPLES_LOST and NO_BUFFER in the packets, and the full build from FRAME_CHIRPS. FRAME_STATUS and FRAME_CHIRPS of each frame, IFM_HITS of the last frame, and the CHIRP_OVERRUN, FIFO_OVERFLOW and SKIPPED_CHIRPS counts follow from the same walk.
    * - BR6 (descriptor FIFO full)
      - ``review_descriptor_fifo_full``
-     - N = 128, D = 1, one slot, 16 loops, chirps 3.4 us apart, ten frames 56 us apart, back end off, one 300 us stall of AW and W, so more than four chirp descriptors wait at the crossing.
-     - Every frame ends, both buffers are free afterwards, CHIRP_OVERRUN is raised, and frames that start one frame period after the stall equal the model. It fails (the descriptors and chirps stay paired four apart) and is on the known-issue list.
+     - N = 128, D = 1, one slot, 16 loops, chirps 3.4 us apart, ten frames 56 us apart, back end off, interference mitigation on with an interfering chirp on every fifth chirp, one 300 us stall of AW and W, so more than four chirp descriptors wait at the crossing.
+     - Skipped chirps, placed at their ramp starts by reading SKIPPED_CHIRPS back to back, follow the crossing rules: none, the whole frame (which ends dropped with only GEN, BUFFER, DROPPED and VALID), or a refused chirp and every later chirp of its frame, the refused chirp delivered as a closing chirp of zero records at its own loop and slot. Every frame ends once, every chirp that crossed equals the model as above, skipped chirps write nothing, both buffers are free afterwards, the counts match, and frames that start a frame period after the stall run as without it.
+   * - BR6 (descriptor FIFO full, ADC reset)
+     - ``review_descriptor_fifo_full_adc_reset``
+     - As above, with ``adc_rst_n`` alone low for about 40 ADC cycles 150 us into the stall. FRAME_LIMIT 3 and APPLY are written during the reset, so the first ADC-side activity after it is a run of three frames under the stall. When the stall has drained, APPLY starts a run of two frames.
+     - SKIPPED_CHIRPS read in the first core cycle after the release equals the chirps skipped before the reset. Frames open at the reset end aborted unless their last chirp was delivered, the owed closing chirp is never delivered, and the walk holds across the reset with the averages kept and the DC estimate cleared. The last two frames run exactly, and their MMIC schedule is exact.
+   * - BR6 (descriptor FIFO full, core reset)
+     - ``review_descriptor_fifo_full_core_reset``
+     - As above, with ``core_rst_n`` alone low for about 8 ADC cycles 150 us into the stall, and a read of SKIPPED_CHIRPS presented in the first core cycle after the pin rises. When the stall has ended, APPLY starts a run of two frames.
+     - The read is taken in the third cycle and returns 0. FRAME_CHIRPS, FRAME_STATUS and every ERR_COUNT read 0, no write burst is issued between the reset and the next APPLY, the first APPLY makes generation 1, frame numbers go on, and the two frames run exactly with the averages cleared.
    * - AR1
      - ``angle_ar1_fetch_s12_one_vector``, and outside CI ``angle_ar1_fetch_s12_vector_sweep``
      - N = R = 128, S = 12, Nc = 32, both CFAR arms off, one steering vector (2 to 32 in the sweep), a lattice of peaks over noise that gives exactly 1,024 detections, memory at 8 GB/s and 150 ns.

@@ -144,6 +144,8 @@ The model is a C++17 library with one class per unit and a frame model on top. I
 
 A chirp marked as overrun is carried with all samples zero, and its records, packets and writes follow from that.
 
+A chirp that crossed short is made from its whole result, because the harness learns only from the device how it crossed. ``cut_chirp`` gives the chirp that kept K beats: its first K decimated samples and the closing zero pass interference mitigation from the running state the whole chirp started from, and the range input is those samples followed by zeros. A marker (K = 0) passes nothing and leaves the averages alone. ``without_buffer`` gives a chirp that found no free buffer half, whose range input is zero while the averages still take every sample, and both can apply to one chirp. ``closing_chirp`` gives the one-sample chirp that closes a frame whose descriptor was refused, delivered under the refused chirp's loop and slot as the last of its frame with every bin zero, and ``skip`` moves only the DC estimate for a chirp skipped at the descriptor crossing. ``take`` then sets the running state to the one the chosen chirp leaves. The status carries SAMPLES_LOST and NO_BUFFER, which the packets show in flag bit 7 and byte 40, and ``end_frame`` counts them as FRAME_CHIRPS does. The single-lane steps of the mitigator (``envelope``, ``step`` and ``blank``) are public, so a harness can follow the lanes apart where the ports do not show K.
+
 ``Backend::frame`` takes a ``BackendConfig`` and the range cube. Its steps (``doppler``, ``cfar``, ``local_max``, ``detect``) can also be called alone, so a unit testbench can feed one channel or one map. ``apply_write_back`` applies the Doppler records to a ``CubeImage``, after which every cube byte has a write count of two. The back-end registers are kept out of ``Config::register_writes`` because only the full build has them, and ``backend_register_writes`` lists them.
 
 The harness passes the first frame start cycle and the frame number to ``TimingEngine``, because the engine starts within four ADC cycles of RUN and the exact cycle is not fixed by the specification. ``linear_time_bus`` models a ``time_ns`` that steps by 20 ns per cycle. A harness that drives another time bus passes its own function.
@@ -468,7 +470,7 @@ Writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6
 Model tests and SQNR
 --------------------
 
-``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. The back-end tests (``test_backend.cpp``) use hand-made maps for every CFAR mode, the range edge doubling, the Doppler wrap, the OS rank, the tie rule example of :doc:`backend` with bins Nc - 1 and 0, a plateau, and the list at M and M + 1, and they check the Doppler transform of single tones, the decoding of exponents above 8, the window and scale rounding, the saturation of the Doppler scale and of the RD word, the write-back into a memory image and the record and header bytes. ``make -C dv/unit/model test`` ran 100 C++ tests and 19 NumPy cases, all passing.
+``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. The back-end tests (``test_backend.cpp``) use hand-made maps for every CFAR mode, the range edge doubling, the Doppler wrap, the OS rank, the tie rule example of :doc:`backend` with bins Nc - 1 and 0, a plateau, and the list at M and M + 1, and they check the Doppler transform of single tones, the decoding of exponents above 8, the window and scale rounding, the saturation of the Doppler scale and of the RD word, the write-back into a memory image and the record and header bytes. ``test_frame.cpp`` checks the chirps that crossed short against a separate walk of the detection rule: the averages and hit counts after K = 1, 37, 90 and 127 kept samples and the closing zero, the next chirp starting from them, the marker and the closing chirp leaving them alone, a chirp without a buffer half keeping the whole chirp's update, the packet flags and byte 40, and a skipped chirp moving only the DC estimate. ``make -C dv/unit/model test`` ran 120 C++ tests and 41 NumPy cases, all passing, on commit fb86a64.
 
 The chapter example
 ~~~~~~~~~~~~~~~~~~~

@@ -154,6 +154,49 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
      - full build, core reset while write responses are held back and bursts are outstanding
      - first access in the third cycle, inactive outputs, and whole frames written once after a fresh APPLY
 
+Crossing backlog
+----------------
+
+Four cases make the core fall behind the ADC side, so that chirps lose beats, find no free range-FFT buffer half or are skipped at the descriptor crossing, and compare every chirp that crossed with the model. They run with interference mitigation on (AVG_SHIFT 4, FACTOR 3, IFM_MIN 512, GUARD 2 and a four-entry taper) and an interfering chirp on every third or fifth chirp, so chirps after the backlog hit with the averages it left.
+
+While the frames run, the harness reads FRAME_NUMBER, FRAME_STATUS, FRAME_CHIRPS, SKIPPED_CHIRPS and FRAME_NUMBER again, back to back, about 20 core cycles a round. Every frame end is seen with its FRAME_CHIRPS, and each rise of SKIPPED_CHIRPS is placed at the ramp start it follows, allowing 64 core cycles for the count to cross. Ramp starts are at least 1,300 core cycles apart in these cases. The head build groups packets by frame, loop, slot and timestamp. The full build takes a frame's front-end writes into its buffer from its start to the start of the next frame that takes the same buffer, and requires every byte of a delivered chirp to be written once and no byte outside them.
+
+The skips must follow the crossing rules of :doc:`interface`: none, the whole frame, or a refused chirp and every later chirp of its frame, the refused chirp delivered as a closing chirp. A done frame delivers every chirp before the refused one. A dropped frame whose chirps crossed needs the other frame on its buffer still running at its start.
+
+The model then walks the run in chirp order. The beats a chirp kept are not always visible at the ports. Compression can hide the samples next to the cut, a chirp that lost beats and also found no buffer half delivers zeros whatever K was, and the full build has no per-chirp flag. The walk therefore follows each lane apart as a set of running states (average and hit count) that explain what was delivered. For each chirp it tries the ways of crossing that the flags allow: whole, without a buffer half, with its beats lost from K on for K = 0 to N - 1, or both. The head build takes them from SAMPLES_LOST and NO_BUFFER in the packets. The full build takes any of them within the frame's FRAME_CHIRPS counts, and tries both flags together only when nothing else explains the frame. For a given K every lane must give the delivered mantissas at the delivered exponents from at least one of its states, and each exponent must be the smallest that fits. FRAME_STATUS and FRAME_CHIRPS of each frame and IFM_HITS of the last frame through the unit remove states that disagree. Hit counts are followed exactly in that last frame only, and elsewhere only whether a lane hit. The run passes when some set of states explains every chirp and every report. Because the lanes are followed apart, one set can pair lanes that came from different K of one chirp, which is weaker than a joint state. Where the sets stay large the walk stops at 200,000 states in a lane and fails.
+
+We took two readings where the specification is silent. Chirps of a frame dropped on a held buffer pass interference mitigation, whole or after losing beats at any K, since they are dropped only at ctg_cube. Chirps that crossed and were not delivered, in such a frame or in a frame aborted by a reset, may raise FIFO_OVERFLOW and CHIRP_OVERRUN unseen, so those two counts are checked as a range there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Seed 1
+   * - ``stream_stall_lost_beats``
+     - head build, default chirps, one slot of 16 loops, two frames, one 300 us ``m_axis_tready`` stall from frame 0's second ramp
+     - every chirp against the walk, both frames end, each FRAME_STATUS and FRAME_CHIRPS, IFM_HITS, CHIRP_OVERRUN, FIFO_OVERFLOW and SKIPPED_CHIRPS
+     - 11 chirps flagged: 4 without a buffer half, 4 that lost beats (K 18, 14, and 0 to 3 twice) and 3 with both flags; 24 s
+   * - ``review_overflow_frame_ends``
+     - full build, as above with one 300 us stall of AW and W
+     - as above, both buffers free afterwards
+     - 7 chirps overran: 4 without a buffer half, 2 that lost beats, 1 with both flags; 81 s
+   * - ``review_descriptor_fifo_full``
+     - full build, N = 128, D = 1, one slot of 16 loops 3.4 us apart, ten frames 56 us apart, one 300 us write stall
+     - as above, the crossing rules, skipped chirps not written, frames that start a frame period after the stall clean
+     - frame 1 refused at chirp 13 and closed, frames 2 to 5 skipped whole and dropped, 67 chirps skipped, 10 chirps overran; 79 s
+   * - ``review_descriptor_fifo_full_adc_reset``
+     - as above with ``adc_rst_n`` alone low for about 40 ADC cycles 150 us into the stall, APPLY and FRAME_LIMIT 3 written during it, then APPLY of two frames once the stall has drained
+     - SKIPPED_CHIRPS in the first core cycle after the release as before the reset, frames open at the reset aborted unless their last chirp was delivered, the walk across the reset, the last two frames clean with an exact schedule
+     - frame 1 aborted with 7 chirps delivered, the three frames of the run under the stall dropped, 15 chirps skipped before the reset and 42 after; 35 s
+   * - ``review_descriptor_fifo_full_core_reset``
+     - as above with ``core_rst_n`` alone low for about 8 ADC cycles, a read of SKIPPED_CHIRPS in the first core cycle after the pin rises, then APPLY of two frames once the stall has ended
+     - the read taken in the third cycle and returning 0, FRAME_CHIRPS, FRAME_STATUS and ERR_COUNT at 0, no write before the APPLY, generation 1, frame numbers going on, the two frames clean
+     - the read taken in cycle 3 with 0, 15 chirps skipped before the reset; 27 s
+
+The five cases passed at seeds 1, 2 and 3 on the RTL of commit dba7d14, three at a time on a shared machine, which the times above come from. Before the crossing rules, ``review_descriptor_fifo_full`` failed with the descriptors and chirps paired four apart, and the two lost-beat cases ran with interference mitigation off, because the model carried the whole chirp's update of the running average.
+
 Back-end cases
 --------------
 
