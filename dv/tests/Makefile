@@ -19,12 +19,14 @@ FULL_BIN := $(BUILD)/full/ctg_full_tests
 
 # BUILD FLAGS
 # -O1 builds in about 60 % of the CPU time of -O2 and runs about 15 % slower, which is the shorter
-# total for the CI set and for each mutant build.
+# total for the CI set and for each mutant build. The level goes to the fast code only, because in
+# -CFLAGS it would also reach the slow code (set-up and the first evaluation), which runs once and
+# is compiled without optimization.
 JOBS ?= $(shell nproc)
 CXX_OPT ?= -O1
-CXX_FLAGS := -std=c++17 $(CXX_OPT) -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/scene
+CXX_FLAGS := -std=c++17 -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/scene
 VERILATOR_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -O3 --output-groups 0 -CFLAGS "$(CXX_FLAGS)"
+	-Wno-fatal -O3 --output-groups 0 -CFLAGS "$(CXX_FLAGS)" -MAKEFLAGS OPT_FAST=$(CXX_OPT)
 
 # Verilator's makefile compiles through OBJCACHE, and the cache sits in the build folder.
 ifneq ($(shell command -v ccache),)
@@ -88,17 +90,27 @@ include $(ROOT)/dv/tests/angle.mk
 FULL_TESTS += $(ANGLE_FULL_TESTS)
 LONG_FULL += $(ANGLE_LONG_TESTS)
 
-# One case for a mutant row, CASE=head:NAME or full:NAME, on the one build that holds it
-MUTANT_BUILD = $(firstword $(subst :, ,$(CASE)))
-MUTANT_NAME = $(word 2,$(subst :, ,$(CASE)))
-MUTANT_BIN = $(BUILD)/$(MUTANT_BUILD)/ctg_$(MUTANT_BUILD)_tests
+# One case, CASE=head:NAME or full:NAME, on the one build that holds it
+CASE_HARNESS = $(firstword $(subst :, ,$(CASE)))
+CASE_NAME = $(word 2,$(subst :, ,$(CASE)))
+CASE_BIN = $(BUILD)/$(CASE_HARNESS)/ctg_$(CASE_HARNESS)_tests
 
 mutant-case:
-	@case "$(MUTANT_BUILD)" in head|full) ;; *) echo "FAIL $(CASE): no such build"; exit 2 ;; esac
-	@$(MAKE) --no-print-directory $(MUTANT_BUILD) || rm -f $(MUTANT_BIN)
-	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(MUTANT_BIN) $(MUTANT_NAME)
+	@case "$(CASE_HARNESS)" in head|full) ;; *) echo "FAIL $(CASE): no such build"; exit 2 ;; esac
+	@$(MAKE) --no-print-directory $(CASE_HARNESS) || rm -f $(CASE_BIN)
+	@$(RUN) $(SEED) $(BUILD)/logs/mutant --bin $(CASE_BIN) $(CASE_NAME)
 
-.PHONY: all head full builds test long target1 target2 target3 target4 list clean mutant-case FORCE
+# The CI set one case a line, and one case on a harness already built, so that a runner can
+# place the cases side by side
+ci-cases:
+	@$(foreach name,$(if $(HAVE_FULL),$(FULL_TESTS)),echo full:$(name);)
+	@$(foreach name,$(HEAD_TESTS),echo head:$(name);)
+
+run-case:
+	@case "$(CASE_HARNESS)" in head|full) ;; *) echo "FAIL $(CASE): no such build"; exit 2 ;; esac
+	@$(RUN) $(SEED) $(BUILD)/logs/test --bin $(CASE_BIN) $(CASE_NAME)
+
+.PHONY: all head full builds test long target1 target2 target3 target4 list clean mutant-case ci-cases run-case FORCE
 
 all: head
 
