@@ -43,11 +43,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # TESTS
 
+# With coverage among the goals (make test coverage) the tests are built with coverage, so one run
+# gives both the results and the counters.
+COVERAGE ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
+
 test:
-	scripts/run_tests.sh $(BUILD)
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh $(BUILD)
 
 unit-test model-test top-test:
-	scripts/run_tests.sh $(BUILD) $@
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh $(BUILD) $@
 
 long target1 target2:
 	$(MAKE) -C dv/tests $@ BUILD=$(BUILD)/harness
@@ -73,8 +77,8 @@ formal:
 
 # COVERAGE
 
-# Coverage builds of the CI test set and the unit suites, in their own folders
-coverage:
+# Counters of the instrumented test run, merged and reported per unit
+coverage: test
 	dv/coverage/run.sh $(BUILD)/coverage
 
 # MUTANTS

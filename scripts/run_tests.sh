@@ -1,19 +1,22 @@
 #!/usr/bin/env bash
-# Run the test suites, sum their closing lines and apply the known-issue list.
+# Run the test suites and the top-level cases side by side, sum their results and apply the known-issue list.
+# Usage: scripts/run_tests.sh BUILD_DIR [all|unit-test|model-test|top-test]
+# With COVERAGE=1 every Verilator build goes through the coverage wrapper, and every suite and
+# top-level case writes its counters under BUILD_DIR/coverage/data for dv/coverage/run.sh.
 set -uo pipefail
-build=${1:-build}
+build=$(mkdir -p "${1:-build}" && cd "${1:-build}" && pwd)
 group=${2:-all}
+coverage=${COVERAGE:-0}
+root=$PWD
 known_file=dv/tests/known_issues.txt
 
 # Every folder under dv/unit with a Makefile is a suite, so new units join without a change here.
 unit_suites=$(for makefile in dv/unit/*/Makefile; do dirname "$makefile"; done | grep -vx dv/unit/model)
-model_suites="dv/unit/model"
-top_suites="dv/tests"
 case $group in
   unit-test) suites=$unit_suites ;;
-  model-test) suites=$model_suites ;;
-  top-test) suites=$top_suites ;;
-  *) suites="$top_suites $unit_suites $model_suites" ;;
+  model-test) suites=dv/unit/model ;;
+  top-test) suites=dv/tests ;;
+  *) suites="dv/tests $unit_suites dv/unit/model" ;;
 esac
 
 known=()
@@ -29,55 +32,184 @@ is_known() {
   return 1
 }
 
-total_pass=0
-total_fail=0
-total_known=0
-status=0
-mkdir -p "$build/logs"
-
 # BUILD SETTINGS
 # Verilator's makefiles compile through ccache when it is installed, with the cache in the build folder.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
-  export CCACHE_BASEDIR=$PWD
+  export CCACHE_BASEDIR=$root
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 export JOBS=${JOBS:-$(nproc)}
 slots=${SUITE_JOBS:-$(nproc)}
 
-# Suites run side by side, at most one per core, each logging to its own file, and are read in
-# order afterwards. The top-level suite is listed first because it takes longest.
-declare -A exit_code
-declare -A process
-declare -A suite_of
+# Coverage builds live in their own folders, so a plain binary never stands in for an instrumented one.
+folder=$build
+data=""
+if [ "$coverage" = 1 ]; then
+  export VERILATOR=$root/dv/coverage/verilator_cov.sh
+  folder=$build/coverage
+  data=$build/coverage/data
+  rm -rf "$data"
+  mkdir -p "$data"
+fi
+logs=$build/logs
+rm -rf "$logs/cases"
+mkdir -p "$logs/cases"
+: > "$logs/times.tsv"
+
+# JOBS
+# Each job is a command with the job it waits for. They start in list order as slots free up,
+# one slot per core: the model library and the two top-level builds first, the unit suites next,
+# and the short top-level cases last, so that no long suite starts at the end.
+names=()
+declare -A command_of after_of data_of started_at state exit_code name_of_pid
+
+# add_job NAME COMMAND [AFTER] [COUNTER_FOLDER]
+add_job() {
+  names+=("$1")
+  command_of[$1]=$2
+  after_of[$1]=${3:-}
+  data_of[$1]=${4:-}
+  state[$1]=waiting
+}
+
+top_binary() { echo "$folder/dv_tests/$1/ctg_$1_tests"; }
+
+top=0
+units=()
+model=0
 for suite in $suites; do
-  name=$(echo "$suite" | tr '/' '_')
-  [ -f "$suite/Makefile" ] || continue
-  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
-    wait -n -p done_pid
-    exit_code[${suite_of[$done_pid]}]=$?
-  done
-  make --no-print-directory -C "$suite" test BUILD="$build/$name" > "$build/logs/$name.log" 2>&1 &
-  process[$suite]=$!
-  suite_of[$!]=$suite
-done
-for suite in $suites; do
-  [ -n "${process[$suite]:-}" ] || continue
-  [ -n "${exit_code[$suite]:-}" ] && continue
-  wait "${process[$suite]}"
-  exit_code[$suite]=$?
+  case $suite in
+    dv/tests) top=1 ;;
+    dv/unit/model) model=1 ;;
+    *) units+=("$suite") ;;
+  esac
 done
 
+if [ $top = 1 ] || [ $model = 1 ]; then
+  add_job model_library "make --no-print-directory -C dv/unit/model -j$JOBS BUILD=$folder/model $folder/model/libctg_model.a"
+fi
+top_cases=()
+if [ $top = 1 ]; then
+  for harness in head full; do
+    # A stale binary never stands in for a failed build.
+    add_job "build_$harness" "make --no-print-directory -C dv/tests $harness BUILD=$folder/dv_tests \
+      MODEL_BUILD=$folder/model || { rm -f $(top_binary $harness); exit 1; }" model_library
+  done
+  mapfile -t top_cases < <(make --no-print-directory -s -C dv/tests ci-cases)
+  if [ ${#top_cases[@]} -eq 0 ]; then
+    echo "ERROR dv/tests: no top-level case listed"
+    exit 1
+  fi
+fi
+for suite in "${units[@]}"; do
+  name=$(echo "$suite" | tr '/' '_')
+  counters=${data:+$data/$name}
+  add_job "$name" "CTG_COVERAGE_DIR=$counters make --no-print-directory -C $suite test BUILD=$folder/$name" \
+    "" "$counters"
+done
+if [ $model = 1 ]; then
+  add_job dv_unit_model "make --no-print-directory -C dv/unit/model test BUILD=$folder/model" model_library
+fi
+for entry in "${top_cases[@]}"; do
+  harness=${entry%%:*}
+  case_name=${entry#*:}
+  counters=${data:+$data/dv_tests/${harness}_$case_name}
+  add_job "case_${harness}_$case_name" "CTG_COVERAGE_DIR=$counters make --no-print-directory -s -C dv/tests \
+    run-case CASE=$entry BUILD=$folder/dv_tests" "build_$harness" "$counters"
+done
+
+finish() {
+  local pid=$1 rc=$2 name=${name_of_pid[$1]}
+  exit_code[$name]=$rc
+  state[$name]=done
+  printf '%s\t%s\t%s\n' "$name" "$rc" "$(($(date +%s) - ${started_at[$name]}))" >> "$logs/times.tsv"
+}
+
+running=0
+remaining=${#names[@]}
+while [ $remaining -gt 0 ]; do
+  launched=0
+  if [ $running -lt "$slots" ]; then
+    for name in "${names[@]}"; do
+      [ "${state[$name]}" = waiting ] || continue
+      after=${after_of[$name]}
+      if [ -n "$after" ] && [ -n "${state[$after]:-}" ] && [ "${state[$after]}" != done ]; then
+        continue
+      fi
+      [ -n "${data_of[$name]}" ] && mkdir -p "${data_of[$name]}"
+      bash -c "${command_of[$name]}" > "$logs/cases/$name.log" 2>&1 &
+      name_of_pid[$!]=$name
+      started_at[$name]=$(date +%s)
+      state[$name]=running
+      running=$((running + 1))
+      launched=1
+      break
+    done
+  fi
+  [ $launched = 1 ] && continue
+  if [ $running -eq 0 ]; then
+    echo "ERROR $remaining jobs wait for jobs that never ran"
+    exit 1
+  fi
+  wait -n -p done_pid
+  rc=$?
+  finish "$done_pid" "$rc"
+  running=$((running - 1))
+  remaining=$((remaining - 1))
+done
+
+# RESULTS
+# The top-level cases are gathered into one log in list order, closed by the suite's own totals.
+if [ $top = 1 ]; then
+  top_log=$logs/dv_tests.log
+  cat "$logs/cases/build_head.log" "$logs/cases/build_full.log" > "$top_log"
+  passed=0
+  failed=0
+  for entry in "${top_cases[@]}"; do
+    log=$logs/cases/case_${entry%%:*}_${entry#*:}.log
+    grep -vE '^[0-9]+ passed, [0-9]+ failed$' "$log" >> "$top_log"
+    line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
+    if [ -z "$line" ]; then
+      echo "FAIL ${entry#*:} (${entry%%:*}, no result line)" >> "$top_log"
+      failed=$((failed + 1))
+      continue
+    fi
+    passed=$((passed + $(echo "$line" | cut -d' ' -f1)))
+    failed=$((failed + $(echo "$line" | cut -d' ' -f3)))
+  done
+  echo "$passed passed, $failed failed" >> "$top_log"
+  exit_code[dv_tests]=$([ $failed -eq 0 ] && echo 0 || echo 1)
+fi
+for suite in "${units[@]}"; do
+  name=$(echo "$suite" | tr '/' '_')
+  cp "$logs/cases/$name.log" "$logs/$name.log"
+done
+if [ $model = 1 ]; then
+  cat "$logs/cases/model_library.log" "$logs/cases/dv_unit_model.log" > "$logs/dv_unit_model.log"
+fi
+
+# Each suite and case that should leave counters is listed for the coverage report.
+if [ -n "$data" ]; then
+  manifest=$data/manifest.tsv
+  : > "$manifest"
+  for name in "${names[@]}"; do
+    counters=${data_of[$name]}
+    [ -n "$counters" ] || continue
+    printf '%s\t%s\t%s\n' "${counters#"$data"/}" "${exit_code[$name]}" \
+      "$(find "$counters" -name '*.dat' | wc -l)" >> "$manifest"
+  done
+fi
+
+total_pass=0
+total_fail=0
+total_known=0
+status=0
 for suite in $suites; do
   name=$(echo "$suite" | tr '/' '_')
-  log=$build/logs/$name.log
-  if [ ! -f "$suite/Makefile" ]; then
-    echo "MISSING $suite: no Makefile"
-    status=1
-    continue
-  fi
-  rc=${exit_code[$suite]}
+  log=$logs/$name.log
+  rc=${exit_code[$name]}
   closing=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   if [ -z "$closing" ]; then
     echo "ERROR $suite: no closing line (exit $rc), see $log"
@@ -103,7 +235,7 @@ for suite in $suites; do
   if [ "$failed" -gt 0 ] && [ "$((unknown_fail + suite_known))" -eq 0 ]; then
     unknown_fail=$failed
   fi
-  if [ $rc -ne 0 ] && [ "$failed" -eq 0 ]; then
+  if [ "$rc" -ne 0 ] && [ "$failed" -eq 0 ]; then
     echo "ERROR $suite: exit $rc with no failed test, see $log"
     tail -20 "$log"
     status=1
