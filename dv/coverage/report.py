@@ -37,6 +37,24 @@ def parse_points(path):
     return points
 
 
+def check_files(list_path):
+    """Every coverage file of the run must be a whole Verilator coverage file."""
+    with open(list_path, encoding="utf-8") as listing:
+        paths = [line.strip() for line in listing if line.strip()]
+    if not paths:
+        sys.exit(f"ERROR {list_path}: no coverage file")
+    for path in paths:
+        with open(path, encoding="utf-8", errors="replace") as data:
+            if not data.readline().startswith("# SystemC::Coverage"):
+                sys.exit(f"ERROR {path}: not a Verilator coverage file")
+            # A second model of one process writes a file with no point, because the first
+            # model already wrote and cleared the counters they share.
+            for number, line in enumerate(data, 2):
+                if not re.match(r"^C '.*' \d+$", line.rstrip("\n")):
+                    sys.exit(f"ERROR {path}:{number}: unparsed line")
+    return len(paths)
+
+
 def read_table(path, columns):
     rows = []
     with open(path, encoding="utf-8") as table:
@@ -67,12 +85,15 @@ def excluded(rules, source, line, kind):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
+    parser.add_argument("--files", help="list of the coverage files that were merged into data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--uncovered", type=int, default=12)
     args = parser.parse_args()
 
+    if args.files:
+        check_files(args.files)
     points = parse_points(args.data)
     rules = read_table(args.exclusions, 4)
     cover_points = read_table(args.cover_points, 4)
@@ -150,6 +171,18 @@ def main():
         lines.append(f"{name:<40} {total:>10}  {case}")
         if total == 0:
             unmet.append(name)
+
+    # Cover properties outside the test plan are listed for information and never fail.
+    listed = {(module, label) for _, module, label, _ in cover_points}
+    others = collections.Counter()
+    for (page_module, comment), count in user.items():
+        label = comment.split(".")[-1]
+        if (page_module, label) not in listed:
+            others[f"{page_module}.{label}"] += count
+    if others:
+        lines.append("")
+        lines.append(f"{'other cover property':<40} {'count':>10}")
+        lines.extend(f"{name:<40} {count:>10}" for name, count in sorted(others.items()))
 
     # EXCLUSIONS AND MISSED POINTS
     lines.append("")
