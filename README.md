@@ -47,7 +47,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, event schedul
 The checks run with Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices and Bitwuzla, g++ and Python 3 with NumPy and SciPy. `.ci/run` installs the Python packages and runs the check command:
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -60,7 +60,7 @@ make lint elab test formal mutants
 | `make sweep` | SQNR sweep of the model over tone frequency and level. |
 | `make mutants` | Applies each row of the mutant table `dv/mutants/table.tsv` to a copy of the tree and runs the one case or proof that the row names. |
 | `make formal` | SymbiYosys proofs of the FIFOs, the toggle synchronizer and the cube read path and write arbiter. |
-| `make coverage` | Line, branch and cover-point coverage of the CI test set and the unit suites, per unit. It runs outside CI, because it takes 48 min on two cores. |
+| `make coverage` | Line, branch and cover-point coverage of the CI test set and the unit suites, per unit. With `coverage` among the goals, `make test` builds every model with coverage, so the one run gives both the results and the counters. `make coverage` alone runs the tests first. |
 | `make synth` | ASAP7 synthesis of the head build through the OpenROAD flow scripts, with a per-unit table and timing before placement. `make synth SYNTH_BUILD=full` does the same for the full build. |
 | `make synth-unit SYNTH_UNIT=...` | One unit alone with the full build's sources, with the same report. |
 | `make place PLACE_UNIT=...` | One unit through placement, repair and timing at both corners (see `doc/synthesis.rst`). |
