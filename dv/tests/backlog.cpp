@@ -23,13 +23,15 @@ void BacklogWatch::poll_once() {
   for (const harness::AxilHandle& access : {number, status, chirps, skipped, again})
     if (access->dropped || access->response != reg::kOkay) return;
   polls_.push_back(Poll{skipped->address_cycle, skipped->response_cycle, skipped->data});
+  const int64_t since = last_read_;
+  last_read_ = number->address_cycle;
 
   // A frame end read whole, with FRAME_NUMBER unchanged around it
   if (!(status->data & reg::kFrameValid) || number->data != again->data) return;
   if (!ends_.empty() && number->data == last_number_ && status->data == last_status_) return;
   last_number_ = number->data;
   last_status_ = status->data;
-  ends_.push_back(End{again->response_cycle, number->data, status->data, chirps->data});
+  ends_.push_back(End{since, again->response_cycle, number->data, status->data, chirps->data});
 }
 
 void BacklogWatch::run(const std::function<bool()>& done, int64_t max_core_cycles) {
@@ -133,7 +135,9 @@ void collect_packets(TestContext& ctx, Device& device, std::vector<SeenFrame>& f
       if (strays++ < 4) ctx.note("packet of no chirp of the run: " + header.describe());
       continue;
     }
-    frames[it->second.first].chirps[it->second.second].packets.push_back(packets[k].bytes);
+    SeenChirp& seen = frames[it->second.first].chirps[it->second.second];
+    seen.packets.push_back(packets[k].bytes);
+    seen.delivered_cycle = std::max(seen.delivered_cycle, packets[k].last_cycle);
     if (packets[k].truncated) truncated[it->second] = true;
   }
   ctx.check(strays == 0, format("%zu packets belong to no chirp of the run", strays));
@@ -648,6 +652,29 @@ std::vector<unsigned> lane_zero_cuts(ChirpStep& step, const Branch& branch) {
   return found;
 }
 
+// A head-build frame aborted while its chirps are still sent counts in
+// FRAME_CHIRPS only those whose last packet left before its end, which
+// fell between two reads
+bool late_chirps_agree(const SeenFrame& frame) {
+  if (frame.end != FrameEnd::kAborted) return false;
+  unsigned low[2] = {0, 0};
+  unsigned high[2] = {0, 0};
+  for (const SeenChirp& seen : frame.chirps) {
+    if (!seen.delivered || seen.delivered_cycle < 0) continue;
+    const PacketFlags flags = packet_flags(seen);
+    const bool surely = seen.delivered_cycle < frame.report.since;
+    const bool maybe = seen.delivered_cycle < frame.report.cycle;
+    for (int kind = 0; kind < 2; ++kind) {
+      const bool flagged = kind == 0 ? flags.no_buffer : flags.lost;
+      low[kind] += flagged && surely ? 1 : 0;
+      high[kind] += flagged && maybe ? 1 : 0;
+    }
+  }
+  const unsigned no_buffer = frame.report.chirps & 0xffff;
+  const unsigned lost = frame.report.chirps >> 16;
+  return no_buffer >= low[0] && no_buffer <= high[0] && lost >= low[1] && lost <= high[1];
+}
+
 }  // namespace
 
 uint32_t frame_chirps_word(const model::FrameResult& result) {
@@ -930,7 +957,7 @@ BacklogResult solve_backlog(TestContext& ctx, model::Build build, const std::vec
         if (frame.end_seen && frame.end != FrameEnd::kLost) {
           const uint32_t mask = frame_status_mask(frame);
           agrees = (frame.report.status & mask) == (expected_frame_status(frame, result, build) & mask) &&
-                   frame.report.chirps == frame_chirps_word(result);
+                   (frame.report.chirps == frame_chirps_word(result) || late_chirps_agree(frame));
           if (!agrees)
             why = format("FRAME_STATUS 0x%04x and FRAME_CHIRPS 0x%08x, the model gives 0x%04x and 0x%08x",
                          frame.report.status, frame.report.chirps, expected_frame_status(frame, result, build),

@@ -17,7 +17,8 @@ namespace ctg::tests {
 class BacklogWatch {
  public:
   struct End {
-    int64_t cycle = 0;  // core cycle of the read that saw it
+    int64_t since = 0;  // the end came after this core cycle
+    int64_t cycle = 0;  // and before this one, where it was read
     uint32_t number = 0;
     uint32_t status = 0;
     uint32_t chirps = 0;  // FRAME_CHIRPS
@@ -55,13 +56,15 @@ class BacklogWatch {
   std::vector<Poll> polls_;
   uint32_t last_number_ = 0;
   uint32_t last_status_ = 0;
+  int64_t last_read_ = 0;
 };
 
 // One chirp of the schedule as the device delivered it
 struct SeenChirp {
-  bool skipped = false;    // counted in SKIPPED_CHIRPS at its ramp start
-  bool delivered = false;  // every record, or every packet, seen
-  bool partial = false;    // part of it seen, cut by a core reset
+  bool skipped = false;          // counted in SKIPPED_CHIRPS at its ramp start
+  bool delivered = false;        // every record, or every packet, seen
+  bool partial = false;          // part of it seen, cut by a core reset
+  int64_t delivered_cycle = -1;  // head build: core cycle of its last packet
   std::vector<model::Record> records;
   std::vector<std::vector<uint8_t>> packets;  // head build
 };

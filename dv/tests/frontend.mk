@@ -11,7 +11,9 @@ FRONTEND_HEAD_TESTS := \
 	size_switch_large_small_large \
 	size_switch_small_large_twice \
 	stream_stall_random_reduced \
-	stream_stall_lost_beats
+	stream_stall_lost_beats \
+	stream_descriptor_fifo_full \
+	stream_descriptor_fifo_full_frame_aborted
 
 FRONTEND_FULL_TESTS := \
 	frontend_full_decim2_cube \
