@@ -50,9 +50,9 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - As above with interference mitigation on (FACTOR 3, IFM_MIN 512, a four-entry taper) and an interfering chirp on every third chirp, and in the head build one 300 us ``m_axis_tready`` stall over default chirps.
      - Every chirp equals the model byte for byte for the way it crossed: whole, without a buffer half, or after losing its beats from some K, with the running averages that the chirps before it left. The head build takes the way from SAMPLES_LOST and NO_BUFFER in the packets, and the full build from FRAME_CHIRPS. FRAME_STATUS and FRAME_CHIRPS of each frame, IFM_HITS of the last frame, and the CHIRP_OVERRUN, FIFO_OVERFLOW and SKIPPED_CHIRPS counts follow from the same walk.
    * - BR6 (descriptor FIFO full)
-     - ``review_descriptor_fifo_full``
-     - N = 128, D = 1, one slot, 16 loops, chirps 3.4 us apart, ten frames 56 us apart, back end off, interference mitigation on with an interfering chirp on every fifth chirp, one 300 us stall of AW and W, so more than four chirp descriptors wait at the crossing.
-     - Skipped chirps, placed at their ramp starts by reading SKIPPED_CHIRPS back to back, follow the crossing rules: none, the whole frame (which ends dropped with only GEN, BUFFER, DROPPED and VALID), or a refused chirp and every later chirp of its frame, the refused chirp delivered as a closing chirp of zero records at its own loop and slot. Every frame ends once, every chirp that crossed equals the model as above, skipped chirps write nothing, both buffers are free afterwards, the counts match, and frames that start a frame period after the stall run as without it.
+     - ``review_descriptor_fifo_full``, and in the head build ``stream_descriptor_fifo_full`` and ``stream_descriptor_fifo_full_frame_aborted``
+     - N = 128, D = 1, one slot, 16 loops, chirps 3.4 us apart, ten frames 56 us apart, back end off, interference mitigation on with an interfering chirp on every fifth chirp, one 300 us stall of AW and W, so more than four chirp descriptors wait at the crossing. In the head build one 300 us ``m_axis_tready`` stall from frame 0's second ramp, and one of 120 us from its twelfth ramp.
+     - Skipped chirps, placed at their ramp starts by reading SKIPPED_CHIRPS back to back, follow the crossing rules: none, the whole frame (which ends dropped with only GEN, BUFFER, DROPPED and VALID), or a refused chirp and every later chirp of its frame, the refused chirp delivered as a closing chirp of zero records at its own loop and slot. Every frame ends once, every chirp that crossed equals the model as above, skipped chirps write nothing and send nothing, both buffers are free afterwards, the counts match, and frames that start a frame period after the stall run as without it. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends aborted then, with its remaining chirps still sent and FRAME_CHIRPS counting those sent before its end (the 120 us case requires such a frame).
    * - BR6 (descriptor FIFO full, ADC reset)
      - ``review_descriptor_fifo_full_adc_reset``
      - As above, with ``adc_rst_n`` alone low for about 40 ADC cycles 150 us into the stall. FRAME_LIMIT 3 and APPLY are written during the reset, so the first ADC-side activity after it is a run of three frames under the stall. When the stall has drained, APPLY starts a run of two frames.

@@ -157,7 +157,7 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
 Crossing backlog
 ----------------
 
-Four cases make the core fall behind the ADC side, so that chirps lose beats, find no free range-FFT buffer half or are skipped at the descriptor crossing, and compare every chirp that crossed with the model. They run with interference mitigation on (AVG_SHIFT 4, FACTOR 3, IFM_MIN 512, GUARD 2 and a four-entry taper) and an interfering chirp on every third or fifth chirp, so chirps after the backlog hit with the averages it left.
+Seven cases make the core fall behind the ADC side, so that chirps lose beats, find no free range-FFT buffer half or are skipped at the descriptor crossing, and compare every chirp that crossed with the model. They run with interference mitigation on (AVG_SHIFT 4, FACTOR 3, IFM_MIN 512, GUARD 2 and a four-entry taper) and an interfering chirp on every third or fifth chirp, so chirps after the backlog hit with the averages it left.
 
 While the frames run, the harness reads FRAME_NUMBER, FRAME_STATUS, FRAME_CHIRPS, SKIPPED_CHIRPS and FRAME_NUMBER again, back to back, about 20 core cycles a round. Every frame end is seen with its FRAME_CHIRPS, and each rise of SKIPPED_CHIRPS is placed at the ramp start it follows, allowing 64 core cycles for the count to cross. Ramp starts are at least 1,300 core cycles apart in these cases. The head build groups packets by frame, loop, slot and timestamp. The full build takes a frame's front-end writes into its buffer from its start to the start of the next frame that takes the same buffer, and requires every byte of a delivered chirp to be written once and no byte outside them.
 
@@ -186,6 +186,14 @@ We took two readings where the specification is silent. Chirps of a frame droppe
      - full build, N = 128, D = 1, one slot of 16 loops 3.4 us apart, ten frames 56 us apart, one 300 us write stall
      - as above, the crossing rules, skipped chirps not written, frames that start a frame period after the stall clean
      - frame 1 refused at chirp 13 and closed, frames 2 to 5 skipped whole and dropped, 67 chirps skipped, 10 chirps overran; 79 s
+   * - ``stream_descriptor_fifo_full``
+     - head build, N = 128, D = 1, one slot of 16 loops 3.4 us apart, ten frames 56 us apart, one 300 us ``m_axis_tready`` stall from frame 0's second ramp
+     - as above, the crossing rules, no packet for a skipped chirp, frames that start a frame period after the stall clean
+     - frame 1 refused at chirp 4 and closed, frames 2 to 5 skipped whole and dropped, 76 chirps skipped, 10 chirps flagged; 5 s
+   * - ``stream_descriptor_fifo_full_frame_aborted``
+     - head build, as above with a 120 us stall from frame 0's twelfth ramp
+     - as above, and a frame still waiting for its last chirp ends aborted within a read round of the start of the frame two numbers later, its remaining chirps still sent. FRAME_CHIRPS of that frame counts the chirps whose last packet left before its end.
+     - frame 1 aborted at frame 3's start with 3 chirps counted, its chirps 7 to 12 and the closing chirp sent after that, frame 2 skipped whole; 7 s
    * - ``review_descriptor_fifo_full_adc_reset``
      - as above with ``adc_rst_n`` alone low for about 40 ADC cycles 150 us into the stall, APPLY and FRAME_LIMIT 3 written during it, then APPLY of two frames once the stall has drained
      - SKIPPED_CHIRPS in the first core cycle after the release as before the reset, frames open at the reset aborted unless their last chirp was delivered, the walk across the reset, the last two frames clean with an exact schedule
@@ -195,7 +203,7 @@ We took two readings where the specification is silent. Chirps of a frame droppe
      - the read taken in the third cycle and returning 0, FRAME_CHIRPS, FRAME_STATUS and ERR_COUNT at 0, no write before the APPLY, generation 1, frame numbers going on, the two frames clean
      - the read taken in cycle 3 with 0, 15 chirps skipped before the reset; 27 s
 
-The five cases passed at seeds 1, 2 and 3 on the RTL of commit dba7d14, three at a time on a shared machine, which the times above come from. Before the crossing rules, ``review_descriptor_fifo_full`` failed with the descriptors and chirps paired four apart, and the two lost-beat cases ran with interference mitigation off, because the model carried the whole chirp's update of the running average.
+The seven cases passed at seeds 1, 2 and 3 on the RTL of commits dba7d14 and 6a83363, three at a time on a shared machine, which the times above come from. Before the crossing rules, ``review_descriptor_fifo_full`` failed with the descriptors and chirps paired four apart, and the two lost-beat cases ran with interference mitigation off, because the model carried the whole chirp's update of the running average.
 
 Back-end cases
 --------------
