@@ -5,7 +5,7 @@ ctg_aoa runs the AOA phase of the full build. It walks the detection list of ctg
 
 The unit is a chain of four parts with queues between them, so the fetch of later detections runs while the MACs work on an earlier one:
 
-* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat and one exponent beat per slot of each detection. Up to 2 D reads are in flight across detections, of which ctg_cube keeps 16 outstanding at the memory.
+* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat and one exponent beat per slot of each detection, the exponent beats of a detection as one burst at Nc = 32. Up to D mantissa beats and 32 exponent beats are in flight across detections, of which ctg_cube keeps 16 bursts outstanding at the memory.
 * The correction decodes one slot (16 receivers) per cycle, applies the calibration and the phase rotation, and writes the 16 S corrected samples z of a detection into one of four z banks.
 * The beamformer reads one z row of 32 channels and the matching steering row per cycle, ceil(16 S / 32) cycles per vector, and gives the beam power B of every vector.
 * The peak part keeps the running peak, writes every B into a power RAM and reads back the four neighbours of the peak.
@@ -124,9 +124,11 @@ An access lands two cycles after ctg_seq_table let it through with the unit idle
 Fetch
 -----
 
-List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat, so the beats alternate on return and a toggle sorts them. Two queues of D beats (BEAT_QUEUE_DEPTH, 12) hold the returned mantissa beats and the selected exponent nibbles, and a credit per queue keeps room for every beat before it is asked for. A credit returns only when the correction takes the slot, about nine cycles after its beat arrives, so all 16 reads of ctg_cube are kept outstanding only with D of 10 or more.
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts or one more at a 4 KB boundary, instead of 2 S. The beats return in request order, and a receive state that walks the same sequence, counting the beats of a burst, sorts them. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
 
-The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used when the beat returns.
+A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent nibbles (EXPONENT_QUEUE_DEPTH) hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes S exponent credits at once, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the slot, about nine cycles after its beat arrives. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
+
+The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used for every beat of the request when it returns.
 
 A detection enters the correction queue (list position and Doppler bin) when its first request is issued, and leaves it when the correction takes its last slot.
 
@@ -201,7 +203,7 @@ While ``seq_be_abort`` is high no list read or request is issued and every queue
 Throughput
 ----------
 
-A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 9) / D cycles (the beat credits). The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
+A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, or S + 1 at Nc = 32. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 9) / D cycles (the mantissa credits). At Nc = 32 the first limit becomes (S T + sum over the exponent bursts of T + 1.5 (beats - 1)) / 16 cycles, each beat taking about 1.5 cycles at 8 GB/s. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
 
 .. list-table:: AOA cycles in the unit testbench
    :header-rows: 1
@@ -249,7 +251,7 @@ A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at l
      - 4 (minimum length)
      - 5.35
 
-The testbench memory has no read limit of its own, so up to 2 D = 24 reads are outstanding there, where ctg_cube would keep 16.
+The testbench memory has no read limit of its own, so up to D + 32 = 48 beats can be outstanding there, where ctg_cube would keep 16 bursts.
 
 The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency. In the full-build DR5 case (R = 1,024, 1,024 detections) AOA_CYCLES read 16,493 against 16,384 MAC cycles.
 
@@ -373,7 +375,7 @@ The unit was synthesized again through the ASAP7 flow on its own at commit c16f3
 Verification
 ------------
 
-The unit testbench drives the unit with a memory model that answers each request after a random or fixed latency in request order, a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case.
+The unit testbench drives the unit with a memory model that answers each request after a random or fixed latency in request order, with every beat of a burst, a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case.
 
 .. list-table::
    :header-rows: 1
@@ -394,5 +396,7 @@ The unit testbench drives the unit with a memory model that answers each request
      - a frame with ENABLE clear after one with angles, whose fields read zero
    * - tiny_grid, dr5, fetch_bound, mac_bound
      - the throughput figures above
+   * - s12_burst_errors
+     - exponent bursts at S = 12 and Nc = 32, with 4 % error beats inside and outside the bursts
 
 The table refusal while busy (SLVERR) is a property of ctg_seq and is not exercised by the unit testbench.

@@ -903,9 +903,15 @@ class LatticeSource : public harness::AdcSource {
 };
 
 // Angle fetch time of one detection as the angle estimation section of the
-// back-end arithmetic gives it: 2 S single-beat reads, 16 outstanding, each
-// holding its place for 60 core cycles
-double fetch_cycles(unsigned slots) { return 2.0 * slots * 60.0 / 16.0; }
+// back-end arithmetic gives it: 16 reads outstanding, each holding its place for
+// 60 core cycles, of 2 S single beats, or at Nc = 32 of S mantissa beats and
+// exponent bursts of up to eight beats, 1.5 cycles apart
+double fetch_cycles(unsigned slots, unsigned log2_chirps) {
+  if (log2_chirps != 5) return 2.0 * slots * 60.0 / 16.0;
+  double places = slots * 60.0;
+  for (unsigned left = slots; left > 0; left -= std::min(left, 8u)) places += 60.0 + 1.5 * (std::min(left, 8u) - 1);
+  return places / 16.0;
+}
 
 void note_fetch(TestContext& ctx, const model::BackendConfig& backend, const LatencyFigures& figures) {
   const double detections = double(std::max<size_t>(figures.detections, 1));
@@ -913,7 +919,7 @@ void note_fetch(TestContext& ctx, const model::BackendConfig& backend, const Lat
                   "estimate %.1f a detection; latency %lld against %.0f (%.1f %%)",
                   backend.num_slots, backend.vectors(), figures.aoa_cycles, double(figures.aoa_cycles) / detections,
                   (unsigned long long)figures.macs, double(figures.macs) / detections,
-                  fetch_cycles(backend.num_slots), (long long)figures.measured, figures.bound,
+                  fetch_cycles(backend.num_slots, backend.log2_chirps), (long long)figures.measured, figures.bound,
                   100.0 * double(figures.measured) / figures.bound));
 }
 

@@ -38,6 +38,7 @@ module ctg_aoa_fetch
 
   localparam int unsigned LIST_LEVEL_W = $clog2(LIST_QUEUE_DEPTH + 1);
   localparam int unsigned BEAT_LEVEL_W = $clog2(BEAT_QUEUE_DEPTH + 1);
+  localparam int unsigned EXPONENT_LEVEL_W = $clog2(EXPONENT_QUEUE_DEPTH + 1);
   localparam int unsigned PENDING_LEVEL_W = $clog2(DETECTION_QUEUE_DEPTH + 1);
 
   logic                    clear;
@@ -60,11 +61,14 @@ module ctg_aoa_fetch
   logic [      SLOT_W-1:0] issue_slot_q;
   logic                    issue_exponent_q;
   logic [    CREDIT_W-1:0] mantissa_credit_q;
-  logic [    CREDIT_W-1:0] exponent_credit_q;
+  logic [EXPONENT_CREDIT_W-1:0] exponent_credit_q;
+  logic                    exponent_burst;
   logic                    request_load;
   logic                    request_issue;
   logic                    issue_first;
   logic                    issue_last;
+  logic                    issue_after_burst;
+  logic [EXPONENT_CREDIT_W-1:0] issue_exponents;
   logic                    credit_ok;
   logic                    pending_room;
   logic                    segment_odd;
@@ -75,6 +79,9 @@ module ctg_aoa_fetch
 
   // Beats
   logic                    receive_exponent_q;
+  logic [      SLOT_W-1:0] receive_slot_q;
+  logic                    receive_after_burst;
+  logic                    receive_burst_end;
   logic                    beat_take;
   logic                    mantissa_push;
   logic                    exponent_push;
@@ -87,8 +94,8 @@ module ctg_aoa_fetch
 
   logic [LIST_LEVEL_W-1:0] list_level;
   logic [BEAT_LEVEL_W-1:0] mantissa_level;
-  logic [BEAT_LEVEL_W-1:0] exponent_level;
-  logic [BEAT_LEVEL_W-1:0] tag_level;
+  logic [EXPONENT_LEVEL_W-1:0] exponent_level;
+  logic [EXPONENT_LEVEL_W-1:0] tag_level;
   logic [PENDING_LEVEL_W-1:0] pending_level;
   logic                    list_in_ready;
   logic                    mantissa_in_ready;
@@ -156,10 +163,16 @@ module ctg_aoa_fetch
 
   // REQUESTS
   // Each slot is asked for as its mantissa beat, then its exponent beat, so the beats
-  // alternate on return. Credits hold room for every beat in the beat queues.
+  // alternate on return. At Nc = 32 the exponent bytes of a detection's slots sit at one byte
+  // place of consecutive beats, so the mantissa of slot 0 is followed by one exponent burst of
+  // S beats and then by the mantissas of the other slots. Credits hold room for every beat in
+  // the beat queues.
+  assign exponent_burst = log2_chirps == 4'd5;
   assign issue_first = (issue_slot_q == '0) && !issue_exponent_q;
-  assign issue_last = (issue_slot_q == num_slots - 1'b1) && issue_exponent_q;
-  assign credit_ok = issue_exponent_q ? (exponent_credit_q != '0) : (mantissa_credit_q != '0);
+  assign issue_after_burst = exponent_burst && (issue_slot_q != '0);
+  assign issue_last = (issue_slot_q == num_slots - 1'b1) && (issue_exponent_q ^ issue_after_burst);
+  assign issue_exponents = exponent_burst ? EXPONENT_CREDIT_W'(num_slots) : EXPONENT_CREDIT_W'(1);
+  assign credit_ok = issue_exponent_q ? (exponent_credit_q >= issue_exponents) : (mantissa_credit_q != '0);
   assign pending_room = pending_level != PENDING_LEVEL_W'(DETECTION_QUEUE_DEPTH);
   assign request_load = !request_valid_q || aoa_cube_rd_req_ready;
   assign request_issue = request_load && list_valid && !stop && credit_ok
@@ -177,7 +190,7 @@ module ctg_aoa_fetch
     request_next.slot           = issue_slot_q;
     request_next.loop           = LOOP_W'(list_head.dbin);
     request_next.half           = !issue_exponent_q && list_head.row[0];
-    request_next.beats          = SEGMENT_BEATS_W'(1);
+    request_next.beats          = SEGMENT_BEATS_W'(issue_exponent_q ? issue_exponents : EXPONENT_CREDIT_W'(1));
   end
 
   assign tag_in = '{
@@ -210,8 +223,8 @@ module ctg_aoa_fetch
       issue_slot_q     <= '0;
       issue_exponent_q <= 1'b0;
     end else if (request_issue) begin
-      issue_exponent_q <= !issue_exponent_q;
-      if (issue_exponent_q) begin
+      issue_exponent_q <= !issue_exponent_q && !issue_after_burst;
+      if (issue_exponent_q || issue_after_burst) begin
         issue_slot_q <= issue_last ? '0 : issue_slot_q + 1'b1;
       end
     end
@@ -224,13 +237,14 @@ module ctg_aoa_fetch
       exponent_credit_q <= '0;
     end else if (clear) begin
       mantissa_credit_q <= start ? CREDIT_W'(BEAT_QUEUE_DEPTH) : '0;
-      exponent_credit_q <= start ? CREDIT_W'(BEAT_QUEUE_DEPTH) : '0;
+      exponent_credit_q <= start ? EXPONENT_CREDIT_W'(EXPONENT_QUEUE_DEPTH) : '0;
     end else begin
       if ((request_issue && !issue_exponent_q) != correct_slot_take) begin
         mantissa_credit_q <= correct_slot_take ? mantissa_credit_q + 1'b1 : mantissa_credit_q - 1'b1;
       end
-      if ((request_issue && issue_exponent_q) != correct_slot_take) begin
-        exponent_credit_q <= correct_slot_take ? exponent_credit_q + 1'b1 : exponent_credit_q - 1'b1;
+      if ((request_issue && issue_exponent_q) || correct_slot_take) begin
+        exponent_credit_q <= exponent_credit_q + EXPONENT_CREDIT_W'(correct_slot_take)
+            - ((request_issue && issue_exponent_q) ? issue_exponents : '0);
       end
     end
   end
@@ -257,7 +271,7 @@ module ctg_aoa_fetch
   // EXPONENT PLACES
   ctg_fifo_sync #(
       .WIDTH($bits(ctg_aoa_exp_tag_t)),
-      .DEPTH(BEAT_QUEUE_DEPTH)
+      .DEPTH(EXPONENT_QUEUE_DEPTH)
   ) u_tag (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -266,25 +280,42 @@ module ctg_aoa_fetch
       .in_ready (tag_in_ready),
       .in_data  (tag_in),
       .out_valid(tag_valid),
-      .out_ready(exponent_push),
+      .out_ready(exponent_push && receive_burst_end),
       .out_data (tag_head),
       .level    (tag_level)
   );
 
   // BEATS
   // Beats that arrive after a stop belong to dropped work and are not kept. An error beat
-  // carries zero data and is used as it is.
+  // carries zero data and is used as it is. The beats return in request order, and the
+  // receive state walks the same sequence, with the slot counting the beats of a burst.
   assign beat_take = cube_aoa_rd_beat_valid && !stop;
   assign mantissa_push = beat_take && !receive_exponent_q;
   assign exponent_push = beat_take && receive_exponent_q;
+  assign receive_after_burst = exponent_burst && (receive_slot_q != '0);
+  assign receive_burst_end = !exponent_burst || (receive_slot_q == num_slots - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       receive_exponent_q <= 1'b0;
+      receive_slot_q     <= '0;
     end else if (clear) begin
       receive_exponent_q <= 1'b0;
+      receive_slot_q     <= '0;
     end else if (beat_take) begin
-      receive_exponent_q <= !receive_exponent_q;
+      if (receive_exponent_q) begin
+        receive_exponent_q <= !receive_burst_end;
+        if (!receive_burst_end) begin
+          receive_slot_q <= receive_slot_q + 1'b1;
+        end else begin
+          receive_slot_q <= (exponent_burst && (num_slots != SLOT_W'(1))) ? SLOT_W'(1) : '0;
+        end
+      end else begin
+        receive_exponent_q <= !receive_after_burst;
+        if (receive_after_burst) begin
+          receive_slot_q <= (receive_slot_q == num_slots - 1'b1) ? '0 : receive_slot_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -309,7 +340,7 @@ module ctg_aoa_fetch
 
   ctg_fifo_sync #(
       .WIDTH(GEXP_W),
-      .DEPTH(BEAT_QUEUE_DEPTH)
+      .DEPTH(EXPONENT_QUEUE_DEPTH)
   ) u_exponents (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -80,9 +80,11 @@ package ctg_aoa_pkg;
 
   // QUEUES
   localparam int unsigned LIST_QUEUE_DEPTH = 4;
-  localparam int unsigned BEAT_QUEUE_DEPTH = 12;  // mantissa and exponent beats each
+  localparam int unsigned BEAT_QUEUE_DEPTH = 16;  // mantissa beats
+  localparam int unsigned EXPONENT_QUEUE_DEPTH = 32;  // room for two bursts of 12 slots
   localparam int unsigned DETECTION_QUEUE_DEPTH = 16;
-  localparam int unsigned CREDIT_W = 4;
+  localparam int unsigned CREDIT_W = $clog2(BEAT_QUEUE_DEPTH + 1);
+  localparam int unsigned EXPONENT_CREDIT_W = $clog2(EXPONENT_QUEUE_DEPTH + 1);
   localparam int unsigned DETECTION_CYCLES_MIN = 4;  // one neighbour read per cycle
 
   // Complex sample, I in the low half as in the tables

@@ -29,7 +29,7 @@ module ctg_aoa_checker
     input logic                          exponent_in_ready,
     input logic                          tag_valid,
     input logic         [  CREDIT_W-1:0] mantissa_credit,
-    input logic         [  CREDIT_W-1:0] exponent_credit,
+    input logic  [EXPONENT_CREDIT_W-1:0] exponent_credit,
     input logic                          z_wr_en,
     input logic         [Z_ROW_ADDR_W-1:0] z_wr_addr,
     input logic                          beam_running,
@@ -63,10 +63,12 @@ module ctg_aoa_checker
       .data (aoa_cube_rd_req)
   );
 
-  a_request_one_beat :
+  a_request_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aoa_cube_rd_req_valid |-> aoa_cube_rd_req.beats == SEGMENT_BEATS_W'(1))
-  else $error("angle read request of more than one beat");
+      aoa_cube_rd_req_valid |-> aoa_cube_rd_req.beats == SEGMENT_BEATS_W'(1)
+      || aoa_cube_rd_req.exponent_plane && aoa_cube_rd_req.slot == '0
+      && aoa_cube_rd_req.beats <= SEGMENT_BEATS_W'(NUM_SLOTS) && aoa_cube_rd_req.beats != '0)
+  else $error("angle read request of more than one beat outside an exponent burst");
 
   a_request_mantissa_half :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,13 +103,16 @@ module ctg_aoa_checker
 
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mantissa_credit <= CREDIT_W'(BEAT_QUEUE_DEPTH) && exponent_credit <= CREDIT_W'(BEAT_QUEUE_DEPTH))
+      mantissa_credit <= CREDIT_W'(BEAT_QUEUE_DEPTH)
+      && exponent_credit <= EXPONENT_CREDIT_W'(EXPONENT_QUEUE_DEPTH))
   else $error("beat credit above the queue depth");
 
   // REQUEST ORDER
-  // Slot by slot, a mantissa request and then the exponent request of the same place. The
-  // beats are told apart by their order alone, so this order is what ties them to their slot.
-  // An abort forgets the requests, because their beats are dropped.
+  // Slot by slot, a mantissa request and then the exponent request of the same place, or at
+  // Nc = 32 the mantissa of slot 0, one exponent burst of S beats from slot 0 and the
+  // mantissas of slots 1 to S - 1. The beats are told apart by their order alone, so this
+  // order is what ties them to their slot. An abort forgets the requests, because their
+  // beats are dropped.
   typedef struct packed {
     logic              buffer;
     logic [PAIR_W-1:0] pair;
@@ -124,6 +129,10 @@ module ctg_aoa_checker
   place_t mantissa_place_q;
   logic   same_place;
   logic   next_slot;
+  logic   burst_open_q;  // mantissas after an exponent burst still to come
+  logic   burst_closed_q;  // last request ended a burst's detection
+  logic   burst_close;
+  logic [SEGMENT_BEATS_W-1:0] burst_beats_q;
 
   assign tracking = aoa_seq_busy && !seq_be_abort;
   assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready && tracking;
@@ -155,6 +164,29 @@ module ctg_aoa_checker
     end
   end
 
+  assign burst_close = burst_open_q && !aoa_cube_rd_req.exponent_plane
+      && SEGMENT_BEATS_W'(request_place.slot) == burst_beats_q - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_open_q   <= 1'b0;
+      burst_closed_q <= 1'b0;
+      burst_beats_q  <= '0;
+    end else if (seq_aoa_start || seq_be_abort) begin
+      burst_open_q   <= 1'b0;
+      burst_closed_q <= 1'b0;
+      burst_beats_q  <= '0;
+    end else if (request_take) begin
+      burst_closed_q <= burst_close;
+      if (aoa_cube_rd_req.exponent_plane && aoa_cube_rd_req.beats != SEGMENT_BEATS_W'(1)) begin
+        burst_open_q  <= 1'b1;
+        burst_beats_q <= aoa_cube_rd_req.beats;
+      end else if (burst_close) begin
+        burst_open_q <= 1'b0;
+      end
+    end
+  end
+
   assign same_place = request_place.buffer == mantissa_place_q.buffer
       && request_place.pair == mantissa_place_q.pair && request_place.loop == mantissa_place_q.loop;
   assign next_slot = request_place.slot == '0 || (same_place
@@ -164,47 +196,59 @@ module ctg_aoa_checker
   a_request_exponent_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       request_take && aoa_cube_rd_req.exponent_plane |-> mantissa_seen_q && !exponent_last_q
-      && same_place && request_place.slot == mantissa_place_q.slot)
+      && !burst_open_q && !burst_closed_q && same_place && request_place.slot == mantissa_place_q.slot)
   else $error("exponent request not after the mantissa request of its slot");
 
   a_request_mantissa_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       request_take && !aoa_cube_rd_req.exponent_plane
-      |-> (mantissa_seen_q ? exponent_last_q && next_slot : request_place.slot == '0))
+      |-> (!mantissa_seen_q || burst_closed_q ? request_place.slot == '0
+      : burst_open_q ? same_place && request_place.half == mantissa_place_q.half
+      && request_place.slot == mantissa_place_q.slot + 1'b1
+      : exponent_last_q && next_slot))
   else $error("mantissa request out of slot order");
 
   // BEAT ORDER
-  // Every request taken in the phase waits here with its plane until a beat is pushed, and
-  // that beat must be pushed into the queue of the same plane.
-  localparam int unsigned FLIGHT_DEPTH = 2 * BEAT_QUEUE_DEPTH;
+  // Every request taken in the phase waits here with its plane and length until its last
+  // beat is pushed, and each of its beats must be pushed into the queue of the same plane.
+  localparam int unsigned FLIGHT_DEPTH = BEAT_QUEUE_DEPTH + EXPONENT_QUEUE_DEPTH;
   localparam int unsigned FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
   localparam int unsigned FLIGHT_LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
 
   logic                           beat_push;
+  logic                           flight_pop;
   logic [(1 << FLIGHT_PTR_W)-1:0] flight_plane_q;
+  logic [SEGMENT_BEATS_W-1:0]     flight_beats_q [1 << FLIGHT_PTR_W];
+  logic [SEGMENT_BEATS_W-1:0]     flight_count_q;  // beats pushed of the oldest request
   logic [       FLIGHT_PTR_W-1:0] flight_write_q;
   logic [       FLIGHT_PTR_W-1:0] flight_read_q;
   logic [     FLIGHT_LEVEL_W-1:0] flight_level_q;
 
   assign beat_push = mantissa_push || exponent_push;
+  assign flight_pop = beat_push && (flight_count_q == flight_beats_q[flight_read_q] - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_write_q <= '0;
       flight_read_q  <= '0;
       flight_level_q <= '0;
+      flight_count_q <= '0;
     end else if (seq_aoa_start || seq_be_abort) begin
       flight_write_q <= '0;
       flight_read_q  <= '0;
       flight_level_q <= '0;
+      flight_count_q <= '0;
     end else begin
       if (request_take) begin
         flight_write_q <= flight_write_q + 1'b1;
       end
       if (beat_push) begin
+        flight_count_q <= flight_pop ? '0 : flight_count_q + 1'b1;
+      end
+      if (flight_pop) begin
         flight_read_q <= flight_read_q + 1'b1;
       end
-      if (request_take != beat_push) begin
+      if (request_take != flight_pop) begin
         flight_level_q <= request_take ? flight_level_q + 1'b1 : flight_level_q - 1'b1;
       end
     end
@@ -213,6 +257,7 @@ module ctg_aoa_checker
   always_ff @(posedge clk) begin
     if (request_take) begin
       flight_plane_q[flight_write_q] <= aoa_cube_rd_req.exponent_plane;
+      flight_beats_q[flight_write_q] <= aoa_cube_rd_req.beats;
     end
   end
 

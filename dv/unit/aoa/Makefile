@@ -40,7 +40,8 @@ TESTS := \
 	tiny_grid:+test=tiny_grid+seed=12 \
 	dr5:+test=dr5+seed=13 \
 	fetch_bound:+test=fetch_bound+seed=14 \
-	mac_bound:+test=mac_bound+seed=15
+	mac_bound:+test=mac_bound+seed=15 \
+	s12_burst_errors:+test=s12_burst_errors+seed=16
 
 .PHONY: test build lint elab clean run-set mutant-case
 

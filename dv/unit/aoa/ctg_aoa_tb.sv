@@ -67,7 +67,8 @@ module ctg_aoa_tb
     output logic [            23:0] angle_el_up,
 
     // CONSTANTS
-    output logic [             7:0] beat_queue_depth
+    output logic [             7:0] beat_queue_depth,
+    output logic [             7:0] exponent_queue_depth
 );
 
   ctg_be_cfg_t       cfg;
@@ -127,7 +128,8 @@ module ctg_aoa_tb
       .aoa_out_rd_angle      (angle)
   );
 
-  assign beat_queue_depth = 8'(BEAT_QUEUE_DEPTH);
+  assign beat_queue_depth     = 8'(BEAT_QUEUE_DEPTH);
+  assign exponent_queue_depth = 8'(EXPONENT_QUEUE_DEPTH);
 
   assign req_buffer         = req.buffer;
   assign req_exponent_plane = req.exponent_plane;

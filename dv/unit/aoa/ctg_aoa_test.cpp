@@ -53,6 +53,7 @@ const Case kCases[] = {
     {"dr5", 1, 4, 1024, 16, 1, 1024, 40, 100, 1000, 0, 0, false, true, 0, false},
     {"fetch_bound", 12, 4, 64, 4, 4, 40, 64, 64, 1000, 0, 0, false, true, 0, false},
     {"mac_bound", 12, 4, 64, 8, 4, 20, 64, 64, 1000, 0, 0, false, true, 0, false},
+    {"s12_burst_errors", 12, 5, 64, 4, 2, 30, 20, 80, 800, 40, 0, false, true, 0, false},
 };
 
 // ARITHMETIC OF THE BACK-END NOTE
@@ -103,6 +104,7 @@ class Bench {
   struct Beat {
     uint64_t time;
     bool error;
+    bool last;
     uint32_t data[8];
   };
 
@@ -209,7 +211,10 @@ void Bench::cycle() {
       // Taken and dropped, as ctg_cube does under an abort
     } else {
       ++request_count_;
-      if (top_->req_beats != 1 || top_->req_buffer != (seed_ & 1)) {
+      // At Nc = 32 the exponents of every slot come in one burst from slot 0
+      const bool burst = top_->req_exponent_plane && nc() == 32;
+      const unsigned beats = burst ? unsigned(spec_.slots) : 1u;
+      if (top_->req_beats != beats || (burst && top_->req_slot != 0) || top_->req_buffer != (seed_ & 1)) {
         char text[200];
         std::snprintf(text, sizeof text, "request at cycle %llu: beats %u buffer %u plane %u pair %u slot %u loop %u",
                       (unsigned long long)now_, unsigned(top_->req_beats), unsigned(top_->req_buffer),
@@ -217,22 +222,25 @@ void Bench::cycle() {
                       unsigned(top_->req_loop));
         fail(text);
       }
-      Beat beat{};
       int index = (top_->req_pair * spec_.slots + top_->req_slot) * nc() + top_->req_loop;
-      if (top_->req_exponent_plane) {
-        int unit = index >> 5;
-        beat.error = error_unit(1, unit);
-        for (int byte = 0; byte < 32 && !beat.error; ++byte)
-          beat.data[byte / 4] |= uint32_t(exp_byte(unit * 32 + byte)) << (8 * (byte % 4));
-      } else {
-        beat.error = error_unit(0, index * 2 + top_->req_half);
-        for (int byte = 0; byte < 32 && !beat.error; ++byte)
-          beat.data[byte / 4] |= uint32_t(mant_byte(index, 32 * top_->req_half + byte)) << (8 * (byte % 4));
-      }
       uint64_t latency = spec_.latency_min + rng_() % (spec_.latency_max - spec_.latency_min + 1);
-      beat.time = std::max(now_ + latency, beats_.empty() ? 0 : beats_.back().time + 1);
-      beats_.push_back(beat);
-      ++outstanding_;
+      for (unsigned k = 0; k < top_->req_beats && k < 16; ++k) {
+        Beat beat{};
+        beat.last = k + 1 == top_->req_beats;
+        if (top_->req_exponent_plane) {
+          int unit = (index >> 5) + int(k);
+          beat.error = error_unit(1, unit);
+          for (int byte = 0; byte < 32 && !beat.error; ++byte)
+            beat.data[byte / 4] |= uint32_t(exp_byte(unit * 32 + byte)) << (8 * (byte % 4));
+        } else {
+          beat.error = error_unit(0, index * 2 + top_->req_half);
+          for (int byte = 0; byte < 32 && !beat.error; ++byte)
+            beat.data[byte / 4] |= uint32_t(mant_byte(index, 32 * top_->req_half + byte)) << (8 * (byte % 4));
+        }
+        beat.time = std::max(now_ + latency, beats_.empty() ? 0 : beats_.back().time + 1);
+        beats_.push_back(beat);
+        ++outstanding_;
+      }
       outstanding_max_ = std::max(outstanding_max_, outstanding_);
     }
   }
@@ -254,7 +262,7 @@ void Bench::cycle() {
   if (!beats_.empty() && beats_.front().time <= now_) {
     const Beat& beat = beats_.front();
     top_->beat_valid = 1;
-    top_->beat_last = 1;
+    top_->beat_last = beat.last;
     top_->beat_error = beat.error;
     for (int w = 0; w < 8; ++w) top_->beat_data[w] = beat.data[w];
     beats_.pop_front();
@@ -498,20 +506,20 @@ int Bench::run() {
   for (int k = 0; k < 4; ++k) cycle();
   check_angles(expect);
 
-  size_t expected_requests = size_t(spec_.count) * 2 * spec_.slots;
+  size_t expected_requests = size_t(spec_.count) * (spec_.slots + (nc() == 32 ? 1 : spec_.slots));
   if (request_count_ != expected_requests)
     fail("cube requests " + std::to_string(request_count_) + ", expected " + std::to_string(expected_requests));
   // This memory has no read limit of its own (ctg_cube keeps 16), so the fetch may have a
-  // request for every beat queue entry of both planes outstanding here.
-  const int outstanding_limit = 2 * int(top_->beat_queue_depth);
+  // beat outstanding here for every entry of both beat queues.
+  const int outstanding_limit = int(top_->beat_queue_depth) + int(top_->exponent_queue_depth);
   if (outstanding_max_ > outstanding_limit)
-    fail("more than " + std::to_string(outstanding_limit) + " reads outstanding");
+    fail("more than " + std::to_string(outstanding_limit) + " beats outstanding");
 
   if (spec_.measure) {
     int mac = ((16 * spec_.slots + 31) / 32) * vectors();
-    // The fetch needs a cycle per read, and at a fixed latency L the 16 outstanding reads
-    // bring 2 S reads every 2 S L / 16 cycles.
-    int fetch = 2 * spec_.slots;
+    // The fetch needs a cycle per request, S + 1 at Nc = 32, and at a fixed latency L the
+    // 16 outstanding single reads bring 2 S reads every 2 S L / 16 cycles.
+    int fetch = nc() == 32 ? spec_.slots + 1 : 2 * spec_.slots;
     if (spec_.latency_min == spec_.latency_max)
       fetch = std::max(fetch, (2 * spec_.slots * spec_.latency_min + 15) / 16);
     int bound = std::max(mac, fetch);
