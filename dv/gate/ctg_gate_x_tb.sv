@@ -172,6 +172,7 @@ module ctg_gate_x_tb;
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
       @(negedge core_clk);
+      if (cycle % 1024 == 0) $display("cycle %0d after reset at %0t", cycle, $realtime);
       for (int index = 0; index < CONTROLS; index++) begin
         if (!control_known(index)) begin
           if (failing[index] == 0) first_error[index] = cycle;

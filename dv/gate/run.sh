@@ -173,7 +173,8 @@ run_xcheck() {
 
   measure icarus_run "$dir/run.log" vvp -n "$dir/x.vvp" +cycles="$x_cycles"
   local status=$?
-  grep -v "\$finish called" "$dir/run.log" | sed 's/^/  /' | tee -a "$summary"
+  grep -vE '\$finish called|^cycle [0-9]+ after reset' "$dir/run.log" | sed 's/^/  /' |
+    tee -a "$summary"
   [ $status -eq 0 ] && grep -q "^PASS x_check" "$dir/run.log"
 }
 
