@@ -11,7 +11,8 @@ ANGLE_FULL_TESTS := \
 	angle_random_s3_nc64_5x3 \
 	angle_target4_reduced \
 	angle_dr5_fetch_queue \
-	angle_ar1_fetch_s12_one_vector
+	angle_ar1_fetch_s12_one_vector \
+	angle_ar1_fetch_s12_nc16_one_vector
 
 # Larger sizes and target 4 on the default frame
 ANGLE_LONG_TESTS := \

@@ -977,12 +977,13 @@ CTG_TEST(angle_target4_default) {
 // can have.
 namespace {
 
-LatencyFigures ar1_dense_case(TestContext& ctx, uint64_t seed, unsigned vectors) {
+LatencyFigures ar1_dense_case(TestContext& ctx, uint64_t seed, unsigned vectors, unsigned log2_chirps = 5,
+                              unsigned log2_fft = 7) {
   Bench bench(seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
   bench.dut().adc.set_time_start(random() >> 4);
-  const model::Config front = angle_front(random, 12, 5, 7, 128);
+  const model::Config front = angle_front(random, 12, log2_chirps, log2_fft, 1u << log2_fft);
   const model::BackendConfig backend = latency_backend(front, vectors, 1);
   const SourceHook lattice = [&](Device& device, const scene::Scene& scene) {
     device.adc.set_source(std::make_shared<LatticeSource>(scene, front, random, -30.0));
@@ -995,6 +996,10 @@ LatencyFigures ar1_dense_case(TestContext& ctx, uint64_t seed, unsigned vectors)
 }  // namespace
 
 CTG_TEST(angle_ar1_fetch_s12_one_vector) { ar1_dense_case(ctx, ctx.seed, 1); }
+
+// Nc 16 reads every exponent as a single beat. R = N = 256 keeps the
+// lattice at 1,024 detections.
+CTG_TEST(angle_ar1_fetch_s12_nc16_one_vector) { ar1_dense_case(ctx, ctx.seed, 1, 4, 8); }
 
 // One vector at the default R, S and Nc (N = 512, D = 1 to halve the
 // acquisition) with noise alone, then the dense list of the CI case with
