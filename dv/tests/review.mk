@@ -15,7 +15,11 @@ REVIEW_FULL_TESTS := \
 	review_br7_long_pause_drops \
 	review_br8_done_during_abort \
 	review_br10_queued_frame_keeps_geometry \
-	review_br11_abort_after_header
+	review_br11_abort_after_header \
+	review_abort_marker_backlog_in_stall \
+	review_abort_marker_backlog_after_stall \
+	review_abort_marker_backlog_in_stall_ifm_off \
+	review_abort_marker_backlog_after_stall_ifm_off
 
 # Write stalls with DOPPLER overlapping acquisition at larger sizes
 REVIEW_LONG_TESTS := \
@@ -25,5 +29,13 @@ REVIEW_LONG_TESTS := \
 	review_br6_stall_each_chirp_overlap_default \
 	review_br6_stall_random_overlap_default
 
+# ABORT over a backlog of chirps owed a marker, head build
+REVIEW_HEAD_TESTS := \
+	stream_abort_marker_backlog_in_stall \
+	stream_abort_marker_backlog_after_stall \
+	stream_abort_marker_backlog_in_stall_ifm_off \
+	stream_abort_marker_backlog_after_stall_ifm_off
+
 FULL_TESTS += $(REVIEW_FULL_TESTS)
+HEAD_TESTS += $(REVIEW_HEAD_TESTS)
 LONG_FULL += $(REVIEW_LONG_TESTS)
