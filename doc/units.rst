@@ -20,7 +20,7 @@ Front-end chain
    * - ``tmg_ifm_desc``
      - ``ctg_desc_t``
      - ctg_tmg, ctg_ifm
-     - core side of the descriptor FIFO. ctg_ifm takes a descriptor with the first beat of each chirp and waits for it if it is not there yet.
+     - core side of the descriptor FIFO. ctg_ifm takes a descriptor with the first beat of each chirp and waits for it if it is not there yet. A closing descriptor (see :doc:`interface`, Crossing backlog) is taken without a beat and becomes a chirp of one zero sample.
    * - ``ifm_rfft_beat``, ``ifm_rfft_chirp``
      - ``ctg_beat_t``, ``ctg_chirp_t``
      - ctg_ifm, ctg_rfft
@@ -211,10 +211,10 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
      - ``GEN_W`` bits each
      - ctg_seq, ctg_cube
      - generation of the frame named by ``seq_cube_drop``, and GENERATION.COMMITTED. ctg_cube matches a dropped frame by number and generation and retires the entry once a newer generation is committed, so frame numbers that restart after an ADC-domain reset never meet an older drop.
-   * - ``tmg_ifm_desc_take``, ``adc_ifm_beat_last``
-     - pulse each, with ``tmg_ifm_desc``
-     - taps of the descriptor and beat channels into ctg_ifm, ctg_seq
-     - a descriptor taken, and a chirp's last beat leaving the ADC crossing FIFO. ctg_seq stamps the last beat of a frame's last chirp for LATENCY_CYCLES.
+   * - ``ifm_seq_take``, ``ifm_seq_take_last``
+     - pulse each, with ``ifm_seq_take_desc``
+     - ctg_ifm, ctg_seq
+     - a descriptor taken, and a chirp's last beat taken by ctg_ifm. ctg_seq stamps the last beat of a frame's last chirp for LATENCY_CYCLES.
    * - ``seq_dfft_table_*``, ``seq_cfar_table_*``, ``dfft_seq_busy``, ``cfar_seq_busy``
      - as for tables 0 and 1
      - ctg_seq, ctg_dfft (table 2) and ctg_cfar (table 3)
