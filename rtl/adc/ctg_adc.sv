@@ -39,70 +39,70 @@ module ctg_adc
   localparam int unsigned LOST_W = $clog2(LOST_MAX + 1);
 
   // AFTER DC REMOVAL
-  logic                                  window_s1;
-  logic                                  first_s1;
-  logic                                  last_s1;
-  ctg_decim_e                            decim_s1;
-  logic       [NUM_RX-1:0][SAMPLE_W-1:0] dc_i_s1;
-  logic       [NUM_RX-1:0][SAMPLE_W-1:0] dc_q_s1;
+  logic window_s1;
+  logic first_s1;
+  logic last_s1;
+  ctg_decim_e decim_s1;
+  logic [NUM_RX-1:0][SAMPLE_W-1:0] dc_i_s1;
+  logic [NUM_RX-1:0][SAMPLE_W-1:0] dc_q_s1;
 
   // DECIMATION PATHS
-  logic                                              direct_valid;
-  logic                                              stage1_in_valid;
-  logic                                              stage1_in_tag;  // sample goes on to stage 2
-  logic                                              stage1_read_valid;
-  logic                                              stage1_read_grant;
-  logic                                              stage1_read_first;
-  logic                                              stage1_read_last;
-  logic                                              stage1_read_tag;
-  logic       [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage1_read_odd;
-  logic       [CHANNELS-1:0]              [SAMPLE_W-1:0] stage1_read_center;
-  logic                                              stage2_in_valid;
-  logic                                              stage2_read_valid;
-  logic                                              stage2_read_grant;
-  logic                                              stage2_read_first;
-  logic                                              stage2_read_last;
+  logic direct_valid;
+  logic stage1_in_valid;
+  logic stage1_in_tag;  // sample goes on to stage 2
+  logic stage1_read_valid;
+  logic stage1_read_grant;
+  logic stage1_read_first;
+  logic stage1_read_last;
+  logic stage1_read_tag;
+  logic [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage1_read_odd;
+  logic [CHANNELS-1:0][SAMPLE_W-1:0] stage1_read_center;
+  logic stage2_in_valid;
+  logic stage2_read_valid;
+  logic stage2_read_grant;
+  logic stage2_read_first;
+  logic stage2_read_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              stage2_read_tag;  // stage 2 is the last
+  logic stage2_read_tag;  // stage 2 is the last
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage2_read_odd;
-  logic       [CHANNELS-1:0]              [SAMPLE_W-1:0] stage2_read_center;
-  logic                                              filter_valid;
-  logic                                              filter_stage2;
-  logic                                              filter_first;
-  logic                                              filter_last;
-  logic                                              filter_tag;
-  logic       [  NUM_RX-1:0]              [SAMPLE_W-1:0] filter_i;
-  logic       [  NUM_RX-1:0]              [SAMPLE_W-1:0] filter_q;
-  logic                                              stage1_out_valid;
-  logic                                              stage2_valid;
-  logic                                              decimated_valid;
+  logic [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage2_read_odd;
+  logic [CHANNELS-1:0][SAMPLE_W-1:0] stage2_read_center;
+  logic filter_valid;
+  logic filter_stage2;
+  logic filter_first;
+  logic filter_last;
+  logic filter_tag;
+  logic [NUM_RX-1:0][SAMPLE_W-1:0] filter_i;
+  logic [NUM_RX-1:0][SAMPLE_W-1:0] filter_q;
+  logic stage1_out_valid;
+  logic stage2_valid;
+  logic decimated_valid;
 
   // BEAT REGISTER AND WRITE SIDE
-  logic                                  beat_valid_s2;
-  ctg_beat_t                             beat_s2;
-  logic                                  beat_load;
-  ctg_beat_t                             beat_next;
-  logic                                  core_up_sync;
-  logic                                  skip_q;
-  logic                                  chirp_skip_q;  // descriptor refused, nothing written
-  logic                                  fifo_wr_valid;
-  logic                                  fifo_wr_ready;
-  ctg_beat_t                             fifo_wr_beat;
+  logic beat_valid_s2;
+  ctg_beat_t beat_s2;
+  logic beat_load;
+  ctg_beat_t beat_next;
+  logic core_up_sync;
+  logic skip_q;
+  logic chirp_skip_q;  // descriptor refused, nothing written
+  logic fifo_wr_valid;
+  logic fifo_wr_ready;
+  ctg_beat_t fifo_wr_beat;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  fifo_wr_overflow;  // writes wait for wr_ready
+  logic fifo_wr_overflow;  // writes wait for wr_ready
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  beat_offered;
-  logic                                  beat_write;
-  logic                                  beat_refused;
-  logic                                  owed;
-  logic                                  owed_write;
-  logic                                  close_q;  // the open chirp is owed a closing beat
-  logic                                  tail_drop_q;  // rest of the chirp is not written
-  logic       [LOST_W-1:0]               lost_q;  // chirps owed a one-beat marker
-  logic                                  overflow_seen_q;
-  logic                                  overflow_event;
-  logic       [BEAT_W-1:0]               fifo_rd_data;
+  logic beat_offered;
+  logic beat_write;
+  logic beat_refused;
+  logic owed;
+  logic owed_write;
+  logic close_q;  // the open chirp is owed a closing beat
+  logic tail_drop_q;  // rest of the chirp is not written
+  logic [LOST_W-1:0] lost_q;  // chirps owed a one-beat marker
+  logic overflow_seen_q;
+  logic overflow_event;
+  logic [BEAT_W-1:0] fifo_rd_data;
 
   // WINDOW AND FLAGS
   // The last flag needs the window of the following cycle, so it is formed as the sample

@@ -7,21 +7,21 @@ module ctg_adc_halfband
     localparam int unsigned ODD_TAPS = 16,
     localparam int unsigned EVEN_TAPS = 8  // even samples back to the centre tap
 ) (
-    input  logic                                           adc_clk,
-    input  logic                                           adc_rst_n,
-    input  logic                                           in_valid,
-    input  logic                                           in_first,
-    input  logic                                           in_last,
-    input  logic                                           in_tag,
-    input  logic [NUM_RX-1:0]               [SAMPLE_W-1:0] in_i,
-    input  logic [NUM_RX-1:0]               [SAMPLE_W-1:0] in_q,
-    output logic                                           read_valid,
-    input  logic                                           read_grant,
-    output logic                                           read_first,
-    output logic                                           read_last,
-    output logic                                           read_tag,
+    input  logic                                            adc_clk,
+    input  logic                                            adc_rst_n,
+    input  logic                                            in_valid,
+    input  logic                                            in_first,
+    input  logic                                            in_last,
+    input  logic                                            in_tag,
+    input  logic [  NUM_RX-1:0][SAMPLE_W-1:0]               in_i,
+    input  logic [  NUM_RX-1:0][SAMPLE_W-1:0]               in_q,
+    output logic                                            read_valid,
+    input  logic                                            read_grant,
+    output logic                                            read_first,
+    output logic                                            read_last,
+    output logic                                            read_tag,
     output logic [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] read_odd,
-    output logic [CHANNELS-1:0]             [SAMPLE_W-1:0] read_center
+    output logic [CHANNELS-1:0][SAMPLE_W-1:0]               read_center
 );
 
   localparam int unsigned PAD_W = 2;

@@ -7,28 +7,28 @@ module ctg_adc_halfband_filter
     localparam int unsigned CHANNELS = 2 * LANES,
     localparam int unsigned ODD_TAPS = 16
 ) (
-    input  logic                                           adc_clk,
-    input  logic                                           adc_rst_n,
-    input  logic                                           stage1_valid,
-    output logic                                           stage1_grant,
-    input  logic                                           stage1_first,
-    input  logic                                           stage1_last,
-    input  logic                                           stage1_tag,
+    input  logic                                            adc_clk,
+    input  logic                                            adc_rst_n,
+    input  logic                                            stage1_valid,
+    output logic                                            stage1_grant,
+    input  logic                                            stage1_first,
+    input  logic                                            stage1_last,
+    input  logic                                            stage1_tag,
     input  logic [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage1_odd,
-    input  logic [CHANNELS-1:0]             [SAMPLE_W-1:0] stage1_center,
-    input  logic                                           stage2_valid,
-    output logic                                           stage2_grant,
-    input  logic                                           stage2_first,
-    input  logic                                           stage2_last,
+    input  logic [CHANNELS-1:0][SAMPLE_W-1:0]               stage1_center,
+    input  logic                                            stage2_valid,
+    output logic                                            stage2_grant,
+    input  logic                                            stage2_first,
+    input  logic                                            stage2_last,
     input  logic [CHANNELS-1:0][ODD_TAPS-1:0][SAMPLE_W-1:0] stage2_odd,
-    input  logic [CHANNELS-1:0]             [SAMPLE_W-1:0] stage2_center,
-    output logic                                           out_valid,
-    output logic                                           out_stage2,  // result of stage 2
-    output logic                                           out_first,
-    output logic                                           out_last,
-    output logic                                           out_tag,
-    output logic [   LANES-1:0]             [SAMPLE_W-1:0] out_i,
-    output logic [   LANES-1:0]             [SAMPLE_W-1:0] out_q
+    input  logic [CHANNELS-1:0][SAMPLE_W-1:0]               stage2_center,
+    output logic                                            out_valid,
+    output logic                                            out_stage2,     // result of stage 2
+    output logic                                            out_first,
+    output logic                                            out_last,
+    output logic                                            out_tag,
+    output logic [   LANES-1:0][SAMPLE_W-1:0]               out_i,
+    output logic [   LANES-1:0][SAMPLE_W-1:0]               out_q
 );
 
   localparam int unsigned PAIRS = ODD_TAPS / 2;  // symmetric pairs of non-zero outer taps
@@ -126,7 +126,7 @@ module ctg_adc_halfband_filter
   // ARBITRATION
   // Stage 1 reads at most every other cycle and always wins. Stage 2 may read in either of
   // the two cycles after its odd write, so a request that loses waits exactly one cycle.
-  assign stage1_grant  = stage1_valid;
+  assign stage1_grant = stage1_valid;
   assign stage2_grant = stage2_valid && !stage1_valid;
   assign read         = stage1_valid || stage2_valid;
   assign read_stage2  = !stage1_valid;

@@ -5,64 +5,64 @@ package ctg_halfband_pkg;
   localparam int unsigned HB_COEF_W = 18;
   localparam int unsigned HB_FRAC = 17;
 
-  localparam logic signed [HB_COEF_W-1:0] HB_COEF [HB_TAPS] = '{
-    -18'sd276,
-    18'sd0,
-    18'sd609,
-    18'sd0,
-    -18'sd1235,
-    18'sd0,
-    18'sd2255,
-    18'sd0,
-    -18'sd3903,
-    18'sd0,
-    18'sd6753,
-    18'sd0,
-    -18'sd12900,
-    18'sd0,
-    18'sd41377,
-    18'sd65536,
-    18'sd41377,
-    18'sd0,
-    -18'sd12900,
-    18'sd0,
-    18'sd6753,
-    18'sd0,
-    -18'sd3903,
-    18'sd0,
-    18'sd2255,
-    18'sd0,
-    -18'sd1235,
-    18'sd0,
-    18'sd609,
-    18'sd0,
-    -18'sd276
+  localparam logic signed [HB_COEF_W-1:0] HB_COEF[HB_TAPS] = '{
+      -18'sd276,
+      18'sd0,
+      18'sd609,
+      18'sd0,
+      -18'sd1235,
+      18'sd0,
+      18'sd2255,
+      18'sd0,
+      -18'sd3903,
+      18'sd0,
+      18'sd6753,
+      18'sd0,
+      -18'sd12900,
+      18'sd0,
+      18'sd41377,
+      18'sd65536,
+      18'sd41377,
+      18'sd0,
+      -18'sd12900,
+      18'sd0,
+      18'sd6753,
+      18'sd0,
+      -18'sd3903,
+      18'sd0,
+      18'sd2255,
+      18'sd0,
+      -18'sd1235,
+      18'sd0,
+      18'sd609,
+      18'sd0,
+      -18'sd276
   };
 
   // Canonical signed digits of h[2p], least significant first, sign 0 for an unused digit
   localparam int unsigned HB_PAIRS = 8;
   localparam int unsigned HB_DIGITS = 6;
 
-  localparam int HB_DIGIT_SHIFT [HB_PAIRS][HB_DIGITS] = '{
-    '{2, 4, 8, 0, 0, 0},
-    '{0, 5, 7, 9, 0, 0},
-    '{0, 2, 4, 6, 8, 10},
-    '{0, 4, 6, 8, 11, 0},
-    '{0, 6, 8, 12, 0, 0},
-    '{0, 5, 7, 9, 11, 13},
-    '{2, 5, 7, 9, 12, 14},
-    '{0, 5, 7, 9, 13, 15}
+  localparam int HB_DIGIT_SHIFT[HB_PAIRS][HB_DIGITS] = '{
+      '{2, 4, 8, 0, 0, 0},
+      '{0, 5, 7, 9, 0, 0},
+      '{0, 2, 4, 6, 8, 10},
+      '{0, 4, 6, 8, 11, 0},
+      '{0, 6, 8, 12, 0, 0},
+      '{0, 5, 7, 9, 11, 13},
+      '{2, 5, 7, 9, 12, 14},
+      '{0, 5, 7, 9, 13, 15}
   };
 
-  localparam int HB_DIGIT_SIGN [HB_PAIRS][HB_DIGITS] = '{
-    '{-1, -1, -1, 0, 0, 0},
-    '{1, -1, 1, 1, 0, 0},
-    '{1, -1, -1, 1, -1, -1},
-    '{-1, 1, -1, 1, 1, 0},
-    '{1, -1, 1, -1, 0, 0},
-    '{1, -1, 1, 1, -1, 1},
-    '{-1, 1, -1, -1, 1, -1},
-    '{1, 1, -1, 1, 1, 1}
+  localparam int HB_DIGIT_SIGN[HB_PAIRS][HB_DIGITS] = '{
+      '{-1, -1, -1, 0, 0, 0},
+      '{1, -1, 1, 1, 0, 0},
+      '{1, -1, -1, 1, -1, -1},
+      '{-1, 1, -1, 1, 1, 0},
+      '{1, -1, 1, -1, 0, 0},
+      '{1, -1, 1, 1, -1, 1},
+      '{-1, 1, -1, -1, 1, -1},
+      '{1, 1, -1, 1, 1, 1}
   };
 
 endpackage

@@ -3,43 +3,43 @@ module ctg_aoa
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
 (
-    input  logic                                      clk,
+    input  logic                                 clk,
     // verilator lint_off SYNCASYNCNET
     // The bound checkers read the reset in disable iff, which lint counts as a data use.
-    input  logic                                      rst_n,
+    input  logic                                 rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  ctg_be_cfg_t                               seq_be_cfg,
-    input  ctg_be_frame_t                             seq_be_frame,
-    input  logic                                      seq_aoa_start,
-    input  logic                                      seq_be_abort,
-    output logic                                      aoa_seq_done,
-    output logic                                      aoa_seq_idle,
-    output logic                                      aoa_seq_busy,
+    input  ctg_be_cfg_t                          seq_be_cfg,
+    input  ctg_be_frame_t                        seq_be_frame,
+    input  logic                                 seq_aoa_start,
+    input  logic                                 seq_be_abort,
+    output logic                                 aoa_seq_done,
+    output logic                                 aoa_seq_idle,
+    output logic                                 aoa_seq_busy,
     // TABLES 4 TO 7
-    input  logic                                      seq_aoa_table_req,
-    input  logic                                      seq_aoa_table_write,
-    input  logic              [   AOA_SELECT_W-1:0]   seq_aoa_table_select,
-    input  logic              [    AOA_INDEX_W-1:0]   seq_aoa_table_index,
-    input  logic              [     AOA_WORD_W-1:0]   seq_aoa_table_wdata,
-    output logic                                      aoa_seq_table_rvalid,
-    output logic              [     AOA_WORD_W-1:0]   aoa_seq_table_rdata,
+    input  logic                                 seq_aoa_table_req,
+    input  logic                                 seq_aoa_table_write,
+    input  logic              [AOA_SELECT_W-1:0] seq_aoa_table_select,
+    input  logic              [ AOA_INDEX_W-1:0] seq_aoa_table_index,
+    input  logic              [  AOA_WORD_W-1:0] seq_aoa_table_wdata,
+    output logic                                 aoa_seq_table_rvalid,
+    output logic              [  AOA_WORD_W-1:0] aoa_seq_table_rdata,
     // LIST
-    input  logic              [   LIST_COUNT_W-1:0]   cfar_out_count,
-    output logic                                      aoa_cfar_rd_valid,
-    output logic              [   LIST_INDEX_W-1:0]   aoa_cfar_rd_index,
-    input  logic                                      cfar_out_rd_valid,
-    input  ctg_detection_t                            cfar_out_rd_entry,
+    input  logic              [LIST_COUNT_W-1:0] cfar_out_count,
+    output logic                                 aoa_cfar_rd_valid,
+    output logic              [LIST_INDEX_W-1:0] aoa_cfar_rd_index,
+    input  logic                                 cfar_out_rd_valid,
+    input  ctg_detection_t                       cfar_out_rd_entry,
     // CUBE READS
-    output logic                                      aoa_cube_rd_req_valid,
-    input  logic                                      aoa_cube_rd_req_ready,
-    output ctg_cube_rd_req_t                          aoa_cube_rd_req,
-    input  logic                                      cube_aoa_rd_beat_valid,
-    input  ctg_cube_rd_beat_t                         cube_aoa_rd_beat,
+    output logic                                 aoa_cube_rd_req_valid,
+    input  logic                                 aoa_cube_rd_req_ready,
+    output ctg_cube_rd_req_t                     aoa_cube_rd_req,
+    input  logic                                 cube_aoa_rd_beat_valid,
+    input  ctg_cube_rd_beat_t                    cube_aoa_rd_beat,
     // ANGLE FIELDS
-    input  logic                                      out_aoa_rd_valid,
-    input  logic              [   LIST_INDEX_W-1:0]   out_aoa_rd_index,
-    output logic                                      aoa_out_rd_valid,
-    output ctg_angle_t                                aoa_out_rd_angle
+    input  logic                                 out_aoa_rd_valid,
+    input  logic              [LIST_INDEX_W-1:0] out_aoa_rd_index,
+    output logic                                 aoa_out_rd_valid,
+    output ctg_angle_t                           aoa_out_rd_angle
 );
 
   // Settings of the frame
@@ -226,7 +226,7 @@ module ctg_aoa
   );
 
   assign aoa_seq_table_rvalid = correct_table_rvalid || beam_table_rvalid;
-  assign aoa_seq_table_rdata = beam_table_rvalid ? beam_table_rdata : correct_table_rdata;
+  assign aoa_seq_table_rdata  = beam_table_rvalid ? beam_table_rdata : correct_table_rdata;
 
   // CORRECTION
   ctg_aoa_correct u_correct (
@@ -293,20 +293,20 @@ module ctg_aoa
 
   // PEAK AND NEIGHBOURS
   ctg_aoa_peak u_peak (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .stop                (stop),
-      .az_count            (aoa_cfg.az_count),
-      .el_count            (aoa_cfg.el_count),
-      .beam_peak_valid     (beam_peak_valid),
-      .beam_peak           (beam_peak),
-      .beam_power_wr_en    (beam_power_wr_en),
-      .beam_power_wr_row   (beam_power_wr_row),
-      .beam_power_wr_pair  (beam_power_wr_pair),
-      .peak_result_valid   (peak_result_valid),
-      .peak_result_index   (peak_result_index),
-      .peak_result_angle   (peak_result_angle),
-      .peak_idle           (peak_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stop              (stop),
+      .az_count          (aoa_cfg.az_count),
+      .el_count          (aoa_cfg.el_count),
+      .beam_peak_valid   (beam_peak_valid),
+      .beam_peak         (beam_peak),
+      .beam_power_wr_en  (beam_power_wr_en),
+      .beam_power_wr_row (beam_power_wr_row),
+      .beam_power_wr_pair(beam_power_wr_pair),
+      .peak_result_valid (peak_result_valid),
+      .peak_result_index (peak_result_index),
+      .peak_result_angle (peak_result_angle),
+      .peak_idle         (peak_idle)
   );
 
   // ANGLE FIELDS BY LIST POSITION

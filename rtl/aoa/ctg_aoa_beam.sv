@@ -13,29 +13,29 @@ module ctg_aoa_beam
     input logic [SHIFT_W-1:0] beam_shift,
 
     // TABLES 5 AND 6
-    input  logic                                table_req,    // any lane
-    input  logic                                table_write,
-    input  ctg_aoa_steer_access_t [LANES-1:0]   table_lane,
-    output logic                                table_rvalid,
+    input  logic                                   table_req,     // any lane
+    input  logic                                   table_write,
+    input  ctg_aoa_steer_access_t [     LANES-1:0] table_lane,
+    output logic                                   table_rvalid,
     output logic                  [AOA_WORD_W-1:0] table_rdata,
 
     // Z ROWS
-    input  logic                         correct_z_wr_en,
-    input  logic [     Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
-    input  ctg_aoa_complex_t [LANES-1:0] correct_z_wr_data,
-    input  logic                         correct_beam_ready,
-    input  logic [           BANK_W-1:0] correct_beam_bank,
-    input  logic [     LIST_INDEX_W-1:0] correct_beam_index,
-    output logic                         beam_correct_release,
-    output logic [           BANK_W-1:0] beam_correct_bank,
+    input  logic                                correct_z_wr_en,
+    input  logic             [Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
+    input  ctg_aoa_complex_t [       LANES-1:0] correct_z_wr_data,
+    input  logic                                correct_beam_ready,
+    input  logic             [      BANK_W-1:0] correct_beam_bank,
+    input  logic             [LIST_INDEX_W-1:0] correct_beam_index,
+    output logic                                beam_correct_release,
+    output logic             [      BANK_W-1:0] beam_correct_bank,
 
     // BEAM POWERS
-    output logic                         beam_peak_valid,
-    output ctg_aoa_beam_t                beam_peak,
-    output logic [1:0]                   beam_power_wr_en,
-    output logic [1:0][POWER_ROW_W-1:0]  beam_power_wr_row,
-    output logic                         beam_power_wr_pair,
-    output logic          beam_idle
+    output logic                                 beam_peak_valid,
+    output ctg_aoa_beam_t                        beam_peak,
+    output logic          [1:0]                  beam_power_wr_en,
+    output logic          [1:0][POWER_ROW_W-1:0] beam_power_wr_row,
+    output logic                                 beam_power_wr_pair,
+    output logic                                 beam_idle
 );
 
   localparam int unsigned READ_STAGES = 2;  // RAM read and its output register

@@ -11,32 +11,32 @@ module ctg_aoa_correct
     input logic [       3:0] log2_chirps,
 
     // TABLES 4 AND 7
-    input  logic                                 table_cal_req,    // any receiver
-    input  logic                                 table_cal_write,
-    input  ctg_aoa_cal_access_t [NUM_RX-1:0]     table_cal_rx,
-    input  ctg_aoa_step_access_t                 table_step,
-    output logic                                 table_rvalid,
-    output logic                [AOA_WORD_W-1:0] table_rdata,
+    input  logic                                  table_cal_req,    // any receiver
+    input  logic                                  table_cal_write,
+    input  ctg_aoa_cal_access_t  [    NUM_RX-1:0] table_cal_rx,
+    input  ctg_aoa_step_access_t                  table_step,
+    output logic                                  table_rvalid,
+    output logic                 [AOA_WORD_W-1:0] table_rdata,
 
     // FROM THE FETCH
-    input  logic                  fetch_slot_valid,
-    input  logic [AXI_DATA_W-1:0] fetch_slot_mantissas,
-    input  logic [    GEXP_W-1:0] fetch_slot_exponent,
-    output logic                  correct_slot_take,
-    input  logic                  fetch_pending_valid,
-    input  ctg_aoa_pending_t      fetch_pending,
-    output logic                  correct_pending_take,
+    input  logic                              fetch_slot_valid,
+    input  logic             [AXI_DATA_W-1:0] fetch_slot_mantissas,
+    input  logic             [    GEXP_W-1:0] fetch_slot_exponent,
+    output logic                              correct_slot_take,
+    input  logic                              fetch_pending_valid,
+    input  ctg_aoa_pending_t                  fetch_pending,
+    output logic                              correct_pending_take,
 
     // Z ROWS
-    output logic                          correct_z_wr_en,
-    output logic [      Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
-    output ctg_aoa_complex_t [LANES-1:0]  correct_z_wr_data,
-    output logic                          correct_beam_ready,
-    output logic [            BANK_W-1:0] correct_beam_bank,
-    output logic [      LIST_INDEX_W-1:0] correct_beam_index,
-    input  logic                          beam_correct_release,
-    input  logic [            BANK_W-1:0] beam_correct_bank,
-    output logic                          correct_idle
+    output logic                                correct_z_wr_en,
+    output logic             [Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
+    output ctg_aoa_complex_t [       LANES-1:0] correct_z_wr_data,
+    output logic                                correct_beam_ready,
+    output logic             [      BANK_W-1:0] correct_beam_bank,
+    output logic             [LIST_INDEX_W-1:0] correct_beam_index,
+    input  logic                                beam_correct_release,
+    input  logic             [      BANK_W-1:0] beam_correct_bank,
+    output logic                                correct_idle
 );
 
   localparam int unsigned STAGES = 10;
@@ -456,8 +456,9 @@ module ctg_aoa_correct
   end
 
   assign correct_z_wr_en = meta_q[STAGES].valid && (meta_q[STAGES].slot[0] || meta_q[STAGES].last);
-  assign correct_z_wr_addr = Z_ROW_ADDR_W'(meta_q[STAGES].slot[SLOT_W-1:1])
-      + bank_row(meta_q[STAGES].bank);
+  assign correct_z_wr_addr = Z_ROW_ADDR_W'(meta_q[STAGES].slot[SLOT_W-1:1]) + bank_row(
+      meta_q[STAGES].bank
+  );
 
   assign correct_beam_ready = meta_q[STAGES].valid && meta_q[STAGES].last;
   assign correct_beam_bank = meta_q[STAGES].bank;
@@ -513,7 +514,7 @@ module ctg_aoa_correct
   end
 
   assign table_rvalid = table_cal_pipe_q[2] || table_step_read_q;
-  assign table_rdata = table_cal_pipe_q[2] ? table_cal_q : AOA_WORD_W'(table_step_q);
+  assign table_rdata  = table_cal_pipe_q[2] ? table_cal_q : AOA_WORD_W'(table_step_q);
 
   always_comb begin
     correct_idle = 1'b1;

@@ -13,10 +13,10 @@ module ctg_aoa_fetch
     input logic [LIST_COUNT_W-1:0] count,
 
     // LIST READ PORT
-    output logic                    aoa_cfar_rd_valid,
-    output logic [LIST_INDEX_W-1:0] aoa_cfar_rd_index,
-    input  logic                    cfar_aoa_rd_valid,
-    input  ctg_detection_t          cfar_aoa_rd_entry,
+    output logic                              aoa_cfar_rd_valid,
+    output logic           [LIST_INDEX_W-1:0] aoa_cfar_rd_index,
+    input  logic                              cfar_aoa_rd_valid,
+    input  ctg_detection_t                    cfar_aoa_rd_entry,
 
     // CUBE READS
     output logic              aoa_cube_rd_req_valid,
@@ -26,14 +26,14 @@ module ctg_aoa_fetch
     input  ctg_cube_rd_beat_t cube_aoa_rd_beat,
 
     // TOWARD THE CORRECTION
-    output logic                  fetch_slot_valid,
-    output logic [AXI_DATA_W-1:0] fetch_slot_mantissas,
-    output logic [    GEXP_W-1:0] fetch_slot_exponent,
-    input  logic                  correct_slot_take,
-    output logic                  fetch_pending_valid,
-    output ctg_aoa_pending_t      fetch_pending,
-    input  logic                  correct_pending_take,
-    output logic                  fetch_idle
+    output logic                              fetch_slot_valid,
+    output logic             [AXI_DATA_W-1:0] fetch_slot_mantissas,
+    output logic             [    GEXP_W-1:0] fetch_slot_exponent,
+    input  logic                              correct_slot_take,
+    output logic                              fetch_pending_valid,
+    output ctg_aoa_pending_t                  fetch_pending,
+    input  logic                              correct_pending_take,
+    output logic                              fetch_idle
 );
 
   localparam int unsigned LIST_LEVEL_W = $clog2(LIST_QUEUE_DEPTH + 1);
@@ -41,67 +41,67 @@ module ctg_aoa_fetch
   localparam int unsigned EXPONENT_LEVEL_W = $clog2(EXPONENT_QUEUE_DEPTH + 1);
   localparam int unsigned PENDING_LEVEL_W = $clog2(DETECTION_QUEUE_DEPTH + 1);
 
-  logic                    clear;
+  logic                                       clear;
 
   // List reads
-  logic [LIST_COUNT_W-1:0] read_index_q;
-  logic [LIST_LEVEL_W-1:0] list_credit_q;
-  logic [             1:0] read_pipe_q;
-  logic [LIST_INDEX_W-1:0] entry_index_q;
-  logic                    list_read;
-  logic                    list_push;
-  ctg_aoa_detection_t      list_in;
-  logic                    list_valid;
-  ctg_aoa_detection_t      list_head;
-  logic                    list_pop;
+  logic               [     LIST_COUNT_W-1:0] read_index_q;
+  logic               [     LIST_LEVEL_W-1:0] list_credit_q;
+  logic               [                  1:0] read_pipe_q;
+  logic               [     LIST_INDEX_W-1:0] entry_index_q;
+  logic                                       list_read;
+  logic                                       list_push;
+  ctg_aoa_detection_t                         list_in;
+  logic                                       list_valid;
+  ctg_aoa_detection_t                         list_head;
+  logic                                       list_pop;
 
   // Requests
-  logic                    request_valid_q;
-  ctg_cube_rd_req_t        request_q;
-  logic [      SLOT_W-1:0] issue_slot_q;
-  logic                    issue_exponent_q;
-  logic [    CREDIT_W-1:0] mantissa_credit_q;
-  logic [EXPONENT_CREDIT_W-1:0] exponent_credit_q;
-  logic                    exponent_burst;
-  logic                    request_load;
-  logic                    request_issue;
-  logic                    issue_first;
-  logic                    issue_last;
-  logic                    issue_after_burst;
-  logic [EXPONENT_CREDIT_W-1:0] issue_exponents;
-  logic                    credit_ok;
-  logic                    pending_room;
-  logic                    segment_odd;
-  ctg_cube_rd_req_t        request_next;
-  ctg_aoa_exp_tag_t        tag_in;
-  ctg_aoa_pending_t        pending_in;
-  logic                    pending_in_ready;
+  logic                                       request_valid_q;
+  ctg_cube_rd_req_t                           request_q;
+  logic               [           SLOT_W-1:0] issue_slot_q;
+  logic                                       issue_exponent_q;
+  logic               [         CREDIT_W-1:0] mantissa_credit_q;
+  logic               [EXPONENT_CREDIT_W-1:0] exponent_credit_q;
+  logic                                       exponent_burst;
+  logic                                       request_load;
+  logic                                       request_issue;
+  logic                                       issue_first;
+  logic                                       issue_last;
+  logic                                       issue_after_burst;
+  logic               [EXPONENT_CREDIT_W-1:0] issue_exponents;
+  logic                                       credit_ok;
+  logic                                       pending_room;
+  logic                                       segment_odd;
+  ctg_cube_rd_req_t                           request_next;
+  ctg_aoa_exp_tag_t                           tag_in;
+  ctg_aoa_pending_t                           pending_in;
+  logic                                       pending_in_ready;
 
   // Beats
-  logic                    receive_exponent_q;
-  logic [      SLOT_W-1:0] receive_slot_q;
-  logic                    receive_after_burst;
-  logic                    receive_burst_end;
-  logic                    beat_take;
-  logic                    mantissa_push;
-  logic                    exponent_push;
-  logic                    tag_valid;
-  ctg_aoa_exp_tag_t        tag_head;
-  logic [             7:0] exponent_byte;
-  logic [    GEXP_W-1:0]   exponent_in;
-  logic                    mantissa_valid;
-  logic                    exponent_valid;
+  logic                                       receive_exponent_q;
+  logic               [           SLOT_W-1:0] receive_slot_q;
+  logic                                       receive_after_burst;
+  logic                                       receive_burst_end;
+  logic                                       beat_take;
+  logic                                       mantissa_push;
+  logic                                       exponent_push;
+  logic                                       tag_valid;
+  ctg_aoa_exp_tag_t                           tag_head;
+  logic               [                  7:0] exponent_byte;
+  logic               [           GEXP_W-1:0] exponent_in;
+  logic                                       mantissa_valid;
+  logic                                       exponent_valid;
 
-  logic [LIST_LEVEL_W-1:0] list_level;
-  logic [BEAT_LEVEL_W-1:0] mantissa_level;
-  logic [EXPONENT_LEVEL_W-1:0] exponent_level;
-  logic [EXPONENT_LEVEL_W-1:0] tag_level;
-  logic [PENDING_LEVEL_W-1:0] pending_level;
-  logic                    list_in_ready;
-  logic                    mantissa_in_ready;
-  logic                    exponent_in_ready;
-  logic                    tag_in_ready;
-  logic                    unused_fifo;
+  logic               [     LIST_LEVEL_W-1:0] list_level;
+  logic               [     BEAT_LEVEL_W-1:0] mantissa_level;
+  logic               [ EXPONENT_LEVEL_W-1:0] exponent_level;
+  logic               [ EXPONENT_LEVEL_W-1:0] tag_level;
+  logic               [  PENDING_LEVEL_W-1:0] pending_level;
+  logic                                       list_in_ready;
+  logic                                       mantissa_in_ready;
+  logic                                       exponent_in_ready;
+  logic                                       tag_in_ready;
+  logic                                       unused_fifo;
 
   assign clear = start || stop;
 
@@ -143,7 +143,11 @@ module ctg_aoa_fetch
   assign aoa_cfar_rd_valid = list_read;
   assign aoa_cfar_rd_index = read_index_q[LIST_INDEX_W-1:0];
 
-  assign list_in = '{index: entry_index_q, row: cfar_aoa_rd_entry.row, dbin: cfar_aoa_rd_entry.dbin};
+  assign list_in = '{
+          index: entry_index_q,
+          row: cfar_aoa_rd_entry.row,
+          dbin: cfar_aoa_rd_entry.dbin
+      };
 
   ctg_fifo_sync #(
       .WIDTH($bits(ctg_aoa_detection_t)),
@@ -183,18 +187,24 @@ module ctg_aoa_fetch
   assign segment_odd = (list_head.row[1] && num_slots[0]) ^ issue_slot_q[0];
 
   always_comb begin
-    request_next                = '0;
-    request_next.buffer         = buffer;
+    request_next = '0;
+    request_next.buffer = buffer;
     request_next.exponent_plane = issue_exponent_q;
-    request_next.pair           = PAIR_W'(list_head.row[MAP_ROW_W-1:1]);
-    request_next.slot           = issue_slot_q;
-    request_next.loop           = LOOP_W'(list_head.dbin);
-    request_next.half           = !issue_exponent_q && list_head.row[0];
+    request_next.pair = PAIR_W'(list_head.row[MAP_ROW_W-1:1]);
+    request_next.slot = issue_slot_q;
+    request_next.loop = LOOP_W'(list_head.dbin);
+    request_next.half = !issue_exponent_q && list_head.row[0];
     request_next.beats          = SEGMENT_BEATS_W'(issue_exponent_q ? issue_exponents : EXPONENT_CREDIT_W'(1));
   end
 
   assign tag_in = '{
-          byte_index: (log2_chirps == 4'd4) ? {segment_odd, list_head.dbin[3:0]} : list_head.dbin[4:0],
+          byte_index:
+          (
+          log2_chirps == 4'd4
+          ) ?
+          {segment_odd, list_head.dbin[3:0]}
+          :
+          list_head.dbin[4:0],
           high: list_head.row[0]
       };
 
@@ -320,7 +330,7 @@ module ctg_aoa_fetch
   end
 
   assign exponent_byte = cube_aoa_rd_beat.data[8*tag_head.byte_index+:8];
-  assign exponent_in = tag_head.high ? exponent_byte[7:4] : exponent_byte[3:0];
+  assign exponent_in   = tag_head.high ? exponent_byte[7:4] : exponent_byte[3:0];
 
   ctg_fifo_sync #(
       .WIDTH(AXI_DATA_W),

@@ -9,16 +9,16 @@ module ctg_aoa_peak
     input logic [GRID_W-1:0] az_count,
     input logic [GRID_W-1:0] el_count,
 
-    input logic                     beam_peak_valid,
-    input ctg_aoa_beam_t            beam_peak,
-    input logic [1:0]                  beam_power_wr_en,
-    input logic [1:0][POWER_ROW_W-1:0] beam_power_wr_row,
-    input logic                        beam_power_wr_pair,
+    input logic                                 beam_peak_valid,
+    input ctg_aoa_beam_t                        beam_peak,
+    input logic          [1:0]                  beam_power_wr_en,
+    input logic          [1:0][POWER_ROW_W-1:0] beam_power_wr_row,
+    input logic                                 beam_power_wr_pair,
 
-    output logic                    peak_result_valid,
-    output logic [LIST_INDEX_W-1:0] peak_result_index,
-    output ctg_angle_t              peak_result_angle,
-    output logic                    peak_idle
+    output logic                          peak_result_valid,
+    output logic       [LIST_INDEX_W-1:0] peak_result_index,
+    output ctg_angle_t                    peak_result_angle,
+    output logic                          peak_idle
 );
 
   localparam int unsigned READ_LATENCY = 2;
@@ -194,7 +194,7 @@ module ctg_aoa_peak
 
   always_ff @(posedge clk) begin
     if (reading_q && step_q == 2'd3) begin
-      result_q <= held_q;
+      result_q  <= held_q;
       on_grid_q <= on_grid;
     end
   end

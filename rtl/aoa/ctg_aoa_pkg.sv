@@ -109,7 +109,7 @@ package ctg_aoa_pkg;
   // Exponent byte place in its beat
   typedef struct packed {
     logic [4:0] byte_index;
-    logic       high;  // bin 2p + 1
+    logic       high;        // bin 2p + 1
   } ctg_aoa_exp_tag_t;
 
   // One beam power toward the peak search
@@ -120,7 +120,7 @@ package ctg_aoa_pkg;
     logic [GRID_W-1:0]       elevation;
     logic                    first;
     logic                    last;
-    logic                    bank;  // power bank, the detection's parity
+    logic                    bank;       // power bank, the detection's parity
     logic [LIST_INDEX_W-1:0] index;
   } ctg_aoa_beam_t;
 

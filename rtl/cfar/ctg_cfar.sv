@@ -44,62 +44,62 @@ module ctg_cfar
     STATE_DRAIN = 3'd4
   } state_e;
 
-  state_e                                         state_q;
-  ctg_cfar_frame_t                                frame;
-  ctg_cfar_frame_t                                frame_q;
-  logic            [                    5:0]      range_reach;
-  logic            [                    5:0]      doppler_reach;
-  logic            [         CFAR_WIN_W-1:0]      reach_q;
-  logic            [                    5:0]      lag_rows;
+  state_e state_q;
+  ctg_cfar_frame_t frame;
+  ctg_cfar_frame_t frame_q;
+  logic [5:0] range_reach;
+  logic [5:0] doppler_reach;
+  logic [CFAR_WIN_W-1:0] reach_q;
+  logic [5:0] lag_rows;
 
-  logic            [             DBIN_W-1:0]      bin_q;
-  logic            [             DBIN_W-1:0]      bin_next;
-  logic                                           rotate_valid;   // stage 1, dropped by an abort
-  logic                                           column_valid;   // stage 2, dropped by an abort
-  logic                                           parity_q;
-  logic                                           period_zero_q;
-  logic            [        LINE_SLOT_W-1:0]      cut_slot_q;
-  logic            [        LINE_SLOT_W-1:0]      write_slot_q;
-  logic signed     [         TEST_ROW_W-1:0]      test_row_q;
-  logic signed     [         TEST_ROW_W-1:0]      last_row;
-  logic                                           cell_take;
-  logic                                           step_valid;
-  logic                                           row_end;
-  logic                                           arrival_end;
-  logic                                           final_step;
-  ctg_cfar_step_t                                 step;
-  ctg_cfar_step_t  [             STAGES-1:1]      step_q;
-  logic                                           ring_ready;
+  logic [DBIN_W-1:0] bin_q;
+  logic [DBIN_W-1:0] bin_next;
+  logic rotate_valid;  // stage 1, dropped by an abort
+  logic column_valid;  // stage 2, dropped by an abort
+  logic parity_q;
+  logic period_zero_q;
+  logic [LINE_SLOT_W-1:0] cut_slot_q;
+  logic [LINE_SLOT_W-1:0] write_slot_q;
+  logic signed [TEST_ROW_W-1:0] test_row_q;
+  logic signed [TEST_ROW_W-1:0] last_row;
+  logic cell_take;
+  logic step_valid;
+  logic row_end;
+  logic arrival_end;
+  logic final_step;
+  ctg_cfar_step_t step;
+  ctg_cfar_step_t [STAGES-1:1] step_q;
+  logic ring_ready;
 
-  logic            [LINE_SLOTS-1:0][RD_W-1:0]     slot_power;
-  ctg_cfar_column_t                               column;
-  logic                                           peak;
-  logic            [         CFAR_EST_W-1:0]      range_estimate;
-  logic                                           range_pass;
-  logic            [         CFAR_EST_W-1:0]      doppler_estimate;
-  logic                                           doppler_pass;
-  logic [STAGE_DECIDE:STAGE_NEIGHBOURS+1][RD_W-1:0]        power_q;
-  logic [STAGE_DECIDE:STAGE_PEAK+1]                        peak_q;
+  logic [LINE_SLOTS-1:0][RD_W-1:0] slot_power;
+  ctg_cfar_column_t column;
+  logic peak;
+  logic [CFAR_EST_W-1:0] range_estimate;
+  logic range_pass;
+  logic [CFAR_EST_W-1:0] doppler_estimate;
+  logic doppler_pass;
+  logic [STAGE_DECIDE:STAGE_NEIGHBOURS+1][RD_W-1:0] power_q;
+  logic [STAGE_DECIDE:STAGE_PEAK+1] peak_q;
   logic [STAGE_DECIDE:STAGE_DOPPLER_EST+1][CFAR_EST_W-1:0] doppler_estimate_q;
-  logic [STAGE_DECIDE:STAGE_DOPPLER_PASS+1]                doppler_pass_q;
-  logic [STAGE_DECIDE:STAGE_RANGE_EST+1][CFAR_EST_W-1:0]   range_estimate_q;
-  logic [LIST_COUNT_W-1:0]                                 list_depth_q;
+  logic [STAGE_DECIDE:STAGE_DOPPLER_PASS+1] doppler_pass_q;
+  logic [STAGE_DECIDE:STAGE_RANGE_EST+1][CFAR_EST_W-1:0] range_estimate_q;
+  logic [LIST_COUNT_W-1:0] list_depth_q;
 
-  logic                                           cell_pass;
-  ctg_detection_t                                 cell_entry;
-  logic                                           previous_valid_q;
-  logic                                           previous_pass_q;
-  ctg_detection_t                                 previous_entry_q;
-  logic                                           list_write_q;
-  ctg_detection_t                                 list_entry_q;
-  logic                                           done_q;
-  logic                                           busy_q;
-  logic                                           reads_open_q;
-  ctg_rd_cell_t                                   unused_cell;
-  logic                                           unused_cfg;
+  logic cell_pass;
+  ctg_detection_t cell_entry;
+  logic previous_valid_q;
+  logic previous_pass_q;
+  ctg_detection_t previous_entry_q;
+  logic list_write_q;
+  ctg_detection_t list_entry_q;
+  logic done_q;
+  logic busy_q;
+  logic reads_open_q;
+  ctg_rd_cell_t unused_cell;
+  logic unused_cfg;
 
   // FRAME SETTINGS
-  assign range_reach   = 6'(seq_be_cfg.range_guard) + 6'(seq_be_cfg.range_train);
+  assign range_reach = 6'(seq_be_cfg.range_guard) + 6'(seq_be_cfg.range_train);
   assign doppler_reach = 6'(seq_be_cfg.doppler_guard) + 6'(seq_be_cfg.doppler_train);
 
   // The test trails the input by max(Gr + Tr, 2) + 1 rows. Two rows is the least that
@@ -149,12 +149,12 @@ module ctg_cfar
   end
 
   // CONTROL
-  assign last_row    = $signed(TEST_ROW_W'(frame_q.rows)) - ROW_ONE;
-  assign row_end     = bin_q == frame_q.last_bin;
+  assign last_row = $signed(TEST_ROW_W'(frame_q.rows)) - ROW_ONE;
+  assign row_end = bin_q == frame_q.last_bin;
   assign arrival_end = row_end && test_row_q == $signed(TEST_ROW_W'(frame_q.lag_rows)) + ROW_ONE;
-  assign final_step  = test_row_q < 0;
-  assign cell_take   = state_q == STATE_RUN && dfft_cfar_cell_valid && !seq_be_abort;
-  assign step_valid  = cell_take || (state_q == STATE_FLUSH && !seq_be_abort);
+  assign final_step = test_row_q < 0;
+  assign cell_take = state_q == STATE_RUN && dfft_cfar_cell_valid && !seq_be_abort;
+  assign step_valid = cell_take || (state_q == STATE_FLUSH && !seq_be_abort);
 
   // Cells of an aborted frame are taken and dropped.
   assign dfft_cfar_cell_ready = state_q == STATE_RUN || seq_be_abort;
@@ -360,11 +360,13 @@ module ctg_cfar
       doppler_pass_q     <= '0;
       range_estimate_q   <= '0;
     end else begin
-      power_q            <= {power_q[STAGE_DECIDE-1:STAGE_NEIGHBOURS+1], column.cut};
-      peak_q             <= {peak_q[STAGE_DECIDE-1:STAGE_PEAK+1], peak};
-      doppler_estimate_q <= {doppler_estimate_q[STAGE_DECIDE-1:STAGE_DOPPLER_EST+1], doppler_estimate};
-      doppler_pass_q     <= {doppler_pass_q[STAGE_DECIDE-1:STAGE_DOPPLER_PASS+1], doppler_pass};
-      range_estimate_q   <= {range_estimate_q[STAGE_DECIDE-1:STAGE_RANGE_EST+1], range_estimate};
+      power_q <= {power_q[STAGE_DECIDE-1:STAGE_NEIGHBOURS+1], column.cut};
+      peak_q <= {peak_q[STAGE_DECIDE-1:STAGE_PEAK+1], peak};
+      doppler_estimate_q <= {
+        doppler_estimate_q[STAGE_DECIDE-1:STAGE_DOPPLER_EST+1], doppler_estimate
+      };
+      doppler_pass_q <= {doppler_pass_q[STAGE_DECIDE-1:STAGE_DOPPLER_PASS+1], doppler_pass};
+      range_estimate_q <= {range_estimate_q[STAGE_DECIDE-1:STAGE_RANGE_EST+1], range_estimate};
     end
   end
 
@@ -374,13 +376,13 @@ module ctg_cfar
   assign cell_pass = (!frame_q.range_on || range_pass) && (!frame_q.doppler_on || doppler_pass_q[STAGE_DECIDE]);
 
   always_comb begin
-    cell_entry.row          = step_q[STAGE_DECIDE].row;
-    cell_entry.dbin         = step_q[STAGE_DECIDE].bin;
-    cell_entry.power        = power_q[STAGE_DECIDE];
+    cell_entry.row = step_q[STAGE_DECIDE].row;
+    cell_entry.dbin = step_q[STAGE_DECIDE].bin;
+    cell_entry.power = power_q[STAGE_DECIDE];
     cell_entry.estimate     = frame_q.doppler_on ? doppler_estimate_q[STAGE_DECIDE]
                             : frame_q.range_on ? range_estimate_q[STAGE_DECIDE] : '0;
     cell_entry.lead_dropped = step_q[STAGE_DECIDE].lead_dropped;
-    cell_entry.lag_dropped  = step_q[STAGE_DECIDE].lag_dropped;
+    cell_entry.lag_dropped = step_q[STAGE_DECIDE].lag_dropped;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -459,6 +461,6 @@ module ctg_cfar
 
   // The unit keeps its own scan counters; the cell's position fields go to the checker.
   assign unused_cell = dfft_cfar_cell;
-  assign unused_cfg  = ^seq_be_cfg;
+  assign unused_cfg = ^seq_be_cfg;
 
 endmodule

@@ -1,15 +1,15 @@
 // Pipelined adder tree, one level of two-input adds per stage.
 module ctg_cfar_adder_tree #(
-    parameter int unsigned INPUTS = 33,
-    parameter int unsigned WIDTH  = 44,
+    parameter  int unsigned INPUTS = 33,
+    parameter  int unsigned WIDTH  = 44,
     localparam int unsigned LEVELS = $clog2(INPUTS),
     localparam int unsigned PAIRS  = (INPUTS + 1) / 2
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic [ PAIRS-1:0]             in_valid,  // one copy per first-level add
-    input  logic [INPUTS-1:0][WIDTH-1:0]  in_terms,
-    output logic [ WIDTH-1:0]             out_sum    // LEVELS cycles on
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic [ PAIRS-1:0]            in_valid,  // one copy per first-level add
+    input  logic [INPUTS-1:0][WIDTH-1:0] in_terms,
+    output logic [ WIDTH-1:0]            out_sum    // LEVELS cycles on
 );
 
   function automatic int unsigned level_size(int unsigned level);

@@ -3,19 +3,19 @@ module ctg_cfar_doppler
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  ctg_cfar_frame_t                   frame,
-    input  ctg_cfar_step_t                    column_step,     // stage 2
-    input  logic                              column_valid,    // stage 2, dropped by an abort
-    input  ctg_cfar_step_t                    neighbour_step,  // stage 3
-    input  logic            [     RD_W-1:0]   next_row_power,  // stage 3, row i - 1 at bin c
-    input  ctg_cfar_step_t                    engine_step,     // stage 6
-    input  ctg_cfar_step_t                    early_step,      // stage 5
-    input  logic                              early_valid,     // stage 5, dropped by an abort
-    input  logic            [     RD_W-1:0]   test_power,      // stage 9
-    output logic            [CFAR_EST_W-1:0]  doppler_estimate,  // stage 8
-    output logic                              doppler_pass       // stage 10
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  ctg_cfar_frame_t                  frame,
+    input  ctg_cfar_step_t                   column_step,       // stage 2
+    input  logic                             column_valid,      // stage 2, dropped by an abort
+    input  ctg_cfar_step_t                   neighbour_step,    // stage 3
+    input  logic            [      RD_W-1:0] next_row_power,    // stage 3, row i - 1 at bin c
+    input  ctg_cfar_step_t                   engine_step,       // stage 6
+    input  ctg_cfar_step_t                   early_step,        // stage 5
+    input  logic                             early_valid,       // stage 5, dropped by an abort
+    input  logic            [      RD_W-1:0] test_power,        // stage 9
+    output logic            [CFAR_EST_W-1:0] doppler_estimate,  // stage 8
+    output logic                             doppler_pass       // stage 10
 );
 
   localparam int unsigned COPIES = 4;
@@ -28,41 +28,41 @@ module ctg_cfar_doppler
   localparam int unsigned HALVES = DOPPLER_ROWS;
   localparam int unsigned ROW_ADDR_W = $clog2(HALVES) + DBIN_W;
 
-  logic [COPIES-1:0][DBIN_W-1:0]    address;
-  logic [COPIES-1:0][DBIN_W-1:0]    address_q;
-  logic [COPIES-1:0][RD_W-1:0]      cell_power;
-  logic [COPIES-1:0][RD_W-1:0]      row_power;
-  logic [COPIES-1:0][HALVES-1:0]               write_enable_q;  // [copy][macro]
+  logic [COPIES-1:0][DBIN_W-1:0] address;
+  logic [COPIES-1:0][DBIN_W-1:0] address_q;
+  logic [COPIES-1:0][RD_W-1:0] cell_power;
+  logic [COPIES-1:0][RD_W-1:0] row_power;
+  logic [COPIES-1:0][HALVES-1:0] write_enable_q;  // [copy][macro]
   logic [COPIES-1:0][HALVES-1:0][ROW_ADDR_W-1:0] write_address_q;
-  logic                             fill_lead;
-  logic                             fill_lag;
-  logic [FILL_DELAY-2:0][RD_W-1:0]  fill_power_q;
+  logic fill_lead;
+  logic fill_lag;
+  logic [FILL_DELAY-2:0][RD_W-1:0] fill_power_q;
   logic [SORT_COPIES-1:0][RD_W-1:0] build_power_q;
-  logic [FILL_DELAY-1:0]            fill_lead_q;
-  logic [FILL_DELAY-1:0]            fill_lag_q;
-  logic                             data_valid_q;
-  logic [2*SORT_COPIES:0]           data_valid_2q;  // one copy per operand pair
+  logic [FILL_DELAY-1:0] fill_lead_q;
+  logic [FILL_DELAY-1:0] fill_lag_q;
+  logic data_valid_q;
+  logic [2*SORT_COPIES:0] data_valid_2q;  // one copy per operand pair
   logic [SORT_COPIES-1:0][RD_W-1:0] remove_low_q;
   logic [SORT_COPIES-1:0][RD_W-1:0] remove_high_q;
   logic [SORT_COPIES-1:0][RD_W-1:0] insert_low_q;
   logic [SORT_COPIES-1:0][RD_W-1:0] insert_high_q;
   logic signed [DOPPLER_DIFF_W-1:0] lead_change_q;
   logic signed [DOPPLER_DIFF_W-1:0] lag_change_q;
-  logic [SIDE_W-1:0]                lead_q;
-  logic [SIDE_W-1:0]                lag_q;
-  logic [SIDE_W-1:0]                next_lead_q;
-  logic [SIDE_W-1:0]                next_lag_q;
-  logic                             os_mode;
-  logic                             engine_load;
-  logic                             engine_update;
-  logic [RD_W-1:0]                  rank_value;
-  logic                             sums_valid_q;
-  logic                             estimate_valid_q;
-  logic [CFAR_EST_W-1:0]            sum_estimate;
-  logic [CFAR_EST_W-1:0]            estimate_q;
-  logic                             threshold_valid_q;
-  logic [TEST_PRODUCT_W-1:0]        threshold_q;
-  logic                             pass_q;
+  logic [SIDE_W-1:0] lead_q;
+  logic [SIDE_W-1:0] lag_q;
+  logic [SIDE_W-1:0] next_lead_q;
+  logic [SIDE_W-1:0] next_lag_q;
+  logic os_mode;
+  logic engine_load;
+  logic engine_update;
+  logic [RD_W-1:0] rank_value;
+  logic sums_valid_q;
+  logic estimate_valid_q;
+  logic [CFAR_EST_W-1:0] sum_estimate;
+  logic [CFAR_EST_W-1:0] estimate_q;
+  logic threshold_valid_q;
+  logic [TEST_PRODUCT_W-1:0] threshold_q;
+  logic pass_q;
 
   // BUFFER ADDRESSES
   // Moving from cell d to d + 1 brings in bins d + Gd + Td + 1 and d - Gd on the two
@@ -131,7 +131,7 @@ module ctg_cfar_doppler
 
   // NEXT-ROW SIDES AT D = 0
   assign fill_lead = neighbour_step.bin >= frame.lead_first && neighbour_step.bin <= frame.lead_last;
-  assign fill_lag  = neighbour_step.bin >= frame.lag_first && neighbour_step.bin <= frame.lag_last;
+  assign fill_lag = neighbour_step.bin >= frame.lag_first && neighbour_step.bin <= frame.lag_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,7 +209,7 @@ module ctg_cfar_doppler
       lag_change_q  <= '0;
     end else if (data_valid_2q[2*SORT_COPIES]) begin
       lead_change_q <= DOPPLER_DIFF_W'(cell_power[LEAD_IN]) - DOPPLER_DIFF_W'(cell_power[LEAD_OUT]);
-      lag_change_q  <= DOPPLER_DIFF_W'(cell_power[LAG_IN]) - DOPPLER_DIFF_W'(cell_power[LAG_OUT]);
+      lag_change_q <= DOPPLER_DIFF_W'(cell_power[LAG_IN]) - DOPPLER_DIFF_W'(cell_power[LAG_OUT]);
     end
   end
 
@@ -256,19 +256,19 @@ module ctg_cfar_doppler
   ctg_cfar_sorter #(
       .COPIES(SORT_COPIES)
   ) u_sorter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load_next  (os_mode && early_valid && early_step.bin_first),
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_next(os_mode && early_valid && early_step.bin_first),
       .update_next(os_mode && early_valid && !early_step.bin_first),
-      .remove_low (remove_low_q),
+      .remove_low(remove_low_q),
       .remove_high(remove_high_q),
-      .insert_low (insert_low_q),
+      .insert_low(insert_low_q),
       .insert_high(insert_high_q),
       .build_next (os_mode && early_valid && !early_step.bin_first
                    && (fill_lead_q[FILL_DELAY-2] || fill_lag_q[FILL_DELAY-2])),
       .build_value(build_power_q),
-      .rank_index (frame.os_index),
-      .rank_value (rank_value)
+      .rank_index(frame.os_index),
+      .rank_value(rank_value)
   );
 
   // ESTIMATE

@@ -3,35 +3,35 @@ module ctg_cfar_lines
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  step_valid,       // stage 0
-    input  logic             [      DBIN_W-1:0]   step_bin,
-    input  logic             [      DBIN_W-1:0]   step_bin_next,    // bin of the next cycle
-    input  logic                                  write_valid,
-    input  logic             [ LINE_SLOT_W-1:0]   write_slot,
-    input  logic             [        RD_W-1:0]   write_power,
-    input  logic                                  rotate_valid,     // stage 1, dropped by an abort
-    input  logic             [ LINE_SLOT_W-1:0]   rotate_cut_slot,  // stage 1
-    output logic             [  LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
-    output ctg_cfar_column_t                      column            // stage 3
+    input logic clk,
+    input logic rst_n,
+    input logic step_valid,  // stage 0
+    input logic [DBIN_W-1:0] step_bin,
+    input logic [DBIN_W-1:0] step_bin_next,  // bin of the next cycle
+    input logic write_valid,
+    input logic [LINE_SLOT_W-1:0] write_slot,
+    input logic [RD_W-1:0] write_power,
+    input logic rotate_valid,  // stage 1, dropped by an abort
+    input logic [LINE_SLOT_W-1:0] rotate_cut_slot,  // stage 1
+    output logic [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
+    output ctg_cfar_column_t column  // stage 3
 );
 
   localparam int unsigned GROUP_SLOTS = 4;
   localparam int unsigned GROUPS = (LINE_SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
   localparam int unsigned ROWS = 4;  // up, cut, down, down2
 
-  logic [LINE_SLOTS-1:0][RD_W-1:0]   ram_rdata;
-  logic [    GROUPS-1:0][DBIN_W-1:0] read_bin_q;
-  logic [LINE_SLOTS-1:0]             write_enable_q;
-  logic [LINE_SLOTS-1:0][DBIN_W-1:0] write_bin_q;
-  logic [LINE_SLOTS-1:0][RD_W-1:0]   write_power_q;
-  logic [LINE_SLOTS-1:0]             cut_hot;
-  logic [      ROWS-1:0][LINE_SLOTS-1:0] row_hot;
-  logic [      ROWS-1:0][LINE_SLOTS-1:0] pick_q;
-  logic [      ROWS-1:0]             column_valid_q;
-  logic [      ROWS-1:0][RD_W-1:0]   picked;
-  ctg_cfar_column_t                  column_q;
+  logic             [LINE_SLOTS-1:0][      RD_W-1:0] ram_rdata;
+  logic             [    GROUPS-1:0][    DBIN_W-1:0] read_bin_q;
+  logic             [LINE_SLOTS-1:0]                 write_enable_q;
+  logic             [LINE_SLOTS-1:0][    DBIN_W-1:0] write_bin_q;
+  logic             [LINE_SLOTS-1:0][      RD_W-1:0] write_power_q;
+  logic             [LINE_SLOTS-1:0]                 cut_hot;
+  logic             [      ROWS-1:0][LINE_SLOTS-1:0] row_hot;
+  logic             [      ROWS-1:0][LINE_SLOTS-1:0] pick_q;
+  logic             [      ROWS-1:0]                 column_valid_q;
+  logic             [      ROWS-1:0][      RD_W-1:0] picked;
+  ctg_cfar_column_t                                  column_q;
 
   // READ COPIES
   // Each group of four slots has its own registered copy of the step bin, which equals
@@ -95,10 +95,10 @@ module ctg_cfar_lines
       cut_hot[s] = rotate_cut_slot == LINE_SLOT_W'(s);
     end
     for (int s = 0; s < LINE_SLOTS; s++) begin
-      row_hot[0][s] = cut_hot[(s+1)%LINE_SLOTS];               // up, i + 1
-      row_hot[1][s] = cut_hot[s];                              // cut, i
-      row_hot[2][s] = cut_hot[(s+LINE_SLOTS-1)%LINE_SLOTS];    // down, i - 1
-      row_hot[3][s] = cut_hot[(s+LINE_SLOTS-2)%LINE_SLOTS];    // down2, i - 2
+      row_hot[0][s] = cut_hot[(s+1)%LINE_SLOTS];  // up, i + 1
+      row_hot[1][s] = cut_hot[s];  // cut, i
+      row_hot[2][s] = cut_hot[(s+LINE_SLOTS-1)%LINE_SLOTS];  // down, i - 1
+      row_hot[3][s] = cut_hot[(s+LINE_SLOTS-2)%LINE_SLOTS];  // down2, i - 2
     end
   end
 

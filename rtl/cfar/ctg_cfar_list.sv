@@ -3,19 +3,19 @@ module ctg_cfar_list
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          clear,         // a frame starts
-    input  logic [     LIST_COUNT_W-1:0]  depth,         // M, stable while the frame runs
-    input  logic                          write_valid,
-    input  ctg_detection_t                write_entry,
-    input  logic                          reads_open,
-    input  logic                          out_cfar_rd_valid,
-    input  logic [     LIST_INDEX_W-1:0]  out_cfar_rd_index,
-    output logic                          cfar_out_rd_valid,
-    output ctg_detection_t                cfar_out_rd_entry,
-    output logic [     LIST_COUNT_W-1:0]  cfar_out_count,
-    output logic [      OVERWRITE_W-1:0]  cfar_out_overwrites
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              clear,               // a frame starts
+    input  logic           [LIST_COUNT_W-1:0] depth,               // M, stable while the frame runs
+    input  logic                              write_valid,
+    input  ctg_detection_t                    write_entry,
+    input  logic                              reads_open,
+    input  logic                              out_cfar_rd_valid,
+    input  logic           [LIST_INDEX_W-1:0] out_cfar_rd_index,
+    output logic                              cfar_out_rd_valid,
+    output ctg_detection_t                    cfar_out_rd_entry,
+    output logic           [LIST_COUNT_W-1:0] cfar_out_count,
+    output logic           [ OVERWRITE_W-1:0] cfar_out_overwrites
 );
 
   logic        [LIST_COUNT_W-1:0] count_q;
@@ -25,15 +25,15 @@ module ctg_cfar_list
   logic        [LIST_INDEX_W-1:0] next_write_index;
   logic                           full;
   logic        [LIST_INDEX_W-1:0] oldest_q;
-  logic signed [LIST_COUNT_W:0]   oldest_less_depth_q;   // oldest - M
+  logic signed [  LIST_COUNT_W:0] oldest_less_depth_q;  // oldest - M
   logic        [LIST_INDEX_W-1:0] plain_index;
-  logic signed [LIST_COUNT_W:0]   wrapped_index;
+  logic signed [  LIST_COUNT_W:0] wrapped_index;
   logic        [LIST_INDEX_W-1:0] read_address;
   logic                           read;
   logic        [             1:0] read_q;
 
   assign last_index = depth - 1'b1;
-  assign full       = count_q == depth;
+  assign full = count_q == depth;
   assign next_write_index = (LIST_COUNT_W'(write_index_q) == last_index) ? '0 : write_index_q + 1'b1;
 
   // WRITE SIDE

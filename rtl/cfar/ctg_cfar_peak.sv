@@ -3,14 +3,14 @@ module ctg_cfar_peak
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   column_valid,    // stage 2, dropped by an abort
-    input  logic                   column_first,    // stage 2, bin 0
-    input  logic                   column_second,   // stage 2, bin 1
-    input  ctg_cfar_step_t         neighbour_step,  // stage 3
-    input  ctg_cfar_column_t       column,          // stage 3
-    output logic                   peak             // stage 4, for the cell of the step before
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             column_valid,    // stage 2, dropped by an abort
+    input  logic             column_first,    // stage 2, bin 0
+    input  logic             column_second,   // stage 2, bin 1
+    input  ctg_cfar_step_t   neighbour_step,  // stage 3
+    input  ctg_cfar_column_t column,          // stage 3
+    output logic             peak             // stage 4, for the cell of the step before
 );
 
   localparam int unsigned WORDS = 4;  // rows of a column
@@ -22,26 +22,26 @@ module ctg_cfar_peak
     logic [RD_W-1:0] down;
   } trio_t;
 
-  ctg_cfar_column_t older_q;      // column two steps back
-  ctg_cfar_column_t previous_q;   // column one step back
-  trio_t            first_q;      // column 0 of the current row period
-  logic             has_up_q;     // of the cell one step back
-  logic             has_down_q;
-  trio_t            left;
-  trio_t            centre;
-  trio_t            right;
-  logic             left_later;   // bin d - 1 follows the cell in scan order
-  logic             right_earlier;
-  logic             up_clear;
-  logic             down_clear;
-  logic             left_clear;
-  logic             right_clear;
-  logic             peak_q;
-  logic [WORDS-1:0] shift_q;    // stage 3 copies: valid
-  logic [WORDS-1:0] hold_q;     // valid of bin 0
-  logic [WORDS-1:0] first_select_q;  // bin 0
-  logic [WORDS-1:0] second_select_q; // bin 1
-  logic             test_valid_q;
+  ctg_cfar_column_t             older_q;  // column two steps back
+  ctg_cfar_column_t             previous_q;  // column one step back
+  trio_t                        first_q;  // column 0 of the current row period
+  logic                         has_up_q;  // of the cell one step back
+  logic                         has_down_q;
+  trio_t                        left;
+  trio_t                        centre;
+  trio_t                        right;
+  logic                         left_later;  // bin d - 1 follows the cell in scan order
+  logic                         right_earlier;
+  logic                         up_clear;
+  logic                         down_clear;
+  logic                         left_clear;
+  logic                         right_clear;
+  logic                         peak_q;
+  logic             [WORDS-1:0] shift_q;  // stage 3 copies: valid
+  logic             [WORDS-1:0] hold_q;  // valid of bin 0
+  logic             [WORDS-1:0] first_select_q;  // bin 0
+  logic             [WORDS-1:0] second_select_q;  // bin 1
+  logic                         test_valid_q;
 
   // STAGE COPIES
   // The valid and the bin flags of stage 3 are kept once per row of the column, kept apart
@@ -50,13 +50,13 @@ module ctg_cfar_peak
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        shift_q[w]      <= 1'b0;
-        hold_q[w]       <= 1'b0;
+        shift_q[w]         <= 1'b0;
+        hold_q[w]          <= 1'b0;
         first_select_q[w]  <= 1'b0;
         second_select_q[w] <= 1'b0;
       end else begin
-        shift_q[w]      <= column_valid;
-        hold_q[w]       <= column_valid && column_first;
+        shift_q[w]         <= column_valid;
+        hold_q[w]          <= column_valid && column_first;
         first_select_q[w]  <= column_first;
         second_select_q[w] <= column_second;
       end
@@ -78,12 +78,12 @@ module ctg_cfar_peak
   // so its rows shift by one.
   assign centre = '{up: previous_q.up, cut: previous_q.cut, down: previous_q.down};
 
-  assign left.up   = second_select_q[0] ? older_q.cut : older_q.up;
-  assign left.cut  = second_select_q[1] ? older_q.down : older_q.cut;
+  assign left.up = second_select_q[0] ? older_q.cut : older_q.up;
+  assign left.cut = second_select_q[1] ? older_q.down : older_q.cut;
   assign left.down = second_select_q[2] ? older_q.down2 : older_q.down;
 
-  assign right.up   = first_select_q[0] ? first_q.up : column.up;
-  assign right.cut  = first_select_q[1] ? first_q.cut : column.cut;
+  assign right.up = first_select_q[0] ? first_q.up : column.up;
+  assign right.cut = first_select_q[1] ? first_q.cut : column.cut;
   assign right.down = first_select_q[2] ? first_q.down : column.down;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,7 +157,7 @@ module ctg_cfar_peak
   // SCAN ORDER
   // Earlier neighbours must be strictly smaller and later ones smaller or equal. Row
   // i + 1 is earlier and row i - 1 later. Across the wrap the order follows the bin index.
-  assign left_later    = second_select_q[3];
+  assign left_later = second_select_q[3];
   assign right_earlier = first_select_q[3];
 
   assign up_clear = !has_up_q

@@ -51,49 +51,49 @@ package ctg_cfar_pkg;
   // One step of the test pipeline: a line-buffer column read and the cell tested with it
   typedef struct packed {
     logic                   valid;
-    logic                   final_step;   // one step past the last row, ends the map
-    logic                   rotate;       // first step of a row period after the first
-    logic [DBIN_W-1:0]      bin;          // c, column read and bin of the cell
-    logic                   bin_first;    // c = 0
-    logic                   bin_second;   // c = 1
-    logic                   parity;       // row period, selects the Doppler buffer half
-    logic [LINE_SLOT_W-1:0] cut_slot;     // line-buffer slot of the row under test
-    logic                   cell_valid;   // the row under test is on the map
+    logic                   final_step;    // one step past the last row, ends the map
+    logic                   rotate;        // first step of a row period after the first
+    logic [DBIN_W-1:0]      bin;           // c, column read and bin of the cell
+    logic                   bin_first;     // c = 0
+    logic                   bin_second;    // c = 1
+    logic                   parity;        // row period, selects the Doppler buffer half
+    logic [LINE_SLOT_W-1:0] cut_slot;      // line-buffer slot of the row under test
+    logic                   cell_valid;    // the row under test is on the map
     logic [MAP_ROW_W-1:0]   row;
     logic                   lead_dropped;
     logic                   lag_dropped;
-    logic                   has_up;       // row i + 1 is on the map
-    logic                   has_down;     // row i - 1 is on the map
+    logic                   has_up;        // row i + 1 is on the map
+    logic                   has_down;      // row i - 1 is on the map
   } ctg_cfar_step_t;
 
   // Column of the four rows around the row under test
   typedef struct packed {
-    logic [RD_W-1:0] up;      // i + 1
-    logic [RD_W-1:0] cut;     // i
-    logic [RD_W-1:0] down;    // i - 1, also the next row for the Doppler buffer
-    logic [RD_W-1:0] down2;   // i - 2
+    logic [RD_W-1:0] up;     // i + 1
+    logic [RD_W-1:0] cut;    // i
+    logic [RD_W-1:0] down;   // i - 1, also the next row for the Doppler buffer
+    logic [RD_W-1:0] down2;  // i - 2
   } ctg_cfar_column_t;
 
   // Settings of the frame, derived once at the start
   typedef struct packed {
-    logic                      range_on;
-    logic                      doppler_on;
-    ctg_range_mode_e           range_mode;
-    ctg_doppler_mode_e         doppler_mode;
-    logic [CFAR_WIN_W-1:0]     lag_rows;       // rows the test trails the input by, less one
-    logic [COUNT_W-1:0]        rows;           // R
-    logic [DBIN_W-1:0]         last_bin;       // Nc - 1, also the bin mask
-    logic [DBIN_W-1:0]         lead_in_offset;   // Gd + Td
-    logic [DBIN_W-1:0]         lead_out_offset;  // Gd
-    logic [DBIN_W-1:0]         lag_in_offset;    // -1 - Gd
-    logic [DBIN_W-1:0]         lag_out_offset;   // -1 - Gd - Td
-    logic [DBIN_W-1:0]         lead_first;     // first bin of the lead side at d = 0
-    logic [DBIN_W-1:0]         lead_last;
-    logic [DBIN_W-1:0]         lag_first;      // first bin of the lag side at d = 0
-    logic [DBIN_W-1:0]         lag_last;
-    logic [OS_INDEX_W-1:0]     os_index;       // OS_RANK - 1
-    logic [CFAR_SCALE_W-1:0]   range_scale;
-    logic [CFAR_SCALE_W-1:0]   doppler_scale;
+    logic                    range_on;
+    logic                    doppler_on;
+    ctg_range_mode_e         range_mode;
+    ctg_doppler_mode_e       doppler_mode;
+    logic [CFAR_WIN_W-1:0]   lag_rows;         // rows the test trails the input by, less one
+    logic [COUNT_W-1:0]      rows;             // R
+    logic [DBIN_W-1:0]       last_bin;         // Nc - 1, also the bin mask
+    logic [DBIN_W-1:0]       lead_in_offset;   // Gd + Td
+    logic [DBIN_W-1:0]       lead_out_offset;  // Gd
+    logic [DBIN_W-1:0]       lag_in_offset;    // -1 - Gd
+    logic [DBIN_W-1:0]       lag_out_offset;   // -1 - Gd - Td
+    logic [DBIN_W-1:0]       lead_first;       // first bin of the lead side at d = 0
+    logic [DBIN_W-1:0]       lead_last;
+    logic [DBIN_W-1:0]       lag_first;        // first bin of the lag side at d = 0
+    logic [DBIN_W-1:0]       lag_last;
+    logic [OS_INDEX_W-1:0]   os_index;         // OS_RANK - 1
+    logic [CFAR_SCALE_W-1:0] range_scale;
+    logic [CFAR_SCALE_W-1:0] doppler_scale;
   } ctg_cfar_frame_t;
 
 endpackage

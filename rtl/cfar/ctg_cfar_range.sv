@@ -7,28 +7,28 @@ module ctg_cfar_range
     input logic rst_n,
 
     // TABLE 3
-    input  logic                        seq_cfar_table_req,
-    input  logic                        seq_cfar_table_write,
-    input  logic [  WEIGHT_INDEX_W-1:0] seq_cfar_table_index,
-    input  logic [   CFAR_WEIGHT_W-1:0] seq_cfar_table_wdata,
-    output logic                        cfar_seq_table_rvalid,
-    output logic [   CFAR_WEIGHT_W-1:0] cfar_seq_table_rdata,
+    input  logic                      seq_cfar_table_req,
+    input  logic                      seq_cfar_table_write,
+    input  logic [WEIGHT_INDEX_W-1:0] seq_cfar_table_index,
+    input  logic [ CFAR_WEIGHT_W-1:0] seq_cfar_table_wdata,
+    output logic                      cfar_seq_table_rvalid,
+    output logic [ CFAR_WEIGHT_W-1:0] cfar_seq_table_rdata,
 
     // TAP RING
-    input  logic                        ring_load,      // a frame starts
-    input  logic [      CFAR_WIN_W-1:0] range_guard,
-    input  logic [      CFAR_WIN_W-1:0] range_train,
-    output logic                        ring_ready,
+    input  logic                  ring_load,    // a frame starts
+    input  logic [CFAR_WIN_W-1:0] range_guard,
+    input  logic [CFAR_WIN_W-1:0] range_train,
+    output logic                  ring_ready,
 
     // TEST PIPELINE
-    input  ctg_cfar_frame_t                       frame,
-    input  logic                                  step_rotate,   // stage 0, valid step that moves the ring
-    input  logic                                  rotate_valid,  // stage 1, dropped by an abort
-    input  logic           [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
-    input  ctg_cfar_step_t                        sum_step,      // stage 9
-    input  logic           [        RD_W-1:0]     test_power,    // stage 11
-    output logic           [  CFAR_EST_W-1:0]     range_estimate,  // stage 10
-    output logic                                  range_pass       // stage 12
+    input ctg_cfar_frame_t frame,
+    input logic step_rotate,  // stage 0, valid step that moves the ring
+    input logic rotate_valid,  // stage 1, dropped by an abort
+    input logic [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
+    input ctg_cfar_step_t sum_step,  // stage 9
+    input logic [RD_W-1:0] test_power,  // stage 11
+    output logic [CFAR_EST_W-1:0] range_estimate,  // stage 10
+    output logic range_pass  // stage 12
 );
 
   localparam int unsigned RING_STEPS = LINE_SLOTS;
@@ -43,51 +43,51 @@ module ctg_cfar_range
     RING_READY = 2'd3
   } ring_state_e;
 
-  ring_state_e                                           ring_state_q;
-  logic          [          RING_COUNT_W-1:0]            ring_count_q;
-  logic                                                  ring_fill_q;
-  logic          [                       1:0][1:0]       ring_side_q;
-  logic          [                       2:0]            table_read_q;
-  logic          [         CFAR_WEIGHT_W-1:0]            table_rdata_q;
-  logic          [         CFAR_WEIGHT_W-1:0]            weight_rdata;
-  logic                                                  ring_read;
-  logic          [        WEIGHT_INDEX_W-1:0]            ring_index;
-  logic          [                       1:0]            ring_side;
-  logic          [            CFAR_WIN_W-1:0]            ring_distance;
-  logic          [            CFAR_WIN_W-1:0]            ring_position;
-  logic                                                  ring_in_arm;
-  logic                                                  table_read;
-  logic          [         WEIGHT_COPIES-1:0]            weight_wr_en;
-  logic          [         WEIGHT_COPIES-1:0]            weight_rd_en;
-  logic          [         WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] weight_raddr;
-  logic          [         WEIGHT_COPIES-1:0]            table_req_q;
-  logic          [         WEIGHT_COPIES-1:0]            table_write_q;
-  logic          [         WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] table_index_q;
-  logic          [         CFAR_WEIGHT_W-1:0]            table_wdata_q;
-  ctg_cfar_tap_t [            LINE_SLOTS-1:0]            ring_q;
-  ctg_cfar_tap_t                                         ring_entry;
+  ring_state_e                                            ring_state_q;
+  logic          [  RING_COUNT_W-1:0]                     ring_count_q;
+  logic                                                   ring_fill_q;
+  logic          [               1:0][               1:0] ring_side_q;
+  logic          [               2:0]                     table_read_q;
+  logic          [ CFAR_WEIGHT_W-1:0]                     table_rdata_q;
+  logic          [ CFAR_WEIGHT_W-1:0]                     weight_rdata;
+  logic                                                   ring_read;
+  logic          [WEIGHT_INDEX_W-1:0]                     ring_index;
+  logic          [               1:0]                     ring_side;
+  logic          [    CFAR_WIN_W-1:0]                     ring_distance;
+  logic          [    CFAR_WIN_W-1:0]                     ring_position;
+  logic                                                   ring_in_arm;
+  logic                                                   table_read;
+  logic          [ WEIGHT_COPIES-1:0]                     weight_wr_en;
+  logic          [ WEIGHT_COPIES-1:0]                     weight_rd_en;
+  logic          [ WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] weight_raddr;
+  logic          [ WEIGHT_COPIES-1:0]                     table_req_q;
+  logic          [ WEIGHT_COPIES-1:0]                     table_write_q;
+  logic          [ WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] table_index_q;
+  logic          [ CFAR_WEIGHT_W-1:0]                     table_wdata_q;
+  ctg_cfar_tap_t [    LINE_SLOTS-1:0]                     ring_q;
+  ctg_cfar_tap_t                                          ring_entry;
 
-  logic          [            LINE_SLOTS-1:0]            fill_q;         // copies, one per slot
-  logic          [            LINE_SLOTS-1:0]            rotate_q;
-  logic          [            LINE_SLOTS-1:0]            tap_valid_q;
-  logic          [            LINE_SLOTS-1:0][TAP_PRODUCT_W-1:0] product_q;
-  logic          [            LINE_SLOTS-1:0]            product_lead_q;
-  logic          [            LINE_SLOTS-1:0]            product_lag_q;
-  logic          [                       1:0][PAIRS-1:0] product_valid_q;  // [lead, lag][pair]
-  logic          [            LINE_SLOTS-1:0][ARM_SUM_W-1:0] lead_terms;
-  logic          [            LINE_SLOTS-1:0][ARM_SUM_W-1:0] lag_terms;
-  logic          [             ARM_SUM_W-1:0]            lead_sum;
-  logic          [             ARM_SUM_W-1:0]            lag_sum;
-  logic          [                SIDE_W-1:0]            lead_side;
-  logic          [                SIDE_W-1:0]            lag_side;
-  logic          [                SIDE_W-1:0]            lead_kept;
-  logic          [                SIDE_W-1:0]            lag_kept;
-  logic          [            CFAR_EST_W-1:0]            estimate;
-  logic          [            CFAR_EST_W-1:0]            estimate_q;
-  logic                                                  estimate_valid_q;
-  logic          [        TEST_PRODUCT_W-1:0]            threshold_q;
-  logic                                                  threshold_valid_q;
-  logic                                                  pass_q;
+  logic          [    LINE_SLOTS-1:0]                     fill_q;  // copies, one per slot
+  logic          [    LINE_SLOTS-1:0]                     rotate_q;
+  logic          [    LINE_SLOTS-1:0]                     tap_valid_q;
+  logic          [    LINE_SLOTS-1:0][ TAP_PRODUCT_W-1:0] product_q;
+  logic          [    LINE_SLOTS-1:0]                     product_lead_q;
+  logic          [    LINE_SLOTS-1:0]                     product_lag_q;
+  logic          [               1:0][         PAIRS-1:0] product_valid_q;  // [lead, lag][pair]
+  logic          [    LINE_SLOTS-1:0][     ARM_SUM_W-1:0] lead_terms;
+  logic          [    LINE_SLOTS-1:0][     ARM_SUM_W-1:0] lag_terms;
+  logic          [     ARM_SUM_W-1:0]                     lead_sum;
+  logic          [     ARM_SUM_W-1:0]                     lag_sum;
+  logic          [        SIDE_W-1:0]                     lead_side;
+  logic          [        SIDE_W-1:0]                     lag_side;
+  logic          [        SIDE_W-1:0]                     lead_kept;
+  logic          [        SIDE_W-1:0]                     lag_kept;
+  logic          [    CFAR_EST_W-1:0]                     estimate;
+  logic          [    CFAR_EST_W-1:0]                     estimate_q;
+  logic                                                   estimate_valid_q;
+  logic          [TEST_PRODUCT_W-1:0]                     threshold_q;
+  logic                                                   threshold_valid_q;
+  logic                                                   pass_q;
 
   // WEIGHT TABLE
   // A table access is registered once in the unit, with a copy of the request, direction

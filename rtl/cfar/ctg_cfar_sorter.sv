@@ -5,18 +5,18 @@ module ctg_cfar_sorter
 #(
     parameter int unsigned COPIES = 2  // operand copies, each for one part of the window
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  load_next,    // load a cycle on: window from the next-row window, which empties
-    input  logic                                  update_next,  // update a cycle on
-    input  logic            [COPIES-1:0][RD_W-1:0] remove_low,   // remove_low <= remove_high
-    input  logic            [COPIES-1:0][RD_W-1:0] remove_high,
-    input  logic            [COPIES-1:0][RD_W-1:0] insert_low,   // insert_low <= insert_high
-    input  logic            [COPIES-1:0][RD_W-1:0] insert_high,
-    input  logic                                  build_next,   // add a cell to the next-row window a cycle on
-    input  logic            [COPIES-1:0][RD_W-1:0] build_value,
-    input  logic            [OS_INDEX_W-1:0]      rank_index,   // held through the frame
-    output logic            [    RD_W-1:0]        rank_value    // one cycle after the update
+    input logic clk,
+    input logic rst_n,
+    input logic load_next,  // load a cycle on: window from the next-row window, which empties
+    input logic update_next,  // update a cycle on
+    input logic [COPIES-1:0][RD_W-1:0] remove_low,  // remove_low <= remove_high
+    input logic [COPIES-1:0][RD_W-1:0] remove_high,
+    input logic [COPIES-1:0][RD_W-1:0] insert_low,  // insert_low <= insert_high
+    input logic [COPIES-1:0][RD_W-1:0] insert_high,
+    input logic build_next,  // add a cell to the next-row window a cycle on
+    input logic [COPIES-1:0][RD_W-1:0] build_value,
+    input logic [OS_INDEX_W-1:0] rank_index,  // held through the frame
+    output logic [RD_W-1:0] rank_value  // one cycle after the update
 );
 
   localparam int unsigned PAD = 2;
@@ -26,42 +26,42 @@ module ctg_cfar_sorter
 
   typedef logic [OS_VALUE_W-1:0] value_t;
 
-  value_t [OS_CELLS-1:0]     window_q;
-  value_t [OS_CELLS-1:0]     next_q;
+  value_t [OS_CELLS-1:0] window_q;
+  value_t [OS_CELLS-1:0] next_q;
   value_t [OS_CELLS+PAD-1:0] current;
-  value_t [OS_CELLS-1:0]     updated;
-  logic   [OS_CELLS-1:0]     window_load_q;  // copies by place
-  logic   [OS_CELLS-1:0]     window_update_q;
-  logic   [OS_CELLS-1:0]     next_load_q;
-  logic   [OS_CELLS-1:0]     next_build_q;
-  value_t [OS_CELLS-1:0]     built;
-  value_t [COPIES-1:0]       remove_1;
-  value_t [COPIES-1:0]       remove_2;
-  value_t [COPIES-1:0]       insert_1;
-  value_t [COPIES-1:0]       insert_2;
-  value_t [COPIES-1:0]       build_cell;
-  logic   [OS_CELLS-1:0]     rank_hot;
-  logic   [RANK_COPIES-1:0][OS_CELLS-1:0] rank_pick_q;
-  logic   [OS_CELLS+PAD-1:0] at_or_above_1;  // current[j] >= remove_1
-  logic   [OS_CELLS+PAD-1:0] at_or_above_1_2;  // current[j] >= remove_2
-  logic   [OS_CELLS+PAD-1:0] at_or_above_2;  // position j at or past the second removal
-  logic   [OS_CELLS+PAD-1:0] below_1;        // current[j] < insert_1
-  logic   [OS_CELLS+PAD-1:0] below_2;        // current[j] < insert_2
-  logic   [OS_CELLS-1:0][1:0] take;          // kept[j] = current[j + take[j]]
-  value_t [OS_CELLS-1:0]     kept;
-  logic   [OS_CELLS-1:0]     kept_below_1;
-  logic   [OS_CELLS-1:0]     kept_below_2;
-  logic   [OS_CELLS-1:0]     build_below;
-  value_t [OS_CELLS-1:0]     kept_after_1;    // kept[k - 1]
-  value_t [OS_CELLS-1:0]     kept_after_2;    // kept[k - 2]
-  logic   [OS_CELLS-1:0]     after_below_1;   // k <= position of insert_1
-  logic   [OS_CELLS-1:0]     after_below_2;   // k <= position of insert_2 less one
-  logic   [OS_CELLS-1:0]     after2_below_2;  // k <= position of insert_2
-  value_t [OS_CELLS-1:0]     next_after;
-  logic   [OS_CELLS-1:0]     build_after;
-  logic   [    RD_W-1:0]     rank_q;
-  logic   [    RD_W-1:0]     rank_picked;
-  logic                      unused_kept_below;
+  value_t [OS_CELLS-1:0] updated;
+  logic [OS_CELLS-1:0] window_load_q;  // copies by place
+  logic [OS_CELLS-1:0] window_update_q;
+  logic [OS_CELLS-1:0] next_load_q;
+  logic [OS_CELLS-1:0] next_build_q;
+  value_t [OS_CELLS-1:0] built;
+  value_t [COPIES-1:0] remove_1;
+  value_t [COPIES-1:0] remove_2;
+  value_t [COPIES-1:0] insert_1;
+  value_t [COPIES-1:0] insert_2;
+  value_t [COPIES-1:0] build_cell;
+  logic [OS_CELLS-1:0] rank_hot;
+  logic [RANK_COPIES-1:0][OS_CELLS-1:0] rank_pick_q;
+  logic [OS_CELLS+PAD-1:0] at_or_above_1;  // current[j] >= remove_1
+  logic [OS_CELLS+PAD-1:0] at_or_above_1_2;  // current[j] >= remove_2
+  logic [OS_CELLS+PAD-1:0] at_or_above_2;  // position j at or past the second removal
+  logic [OS_CELLS+PAD-1:0] below_1;  // current[j] < insert_1
+  logic [OS_CELLS+PAD-1:0] below_2;  // current[j] < insert_2
+  logic [OS_CELLS-1:0][1:0] take;  // kept[j] = current[j + take[j]]
+  value_t [OS_CELLS-1:0] kept;
+  logic [OS_CELLS-1:0] kept_below_1;
+  logic [OS_CELLS-1:0] kept_below_2;
+  logic [OS_CELLS-1:0] build_below;
+  value_t [OS_CELLS-1:0] kept_after_1;  // kept[k - 1]
+  value_t [OS_CELLS-1:0] kept_after_2;  // kept[k - 2]
+  logic [OS_CELLS-1:0] after_below_1;  // k <= position of insert_1
+  logic [OS_CELLS-1:0] after_below_2;  // k <= position of insert_2 less one
+  logic [OS_CELLS-1:0] after2_below_2;  // k <= position of insert_2
+  value_t [OS_CELLS-1:0] next_after;
+  logic [OS_CELLS-1:0] build_after;
+  logic [RD_W-1:0] rank_q;
+  logic [RD_W-1:0] rank_picked;
+  logic unused_kept_below;
 
   // The last place never moves down past an insertion of insert_2
   assign unused_kept_below = kept_below_2[OS_CELLS-1];
@@ -73,7 +73,7 @@ module ctg_cfar_sorter
     assign insert_2[c]   = {1'b0, insert_high[c]};
     assign build_cell[c] = {1'b0, build_value[c]};
   end
-  assign current    = {{PAD{OS_EMPTY}}, window_q};
+  assign current = {{PAD{OS_EMPTY}}, window_q};
 
   // REMOVAL
   // The first copy of remove_1 sits where the values stop being smaller. An equal

@@ -7,13 +7,13 @@ module ctg_ram_1r1w #(
     parameter int unsigned ENABLE_COPIES = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                               clk,
-    input  logic [ENABLE_COPIES-1:0]           wr_en,
-    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] wr_addr,
-    input  logic [      WIDTH-1:0]             wr_data,
-    input  logic [ENABLE_COPIES-1:0]           rd_en,
-    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] rd_addr,
-    output logic [      WIDTH-1:0]             rd_data
+    input  logic                                 clk,
+    input  logic [ENABLE_COPIES-1:0]             wr_en,
+    input  logic [  ADDR_COPIES-1:0][ADDR_W-1:0] wr_addr,
+    input  logic [        WIDTH-1:0]             wr_data,
+    input  logic [ENABLE_COPIES-1:0]             rd_en,
+    input  logic [  ADDR_COPIES-1:0][ADDR_W-1:0] rd_addr,
+    output logic [        WIDTH-1:0]             rd_data
 );
 
   // ADDRESS AND ENABLE COPIES

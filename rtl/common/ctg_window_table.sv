@@ -4,35 +4,35 @@ module ctg_window_table #(
     parameter int unsigned WIDTH   = 16,
     parameter int unsigned INDEX_W = $clog2(DEPTH)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // TABLE PORT
-    input  logic                       table_req,
-    input  logic                       table_write,
-    input  logic [        INDEX_W-1:0] table_index,
-    input  logic [          WIDTH-1:0] table_wdata,
-    output logic                       table_rvalid,
-    output logic [          WIDTH-1:0] table_rdata,
+    input  logic                          table_req,
+    input  logic                          table_write,
+    input  logic [INDEX_W-1:0]            table_index,
+    input  logic [  WIDTH-1:0]            table_wdata,
+    output logic                          table_rvalid,
+    output logic [  WIDTH-1:0]            table_rdata,
     // TRANSFORM READ
-    input  logic                       read_valid,
-    input  logic [        INDEX_W-1:0] read_index_low,
-    input  logic [        INDEX_W-1:0] read_index_high,
-    output logic [1:0][WIDTH-1:0]      read_data,        // 3 cycles on
-    output logic                       table_collision   // for the bound checkers
+    input  logic                          read_valid,
+    input  logic [INDEX_W-1:0]            read_index_low,
+    input  logic [INDEX_W-1:0]            read_index_high,
+    output logic [        1:0][WIDTH-1:0] read_data,        // 3 cycles on
+    output logic                          table_collision   // for the bound checkers
 );
 
-  logic                          write_entry;
-  logic                          read_entry;
-  logic [      2:0]              read_entry_q;
-  logic [      1:0][WIDTH-1:0]   copy_data;
-  logic [      1:0][WIDTH-1:0]   window_q;
-  logic [WIDTH-1:0]              table_rdata_q;
-  logic [INDEX_W-1:0]            low_address;
+  logic                            write_entry;
+  logic                            read_entry;
+  logic [        2:0]              read_entry_q;
+  logic [        1:0][  WIDTH-1:0] copy_data;
+  logic [        1:0][  WIDTH-1:0] window_q;
+  logic [  WIDTH-1:0]              table_rdata_q;
+  logic [INDEX_W-1:0]              low_address;
 
   // One write stage per copy, so no table port input reaches the write masks of both copies
-  (* keep *) logic [      1:0]              write_q;
-  (* keep *) logic [      1:0][INDEX_W-1:0] write_index_q;
-  (* keep *) logic [      1:0][  WIDTH-1:0] write_data_q;
+  (* keep *)logic [        1:0]              write_q;
+  (* keep *)logic [        1:0][INDEX_W-1:0] write_index_q;
+  (* keep *)logic [        1:0][  WIDTH-1:0] write_data_q;
 
   assign write_entry     = table_req && table_write;
   assign read_entry      = table_req && !table_write;

@@ -3,97 +3,97 @@ module ctg_cube
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // SEQUENCER
-    input  logic                            seq_fe_flush,
-    input  logic                            seq_fe_abort,
-    input  ctg_cube_cfg_t [            1:0] seq_cube_buffer,
-    input  logic                            seq_cube_drop,
-    input  logic          [    FRAME_W-1:0] seq_cube_drop_frame,
-    input  logic          [      GEN_W-1:0] seq_cube_drop_gen,
-    input  logic          [      GEN_W-1:0] seq_cube_committed,
-    input  logic                            seq_be_abort,
-    output logic                            cube_seq_chirp_done,
-    output logic                            cube_seq_chirp_drop,
-    output ctg_chirp_t                      cube_seq_chirp,
-    output logic                            cube_seq_frame_done,
-    output logic          [    FRAME_W-1:0] cube_seq_frame,
-    output logic                            cube_seq_idle,
-    output logic          [NUM_CLIENTS-1:0] cube_seq_write_idle,
-    output logic                            cube_seq_axi_error,
-    output ctg_client_e                     cube_seq_axi_error_client,
-    output ctg_axi_resp_e                   cube_seq_axi_error_resp,
-    output logic                            cube_seq_axi_error_buffer,
-    output logic                            cube_seq_read_idle,
-    output logic                            cube_seq_axi_read_error,
-    output ctg_client_e                     cube_seq_axi_read_error_client,
-    output ctg_axi_resp_e                   cube_seq_axi_read_error_resp,
+    input  logic                                seq_fe_flush,
+    input  logic                                seq_fe_abort,
+    input  ctg_cube_cfg_t     [            1:0] seq_cube_buffer,
+    input  logic                                seq_cube_drop,
+    input  logic              [    FRAME_W-1:0] seq_cube_drop_frame,
+    input  logic              [      GEN_W-1:0] seq_cube_drop_gen,
+    input  logic              [      GEN_W-1:0] seq_cube_committed,
+    input  logic                                seq_be_abort,
+    output logic                                cube_seq_chirp_done,
+    output logic                                cube_seq_chirp_drop,
+    output ctg_chirp_t                          cube_seq_chirp,
+    output logic                                cube_seq_frame_done,
+    output logic              [    FRAME_W-1:0] cube_seq_frame,
+    output logic                                cube_seq_idle,
+    output logic              [NUM_CLIENTS-1:0] cube_seq_write_idle,
+    output logic                                cube_seq_axi_error,
+    output ctg_client_e                         cube_seq_axi_error_client,
+    output ctg_axi_resp_e                       cube_seq_axi_error_resp,
+    output logic                                cube_seq_axi_error_buffer,
+    output logic                                cube_seq_read_idle,
+    output logic                                cube_seq_axi_read_error,
+    output ctg_client_e                         cube_seq_axi_read_error_client,
+    output ctg_axi_resp_e                       cube_seq_axi_read_error_resp,
     // FRONT-END RECORDS
-    input  logic                            bfp_cube_chirp_valid,
-    output logic                            bfp_cube_chirp_ready,
-    input  ctg_chirp_t                      bfp_cube_chirp,
-    input  logic                            bfp_cube_record_valid,
-    output logic                            bfp_cube_record_ready,
-    input  ctg_record_t                     bfp_cube_record,
+    input  logic                                bfp_cube_chirp_valid,
+    output logic                                bfp_cube_chirp_ready,
+    input  ctg_chirp_t                          bfp_cube_chirp,
+    input  logic                                bfp_cube_record_valid,
+    output logic                                bfp_cube_record_ready,
+    input  ctg_record_t                         bfp_cube_record,
     // BACK-END CLIENTS
-    input  logic                            dfft_cube_rd_req_valid,
-    output logic                            dfft_cube_rd_req_ready,
-    input  ctg_cube_rd_req_t                dfft_cube_rd_req,
-    output logic                            cube_dfft_rd_beat_valid,
-    output ctg_cube_rd_beat_t               cube_dfft_rd_beat,
-    input  logic                            aoa_cube_rd_req_valid,
-    output logic                            aoa_cube_rd_req_ready,
-    input  ctg_cube_rd_req_t                aoa_cube_rd_req,
-    output logic                            cube_aoa_rd_beat_valid,
-    output ctg_cube_rd_beat_t               cube_aoa_rd_beat,
-    input  logic                            dfft_cube_wb_valid,
-    output logic                            dfft_cube_wb_ready,
-    input  ctg_cube_wb_t                    dfft_cube_wb,
-    input  logic                            out_cube_list_aw_valid,
-    output logic                            out_cube_list_aw_ready,
-    input  ctg_cube_list_aw_t               out_cube_list_aw,
-    input  logic                            out_cube_list_w_valid,
-    output logic                            out_cube_list_w_ready,
-    input  ctg_cube_list_w_t                out_cube_list_w,
+    input  logic                                dfft_cube_rd_req_valid,
+    output logic                                dfft_cube_rd_req_ready,
+    input  ctg_cube_rd_req_t                    dfft_cube_rd_req,
+    output logic                                cube_dfft_rd_beat_valid,
+    output ctg_cube_rd_beat_t                   cube_dfft_rd_beat,
+    input  logic                                aoa_cube_rd_req_valid,
+    output logic                                aoa_cube_rd_req_ready,
+    input  ctg_cube_rd_req_t                    aoa_cube_rd_req,
+    output logic                                cube_aoa_rd_beat_valid,
+    output ctg_cube_rd_beat_t                   cube_aoa_rd_beat,
+    input  logic                                dfft_cube_wb_valid,
+    output logic                                dfft_cube_wb_ready,
+    input  ctg_cube_wb_t                        dfft_cube_wb,
+    input  logic                                out_cube_list_aw_valid,
+    output logic                                out_cube_list_aw_ready,
+    input  ctg_cube_list_aw_t                   out_cube_list_aw,
+    input  logic                                out_cube_list_w_valid,
+    output logic                                out_cube_list_w_ready,
+    input  ctg_cube_list_w_t                    out_cube_list_w,
     // AXI4 MASTER
-    output logic          [   AXI_ID_W-1:0] m_axi_awid,
-    output logic          [ AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic          [            7:0] m_axi_awlen,
-    output logic          [            2:0] m_axi_awsize,
-    output logic          [            1:0] m_axi_awburst,
-    output logic                            m_axi_awlock,
-    output logic          [            3:0] m_axi_awcache,
-    output logic          [            2:0] m_axi_awprot,
-    output logic          [            3:0] m_axi_awqos,
-    output logic                            m_axi_awvalid,
-    input  logic                            m_axi_awready,
-    output logic          [ AXI_DATA_W-1:0] m_axi_wdata,
-    output logic          [ AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                            m_axi_wlast,
-    output logic                            m_axi_wvalid,
-    input  logic                            m_axi_wready,
-    input  logic          [   AXI_ID_W-1:0] m_axi_bid,
-    input  logic          [            1:0] m_axi_bresp,
-    input  logic                            m_axi_bvalid,
-    output logic                            m_axi_bready,
-    output logic          [   AXI_ID_W-1:0] m_axi_arid,
-    output logic          [ AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic          [            7:0] m_axi_arlen,
-    output logic          [            2:0] m_axi_arsize,
-    output logic          [            1:0] m_axi_arburst,
-    output logic                            m_axi_arlock,
-    output logic          [            3:0] m_axi_arcache,
-    output logic          [            2:0] m_axi_arprot,
-    output logic          [            3:0] m_axi_arqos,
-    output logic                            m_axi_arvalid,
-    input  logic                            m_axi_arready,
-    input  logic          [   AXI_ID_W-1:0] m_axi_rid,
-    input  logic          [ AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic          [            1:0] m_axi_rresp,
-    input  logic                            m_axi_rlast,
-    input  logic                            m_axi_rvalid,
-    output logic                            m_axi_rready
+    output logic              [   AXI_ID_W-1:0] m_axi_awid,
+    output logic              [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic              [            7:0] m_axi_awlen,
+    output logic              [            2:0] m_axi_awsize,
+    output logic              [            1:0] m_axi_awburst,
+    output logic                                m_axi_awlock,
+    output logic              [            3:0] m_axi_awcache,
+    output logic              [            2:0] m_axi_awprot,
+    output logic              [            3:0] m_axi_awqos,
+    output logic                                m_axi_awvalid,
+    input  logic                                m_axi_awready,
+    output logic              [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic              [ AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                                m_axi_wlast,
+    output logic                                m_axi_wvalid,
+    input  logic                                m_axi_wready,
+    input  logic              [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic              [            1:0] m_axi_bresp,
+    input  logic                                m_axi_bvalid,
+    output logic                                m_axi_bready,
+    output logic              [   AXI_ID_W-1:0] m_axi_arid,
+    output logic              [ AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic              [            7:0] m_axi_arlen,
+    output logic              [            2:0] m_axi_arsize,
+    output logic              [            1:0] m_axi_arburst,
+    output logic                                m_axi_arlock,
+    output logic              [            3:0] m_axi_arcache,
+    output logic              [            2:0] m_axi_arprot,
+    output logic              [            3:0] m_axi_arqos,
+    output logic                                m_axi_arvalid,
+    input  logic                                m_axi_arready,
+    input  logic              [   AXI_ID_W-1:0] m_axi_rid,
+    input  logic              [ AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic              [            1:0] m_axi_rresp,
+    input  logic                                m_axi_rlast,
+    input  logic                                m_axi_rvalid,
+    output logic                                m_axi_rready
 );
 
   localparam int unsigned ENTRY_W = $bits(ctg_cube_entry_t);
@@ -163,43 +163,43 @@ module ctg_cube
   localparam int unsigned WB_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH - 6;
   localparam int unsigned LIST_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH;
 
-  logic            [    ARB_CLIENTS-1:0]                    arb_aw_valid;
-  logic            [    ARB_CLIENTS-1:0]                    arb_aw_allowed;
-  logic            [    ARB_CLIENTS-1:0]                    arb_aw_ready;
-  ctg_cube_aw_t    [    ARB_CLIENTS-1:0]                    arb_aw;
-  logic            [    ARB_CLIENTS-1:0]                    arb_w_valid;
-  logic            [    ARB_CLIENTS-1:0]                    arb_w_ready;
-  ctg_cube_w_t     [    ARB_CLIENTS-1:0]                    arb_w;
-  logic                                                     grant;
+  logic            [    ARB_CLIENTS-1:0] arb_aw_valid;
+  logic            [    ARB_CLIENTS-1:0] arb_aw_allowed;
+  logic            [    ARB_CLIENTS-1:0] arb_aw_ready;
+  ctg_cube_aw_t    [    ARB_CLIENTS-1:0] arb_aw;
+  logic            [    ARB_CLIENTS-1:0] arb_w_valid;
+  logic            [    ARB_CLIENTS-1:0] arb_w_ready;
+  ctg_cube_w_t     [    ARB_CLIENTS-1:0] arb_w;
+  logic                                  grant;
   // lint_off reason: the granted burst is read here for its client and tag only, and the
   // address register for everything but the tag
   /* verilator lint_off UNUSEDSIGNAL */
-  ctg_cube_aw_t                                             grant_aw;
-  ctg_cube_aw_t                                             aw_entry;
+  ctg_cube_aw_t                          grant_aw;
+  ctg_cube_aw_t                          aw_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                     arb_idle;
-  logic                                                     aw_valid;
-  logic                                                     w_valid;
-  ctg_cube_w_t                                              w_entry;
+  logic                                  arb_idle;
+  logic                                  aw_valid;
+  logic                                  w_valid;
+  ctg_cube_w_t                           w_entry;
 
-  logic                                                     wb_issue_valid;
-  logic                                                     wb_issue_ready;
-  ctg_cube_entry_t                                          wb_issue_entry;
-  logic                                                     wb_in_idle;
-  logic                                                     wb_aw_valid;
-  logic                                                     wb_aw_ready;
-  ctg_cube_aw_t                                             wb_aw_entry;
-  logic                                                     wb_w_valid;
-  logic                                                     wb_w_ready;
-  ctg_cube_w_t                                              wb_w_entry;
-  logic                                                     wb_issue_idle;
-  logic            [CHANNEL_LEVEL_W-1:0]                    wb_aw_level;
-  logic            [CHANNEL_LEVEL_W-1:0]                    wb_w_level;
-  logic            [CHANNEL_LEVEL_W-1:0]                    list_aw_level;
-  logic            [CHANNEL_LEVEL_W-1:0]                    list_w_level;
+  logic                                  wb_issue_valid;
+  logic                                  wb_issue_ready;
+  ctg_cube_entry_t                       wb_issue_entry;
+  logic                                  wb_in_idle;
+  logic                                  wb_aw_valid;
+  logic                                  wb_aw_ready;
+  ctg_cube_aw_t                          wb_aw_entry;
+  logic                                  wb_w_valid;
+  logic                                  wb_w_ready;
+  ctg_cube_w_t                           wb_w_entry;
+  logic                                  wb_issue_idle;
+  logic            [CHANNEL_LEVEL_W-1:0] wb_aw_level;
+  logic            [CHANNEL_LEVEL_W-1:0] wb_w_level;
+  logic            [CHANNEL_LEVEL_W-1:0] list_aw_level;
+  logic            [CHANNEL_LEVEL_W-1:0] list_w_level;
 
-  logic                                                     read_idle;
-  logic            [   READ_COUNT_W-1:0]                    read_outstanding;
+  logic                                  read_idle;
+  logic            [   READ_COUNT_W-1:0] read_outstanding;
 
   // PORT ENABLE
   // Ready outputs stay low until the first cycle after reset, so nothing is accepted while
@@ -421,14 +421,14 @@ module ctg_cube
   );
 
   assign out_cube_list_aw_ready = list_aw_ready && active_q;
-  assign out_cube_list_w_ready  = list_w_ready && active_q;
+  assign out_cube_list_w_ready = list_w_ready && active_q;
 
   // WRITE ARBITER
   // Front end first, then the write-back, then the list.
-  assign arb_aw_valid[CLIENT_FRONT_END]   = aw_out_valid;
-  assign arb_aw[CLIENT_FRONT_END]         = aw_out_entry;
-  assign arb_w_valid[CLIENT_FRONT_END]    = w_out_valid;
-  assign arb_w[CLIENT_FRONT_END]          = w_out_entry;
+  assign arb_aw_valid[CLIENT_FRONT_END] = aw_out_valid;
+  assign arb_aw[CLIENT_FRONT_END] = aw_out_entry;
+  assign arb_w_valid[CLIENT_FRONT_END] = w_out_valid;
+  assign arb_w[CLIENT_FRONT_END] = w_out_entry;
   assign arb_aw_allowed[CLIENT_FRONT_END] = tag_push_ready;
   assign arb_aw_allowed[CLIENT_DOPPLER]   = outstanding_q[CLIENT_DOPPLER]
       < OUTSTANDING_W'(WB_COUNT_LIMIT);
@@ -563,8 +563,7 @@ module ctg_cube
 
   assign fe_path_empty = in_idle && (buffer_level == '0) && issue_idle && (aw_level == '0)
       && (w_level == '0) && (tag_level == '0);
-  assign wb_path_empty = wb_in_idle && wb_issue_idle && (wb_aw_level == '0)
-      && (wb_w_level == '0);
+  assign wb_path_empty = wb_in_idle && wb_issue_idle && (wb_aw_level == '0) && (wb_w_level == '0);
   assign list_path_empty = (list_aw_level == '0) && (list_w_level == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -631,16 +630,16 @@ module ctg_cube
       .read_outstanding(read_outstanding)
   );
 
-  assign dfft_cube_rd_req_ready     = read_dfft_ready && !fe_backlog_q;
-  assign aoa_cube_rd_req_ready      = read_aoa_ready && !fe_backlog_q;
-  assign cube_seq_read_idle         = read_idle;
-  assign m_axi_arid                 = '0;
-  assign m_axi_arsize               = AXI_SIZE_BEAT;
-  assign m_axi_arburst              = AXI_BURST_INCR;
-  assign m_axi_arlock               = 1'b0;
-  assign m_axi_arcache              = AXI_CACHE_MODIFIABLE;
-  assign m_axi_arprot               = 3'b000;
-  assign m_axi_arqos                = 4'b0000;
+  assign dfft_cube_rd_req_ready = read_dfft_ready && !fe_backlog_q;
+  assign aoa_cube_rd_req_ready  = read_aoa_ready && !fe_backlog_q;
+  assign cube_seq_read_idle     = read_idle;
+  assign m_axi_arid             = '0;
+  assign m_axi_arsize           = AXI_SIZE_BEAT;
+  assign m_axi_arburst          = AXI_BURST_INCR;
+  assign m_axi_arlock           = 1'b0;
+  assign m_axi_arcache          = AXI_CACHE_MODIFIABLE;
+  assign m_axi_arprot           = 3'b000;
+  assign m_axi_arqos            = 4'b0000;
 
   // lint_off reason: the arbiter idle and the read count are seen by the checker only
   /* verilator lint_off UNUSEDSIGNAL */

@@ -3,44 +3,44 @@ module ctg_cube_read
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   active,
-    input  logic                                   seq_be_abort,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 active,
+    input  logic                                 seq_be_abort,
     // Only the sizes and plane bases are needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctg_cube_cfg_t     [               1:0] seq_cube_buffer,
+    input  ctg_cube_cfg_t     [             1:0] seq_cube_buffer,
     /* verilator lint_on UNUSEDSIGNAL */
     // REQUESTS AND DATA
-    input  logic                                   dfft_cube_rd_req_valid,
-    output logic                                   dfft_cube_rd_req_ready,
-    input  ctg_cube_rd_req_t                       dfft_cube_rd_req,
-    output logic                                   cube_dfft_rd_beat_valid,
-    output ctg_cube_rd_beat_t                      cube_dfft_rd_beat,
-    input  logic                                   aoa_cube_rd_req_valid,
-    output logic                                   aoa_cube_rd_req_ready,
-    input  ctg_cube_rd_req_t                       aoa_cube_rd_req,
-    output logic                                   cube_aoa_rd_beat_valid,
-    output ctg_cube_rd_beat_t                      cube_aoa_rd_beat,
+    input  logic                                 dfft_cube_rd_req_valid,
+    output logic                                 dfft_cube_rd_req_ready,
+    input  ctg_cube_rd_req_t                     dfft_cube_rd_req,
+    output logic                                 cube_dfft_rd_beat_valid,
+    output ctg_cube_rd_beat_t                    cube_dfft_rd_beat,
+    input  logic                                 aoa_cube_rd_req_valid,
+    output logic                                 aoa_cube_rd_req_ready,
+    input  ctg_cube_rd_req_t                     aoa_cube_rd_req,
+    output logic                                 cube_aoa_rd_beat_valid,
+    output ctg_cube_rd_beat_t                    cube_aoa_rd_beat,
     // AXI4 READ CHANNELS
-    output logic              [    AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic              [               7:0] m_axi_arlen,
-    output logic                                   m_axi_arvalid,
-    input  logic                                   m_axi_arready,
+    output logic              [  AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic              [             7:0] m_axi_arlen,
+    output logic                                 m_axi_arvalid,
+    input  logic                                 m_axi_arready,
     // One read ID is used, so the returned ID carries nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              [      AXI_ID_W-1:0] m_axi_rid,
+    input  logic              [    AXI_ID_W-1:0] m_axi_rid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              [    AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic              [               1:0] m_axi_rresp,
-    input  logic                                   m_axi_rlast,
-    input  logic                                   m_axi_rvalid,
-    output logic                                   m_axi_rready,
+    input  logic              [  AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic              [             1:0] m_axi_rresp,
+    input  logic                                 m_axi_rlast,
+    input  logic                                 m_axi_rvalid,
+    output logic                                 m_axi_rready,
     // STATUS
-    output logic                                   read_error,
-    output ctg_client_e                            read_error_client,
-    output ctg_axi_resp_e                          read_error_resp,
-    output logic                                   read_idle,
+    output logic                                 read_error,
+    output ctg_client_e                          read_error_client,
+    output ctg_axi_resp_e                        read_error_resp,
+    output logic                                 read_idle,
     output logic              [READ_COUNT_W-1:0] read_outstanding
 );
 
@@ -51,55 +51,55 @@ module ctg_cube_read
   localparam int unsigned BEAT_SHIFT = 5;
 
   // STAGE 1: REQUEST AND PAIR PRODUCT
-  logic                                s1_valid_q;
-  logic                                s1_angle_q;
-  ctg_cube_rd_req_t                    s1_req_q;
-  logic             [INDEX_PRODUCT_W-1:0] s1_product_q;
-  logic                                s1_advance;
-  logic                                req_take;
-  logic                                req_valid;
-  logic                                req_angle;
-  ctg_cube_rd_req_t                    req;
-  logic                                req_ready;
+  logic                                                    s1_valid_q;
+  logic                                                    s1_angle_q;
+  ctg_cube_rd_req_t                                        s1_req_q;
+  logic             [                 INDEX_PRODUCT_W-1:0] s1_product_q;
+  logic                                                    s1_advance;
+  logic                                                    req_take;
+  logic                                                    req_valid;
+  logic                                                    req_angle;
+  ctg_cube_rd_req_t                                        req;
+  logic                                                    req_ready;
 
   // STAGE 2: RECORD INDEX
-  logic                                s2_valid_q;
-  logic                                s2_angle_q;
+  logic                                                    s2_valid_q;
+  logic                                                    s2_angle_q;
   // lint_off reason: the cube indices are spent in the record index of this stage
   /* verilator lint_off UNUSEDSIGNAL */
-  ctg_cube_rd_req_t                    s2_req_q;
+  ctg_cube_rd_req_t                                        s2_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [         INDEX_W-1:0] s2_index_q;
-  logic                                s2_advance;
+  logic             [                         INDEX_W-1:0] s2_index_q;
+  logic                                                    s2_advance;
 
   // STAGE 3: BYTE ADDRESS
-  logic                                s3_valid_q;
-  logic                                s3_angle_q;
-  logic             [      AXI_ADDR_W-1:0] s3_addr_q;
-  logic             [         BEATS_W-1:0] s3_beats_q;
-  logic                                s3_advance;
+  logic                                                    s3_valid_q;
+  logic                                                    s3_angle_q;
+  logic             [                      AXI_ADDR_W-1:0] s3_addr_q;
+  logic             [                         BEATS_W-1:0] s3_beats_q;
+  logic                                                    s3_advance;
 
   // SPLITTER
-  logic                                split_valid_q;
-  logic                                split_angle_q;
-  logic             [      AXI_ADDR_W-1:0] split_addr_q;
-  logic             [         BEATS_W-1:0] split_left_q;
-  logic             [          PAGE_W-1:0] page_left;
-  logic             [         BURST_W-1:0] burst_beats;
-  logic                                split_last;
-  logic                                burst_issue;
-  logic                                ar_free;
+  logic                                                    split_valid_q;
+  logic                                                    split_angle_q;
+  logic             [                      AXI_ADDR_W-1:0] split_addr_q;
+  logic             [                         BEATS_W-1:0] split_left_q;
+  logic             [                          PAGE_W-1:0] page_left;
+  logic             [                         BURST_W-1:0] burst_beats;
+  logic                                                    split_last;
+  logic                                                    burst_issue;
+  logic                                                    ar_free;
 
   // ADDRESS CHANNEL AND COUNTS
-  logic                                ar_valid_q;
-  ctg_cube_ar_t                        ar_q;
-  logic             [    READ_COUNT_W-1:0] outstanding_q;
-  logic                                ar_take;
-  logic                                r_take;
-  logic                                r_burst_end;
-  logic                                order_in_ready;
-  logic                                order_out_valid;
-  logic             [               1:0] order_out;
+  logic                                                    ar_valid_q;
+  ctg_cube_ar_t                                            ar_q;
+  logic             [                    READ_COUNT_W-1:0] outstanding_q;
+  logic                                                    ar_take;
+  logic                                                    r_take;
+  logic                                                    r_burst_end;
+  logic                                                    order_in_ready;
+  logic                                                    order_out_valid;
+  logic             [                                 1:0] order_out;
   logic             [$clog2(READ_OUTSTANDING_MAX + 2)-1:0] order_level;
 
   // REQUEST PIPELINE
@@ -135,8 +135,8 @@ module ctg_cube_read
 
   always_ff @(posedge clk) begin
     if (req_take) begin
-      s1_req_q     <= req;
-      s1_angle_q   <= req_angle;
+      s1_req_q <= req;
+      s1_angle_q <= req_angle;
       s1_product_q <= INDEX_PRODUCT_W'(req.pair)
           * INDEX_PRODUCT_W'(seq_cube_buffer[req.buffer].num_slots);
     end
@@ -145,7 +145,7 @@ module ctg_cube_read
   // Index (p S + t) Nc + k, with Nc a power of two
   always_ff @(posedge clk) begin
     if (s1_advance) begin
-      s2_req_q   <= s1_req_q;
+      s2_req_q <= s1_req_q;
       s2_angle_q <= s1_angle_q;
       s2_index_q <= ((INDEX_W'(s1_product_q) + INDEX_W'(s1_req_q.slot))
           << seq_cube_buffer[s1_req_q.buffer].log2_chirps) + INDEX_W'(s1_req_q.loop);
@@ -204,8 +204,8 @@ module ctg_cube_read
   always_ff @(posedge clk) begin
     if (s3_advance) begin
       split_angle_q <= s3_angle_q;
-      split_addr_q <= s3_addr_q;
-      split_left_q <= s3_beats_q;
+      split_addr_q  <= s3_addr_q;
+      split_left_q  <= s3_beats_q;
     end else if (burst_issue) begin
       split_addr_q <= split_addr_q + (AXI_ADDR_W'(burst_beats) << BEAT_SHIFT);
       split_left_q <= split_left_q - BEATS_W'(burst_beats);

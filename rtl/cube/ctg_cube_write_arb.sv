@@ -5,42 +5,42 @@ module ctg_cube_write_arb
 #(
     parameter int unsigned CLIENTS = 3
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // CLIENT BURSTS, LOWEST INDEX FIRST
-    input  logic            [CLIENTS-1:0]          client_aw_valid,
-    input  logic            [CLIENTS-1:0]          client_aw_allowed,
-    output logic            [CLIENTS-1:0]          client_aw_ready,
-    input  ctg_cube_aw_t    [CLIENTS-1:0]          client_aw,
-    input  logic            [CLIENTS-1:0]          client_w_valid,
-    output logic            [CLIENTS-1:0]          client_w_ready,
-    input  ctg_cube_w_t     [CLIENTS-1:0]          client_w,
-    output logic                                   grant,
-    output ctg_cube_aw_t                           grant_aw,
-    output logic                                   arb_idle,
+    input  logic         [CLIENTS-1:0] client_aw_valid,
+    input  logic         [CLIENTS-1:0] client_aw_allowed,
+    output logic         [CLIENTS-1:0] client_aw_ready,
+    input  ctg_cube_aw_t [CLIENTS-1:0] client_aw,
+    input  logic         [CLIENTS-1:0] client_w_valid,
+    output logic         [CLIENTS-1:0] client_w_ready,
+    input  ctg_cube_w_t  [CLIENTS-1:0] client_w,
+    output logic                       grant,
+    output ctg_cube_aw_t               grant_aw,
+    output logic                       arb_idle,
     // AXI4 WRITE CHANNELS
-    output logic                                   aw_valid,
-    input  logic                                   aw_ready,
-    output ctg_cube_aw_t                           aw_entry,
-    output logic                                   w_valid,
-    input  logic                                   w_ready,
-    output ctg_cube_w_t                            w_entry
+    output logic                       aw_valid,
+    input  logic                       aw_ready,
+    output ctg_cube_aw_t               aw_entry,
+    output logic                       w_valid,
+    input  logic                       w_ready,
+    output ctg_cube_w_t                w_entry
 );
 
   localparam int unsigned CLIENT_W = $clog2(CLIENTS);
   localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
 
-  logic                         aw_valid_q;
-  ctg_cube_aw_t                 aw_q;
-  logic         [CLIENTS-1:0]   eligible;
-  logic         [CLIENTS-1:0]   pick;
-  logic         [CLIENT_W-1:0]  pick_index;
-  logic                         order_in_ready;
-  logic                         order_out_valid;
-  logic         [CLIENT_W-1:0]  order_out_client;
+  logic                             aw_valid_q;
+  ctg_cube_aw_t                     aw_q;
+  logic         [      CLIENTS-1:0] eligible;
+  logic         [      CLIENTS-1:0] pick;
+  logic         [     CLIENT_W-1:0] pick_index;
+  logic                             order_in_ready;
+  logic                             order_out_valid;
+  logic         [     CLIENT_W-1:0] order_out_client;
   logic         [ORDER_LEVEL_W-1:0] order_level;
-  logic                         aw_free;
-  logic                         w_take;
+  logic                             aw_free;
+  logic                             w_take;
 
   // GRANT
   // The order queue entry is made with the grant, so each burst's beats are due from that

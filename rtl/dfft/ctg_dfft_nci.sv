@@ -38,56 +38,56 @@ module ctg_dfft_nci
   } ctg_nci_tag_t;
 
   // Accumulation
-  ctg_nci_tag_t                                                      tag_n0;
-  logic                                                              valid_n1;
-  ctg_nci_tag_t                                                      tag_n1;
-  logic         [               1:0][             1:0][SQUARE_W-1:0] square_n1;  // [bin][I, Q]
-  logic                                                              valid_n2;
-  ctg_nci_tag_t                                                      tag_n2;
-  logic         [               1:0][     POWER_W-1:0]               power_n2;
-  logic                                                              valid_n3;
-  ctg_nci_tag_t                                                      tag_n3;
-  logic         [               1:0][       NCI_W-1:0]               sum_n3;
-  logic                                                              pair_done_q;
-  logic         [   NCI_BUFFERS-1:0][             1:0][   NCI_W-1:0] buffer_data;  // [buffer][bank]
-  logic         [               1:0][       NCI_W-1:0]               accumulate_data;
-  logic         [               1:0]                                 sum_valid_n2;   // copies by bank
-  logic         [               1:0]                                 first_n2;
-  logic         [               1:0][ NCI_BUFFERS-1:0]               buffer_pick_n2;  // [bank][buffer]
+  ctg_nci_tag_t tag_n0;
+  logic valid_n1;
+  ctg_nci_tag_t tag_n1;
+  logic [1:0][1:0][SQUARE_W-1:0] square_n1;  // [bin][I, Q]
+  logic valid_n2;
+  ctg_nci_tag_t tag_n2;
+  logic [1:0][POWER_W-1:0] power_n2;
+  logic valid_n3;
+  ctg_nci_tag_t tag_n3;
+  logic [1:0][NCI_W-1:0] sum_n3;
+  logic pair_done_q;
+  logic [NCI_BUFFERS-1:0][1:0][NCI_W-1:0] buffer_data;  // [buffer][bank]
+  logic [1:0][NCI_W-1:0] accumulate_data;
+  logic [1:0] sum_valid_n2;  // copies by bank
+  logic [1:0] first_n2;
+  logic [1:0][NCI_BUFFERS-1:0] buffer_pick_n2;  // [bank][buffer]
 
   // Drain
-  logic         [  NCI_BUFFER_W-1:0]                                 pending_q;
-  logic         [  NCI_BUFFER_W-1:0]                                 drain_buffer_q;
-  logic         [        PAIR_W-1:0]                                 drain_pair_q;
-  logic                                                              drain_bin_q;
-  logic         [LOG2_LOOPS_MAX-1:0]                                 drain_loop_q;
-  logic         [LOG2_LOOPS_MAX-1:0]                                 last_loop;
-  logic                                                              drain_issue;
-  logic                                                              drain_pair_end;
-  logic         [     NCI_ROW_W-1:0]                                 drain_row;
-  logic                                                              drain_bank;
-  logic         [               1:0]                                 drain_valid_q;
-  ctg_rd_cell_t [               1:0]                                 drain_cell_q;
-  logic         [  NCI_BUFFER_W-1:0]                                 drain_buffer_pipe_q;
-  logic                                                              drain_bank_q;
-  logic         [   NCI_BUFFERS-1:0][             1:0]               drain_pick_q;  // [buffer][bank]
-  logic         [               1:0]                                 power_valid_n1;  // copies by bank
-  logic         [           NCI_W-1:0]                               drain_data;
-  logic                                                              shift_valid_q;
-  ctg_rd_cell_t                                                      shift_cell_q;
-  logic         [         NCI_W-1:0]                                 shift_sum_q;
-  logic                                                              cell_valid_q;
-  ctg_rd_cell_t                                                      cell_q;
-  logic                                                              queue_in_ready;
-  logic                                                              queue_out_valid;
-  logic                                                              queue_out_ready;
-  logic         [        CELL_W-1:0]                                 queue_out_data;
-  logic                                                              out_valid_q;
-  ctg_rd_cell_t                                                      out_cell_q;
-  logic                                                              out_load;
-  logic         [ QUEUE_LEVEL_W-1:0]                                 queue_level;
-  logic                                                              done_q;
-  logic                                                              unused_flags;
+  logic [NCI_BUFFER_W-1:0] pending_q;
+  logic [NCI_BUFFER_W-1:0] drain_buffer_q;
+  logic [PAIR_W-1:0] drain_pair_q;
+  logic drain_bin_q;
+  logic [LOG2_LOOPS_MAX-1:0] drain_loop_q;
+  logic [LOG2_LOOPS_MAX-1:0] last_loop;
+  logic drain_issue;
+  logic drain_pair_end;
+  logic [NCI_ROW_W-1:0] drain_row;
+  logic drain_bank;
+  logic [1:0] drain_valid_q;
+  ctg_rd_cell_t [1:0] drain_cell_q;
+  logic [NCI_BUFFER_W-1:0] drain_buffer_pipe_q;
+  logic drain_bank_q;
+  logic [NCI_BUFFERS-1:0][1:0] drain_pick_q;  // [buffer][bank]
+  logic [1:0] power_valid_n1;  // copies by bank
+  logic [NCI_W-1:0] drain_data;
+  logic shift_valid_q;
+  ctg_rd_cell_t shift_cell_q;
+  logic [NCI_W-1:0] shift_sum_q;
+  logic cell_valid_q;
+  ctg_rd_cell_t cell_q;
+  logic queue_in_ready;
+  logic queue_out_valid;
+  logic queue_out_ready;
+  logic [CELL_W-1:0] queue_out_data;
+  logic out_valid_q;
+  ctg_rd_cell_t out_cell_q;
+  logic out_load;
+  logic [QUEUE_LEVEL_W-1:0] queue_level;
+  logic done_q;
+  logic unused_flags;
 
   // ACCUMULATION
   // Row b of a pair sits in rows b Nc/2 onward of both banks, bank 1 holding bins from

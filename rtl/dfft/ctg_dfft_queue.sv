@@ -49,20 +49,20 @@ module ctg_dfft_queue #(
     localparam int unsigned LOW = chunk * CHUNK_BITS;
     localparam int unsigned BITS = (WIDTH - LOW < CHUNK_BITS) ? WIDTH - LOW : CHUNK_BITS;
 
-    logic [  LEVEL_W-1:0]           stored_q;  // words in the array
-    logic                           read_valid_q;
-    logic                           out_valid_q;
-    logic [    DEPTH-1:0]           write_slot_q;
-    logic [    DEPTH-1:0]           read_slot_q;
-    logic [    DEPTH-1:0][BITS-1:0] entry_q;
-    logic [     BITS-1:0]           read_data_q;
-    logic [     BITS-1:0]           out_data_q;
-    logic [     BITS-1:0]           picked;
-    logic                           out_load;
-    logic                           bypass;
-    logic                           store;
-    logic                           read_free;
-    logic                           fetch;
+    logic [LEVEL_W-1:0]           stored_q;  // words in the array
+    logic                         read_valid_q;
+    logic                         out_valid_q;
+    logic [  DEPTH-1:0]           write_slot_q;
+    logic [  DEPTH-1:0]           read_slot_q;
+    logic [  DEPTH-1:0][BITS-1:0] entry_q;
+    logic [   BITS-1:0]           read_data_q;
+    logic [   BITS-1:0]           out_data_q;
+    logic [   BITS-1:0]           picked;
+    logic                         out_load;
+    logic                         bypass;
+    logic                         store;
+    logic                         read_free;
+    logic                         fetch;
 
     assign out_load  = !out_valid_q || out_ready;
     assign bypass    = push && (stored_q == '0) && !read_valid_q && out_load;

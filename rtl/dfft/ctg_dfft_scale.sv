@@ -185,8 +185,8 @@ module ctg_dfft_scale
         negated     = -amount;
         left_shift  = (amount > 8'(SHIFT_MAX)) ? 5'(SHIFT_MAX) : amount[4:0];
         right_shift = (negated > 8'(ROUND_MAX)) ? 5'(ROUND_MAX - 1) : 5'(negated - 8'sd1);
-        re_wide = WIDE_W'(word_o1[k].re);
-        im_wide = WIDE_W'(word_o1[k].im);
+        re_wide     = WIDE_W'(word_o1[k].re);
+        im_wide     = WIDE_W'(word_o1[k].im);
         if (amount >= 0) begin
           wide_o2[k][0] <= re_wide <<< left_shift;
           wide_o2[k][1] <= im_wide <<< left_shift;

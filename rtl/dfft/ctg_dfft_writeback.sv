@@ -30,56 +30,56 @@ module ctg_dfft_writeback
   localparam int unsigned GROUP_BYTES = 2 * NUM_RX;
 
   // Read side
-  logic         [      STAGE_SLOT_W-1:0]                        pending_q;
-  logic         [       STAGE_ROW_W-1:0]                        read_base_q;
-  logic         [    LOG2_LOOPS_MAX-1:0]                        read_loop_q;
-  logic                                                         read_bin_q;
-  logic         [                   2:0]                        read_valid_q;
-  logic         [                   1:0]                        read_bank_q;
-  logic         [    LOG2_LOOPS_MAX-1:0]                        last_loop;
-  logic         [       STAGE_ROW_W-1:0]                        read_row;
-  logic                                                         read_bank;
-  logic                                                         read_issue;
-  logic                                                         read_segment_end;
-  logic         [            NUM_RX-1:0][       1:0][Z_W-1:0] stage_data;  // [lane][bank]
-  logic         [           GROUP_W-1:0]                        group_data;
-  logic         [            NUM_RX-1:0]                        write_enable_q;
-  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]       write_row_q;
-  logic         [            NUM_RX-1:0][       1:0][Z_W-1:0] write_z_q;  // [lane][bank]
-  logic         [            NUM_RX-1:0]                        read_enable_q;
-  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]       read_row_q;
-  logic         [            NUM_RX-1:0][       1:0]          bank_pick_q;     // [lane][bank]
+  logic         [      STAGE_SLOT_W-1:0]                           pending_q;
+  logic         [       STAGE_ROW_W-1:0]                           read_base_q;
+  logic         [    LOG2_LOOPS_MAX-1:0]                           read_loop_q;
+  logic                                                            read_bin_q;
+  logic         [                   2:0]                           read_valid_q;
+  logic         [                   1:0]                           read_bank_q;
+  logic         [    LOG2_LOOPS_MAX-1:0]                           last_loop;
+  logic         [       STAGE_ROW_W-1:0]                           read_row;
+  logic                                                            read_bank;
+  logic                                                            read_issue;
+  logic                                                            read_segment_end;
+  logic         [            NUM_RX-1:0][            1:0][Z_W-1:0] stage_data;  // [lane][bank]
+  logic         [           GROUP_W-1:0]                           group_data;
+  logic         [            NUM_RX-1:0]                           write_enable_q;
+  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]          write_row_q;
+  logic         [            NUM_RX-1:0][            1:0][Z_W-1:0] write_z_q;  // [lane][bank]
+  logic         [            NUM_RX-1:0]                           read_enable_q;
+  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]          read_row_q;
+  logic         [            NUM_RX-1:0][            1:0]          bank_pick_q;  // [lane][bank]
 
   // Queue and encoder
-  logic                                                         queue_in_ready;
-  logic                                                         queue_out_valid;
-  logic                                                         queue_out_ready;
-  logic         [           GROUP_W-1:0]                        queue_out_data;
-  logic         [     QUEUE_LEVEL_W-1:0]                        queue_level;
-  logic         [            NUM_RX-1:0][SAMPLE_W-1:0]          encoder_in_phase;
-  logic         [            NUM_RX-1:0][SAMPLE_W-1:0]          encoder_quadrature;
-  logic                                                         encoder_out_valid;
-  logic                                                         encoder_out_ready;
-  logic         [       GROUP_BYTES-1:0][  MANT_W-1:0]          encoder_mantissa;
-  logic         [            GEXP_W-1:0]                        encoder_exponent;
-  logic         [                   1:0]                        encoder_count_q;
-  logic                                                         encoder_take;
-  logic                                                         encoder_put;
-  logic                                                         encoder_out_tag;
-  logic                                                         unused_handshake;
+  logic                                                            queue_in_ready;
+  logic                                                            queue_out_valid;
+  logic                                                            queue_out_ready;
+  logic         [           GROUP_W-1:0]                           queue_out_data;
+  logic         [     QUEUE_LEVEL_W-1:0]                           queue_level;
+  logic         [            NUM_RX-1:0][   SAMPLE_W-1:0]          encoder_in_phase;
+  logic         [            NUM_RX-1:0][   SAMPLE_W-1:0]          encoder_quadrature;
+  logic                                                            encoder_out_valid;
+  logic                                                            encoder_out_ready;
+  logic         [       GROUP_BYTES-1:0][     MANT_W-1:0]          encoder_mantissa;
+  logic         [            GEXP_W-1:0]                           encoder_exponent;
+  logic         [                   1:0]                           encoder_count_q;
+  logic                                                            encoder_take;
+  logic                                                            encoder_put;
+  logic                                                            encoder_out_tag;
+  logic                                                            unused_handshake;
 
   // Records
-  logic                                                         odd_q;
-  logic         [GROUP_BYTES*MANT_W-1:0]                        even_mantissa_q;
-  logic         [            GEXP_W-1:0]                        even_exponent_q;
-  logic                                                         record_valid_q;
-  ctg_cube_wb_t                                                 record_q;
-  logic                                                         record_load;
-  logic         [            PAIR_W-1:0]                        record_pair_q;
-  logic         [            SLOT_W-1:0]                        record_slot_q;
-  logic         [    LOG2_LOOPS_MAX-1:0]                        record_loop_q;
-  logic                                                         record_last_q;
-  logic                                                         done_q;
+  logic                                                            odd_q;
+  logic         [GROUP_BYTES*MANT_W-1:0]                           even_mantissa_q;
+  logic         [            GEXP_W-1:0]                           even_exponent_q;
+  logic                                                            record_valid_q;
+  ctg_cube_wb_t                                                    record_q;
+  logic                                                            record_load;
+  logic         [            PAIR_W-1:0]                           record_pair_q;
+  logic         [            SLOT_W-1:0]                           record_slot_q;
+  logic         [    LOG2_LOOPS_MAX-1:0]                           record_loop_q;
+  logic                                                            record_last_q;
+  logic                                                            done_q;
 
   // STAGING
   // One RAM per lane holds both halves of the Doppler axis side by side, so a core pair

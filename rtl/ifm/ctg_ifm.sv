@@ -253,7 +253,7 @@ module ctg_ifm
   // A flush takes and drops every descriptor, including those whose chirp never opened.
   assign flush_take = !in_chirp_q && flush_q && desc_valid_q;
 
-  assign accept    = start_chirp || continue_chirp || start_close;
+  assign accept = start_chirp || continue_chirp || start_close;
   assign beat_take = start_chirp || continue_chirp || discard_beat || lost_first;
   assign desc_take = start_chirp || start_close || lost_first || flush_take;
 
@@ -462,7 +462,7 @@ module ctg_ifm
   // CHIRP STATUS
   // The status is queued when the chirp's last sample has been judged, and released to
   // ctg_rfft only after the chirp's last beat has gone out.
-  assign status_push = detect_valid && detect_last;
+  assign status_push   = detect_valid && detect_last;
   always_comb begin
     status_in         = '0;
     status_in.desc    = desc_q;

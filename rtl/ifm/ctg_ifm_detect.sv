@@ -143,14 +143,14 @@ module ctg_ifm_detect
     // Hit decision
     // The average feeds back into itself every cycle. e > max(MIN, aF >> 4) is evaluated as
     // e > MIN and 16 e > aF, so only the multiply and one compare sit on the loop.
-    assign average_scaled = average_q * factor;
-    assign env_scaled     = SCALED_W'({env_r2, {FACTOR_FRAC{1'b0}}});
-    assign hit            = enable && (env_r2 > min_level) && (env_scaled > average_scaled);
+    assign average_scaled   = average_q * factor;
+    assign env_scaled       = SCALED_W'({env_r2, {FACTOR_FRAC{1'b0}}});
+    assign hit              = enable && (env_r2 > min_level) && (env_scaled > average_scaled);
 
     // Running average
-    assign average_diff   = DIFF_W'(env_r2) - DIFF_W'(average_q);
-    assign average_step   = AVG_W'($signed(average_diff) >>> avg_shift);
-    assign average_next   = average_q + average_step;
+    assign average_diff     = DIFF_W'(env_r2) - DIFF_W'(average_q);
+    assign average_step     = AVG_W'($signed(average_diff) >>> avg_shift);
+    assign average_next     = average_q + average_step;
 
     // A hit still moves the average, sixteen times slower, so a lane whose level settles above
     // the minimum threshold cannot stay blanked for ever.

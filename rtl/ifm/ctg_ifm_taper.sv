@@ -28,13 +28,13 @@ module ctg_ifm_taper #(
 
   // WRITE COPIES
   logic [  COPIES-1:0]               wr_en_q;
-  logic [  COPIES-1:0][GROUP_W-1:0]  wr_entry_q;
+  logic [  COPIES-1:0][ GROUP_W-1:0] wr_entry_q;
   logic [  COPIES-1:0][WEIGHT_W-1:0] wr_data_q;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
-    (* keep *) logic                wr_en_copy_q;
-    (* keep *) logic [GROUP_W-1:0]  wr_entry_copy_q;
-    (* keep *) logic [WEIGHT_W-1:0] wr_data_copy_q;
+    (* keep *)logic                wr_en_copy_q;
+    (* keep *)logic [ GROUP_W-1:0] wr_entry_copy_q;
+    (* keep *)logic [WEIGHT_W-1:0] wr_data_copy_q;
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin

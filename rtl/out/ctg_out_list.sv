@@ -24,18 +24,18 @@ module ctg_out_list
     input  ctg_detection_t                    cfar_out_rd_entry,
 
     // ANGLE FIELDS IN CTG_AOA
-    output logic                              out_aoa_rd_valid,
-    output logic           [LIST_INDEX_W-1:0] out_aoa_rd_index,
-    input  logic                              aoa_out_rd_valid,
-    input  ctg_angle_t                        aoa_out_rd_angle,
+    output logic                          out_aoa_rd_valid,
+    output logic       [LIST_INDEX_W-1:0] out_aoa_rd_index,
+    input  logic                          aoa_out_rd_valid,
+    input  ctg_angle_t                    aoa_out_rd_angle,
 
     // WRITES THROUGH CTG_CUBE
-    output logic                               out_cube_list_aw_valid,
-    input  logic                               out_cube_list_aw_ready,
-    output ctg_cube_list_aw_t                  out_cube_list_aw,
-    output logic                               out_cube_list_w_valid,
-    input  logic                               out_cube_list_w_ready,
-    output ctg_cube_list_w_t                   out_cube_list_w,
+    output logic                                 out_cube_list_aw_valid,
+    input  logic                                 out_cube_list_aw_ready,
+    output ctg_cube_list_aw_t                    out_cube_list_aw,
+    output logic                                 out_cube_list_w_valid,
+    input  logic                                 out_cube_list_w_ready,
+    output ctg_cube_list_w_t                     out_cube_list_w,
     input  logic              [CLIENT_COUNT-1:0] cube_seq_write_idle
 );
 
@@ -60,58 +60,58 @@ module ctg_out_list
     LIST_DRAIN   = 3'd5   // abort: finish the bursts already addressed
   } list_state_e;
 
-  list_state_e                          state_q;
-  logic              [LIST_COUNT_W-1:0] count_q;
-  logic              [ OVERWRITE_W-1:0] overwrites_q;
-  logic              [  AXI_ADDR_W-1:0] base_q;
-  logic              [     BIN_W-1:0]   first_bin_q;
-  logic              [AXI_DATA_W-1:0]   header;
-  logic              [AXI_DATA_W-1:0]   header_q;
-  logic                                 list_idle;
-  logic                                 low_seen_q;
-  logic                                 answered;
-  logic              [             2:0] settle_q;
+  list_state_e                            state_q;
+  logic              [  LIST_COUNT_W-1:0] count_q;
+  logic              [   OVERWRITE_W-1:0] overwrites_q;
+  logic              [    AXI_ADDR_W-1:0] base_q;
+  logic              [         BIN_W-1:0] first_bin_q;
+  logic              [    AXI_DATA_W-1:0] header;
+  logic              [    AXI_DATA_W-1:0] header_q;
+  logic                                   list_idle;
+  logic                                   low_seen_q;
+  logic                                   answered;
+  logic              [               2:0] settle_q;
 
   // Burst addresses
-  logic              [  AXI_ADDR_W-1:0] next_addr_q;
-  logic              [LIST_COUNT_W-1:0] address_left_q;    // records not yet addressed
-  logic              [ PAGE_BEAT_W-1:0] page_left;
-  logic              [             3:0] burst_beats;
-  logic                                 aw_valid_q;
-  ctg_cube_list_aw_t                    aw_q;
-  logic                                 aw_take;
-  logic                                 aw_load;
-  logic                                 aw_header_q;
-  logic                                 records_addressed;
+  logic              [    AXI_ADDR_W-1:0] next_addr_q;
+  logic              [  LIST_COUNT_W-1:0] address_left_q;  // records not yet addressed
+  logic              [   PAGE_BEAT_W-1:0] page_left;
+  logic              [               3:0] burst_beats;
+  logic                                   aw_valid_q;
+  ctg_cube_list_aw_t                      aw_q;
+  logic                                   aw_take;
+  logic                                   aw_load;
+  logic                                   aw_header_q;
+  logic                                   records_addressed;
 
   // Record reads
-  logic              [LIST_COUNT_W-1:0] read_index_q;
-  logic              [LIST_COUNT_W-1:0] read_limit;
-  logic              [             1:0] reads_flying_q;
-  logic              [    CREDIT_W-1:0] records_held;
-  logic                                 read_issue;
-  logic                                 record_valid;
-  logic                                 record_take;
-  ctg_detection_t                       record;
-  ctg_angle_t                           angle;
-  ctg_angle_t                           angle_in;
+  logic              [  LIST_COUNT_W-1:0] read_index_q;
+  logic              [  LIST_COUNT_W-1:0] read_limit;
+  logic              [               1:0] reads_flying_q;
+  logic              [      CREDIT_W-1:0] records_held;
+  logic                                   read_issue;
+  logic                                   record_valid;
+  logic                                   record_take;
+  ctg_detection_t                         record;
+  ctg_angle_t                             angle;
+  ctg_angle_t                             angle_in;
   logic              [RECORD_LEVEL_W-1:0] record_level;
-  logic                                 record_in_ready;
+  logic                                   record_in_ready;
 
   // Beats
-  logic                                 burst_valid;
-  logic              [             2:0] burst_len;
-  logic                                 burst_take;
-  logic                                 burst_in_ready;
-  logic              [BURST_LEVEL_W-1:0] burst_level;
-  logic              [             2:0] beat_q;
-  logic              [LIST_COUNT_W-1:0] beats_sent_q;
-  logic                                 record_beat_valid;
-  logic                                 header_beat_valid;
-  logic                                 header_sent_q;
-  logic              [AXI_DATA_W-1:0]   record_beat;
-  logic              [      15:0]       range_bin;
-  logic                                 drained;
+  logic                                   burst_valid;
+  logic              [               2:0] burst_len;
+  logic                                   burst_take;
+  logic                                   burst_in_ready;
+  logic              [ BURST_LEVEL_W-1:0] burst_level;
+  logic              [               2:0] beat_q;
+  logic              [  LIST_COUNT_W-1:0] beats_sent_q;
+  logic                                   record_beat_valid;
+  logic                                   header_beat_valid;
+  logic                                   header_sent_q;
+  logic              [    AXI_DATA_W-1:0] record_beat;
+  logic              [              15:0] range_bin;
+  logic                                   drained;
 
   // FRAME
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,7 +284,7 @@ module ctg_out_list
 
   // RECORD READS
   // A read is issued only with room for its answer, which cannot be held.
-  assign read_limit   = (state_q == LIST_DRAIN) ? count_q - address_left_q : count_q;
+  assign read_limit = (state_q == LIST_DRAIN) ? count_q - address_left_q : count_q;
   assign records_held = CREDIT_W'(record_level) + CREDIT_W'(reads_flying_q[0])
                       + CREDIT_W'(reads_flying_q[1]);
   assign read_issue   = (state_q == LIST_RECORDS || state_q == LIST_DRAIN)
@@ -384,20 +384,20 @@ module ctg_out_list
 
   // HEADER
   always_comb begin
-    header           = '0;
-    header[31:0]     = seq_be_frame.frame;
-    header[95:32]    = seq_be_frame.timestamp;
-    header[111:96]   = 16'(count_q);
-    header[119:112]  = seq_be_frame.generation;
-    header[120]      = seq_be_frame.bad;
-    header[121]      = seq_be_frame.chirp_overrun;
-    header[122]      = seq_be_frame.frame_overrun;
-    header[123]      = overwrites_q != '0;
-    header[159:128]  = 32'(overwrites_q);
-    header[175:160]  = 16'(seq_be_cfg.first_bin);
-    header[191:176]  = 16'(seq_be_cfg.bin_count);
-    header[199:192]  = 8'(seq_be_cfg.num_slots);
-    header[207:200]  = 8'(seq_be_cfg.log2_chirps);
+    header          = '0;
+    header[31:0]    = seq_be_frame.frame;
+    header[95:32]   = seq_be_frame.timestamp;
+    header[111:96]  = 16'(count_q);
+    header[119:112] = seq_be_frame.generation;
+    header[120]     = seq_be_frame.bad;
+    header[121]     = seq_be_frame.chirp_overrun;
+    header[122]     = seq_be_frame.frame_overrun;
+    header[123]     = overwrites_q != '0;
+    header[159:128] = 32'(overwrites_q);
+    header[175:160] = 16'(seq_be_cfg.first_bin);
+    header[191:176] = 16'(seq_be_cfg.bin_count);
+    header[199:192] = 8'(seq_be_cfg.num_slots);
+    header[207:200] = 8'(seq_be_cfg.log2_chirps);
   end
 
   // The header is formed when the record responses are all back, so BAD covers them.
@@ -423,8 +423,8 @@ module ctg_out_list
 
   // WRITE DATA
   assign out_cube_list_w_valid = header_beat_valid || record_beat_valid;
-  assign out_cube_list_w.data = header_beat_valid ? header_q : record_beat;
-  assign out_cube_list_w.last = header_beat_valid || beat_q == burst_len;
+  assign out_cube_list_w.data  = header_beat_valid ? header_q : record_beat;
+  assign out_cube_list_w.last  = header_beat_valid || beat_q == burst_len;
 
   // Fields and levels the writer does not use
   logic unused_list;

@@ -123,27 +123,27 @@ package ctg_pkg;
 
   // Timing engine part, taken by the ADC-domain receiver
   typedef struct packed {
-    logic [SLOT_W-1:0]                   num_slots;
-    logic [3:0]                          log2_chirps;
-    logic [3:0]                          log2_fft;
-    ctg_decim_e                          decim;
-    logic [PERIOD_W-1:0]                 frame_period;
-    logic [PERIOD_W-1:0]                 frame_limit;
-    logic                                dither_en;
-    logic [15:0]                         dither_seed;
-    logic                                slave;
-    logic                                sync_out_en;
-    logic [PERIOD_W-1:0]                 sync_timeout;
-    ctg_profile_t [NUM_PROFILES-1:0]     profile;
-    ctg_tx_slot_t [NUM_SLOTS-1:0]        slot;
+    logic [SLOT_W-1:0]               num_slots;
+    logic [3:0]                      log2_chirps;
+    logic [3:0]                      log2_fft;
+    ctg_decim_e                      decim;
+    logic [PERIOD_W-1:0]             frame_period;
+    logic [PERIOD_W-1:0]             frame_limit;
+    logic                            dither_en;
+    logic [15:0]                     dither_seed;
+    logic                            slave;
+    logic                            sync_out_en;
+    logic [PERIOD_W-1:0]             sync_timeout;
+    ctg_profile_t [NUM_PROFILES-1:0] profile;
+    ctg_tx_slot_t [NUM_SLOTS-1:0]    slot;
   } ctg_tmg_cfg_t;
 
   // ADC input side, also taken by the ADC-domain receiver
   typedef struct packed {
-    ctg_dc_mode_e                         dc_mode;
-    logic [4:0]                           dc_shift;
-    logic [NUM_RX-1:0][SAMPLE_W-1:0]      dc_offset_i;
-    logic [NUM_RX-1:0][SAMPLE_W-1:0]      dc_offset_q;
+    ctg_dc_mode_e                    dc_mode;
+    logic [4:0]                      dc_shift;
+    logic [NUM_RX-1:0][SAMPLE_W-1:0] dc_offset_i;
+    logic [NUM_RX-1:0][SAMPLE_W-1:0] dc_offset_q;
   } ctg_adc_cfg_t;
 
   typedef struct packed {
@@ -171,11 +171,11 @@ package ctg_pkg;
   } ctg_out_cfg_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]                    num_slots;
-    logic [3:0]                           log2_chirps;
-    logic [COUNT_W-1:0]                   bin_count;
-    logic [1:0][AXI_ADDR_W-1:0]           mant_base;
-    logic [1:0][AXI_ADDR_W-1:0]           exp_base;
+    logic [SLOT_W-1:0]          num_slots;
+    logic [3:0]                 log2_chirps;
+    logic [COUNT_W-1:0]         bin_count;
+    logic [1:0][AXI_ADDR_W-1:0] mant_base;
+    logic [1:0][AXI_ADDR_W-1:0] exp_base;
   } ctg_cube_cfg_t;
 
   // One configuration bank as the core front end reads it
@@ -342,27 +342,27 @@ package ctg_pkg;
     logic [FRAME_W-1:0] frame;
     logic [TIME_W-1:0]  timestamp;
     logic [GEN_W-1:0]   generation;
-    logic               buffer;          // 1 for cube buffer B
-    logic               bad;             // AXI error so far
+    logic               buffer;         // 1 for cube buffer B
+    logic               bad;            // AXI error so far
     logic               chirp_overrun;
     logic               frame_overrun;
   } ctg_be_frame_t;
 
   // Read request to ctg_cube, addressed by cube indices
   typedef struct packed {
-    logic                       buffer;  // 1 for cube buffer B
+    logic                       buffer;          // 1 for cube buffer B
     logic                       exponent_plane;
     logic [PAIR_W-1:0]          pair;
     logic [SLOT_W-1:0]          slot;
     logic [LOOP_W-1:0]          loop;
-    logic                       half;    // mantissa plane: second 32 bytes of the record
-    logic [SEGMENT_BEATS_W-1:0] beats;   // 32-byte beats, 1 to 512
+    logic                       half;            // mantissa plane: second 32 bytes of the record
+    logic [SEGMENT_BEATS_W-1:0] beats;           // 32-byte beats, 1 to 512
   } ctg_cube_rd_req_t;
 
   // Read data returned to the requesting client, in request order
   typedef struct packed {
-    logic                  last;         // last beat of its request
-    logic                  error;        // SLVERR or DECERR on this beat
+    logic                  last;   // last beat of its request
+    logic                  error;  // SLVERR or DECERR on this beat
     logic [AXI_DATA_W-1:0] data;
   } ctg_cube_rd_beat_t;
 
@@ -371,7 +371,7 @@ package ctg_pkg;
     logic                buffer;
     logic [PAIR_W-1:0]   pair;
     logic [SLOT_W-1:0]   slot;
-    logic [LOOP_W-1:0]   loop;           // Doppler bin d
+    logic [LOOP_W-1:0]   loop;       // Doppler bin d
     logic [7:0]          exponents;
     logic [RECORD_W-1:0] data;
   } ctg_cube_wb_t;
@@ -379,7 +379,7 @@ package ctg_pkg;
   // Detection-list write: burst address, then its beats
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
-    logic [2:0]            len;          // beats - 1, 0 to 7, never across 4 KB
+    logic [2:0]            len;   // beats - 1, 0 to 7, never across 4 KB
   } ctg_cube_list_aw_t;
 
   typedef struct packed {
@@ -389,17 +389,17 @@ package ctg_pkg;
 
   // One cell of the range-Doppler map toward CFAR, rows from the longest range inward
   typedef struct packed {
-    logic [RD_W-1:0]   power;
-    logic [MAP_ROW_W-1:0]  row;             // i, 0 to R - 1
-    logic [DBIN_W-1:0] dbin;            // d, 0 to Nc - 1
-    logic              row_first;
-    logic              row_last;
-    logic              map_last;        // last cell of row 0
+    logic [RD_W-1:0]      power;
+    logic [MAP_ROW_W-1:0] row;        // i, 0 to R - 1
+    logic [DBIN_W-1:0]    dbin;       // d, 0 to Nc - 1
+    logic                 row_first;
+    logic                 row_last;
+    logic                 map_last;   // last cell of row 0
   } ctg_rd_cell_t;
 
   // One detection as CFAR keeps it in its list
   typedef struct packed {
-    logic [MAP_ROW_W-1:0]      row;
+    logic [MAP_ROW_W-1:0]  row;
     logic [DBIN_W-1:0]     dbin;
     logic [RD_W-1:0]       power;
     logic [CFAR_EST_W-1:0] estimate;

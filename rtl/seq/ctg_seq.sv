@@ -183,40 +183,40 @@ module ctg_seq
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      tmg_adopt_q       <= 1'b0;
-      tmg_abort_done_q  <= 1'b0;
-      tmg_event_q       <= '0;
-      tmg_running_q     <= 1'b0;
-      tmg_configured_q  <= 1'b0;
-      tmg_engine_gen_q  <= '0;
-      adc_overflow_q    <= 1'b0;
-      ifm_start_q       <= 1'b0;
-      ifm_drop_q        <= 1'b0;
-      rfft_drop_q       <= 1'b0;
-      rfft_overrun_q    <= 1'b0;
-      delivered_q       <= 1'b0;
-      end_drop_q        <= 1'b0;
-      fe_idle_q         <= 1'b0;
-      cube_frame_done_q <= 1'b0;
-      cube_axi_error_q  <= 1'b0;
+      tmg_adopt_q          <= 1'b0;
+      tmg_abort_done_q     <= 1'b0;
+      tmg_event_q          <= '0;
+      tmg_running_q        <= 1'b0;
+      tmg_configured_q     <= 1'b0;
+      tmg_engine_gen_q     <= '0;
+      adc_overflow_q       <= 1'b0;
+      ifm_start_q          <= 1'b0;
+      ifm_drop_q           <= 1'b0;
+      rfft_drop_q          <= 1'b0;
+      rfft_overrun_q       <= 1'b0;
+      delivered_q          <= 1'b0;
+      end_drop_q           <= 1'b0;
+      fe_idle_q            <= 1'b0;
+      cube_frame_done_q    <= 1'b0;
+      cube_axi_error_q     <= 1'b0;
       cube_be_write_idle_q <= '0;
     end else begin
-      tmg_adopt_q       <= tmg_seq_adopt;
-      tmg_abort_done_q  <= tmg_seq_abort_done;
-      tmg_event_q       <= tmg_seq_event;
-      tmg_running_q     <= tmg_seq_running;
-      tmg_configured_q  <= tmg_seq_configured;
-      tmg_engine_gen_q  <= tmg_seq_engine_gen;
-      adc_overflow_q    <= adc_seq_overflow;
-      ifm_start_q       <= ifm_seq_chirp_start;
-      ifm_drop_q        <= ifm_seq_chirp_drop;
-      rfft_drop_q       <= rfft_seq_chirp_drop;
-      rfft_overrun_q    <= rfft_seq_overrun;
-      delivered_q       <= delivered;
-      end_drop_q        <= end_drop;
-      fe_idle_q         <= fe_idle;
-      cube_frame_done_q <= FULL && cube_seq_frame_done;
-      cube_axi_error_q  <= FULL && cube_seq_axi_error;
+      tmg_adopt_q          <= tmg_seq_adopt;
+      tmg_abort_done_q     <= tmg_seq_abort_done;
+      tmg_event_q          <= tmg_seq_event;
+      tmg_running_q        <= tmg_seq_running;
+      tmg_configured_q     <= tmg_seq_configured;
+      tmg_engine_gen_q     <= tmg_seq_engine_gen;
+      adc_overflow_q       <= adc_seq_overflow;
+      ifm_start_q          <= ifm_seq_chirp_start;
+      ifm_drop_q           <= ifm_seq_chirp_drop;
+      rfft_drop_q          <= rfft_seq_chirp_drop;
+      rfft_overrun_q       <= rfft_seq_overrun;
+      delivered_q          <= delivered;
+      end_drop_q           <= end_drop;
+      fe_idle_q            <= fe_idle;
+      cube_frame_done_q    <= FULL && cube_seq_frame_done;
+      cube_axi_error_q     <= FULL && cube_seq_axi_error;
       cube_be_write_idle_q <= cube_seq_write_idle[2:1];
     end
   end
@@ -379,69 +379,69 @@ module ctg_seq
   );
 
   // REGISTER MAP
-  logic                                       regs_shadow_write;
-  logic [SHADOW_INDEX_W-1:0]                  regs_shadow_index;
-  logic [   AXIL_DATA_W-1:0]                  regs_shadow_data;
-  logic [        STRB_W-1:0]                  regs_shadow_strb;
-  logic [   AXIL_DATA_W-1:0]                  shadow_regs_rdata;
-  logic                                       shadow_regs_exists;
-  logic                                       regs_apply;
-  logic                                       regs_abort;
-  logic                                       regs_run;
-  logic                                       regs_irq_status_clear;
-  logic [       NUM_IRQ-1:0]                  regs_irq_status_mask;
-  logic                                       regs_irq_enable_write;
-  logic [       NUM_IRQ-1:0]                  regs_irq_enable_data;
-  logic                                       regs_err_status_clear;
-  logic [       NUM_ERR-1:0]                  regs_err_status_mask;
-  logic [       NUM_ERR-1:0]                  regs_err_count_clear;
-  logic                                       regs_skipped_clear;
-  logic                                       regs_table_addr_write;
-  logic [              23:0]                  regs_table_addr_data;
-  logic [               2:0]                  regs_table_addr_strb;
-  logic [   AXIL_DATA_W-1:0]                  table_regs_addr;
-  logic                                       regs_table_access;
-  logic                                       regs_table_write;
-  logic [   AXIL_DATA_W-1:0]                  regs_table_wdata;
-  logic                                       table_regs_done;
-  logic [   AXIL_DATA_W-1:0]                  table_regs_rdata;
-  logic [               1:0]                  table_regs_resp;
-  logic                                       table_refused;
-  logic                                       regs_cube_hold;
-  logic                                       regs_cube_release;
-  logic [               1:0]                  regs_cube_release_mask;
-  logic [               3:0]                  cube_regs_status;
-  logic                                       commit_apply_request;
-  logic                                       commit_pending;
-  logic [         GEN_W-1:0]                  commit_last_taken;
-  logic [         GEN_W-1:0]                  commit_committed;
-  logic                                       abort_busy;
+  logic                                        regs_shadow_write;
+  logic [ SHADOW_INDEX_W-1:0]                  regs_shadow_index;
+  logic [    AXIL_DATA_W-1:0]                  regs_shadow_data;
+  logic [         STRB_W-1:0]                  regs_shadow_strb;
+  logic [    AXIL_DATA_W-1:0]                  shadow_regs_rdata;
+  logic                                        shadow_regs_exists;
+  logic                                        regs_apply;
+  logic                                        regs_abort;
+  logic                                        regs_run;
+  logic                                        regs_irq_status_clear;
+  logic [        NUM_IRQ-1:0]                  regs_irq_status_mask;
+  logic                                        regs_irq_enable_write;
+  logic [        NUM_IRQ-1:0]                  regs_irq_enable_data;
+  logic                                        regs_err_status_clear;
+  logic [        NUM_ERR-1:0]                  regs_err_status_mask;
+  logic [        NUM_ERR-1:0]                  regs_err_count_clear;
+  logic                                        regs_skipped_clear;
+  logic                                        regs_table_addr_write;
+  logic [               23:0]                  regs_table_addr_data;
+  logic [                2:0]                  regs_table_addr_strb;
+  logic [    AXIL_DATA_W-1:0]                  table_regs_addr;
+  logic                                        regs_table_access;
+  logic                                        regs_table_write;
+  logic [    AXIL_DATA_W-1:0]                  regs_table_wdata;
+  logic                                        table_regs_done;
+  logic [    AXIL_DATA_W-1:0]                  table_regs_rdata;
+  logic [                1:0]                  table_regs_resp;
+  logic                                        table_refused;
+  logic                                        regs_cube_hold;
+  logic                                        regs_cube_release;
+  logic [                1:0]                  regs_cube_release_mask;
+  logic [                3:0]                  cube_regs_status;
+  logic                                        commit_apply_request;
+  logic                                        commit_pending;
+  logic [          GEN_W-1:0]                  commit_last_taken;
+  logic [          GEN_W-1:0]                  commit_committed;
+  logic                                        abort_busy;
 
-  logic [       NUM_IRQ-1:0]                  events_irq_status;
-  logic [       NUM_IRQ-1:0]                  events_irq_enable;
-  logic [       NUM_ERR-1:0]                  events_err_status;
-  logic [       NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count;
-  logic [               3:0]                  events_axi_err_info;
-  logic [SKIPPED_COUNT_W-1:0]                 events_skipped;
+  logic [        NUM_IRQ-1:0]                  events_irq_status;
+  logic [        NUM_IRQ-1:0]                  events_irq_enable;
+  logic [        NUM_ERR-1:0]                  events_err_status;
+  logic [        NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count;
+  logic [                3:0]                  events_axi_err_info;
+  logic [SKIPPED_COUNT_W-1:0]                  events_skipped;
 
-  logic [              15:0]                  frames_status;
-  logic [       FRAME_W-1:0]                  frames_number;
-  logic [        TIME_W-1:0]                  frames_time;
-  logic [ CYCLE_COUNT_W-1:0]                  frames_acq_cycles;
-  logic [   AXIL_DATA_W-1:0]                  frames_chirps;
-  logic [       FRAME_W-1:0]                  frames_start_number;
-  logic [         GEN_W-1:0]                  frames_start_gen;
-  logic                                       frames_active;
+  logic [               15:0]                  frames_status;
+  logic [        FRAME_W-1:0]                  frames_number;
+  logic [         TIME_W-1:0]                  frames_time;
+  logic [  CYCLE_COUNT_W-1:0]                  frames_acq_cycles;
+  logic [    AXIL_DATA_W-1:0]                  frames_chirps;
+  logic [        FRAME_W-1:0]                  frames_start_number;
+  logic [          GEN_W-1:0]                  frames_start_gen;
+  logic                                        frames_active;
 
-  logic [              10:0]                  be_status;
-  logic [ CYCLE_COUNT_W-1:0]                  be_doppler_cycles;
-  logic [ CYCLE_COUNT_W-1:0]                  be_aoa_cycles;
-  logic [ CYCLE_COUNT_W-1:0]                  be_list_cycles;
-  logic                                       regs_backend_pause;
-  logic [ CYCLE_COUNT_W-1:0]                  be_latency_cycles;
-  logic [       FRAME_W-1:0]                  be_list_frame;
-  logic [  LIST_COUNT_W-1:0]                  be_list_count;
-  logic [   OVERWRITE_W-1:0]                  be_list_overwrites;
+  logic [               10:0]                  be_status;
+  logic [  CYCLE_COUNT_W-1:0]                  be_doppler_cycles;
+  logic [  CYCLE_COUNT_W-1:0]                  be_aoa_cycles;
+  logic [  CYCLE_COUNT_W-1:0]                  be_list_cycles;
+  logic                                        regs_backend_pause;
+  logic [  CYCLE_COUNT_W-1:0]                  be_latency_cycles;
+  logic [        FRAME_W-1:0]                  be_list_frame;
+  logic [   LIST_COUNT_W-1:0]                  be_list_count;
+  logic [    OVERWRITE_W-1:0]                  be_list_overwrites;
 
   ctg_seq_regmap #(
       .FULL(FULL)
@@ -520,12 +520,12 @@ module ctg_seq
   );
 
   // SHADOW SET AND BANKS
-  logic                  shadow_commit_valid;
-  logic                  shadow_commit_settled;
-  logic                  commit_shadow_take;
-  logic      [GEN_W-1:0] commit_shadow_generation;
-  ctg_bank_t [      1:0] shadow_bank;
-  ctg_seq_be_bank_t [1:0] shadow_be_bank;
+  logic                         shadow_commit_valid;
+  logic                         shadow_commit_settled;
+  logic                         commit_shadow_take;
+  logic             [GEN_W-1:0] commit_shadow_generation;
+  ctg_bank_t        [      1:0] shadow_bank;
+  ctg_seq_be_bank_t [      1:0] shadow_be_bank;
 
   ctg_seq_shadow #(
       .FULL(FULL)
@@ -630,19 +630,19 @@ module ctg_seq
   );
 
   // FRAMES
-  logic       fe_empty;
-  logic [1:0] cube_frames_held;
-  logic       frames_cube_start;
-  logic       frames_cube_start_buffer;
-  logic       frames_cube_start_parity;
-  logic       frames_cube_end;
-  logic       frames_cube_end_buffer;
-  logic       frames_cube_end_done;
-  logic       frames_irq_start;
-  logic       frames_irq_done;
-  logic       frames_err_aborted;
-  logic       frames_err_dropped;
-  ctg_seq_frame_t frames_end_record;
+  logic                 fe_empty;
+  logic           [1:0] cube_frames_held;
+  logic                 frames_cube_start;
+  logic                 frames_cube_start_buffer;
+  logic                 frames_cube_start_parity;
+  logic                 frames_cube_end;
+  logic                 frames_cube_end_buffer;
+  logic                 frames_cube_end_done;
+  logic                 frames_irq_start;
+  logic                 frames_irq_done;
+  logic                 frames_err_aborted;
+  logic                 frames_err_dropped;
+  ctg_seq_frame_t       frames_end_record;
 
   assign fe_empty = fe_idle_q && commit_inflight[0] == '0 && commit_inflight[1] == '0;
 
@@ -898,7 +898,7 @@ module ctg_seq
   // A write error and a read error of one cycle are both counted, and the write error is
   // the one AXI_ERR_INFO records.
   assign axi_info_client = cube_axi_error_q ? cube_axi_client_q : be_in_q.cube_read_error_client;
-  assign axi_info_resp = cube_axi_error_q ? cube_axi_resp_q : be_in_q.cube_read_error_resp;
+  assign axi_info_resp   = cube_axi_error_q ? cube_axi_resp_q : be_in_q.cube_read_error_resp;
 
   always_comb begin
     event_irq                     = '0;

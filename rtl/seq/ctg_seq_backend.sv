@@ -7,14 +7,14 @@ module ctg_seq_backend
     input logic rst_n,
 
     // FRAMES DONE IN THE FRONT END
-    input logic                      frames_cube_end,
-    input logic                      frames_cube_end_buffer,
-    input logic                      frames_cube_end_done,
+    input logic                 frames_cube_end,
+    input logic                 frames_cube_end_buffer,
+    input logic                 frames_cube_end_done,
     // lint_off reason: the start cycle and the interference flag stay with the frame report
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctg_seq_frame_t            frames_end_record,
+    input ctg_seq_frame_t       frames_end_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    input ctg_be_cfg_t         [1:0] buffer_be_cfg,
+    input ctg_be_cfg_t    [1:0] buffer_be_cfg,
 
     // LAST SAMPLE BEAT OF A FRAME
     input logic      tmg_ifm_desc_take,
@@ -32,21 +32,21 @@ module ctg_seq_backend
     // UNITS AND CUBE PORT
     // lint_off reason: the table fields are served by the table port
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctg_seq_be_in_t                   be_in,
+    input  ctg_seq_be_in_t be_in,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             cube_write_idle,    // write-back client, registered
-    input  logic                             cube_list_write_idle,
-    input  logic                             cube_be_write_error,  // unregistered
-    input  logic                             cube_be_read_error,   // unregistered
-    output ctg_be_cfg_t                      be_cfg,
-    output ctg_be_frame_t                    be_frame,
-    output logic                             be_dfft_start,
-    output logic                             be_cfar_start,
-    output logic                             be_aoa_start,
-    output logic                             be_out_start,
-    output logic                             be_abort,
-    output logic                             be_table_busy,
-    output logic                             be_aoa_table_busy,
+    input  logic           cube_write_idle,       // write-back client, registered
+    input  logic           cube_list_write_idle,
+    input  logic           cube_be_write_error,   // unregistered
+    input  logic           cube_be_read_error,    // unregistered
+    output ctg_be_cfg_t    be_cfg,
+    output ctg_be_frame_t  be_frame,
+    output logic           be_dfft_start,
+    output logic           be_cfar_start,
+    output logic           be_aoa_start,
+    output logic           be_out_start,
+    output logic           be_abort,
+    output logic           be_table_busy,
+    output logic           be_aoa_table_busy,
 
     // BUFFERS
     output logic [1:0] be_held,
@@ -82,8 +82,8 @@ module ctg_seq_backend
   // LAST SAMPLE BEAT
   // The descriptor is taken with the first beat of its chirp, so the next last beat closes
   // that chirp. The stamp of a frame's parity is read when the frame is done.
-  logic                         chirp_frame_last_q;
-  logic                         chirp_buffer_q;
+  logic                          chirp_frame_last_q;
+  logic                          chirp_buffer_q;
   logic [1:0][CYCLE_COUNT_W-1:0] stamp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,7 +109,7 @@ module ctg_seq_backend
   // QUEUE
   // One entry per cube buffer, taken in the order the frames were done.
   logic          [1:0]                    queued_q;
-  logic                                   head_q;        // older entry when both are queued
+  logic                                   head_q;  // older entry when both are queued
   ctg_be_frame_t [1:0]                    entry_q;
   logic          [1:0][CYCLE_COUNT_W-1:0] entry_stamp_q;
 
@@ -181,31 +181,31 @@ module ctg_seq_backend
   end
 
   // PHASES
-  ctg_phase_e                     phase_q;
-  logic                           buffer_q;
-  ctg_be_cfg_t                    cfg_q;
-  ctg_be_frame_t                  frame_q;
-  logic       [CYCLE_COUNT_W-1:0] frame_stamp_q;
-  logic                           dfft_done_q;
-  logic                           cfar_done_q;
-  logic                           dfft_seen_q;
-  logic                           cfar_seen_q;
-  logic                           out_done_q;
-  logic                           aoa_done_q;
-  logic                           aoa_enter;
-  logic                           aoa_end;
-  logic       [CYCLE_COUNT_W-1:0] aoa_pending_q;
-  logic       [ LIST_COUNT_W-1:0] count_q;
-  logic       [  OVERWRITE_W-1:0] overwrites_q;
-  logic       [CYCLE_COUNT_W-1:0] phase_cycles_q;
-  logic       [CYCLE_COUNT_W-1:0] doppler_pending_q;
-  logic       [     SETTLE_W-1:0] settle_q;
-  logic                           units_idle_q;
+  ctg_phase_e                        phase_q;
+  logic                              buffer_q;
+  ctg_be_cfg_t                       cfg_q;
+  ctg_be_frame_t                     frame_q;
+  logic          [CYCLE_COUNT_W-1:0] frame_stamp_q;
+  logic                              dfft_done_q;
+  logic                              cfar_done_q;
+  logic                              dfft_seen_q;
+  logic                              cfar_seen_q;
+  logic                              out_done_q;
+  logic                              aoa_done_q;
+  logic                              aoa_enter;
+  logic                              aoa_end;
+  logic          [CYCLE_COUNT_W-1:0] aoa_pending_q;
+  logic          [ LIST_COUNT_W-1:0] count_q;
+  logic          [  OVERWRITE_W-1:0] overwrites_q;
+  logic          [CYCLE_COUNT_W-1:0] phase_cycles_q;
+  logic          [CYCLE_COUNT_W-1:0] doppler_pending_q;
+  logic          [     SETTLE_W-1:0] settle_q;
+  logic                              units_idle_q;
 
-  logic                           doppler_end;
-  logic                           list_end;
-  logic                           drained;
-  logic                           abandon;
+  logic                              doppler_end;
+  logic                              list_end;
+  logic                              drained;
+  logic                              abandon;
 
   assign start = phase_q == PHASE_IDLE && queued_q != '0 && !abort_busy && !regs_backend_pause;
 
@@ -226,10 +226,10 @@ module ctg_seq_backend
       aoa_done_q   <= 1'b0;
       units_idle_q <= 1'b0;
     end else begin
-      dfft_done_q  <= be_in.dfft_done;
-      cfar_done_q  <= be_in.cfar_done;
-      out_done_q   <= be_in.out_done;
-      aoa_done_q   <= be_in.aoa_done;
+      dfft_done_q <= be_in.dfft_done;
+      cfar_done_q <= be_in.cfar_done;
+      out_done_q <= be_in.out_done;
+      aoa_done_q <= be_in.aoa_done;
       units_idle_q <= be_in.dfft_idle && be_in.cfar_idle && be_in.aoa_idle && be_in.out_idle
           && be_in.cube_read_idle
           && cube_write_idle && cube_list_write_idle;

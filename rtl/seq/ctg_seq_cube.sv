@@ -22,8 +22,8 @@ module ctg_seq_cube
     output logic [3:0] cube_regs_status,
 
     // BACK END
-    input  logic [1:0] be_held,
-    input  logic [1:0] be_release,
+    input logic [1:0] be_held,
+    input logic [1:0] be_release,
 
     // BANKS
     input  ctg_fe_cfg_t      [1:0] cfg_bank,

@@ -26,13 +26,13 @@ module ctg_seq_events
     input logic                            event_chirp_skipped,
 
     // REGISTERS
-    output logic [NUM_IRQ-1:0]                  events_irq_status,
-    output logic [NUM_IRQ-1:0]                  events_irq_enable,
-    output logic [NUM_ERR-1:0]                  events_err_status,
-    output logic [NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count,
-    output logic [        3:0]                  events_axi_err_info,
-    output logic [SKIPPED_COUNT_W-1:0]          events_skipped,
-    output logic                                irq
+    output logic [        NUM_IRQ-1:0]                  events_irq_status,
+    output logic [        NUM_IRQ-1:0]                  events_irq_enable,
+    output logic [        NUM_ERR-1:0]                  events_err_status,
+    output logic [        NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count,
+    output logic [                3:0]                  events_axi_err_info,
+    output logic [SKIPPED_COUNT_W-1:0]                  events_skipped,
+    output logic                                        irq
 );
 
   // Head build has no detection interrupt to enable

@@ -34,17 +34,17 @@ module ctg_seq_frames
     input logic adc_in_reset,
 
     // CUBE BUFFERS
-    input  logic [        1:0] cube_frames_held,
-    output logic               frames_cube_start,
-    output logic               frames_cube_start_buffer,
-    output logic               frames_cube_start_parity,
-    output logic               frames_cube_end,
-    output logic               frames_cube_end_buffer,
-    output logic               frames_cube_end_done,
-    output logic               frames_cube_drop,
-    output logic [FRAME_W-1:0] frames_cube_drop_frame,
-    output logic [  GEN_W-1:0] frames_cube_drop_gen,
-    output ctg_seq_frame_t     frames_end_record,
+    input  logic           [        1:0] cube_frames_held,
+    output logic                         frames_cube_start,
+    output logic                         frames_cube_start_buffer,
+    output logic                         frames_cube_start_parity,
+    output logic                         frames_cube_end,
+    output logic                         frames_cube_end_buffer,
+    output logic                         frames_cube_end_done,
+    output logic                         frames_cube_drop,
+    output logic           [FRAME_W-1:0] frames_cube_drop_frame,
+    output logic           [  GEN_W-1:0] frames_cube_drop_gen,
+    output ctg_seq_frame_t               frames_end_record,
 
     // REPORTS
     output logic [             15:0] frames_status,

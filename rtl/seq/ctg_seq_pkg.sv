@@ -74,26 +74,26 @@ package ctg_seq_pkg;
 
   // Sequencer outputs toward the back-end units
   typedef struct packed {
-    ctg_be_cfg_t                 cfg;
-    ctg_be_frame_t               frame;
-    logic                        dfft_start;
-    logic                        cfar_start;
-    logic                        aoa_start;
-    logic                        out_start;
-    logic                        be_abort;
-    logic                        dfft_table_req;
-    logic                        dfft_table_write;
-    logic [DWIN_INDEX_W-1:0]     dfft_table_index;
-    logic [TABLE_WORD_W-1:0]     dfft_table_wdata;
-    logic                        cfar_table_req;
-    logic                        cfar_table_write;
-    logic [WEIGHT_INDEX_W-1:0]   cfar_table_index;
-    logic [TABLE_WORD_W-1:0]     cfar_table_wdata;
-    logic                        aoa_table_req;
-    logic                        aoa_table_write;
-    logic [AOA_SELECT_W-1:0]     aoa_table_select;
-    logic [AOA_INDEX_W-1:0]      aoa_table_index;
-    logic [AOA_WORD_W-1:0]       aoa_table_wdata;
+    ctg_be_cfg_t               cfg;
+    ctg_be_frame_t             frame;
+    logic                      dfft_start;
+    logic                      cfar_start;
+    logic                      aoa_start;
+    logic                      out_start;
+    logic                      be_abort;
+    logic                      dfft_table_req;
+    logic                      dfft_table_write;
+    logic [DWIN_INDEX_W-1:0]   dfft_table_index;
+    logic [TABLE_WORD_W-1:0]   dfft_table_wdata;
+    logic                      cfar_table_req;
+    logic                      cfar_table_write;
+    logic [WEIGHT_INDEX_W-1:0] cfar_table_index;
+    logic [TABLE_WORD_W-1:0]   cfar_table_wdata;
+    logic                      aoa_table_req;
+    logic                      aoa_table_write;
+    logic [AOA_SELECT_W-1:0]   aoa_table_select;
+    logic [AOA_INDEX_W-1:0]    aoa_table_index;
+    logic [AOA_WORD_W-1:0]     aoa_table_wdata;
   } ctg_seq_be_out_t;
 
   // Back-end unit reports toward the sequencer

@@ -41,20 +41,20 @@ module ctg_seq_regmap
     input logic             adc_in_reset,
 
     // INTERRUPTS AND ERRORS
-    output logic                                regs_irq_status_clear,
-    output logic [NUM_IRQ-1:0]                  regs_irq_status_mask,
-    output logic                                regs_irq_enable_write,
-    output logic [NUM_IRQ-1:0]                  regs_irq_enable_data,
-    output logic                                regs_err_status_clear,
-    output logic [NUM_ERR-1:0]                  regs_err_status_mask,
-    output logic [NUM_ERR-1:0]                  regs_err_count_clear,
-    output logic                                regs_skipped_clear,
-    input  logic [NUM_IRQ-1:0]                  events_irq_status,
-    input  logic [NUM_IRQ-1:0]                  events_irq_enable,
-    input  logic [NUM_ERR-1:0]                  events_err_status,
-    input  logic [NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count,
-    input  logic [        3:0]                  events_axi_err_info,
-    input  logic [SKIPPED_COUNT_W-1:0]          events_skipped,
+    output logic                                        regs_irq_status_clear,
+    output logic [        NUM_IRQ-1:0]                  regs_irq_status_mask,
+    output logic                                        regs_irq_enable_write,
+    output logic [        NUM_IRQ-1:0]                  regs_irq_enable_data,
+    output logic                                        regs_err_status_clear,
+    output logic [        NUM_ERR-1:0]                  regs_err_status_mask,
+    output logic [        NUM_ERR-1:0]                  regs_err_count_clear,
+    output logic                                        regs_skipped_clear,
+    input  logic [        NUM_IRQ-1:0]                  events_irq_status,
+    input  logic [        NUM_IRQ-1:0]                  events_irq_enable,
+    input  logic [        NUM_ERR-1:0]                  events_err_status,
+    input  logic [        NUM_ERR-1:0][ERR_COUNT_W-1:0] events_err_count,
+    input  logic [                3:0]                  events_axi_err_info,
+    input  logic [SKIPPED_COUNT_W-1:0]                  events_skipped,
 
     // FRAME REPORTS
     input logic [             15:0] frames_status,
@@ -67,16 +67,16 @@ module ctg_seq_regmap
     input logic                     frames_active,
 
     // TABLE PORT
-    output logic                    regs_table_addr_write,
-    output logic [            23:0] regs_table_addr_data,
-    output logic [             2:0] regs_table_addr_strb,
-    input  logic [ AXIL_DATA_W-1:0] table_regs_addr,
-    output logic                    regs_table_access,
-    output logic                    regs_table_write,
-    output logic [ AXIL_DATA_W-1:0] regs_table_wdata,
-    input  logic                    table_regs_done,
-    input  logic [ AXIL_DATA_W-1:0] table_regs_rdata,
-    input  logic [             1:0] table_regs_resp,
+    output logic                   regs_table_addr_write,
+    output logic [           23:0] regs_table_addr_data,
+    output logic [            2:0] regs_table_addr_strb,
+    input  logic [AXIL_DATA_W-1:0] table_regs_addr,
+    output logic                   regs_table_access,
+    output logic                   regs_table_write,
+    output logic [AXIL_DATA_W-1:0] regs_table_wdata,
+    input  logic                   table_regs_done,
+    input  logic [AXIL_DATA_W-1:0] table_regs_rdata,
+    input  logic [            1:0] table_regs_resp,
 
     // INTERFERENCE HITS
     input logic [NUM_RX-1:0][HITS_W-1:0] ifm_regs_hits,
@@ -288,7 +288,7 @@ module ctg_seq_regmap
         && err_index == 4'(e);
   end
 
-  assign regs_skipped_clear = write && kind == KIND_SKIPPED_CHIRPS && strb != '0;
+  assign regs_skipped_clear     = write && kind == KIND_SKIPPED_CHIRPS && strb != '0;
 
   assign regs_table_addr_write  = write && kind == KIND_TABLE_ADDR;
   assign regs_table_addr_data   = wdata[23:0];
@@ -310,11 +310,11 @@ module ctg_seq_regmap
   assign engine_up = !adc_in_reset;
 
   always_comb begin
-    ctrl_value                 = '0;
-    ctrl_value[CTRL_RUN]       = run_q;
-    ctrl_value[CTRL_APPLY]     = commit_apply_request || commit_pending;
-    ctrl_value[CTRL_ABORT]     = abort_busy;
-    ctrl_value[CTRL_CUBE_HOLD] = cube_hold_q;
+    ctrl_value                     = '0;
+    ctrl_value[CTRL_RUN]           = run_q;
+    ctrl_value[CTRL_APPLY]         = commit_apply_request || commit_pending;
+    ctrl_value[CTRL_ABORT]         = abort_busy;
+    ctrl_value[CTRL_CUBE_HOLD]     = cube_hold_q;
     ctrl_value[CTRL_BACKEND_PAUSE] = backend_pause_q;
   end
 
@@ -330,40 +330,40 @@ module ctg_seq_regmap
 
   always_comb begin
     unique case (kind)
-      KIND_ID:            read_value = ID_VALUE;
-      KIND_BUILD:         read_value = BUILD_VALUE;
-      KIND_CTRL:          read_value = ctrl_value;
-      KIND_STATUS:        read_value = status_value;
+      KIND_ID:              read_value = ID_VALUE;
+      KIND_BUILD:           read_value = BUILD_VALUE;
+      KIND_CTRL:            read_value = ctrl_value;
+      KIND_STATUS:          read_value = status_value;
       KIND_GENERATION: begin
         read_value = {8'h00, tmg_regs_engine_gen, commit_committed, commit_last_taken};
       end
-      KIND_IRQ_STATUS:    read_value = AXIL_DATA_W'(events_irq_status);
-      KIND_IRQ_ENABLE:    read_value = AXIL_DATA_W'(events_irq_enable);
-      KIND_ERR_STATUS:    read_value = AXIL_DATA_W'(events_err_status);
-      KIND_ERR_COUNT:     read_value = AXIL_DATA_W'(events_err_count[err_index]);
-      KIND_AXI_ERR_INFO:  read_value = AXIL_DATA_W'(events_axi_err_info);
-      KIND_SKIPPED_CHIRPS: read_value = AXIL_DATA_W'(events_skipped);
-      KIND_FRAME_STATUS:  read_value = AXIL_DATA_W'(frames_status);
-      KIND_FRAME_NUMBER:  read_value = frames_number;
-      KIND_FRAME_TIME_LO: read_value = frames_time[31:0];
-      KIND_FRAME_TIME_HI: read_value = frames_time[63:32];
-      KIND_START_NUMBER:  read_value = frames_start_number;
-      KIND_START_GEN:     read_value = AXIL_DATA_W'(frames_start_gen);
-      KIND_ACQ_CYCLES:    read_value = frames_acq_cycles;
-      KIND_FRAME_CHIRPS:  read_value = frames_chirps;
-      KIND_TABLE_ADDR:    read_value = table_regs_addr;
-      KIND_IFM_HITS:      read_value = AXIL_DATA_W'(ifm_regs_hits[lane]);
-      KIND_CUBE_STATUS:   read_value = AXIL_DATA_W'(cube_regs_status);
-      KIND_BE_STATUS:     read_value = AXIL_DATA_W'(be_regs_status);
-      KIND_DOPPLER_CYCLES: read_value = be_regs_doppler_cycles;
-      KIND_AOA_CYCLES:    read_value = be_regs_aoa_cycles;
-      KIND_LIST_CYCLES:   read_value = be_regs_list_cycles;
-      KIND_LATENCY_CYCLES: read_value = be_regs_latency_cycles;
-      KIND_LIST_FRAME:    read_value = be_regs_list_frame;
-      KIND_LIST_COUNT:    read_value = AXIL_DATA_W'(be_regs_list_count);
+      KIND_IRQ_STATUS:      read_value = AXIL_DATA_W'(events_irq_status);
+      KIND_IRQ_ENABLE:      read_value = AXIL_DATA_W'(events_irq_enable);
+      KIND_ERR_STATUS:      read_value = AXIL_DATA_W'(events_err_status);
+      KIND_ERR_COUNT:       read_value = AXIL_DATA_W'(events_err_count[err_index]);
+      KIND_AXI_ERR_INFO:    read_value = AXIL_DATA_W'(events_axi_err_info);
+      KIND_SKIPPED_CHIRPS:  read_value = AXIL_DATA_W'(events_skipped);
+      KIND_FRAME_STATUS:    read_value = AXIL_DATA_W'(frames_status);
+      KIND_FRAME_NUMBER:    read_value = frames_number;
+      KIND_FRAME_TIME_LO:   read_value = frames_time[31:0];
+      KIND_FRAME_TIME_HI:   read_value = frames_time[63:32];
+      KIND_START_NUMBER:    read_value = frames_start_number;
+      KIND_START_GEN:       read_value = AXIL_DATA_W'(frames_start_gen);
+      KIND_ACQ_CYCLES:      read_value = frames_acq_cycles;
+      KIND_FRAME_CHIRPS:    read_value = frames_chirps;
+      KIND_TABLE_ADDR:      read_value = table_regs_addr;
+      KIND_IFM_HITS:        read_value = AXIL_DATA_W'(ifm_regs_hits[lane]);
+      KIND_CUBE_STATUS:     read_value = AXIL_DATA_W'(cube_regs_status);
+      KIND_BE_STATUS:       read_value = AXIL_DATA_W'(be_regs_status);
+      KIND_DOPPLER_CYCLES:  read_value = be_regs_doppler_cycles;
+      KIND_AOA_CYCLES:      read_value = be_regs_aoa_cycles;
+      KIND_LIST_CYCLES:     read_value = be_regs_list_cycles;
+      KIND_LATENCY_CYCLES:  read_value = be_regs_latency_cycles;
+      KIND_LIST_FRAME:      read_value = be_regs_list_frame;
+      KIND_LIST_COUNT:      read_value = AXIL_DATA_W'(be_regs_list_count);
       KIND_LIST_OVERWRITES: read_value = AXIL_DATA_W'(be_regs_list_overwrites);
-      KIND_SHADOW:        read_value = shadow_regs_rdata;
-      default:            read_value = '0;
+      KIND_SHADOW:          read_value = shadow_regs_rdata;
+      default:              read_value = '0;
     endcase
   end
 

@@ -180,12 +180,12 @@ module ctg_seq_shadow
     return bank;
   endfunction
 
-  ctg_seq_shadow_words_t                    words_q;
-  logic                  [SHADOW_WORDS-1:0] exists;
+  ctg_seq_shadow_words_t                     words_q;
+  logic                  [ SHADOW_WORDS-1:0] exists;
   logic                  [SETTLE_CYCLES-1:0] written_q;
-  ctg_bank_t             [             1:0] bank_q;
-  ctg_seq_be_bank_t      [             1:0] be_bank_q;
-  logic                  [ AXIL_DATA_W-1:0] strobe_mask;
+  ctg_bank_t             [              1:0] bank_q;
+  ctg_seq_be_bank_t      [              1:0] be_bank_q;
+  logic                  [  AXIL_DATA_W-1:0] strobe_mask;
 
   for (genvar b = 0; b < STRB_W; b++) begin : g_strobe
     assign strobe_mask[8*b+:8] = {8{regs_shadow_strb[b]}};
@@ -298,30 +298,30 @@ module ctg_seq_shadow
 
   // Back-end settings, checked only in the full build with BACKEND.ENABLE set
   if (FULL) begin : g_backend_check
-    logic [            3:0] doppler_shift;
+    logic [             3:0] doppler_shift;
     logic [LIST_COUNT_W-1:0] list_depth;
-    logic [            1:0] range_mode;
-    logic [            2:0] doppler_mode;
-    logic [            5:0] os_rank;
-    logic [CFAR_WIN_W-1:0]  range_guard;
-    logic [CFAR_WIN_W-1:0]  range_train;
-    logic [CFAR_WIN_W-1:0]  doppler_guard;
-    logic [CFAR_WIN_W-1:0]  doppler_train;
-    logic [            5:0] range_span;
-    logic [            5:0] doppler_span;
-    logic [   COUNT_W-1:0] range_cells;
-    logic [            9:0] doppler_cells;
-    logic [            9:0] chirps;
-    logic                   shift_ok;
-    logic                   depth_ok;
-    logic                   range_arm_ok;
-    logic                   doppler_arm_ok;
-    logic [            9:0] az_count;
-    logic [            9:0] el_count;
-    logic                   grid_ok_d;
-    logic                   grid_ok_q;
-    logic [           19:0] grid_q;
-    logic                   aoa_enable_q;
+    logic [             1:0] range_mode;
+    logic [             2:0] doppler_mode;
+    logic [             5:0] os_rank;
+    logic [  CFAR_WIN_W-1:0] range_guard;
+    logic [  CFAR_WIN_W-1:0] range_train;
+    logic [  CFAR_WIN_W-1:0] doppler_guard;
+    logic [  CFAR_WIN_W-1:0] doppler_train;
+    logic [             5:0] range_span;
+    logic [             5:0] doppler_span;
+    logic [     COUNT_W-1:0] range_cells;
+    logic [             9:0] doppler_cells;
+    logic [             9:0] chirps;
+    logic                    shift_ok;
+    logic                    depth_ok;
+    logic                    range_arm_ok;
+    logic                    doppler_arm_ok;
+    logic [             9:0] az_count;
+    logic [             9:0] el_count;
+    logic                    grid_ok_d;
+    logic                    grid_ok_q;
+    logic [            19:0] grid_q;
+    logic                    aoa_enable_q;
 
     assign doppler_shift = words_q[W_DOPPLER_CTRL][11:8];
     assign list_depth = words_q[W_LIST_DEPTH][LIST_COUNT_W-1:0];
@@ -365,8 +365,7 @@ module ctg_seq_shadow
       end
     end
 
-    assign grid_ok_d = !aoa_enable_q
-        || (grid_q != '0 && grid_q <= 20'(STEERING_MAX));
+    assign grid_ok_d = !aoa_enable_q || (grid_q != '0 && grid_q <= 20'(STEERING_MAX));
 
     assign backend_ok_d = !words_q[W_BACKEND][0]
         || (shift_ok && depth_ok && range_arm_ok && doppler_arm_ok && grid_ok_q);

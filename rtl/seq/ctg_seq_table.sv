@@ -7,17 +7,17 @@ module ctg_seq_table
     input logic rst_n,
 
     // REGISTER MAP
-    input  logic                    regs_table_addr_write,
-    input  logic [            23:0] regs_table_addr_data,
-    input  logic [             2:0] regs_table_addr_strb,
-    output logic [ AXIL_DATA_W-1:0] table_regs_addr,
-    input  logic                    regs_table_access,
-    input  logic                    regs_table_write,
-    input  logic [ AXIL_DATA_W-1:0] regs_table_wdata,
-    output logic                    table_regs_done,
-    output logic [ AXIL_DATA_W-1:0] table_regs_rdata,
-    output logic [             1:0] table_regs_resp,
-    output logic                    table_refused,
+    input  logic                   regs_table_addr_write,
+    input  logic [           23:0] regs_table_addr_data,
+    input  logic [            2:0] regs_table_addr_strb,
+    output logic [AXIL_DATA_W-1:0] table_regs_addr,
+    input  logic                   regs_table_access,
+    input  logic                   regs_table_write,
+    input  logic [AXIL_DATA_W-1:0] regs_table_wdata,
+    output logic                   table_regs_done,
+    output logic [AXIL_DATA_W-1:0] table_regs_rdata,
+    output logic [            1:0] table_regs_resp,
+    output logic                   table_refused,
 
     // RANGE WINDOW IN CTG_RFFT
     output logic                      seq_rfft_table_req,
@@ -56,15 +56,15 @@ module ctg_seq_table
     input  logic [  TABLE_WORD_W-1:0] cfar_seq_table_rdata,
 
     // ANGLE TABLES IN CTG_AOA (full build)
-    input  logic                      aoa_table_busy,
-    output logic                      seq_aoa_table_req,
-    output logic                      seq_aoa_table_write,
-    output logic [  AOA_SELECT_W-1:0] seq_aoa_table_select,
-    output logic [   AOA_INDEX_W-1:0] seq_aoa_table_index,
-    output logic [    AOA_WORD_W-1:0] seq_aoa_table_wdata,
-    input  logic                      aoa_seq_busy,
-    input  logic                      aoa_seq_table_rvalid,
-    input  logic [    AOA_WORD_W-1:0] aoa_seq_table_rdata
+    input  logic                    aoa_table_busy,
+    output logic                    seq_aoa_table_req,
+    output logic                    seq_aoa_table_write,
+    output logic [AOA_SELECT_W-1:0] seq_aoa_table_select,
+    output logic [ AOA_INDEX_W-1:0] seq_aoa_table_index,
+    output logic [  AOA_WORD_W-1:0] seq_aoa_table_wdata,
+    input  logic                    aoa_seq_busy,
+    input  logic                    aoa_seq_table_rvalid,
+    input  logic [  AOA_WORD_W-1:0] aoa_seq_table_rdata
 );
 
   typedef enum logic [2:0] {
@@ -77,43 +77,43 @@ module ctg_seq_table
 
   localparam int unsigned OWNERS = 5;
 
-  logic [ TABLE_INDEX_W-1:0] index_q;
-  logic [TABLE_SELECT_W-1:0] select_q;
-  logic                      waiting_q;
-  logic                      done_q;
-  logic [    AOA_WORD_W-1:0] rdata_q;
-  logic [               1:0] resp_q;
-  logic                      refused_q;
+  logic   [ TABLE_INDEX_W-1:0] index_q;
+  logic   [TABLE_SELECT_W-1:0] select_q;
+  logic                        waiting_q;
+  logic                        done_q;
+  logic   [    AOA_WORD_W-1:0] rdata_q;
+  logic   [               1:0] resp_q;
+  logic                        refused_q;
 
   // Requests, one set of registers per owner
-  logic [        OWNERS-1:0] owner_req_q;
-  logic [        OWNERS-1:0] owner_write_q;
-  logic [WINDOW_INDEX_W-1:0] rfft_index_q;
-  logic [  TABLE_WORD_W-1:0] rfft_wdata_q;
-  logic [ TAPER_INDEX_W-1:0] ifm_index_q;
-  logic [  TABLE_WORD_W-1:0] ifm_wdata_q;
-  logic [  DWIN_INDEX_W-1:0] dfft_index_q;
-  logic [  TABLE_WORD_W-1:0] dfft_wdata_q;
-  logic [WEIGHT_INDEX_W-1:0] cfar_index_q;
-  logic [  TABLE_WORD_W-1:0] cfar_wdata_q;
-  logic [  AOA_SELECT_W-1:0] aoa_select_q;
-  logic [   AOA_INDEX_W-1:0] aoa_index_q;
-  logic [    AOA_WORD_W-1:0] aoa_wdata_q;
-  owner_e                    read_owner_q;
-  logic                      read_wide_q;
+  logic   [        OWNERS-1:0] owner_req_q;
+  logic   [        OWNERS-1:0] owner_write_q;
+  logic   [WINDOW_INDEX_W-1:0] rfft_index_q;
+  logic   [  TABLE_WORD_W-1:0] rfft_wdata_q;
+  logic   [ TAPER_INDEX_W-1:0] ifm_index_q;
+  logic   [  TABLE_WORD_W-1:0] ifm_wdata_q;
+  logic   [  DWIN_INDEX_W-1:0] dfft_index_q;
+  logic   [  TABLE_WORD_W-1:0] dfft_wdata_q;
+  logic   [WEIGHT_INDEX_W-1:0] cfar_index_q;
+  logic   [  TABLE_WORD_W-1:0] cfar_wdata_q;
+  logic   [  AOA_SELECT_W-1:0] aoa_select_q;
+  logic   [   AOA_INDEX_W-1:0] aoa_index_q;
+  logic   [    AOA_WORD_W-1:0] aoa_wdata_q;
+  owner_e                      read_owner_q;
+  logic                        read_wide_q;
 
-  logic                      window_hit;
-  logic                      taper_hit;
-  logic                      dwin_hit;
-  logic                      weight_hit;
-  logic                      table_hit;
-  logic                      angle_hit;
-  logic                      wide_word;
-  owner_e                    owner;
-  logic                      owner_busy;
-  logic                      issue;
-  logic                      read_return;
-  logic [    AOA_WORD_W-1:0] read_data;
+  logic                        window_hit;
+  logic                        taper_hit;
+  logic                        dwin_hit;
+  logic                        weight_hit;
+  logic                        table_hit;
+  logic                        angle_hit;
+  logic                        wide_word;
+  owner_e                      owner;
+  logic                        owner_busy;
+  logic                        issue;
+  logic                        read_return;
+  logic   [    AOA_WORD_W-1:0] read_data;
 
   // TABLE_ADDR
   always_ff @(posedge clk or negedge rst_n) begin
@@ -239,9 +239,8 @@ module ctg_seq_table
       aoa_wdata_q  <= '0;
     end else if (issue && owner == OWNER_AOA) begin
       aoa_select_q <= select_q[AOA_SELECT_W-1:0];
-      aoa_index_q  <= index_q;
-      aoa_wdata_q  <= wide_word ? regs_table_wdata
-          : AOA_WORD_W'(regs_table_wdata[TABLE_WORD_W-1:0]);
+      aoa_index_q <= index_q;
+      aoa_wdata_q <= wide_word ? regs_table_wdata : AOA_WORD_W'(regs_table_wdata[TABLE_WORD_W-1:0]);
     end
   end
 

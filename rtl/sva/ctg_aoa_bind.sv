@@ -41,10 +41,18 @@ bind ctg_aoa ctg_aoa_checker u_aoa_checker (
     .beam_acc_load(u_beam.acc_load),
     .beam_acc_valid(u_beam.meta_q[9].valid),
     .correct_load(u_correct.load),
-    .correct_valid({u_correct.meta_q[10].valid, u_correct.meta_q[9].valid,
-        u_correct.meta_q[8].valid, u_correct.meta_q[7].valid, u_correct.meta_q[6].valid,
-        u_correct.meta_q[5].valid, u_correct.meta_q[4].valid, u_correct.meta_q[3].valid,
-        u_correct.meta_q[2].valid, u_correct.meta_q[1].valid}),
+    .correct_valid({
+      u_correct.meta_q[10].valid,
+      u_correct.meta_q[9].valid,
+      u_correct.meta_q[8].valid,
+      u_correct.meta_q[7].valid,
+      u_correct.meta_q[6].valid,
+      u_correct.meta_q[5].valid,
+      u_correct.meta_q[4].valid,
+      u_correct.meta_q[3].valid,
+      u_correct.meta_q[2].valid,
+      u_correct.meta_q[1].valid
+    }),
     .power_write_agrees(beam_power_wr_en == ({2{beam_peak_valid
         && (beam_peak.vector[0] || beam_peak.last)}} & {beam_peak.bank, !beam_peak.bank})
         && (!beam_peak_valid || beam_power_wr_pair == beam_peak.vector[0]

@@ -5,48 +5,48 @@ module ctg_aoa_checker
 #(
     parameter int unsigned CORRECT_STAGES = 10
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          seq_aoa_start,
-    input logic                          seq_be_abort,
-    input logic                          aoa_seq_done,
-    input logic                          aoa_seq_idle,
-    input logic                          aoa_seq_busy,
-    input logic                          seq_aoa_table_req,
-    input logic                          aoa_cube_rd_req_valid,
-    input logic                          aoa_cube_rd_req_ready,
-    input ctg_cube_rd_req_t              aoa_cube_rd_req,
-    input logic                          aoa_cfar_rd_valid,
-    input logic                          out_aoa_rd_valid,
-    input logic                          list_push,
-    input logic                          list_in_ready,
-    input logic                          cfar_rd_valid,
-    input logic                          pending_push,
-    input logic                          pending_in_ready,
-    input logic                          mantissa_push,
-    input logic                          mantissa_in_ready,
-    input logic                          exponent_push,
-    input logic                          exponent_in_ready,
-    input logic                          tag_valid,
-    input logic         [  CREDIT_W-1:0] mantissa_credit,
-    input logic  [EXPONENT_CREDIT_W-1:0] exponent_credit,
-    input logic                          z_wr_en,
-    input logic         [Z_ROW_ADDR_W-1:0] z_wr_addr,
-    input logic                          beam_running,
-    input logic         [    BANK_W-1:0] beam_bank,
-    input logic                          beam_ready_in,
-    input logic         [    BANK_W-1:0] beam_ready_bank,
-    input logic         [     BANKS-1:0] beam_ready,
-    input logic                          peak_handoff,
-    input logic                          peak_reading,
-    input logic         [           1:0] peak_step,
-    input logic         [LANES-1:0][3:0] beam_product_load,
-    input logic                          beam_product_valid,
-    input logic         [           1:0] beam_acc_load,
-    input logic                          beam_acc_valid,
-    input logic [NUM_RX-1:0][1:0][CORRECT_STAGES:1] correct_load,
-    input logic         [CORRECT_STAGES:1] correct_valid,
-    input logic                          power_write_agrees
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                                                            seq_aoa_start,
+    input logic                                                            seq_be_abort,
+    input logic                                                            aoa_seq_done,
+    input logic                                                            aoa_seq_idle,
+    input logic                                                            aoa_seq_busy,
+    input logic                                                            seq_aoa_table_req,
+    input logic                                                            aoa_cube_rd_req_valid,
+    input logic                                                            aoa_cube_rd_req_ready,
+    input ctg_cube_rd_req_t                                                aoa_cube_rd_req,
+    input logic                                                            aoa_cfar_rd_valid,
+    input logic                                                            out_aoa_rd_valid,
+    input logic                                                            list_push,
+    input logic                                                            list_in_ready,
+    input logic                                                            cfar_rd_valid,
+    input logic                                                            pending_push,
+    input logic                                                            pending_in_ready,
+    input logic                                                            mantissa_push,
+    input logic                                                            mantissa_in_ready,
+    input logic                                                            exponent_push,
+    input logic                                                            exponent_in_ready,
+    input logic                                                            tag_valid,
+    input logic             [         CREDIT_W-1:0]                        mantissa_credit,
+    input logic             [EXPONENT_CREDIT_W-1:0]                        exponent_credit,
+    input logic                                                            z_wr_en,
+    input logic             [     Z_ROW_ADDR_W-1:0]                        z_wr_addr,
+    input logic                                                            beam_running,
+    input logic             [           BANK_W-1:0]                        beam_bank,
+    input logic                                                            beam_ready_in,
+    input logic             [           BANK_W-1:0]                        beam_ready_bank,
+    input logic             [            BANKS-1:0]                        beam_ready,
+    input logic                                                            peak_handoff,
+    input logic                                                            peak_reading,
+    input logic             [                  1:0]                        peak_step,
+    input logic             [            LANES-1:0][3:0]                   beam_product_load,
+    input logic                                                            beam_product_valid,
+    input logic             [                  1:0]                        beam_acc_load,
+    input logic                                                            beam_acc_valid,
+    input logic             [           NUM_RX-1:0][1:0][CORRECT_STAGES:1] correct_load,
+    input logic             [     CORRECT_STAGES:1]                        correct_valid,
+    input logic                                                            power_write_agrees
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -121,17 +121,17 @@ module ctg_aoa_checker
     logic              half;
   } place_t;
 
-  logic   tracking;
-  logic   request_take;
-  logic   mantissa_seen_q;
-  logic   exponent_last_q;
+  logic tracking;
+  logic request_take;
+  logic mantissa_seen_q;
+  logic exponent_last_q;
   place_t request_place;
   place_t mantissa_place_q;
-  logic   same_place;
-  logic   next_slot;
-  logic   burst_open_q;  // mantissas after an exponent burst still to come
-  logic   burst_closed_q;  // last request ended a burst's detection
-  logic   burst_close;
+  logic same_place;
+  logic next_slot;
+  logic burst_open_q;  // mantissas after an exponent burst still to come
+  logic burst_closed_q;  // last request ended a burst's detection
+  logic burst_close;
   logic [SEGMENT_BEATS_W-1:0] burst_beats_q;
 
   assign tracking = aoa_seq_busy && !seq_be_abort;
@@ -215,16 +215,16 @@ module ctg_aoa_checker
   localparam int unsigned FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
   localparam int unsigned FLIGHT_LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
 
-  logic                           beat_push;
-  logic                           flight_pop;
+  logic beat_push;
+  logic flight_pop;
   logic [(1 << FLIGHT_PTR_W)-1:0] flight_plane_q;
-  logic [SEGMENT_BEATS_W-1:0]     flight_beats_q [1 << FLIGHT_PTR_W];
-  logic [SEGMENT_BEATS_W-1:0]     flight_count_q;  // beats pushed of the oldest request
-  logic [       FLIGHT_PTR_W-1:0] flight_write_q;
-  logic [       FLIGHT_PTR_W-1:0] flight_read_q;
-  logic [     FLIGHT_LEVEL_W-1:0] flight_level_q;
+  logic [SEGMENT_BEATS_W-1:0] flight_beats_q[1 << FLIGHT_PTR_W];
+  logic [SEGMENT_BEATS_W-1:0] flight_count_q;  // beats pushed of the oldest request
+  logic [FLIGHT_PTR_W-1:0] flight_write_q;
+  logic [FLIGHT_PTR_W-1:0] flight_read_q;
+  logic [FLIGHT_LEVEL_W-1:0] flight_level_q;
 
-  assign beat_push = mantissa_push || exponent_push;
+  assign beat_push  = mantissa_push || exponent_push;
   assign flight_pop = beat_push && (flight_count_q == flight_beats_q[flight_read_q] - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,8 +279,11 @@ module ctg_aoa_checker
   // Z BANKS
   a_z_write_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      z_wr_en && beam_running |-> z_wr_addr < bank_row(beam_bank)
-      || z_wr_addr >= bank_row(beam_bank) + Z_ROW_ADDR_W'(ROWS_MAX))
+      z_wr_en && beam_running |-> z_wr_addr < bank_row(
+      beam_bank
+  ) || z_wr_addr >= bank_row(
+      beam_bank
+  ) + Z_ROW_ADDR_W'(ROWS_MAX))
   else $error("z row written in the bank under the MACs");
 
   a_z_ready_once :

@@ -28,26 +28,26 @@ module ctg_aoa_table_checker
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned RX_W = $clog2(NUM_RX);
 
-  logic                   steer_hit;
-  logic                   cal_hit;
-  logic                   step_hit;
-  logic [STEER_ROW_W-1:0] steer_row;
-  logic [  CAL_ROW_W-1:0] cal_row;
-  logic [      LANES-1:0] lane_hit;
-  logic [     NUM_RX-1:0] rx_hit;
-  logic [      LANES-1:0] lane_req;
-  logic [     NUM_RX-1:0] rx_req;
+  logic                                    steer_hit;
+  logic                                    cal_hit;
+  logic                                    step_hit;
+  logic [STEER_ROW_W-1:0]                  steer_row;
+  logic [  CAL_ROW_W-1:0]                  cal_row;
+  logic [      LANES-1:0]                  lane_hit;
+  logic [     NUM_RX-1:0]                  rx_hit;
+  logic [      LANES-1:0]                  lane_req;
+  logic [     NUM_RX-1:0]                  rx_req;
   // The port one and two cycles before
-  logic [1:0]                  write_q;
-  logic [1:0][STEER_ROW_W-1:0] steer_row_q;
-  logic [1:0][  CAL_ROW_W-1:0] cal_row_q;
-  logic [1:0][     SLOT_W-1:0] slot_q;
-  logic [1:0][ AOA_WORD_W-1:0] wdata_q;
-  logic                        write_2q;
-  logic [     STEER_ROW_W-1:0] steer_row_2q;
-  logic [       CAL_ROW_W-1:0] cal_row_2q;
-  logic [          SLOT_W-1:0] slot_2q;
-  logic [      AOA_WORD_W-1:0] wdata_2q;
+  logic [            1:0]                  write_q;
+  logic [            1:0][STEER_ROW_W-1:0] steer_row_q;
+  logic [            1:0][  CAL_ROW_W-1:0] cal_row_q;
+  logic [            1:0][     SLOT_W-1:0] slot_q;
+  logic [            1:0][ AOA_WORD_W-1:0] wdata_q;
+  logic                                    write_2q;
+  logic [STEER_ROW_W-1:0]                  steer_row_2q;
+  logic [  CAL_ROW_W-1:0]                  cal_row_2q;
+  logic [     SLOT_W-1:0]                  slot_2q;
+  logic [ AOA_WORD_W-1:0]                  wdata_2q;
 
   assign steer_hit = seq_aoa_table_req && (seq_aoa_table_select == AOA_TABLE_STEERING_LOW
       || seq_aoa_table_select == AOA_TABLE_STEERING_HIGH);
@@ -78,10 +78,10 @@ module ctg_aoa_table_checker
     assign lane_req[l] = table_steer_lane[l].req;
 
     a_steer_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lane_req[l] == $past(lane_hit[l], 2) && (!lane_req[l]
-        || table_steer_lane[l].write == write_2q && table_steer_lane[l].row == steer_row_2q
-        && table_steer_lane[l].wdata == wdata_2q))
+    assert property (@(posedge clk) disable iff (!rst_n) lane_req[l] == $past(
+        lane_hit[l], 2
+    ) && (!lane_req[l] || table_steer_lane[l].write == write_2q &&
+          table_steer_lane[l].row == steer_row_2q && table_steer_lane[l].wdata == wdata_2q))
     else $error("steering RAM copy of a table access differs from the port");
   end
 
@@ -90,18 +90,18 @@ module ctg_aoa_table_checker
     assign rx_req[r] = table_cal_rx[r].req;
 
     a_cal_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rx_req[r] == $past(rx_hit[r], 2) && (!rx_req[r]
-        || table_cal_rx[r].write == write_2q && table_cal_rx[r].row == cal_row_2q
-        && table_cal_rx[r].wdata == wdata_2q))
+    assert property (@(posedge clk) disable iff (!rst_n) rx_req[r] == $past(
+        rx_hit[r], 2
+    ) && (!rx_req[r] || table_cal_rx[r].write == write_2q && table_cal_rx[r].row == cal_row_2q &&
+          table_cal_rx[r].wdata == wdata_2q))
     else $error("calibration RAM copy of a table access differs from the port");
   end
 
   a_step_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      table_step.req == $past(step_hit, 2) && (!table_step.req
-      || table_step.write == write_2q && table_step.slot == slot_2q
-      && table_step.wdata == wdata_2q[STEP_W-1:0]))
+  assert property (@(posedge clk) disable iff (!rst_n) table_step.req == $past(
+      step_hit, 2
+  ) && (!table_step.req || table_step.write == write_2q && table_step.slot == slot_2q &&
+        table_step.wdata == wdata_2q[STEP_W-1:0]))
   else $error("phase step copy of a table access differs from the port");
 
   a_read_flags :

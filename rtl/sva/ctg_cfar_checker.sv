@@ -3,40 +3,40 @@ module ctg_cfar_checker
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                seq_cfar_start,
-    input logic                                seq_be_abort,
-    input logic                                cfar_seq_done,
-    input logic                                cfar_seq_busy,
-    input logic                                cfar_seq_idle,
-    input logic                                seq_cfar_table_req,
-    input logic                                dfft_cfar_cell_valid,
-    input logic                                dfft_cfar_cell_ready,
-    input ctg_rd_cell_t                        dfft_cfar_cell,
-    input logic                                out_cfar_rd_valid,
-    input logic          [LIST_COUNT_W-1:0]    cfar_out_count,
-    input logic                                cell_take,
-    input logic                                step_valid,
-    input logic          [      DBIN_W-1:0]    bin_q,
-    input logic signed   [  TEST_ROW_W-1:0]    test_row_q,
-    input ctg_cfar_frame_t                     frame_q,
-    input logic          [LIST_COUNT_W-1:0]    list_depth_q,
-    input logic                                reads_open_q,
-    input logic          [ LINE_SLOT_W-1:0]    cut_slot_q,
-    input logic          [ LINE_SLOT_W-1:0]    write_slot_q,
-    input logic                                weight_table_access,
-    input logic                                weight_ring_read,
-    input logic          [               1:0]  weight_requests,
-    input logic          [               1:0]  weight_writes,
-    input logic          [               1:0][WEIGHT_INDEX_W-1:0] weight_indices,
-    input logic          [               3:0][1:0] row_write_enables,
-    input logic          [               3:0][1:0][DBIN_W:0] row_write_addresses
+    input logic                                                             clk,
+    input logic                                                             rst_n,
+    input logic                                                             seq_cfar_start,
+    input logic                                                             seq_be_abort,
+    input logic                                                             cfar_seq_done,
+    input logic                                                             cfar_seq_busy,
+    input logic                                                             cfar_seq_idle,
+    input logic                                                             seq_cfar_table_req,
+    input logic                                                             dfft_cfar_cell_valid,
+    input logic                                                             dfft_cfar_cell_ready,
+    input ctg_rd_cell_t                                                     dfft_cfar_cell,
+    input logic                                                             out_cfar_rd_valid,
+    input logic            [LIST_COUNT_W-1:0]                               cfar_out_count,
+    input logic                                                             cell_take,
+    input logic                                                             step_valid,
+    input logic            [      DBIN_W-1:0]                               bin_q,
+    input logic signed     [  TEST_ROW_W-1:0]                               test_row_q,
+    input ctg_cfar_frame_t                                                  frame_q,
+    input logic            [LIST_COUNT_W-1:0]                               list_depth_q,
+    input logic                                                             reads_open_q,
+    input logic            [ LINE_SLOT_W-1:0]                               cut_slot_q,
+    input logic            [ LINE_SLOT_W-1:0]                               write_slot_q,
+    input logic                                                             weight_table_access,
+    input logic                                                             weight_ring_read,
+    input logic            [             1:0]                               weight_requests,
+    input logic            [             1:0]                               weight_writes,
+    input logic            [             1:0][WEIGHT_INDEX_W-1:0]           weight_indices,
+    input logic            [             3:0][               1:0]           row_write_enables,
+    input logic            [             3:0][               1:0][DBIN_W:0] row_write_addresses
 );
 
-  logic                             running_q;
-  logic signed [TEST_ROW_W-1:0]     arrival_row;
-  logic                             unused_frame;
+  logic                         running_q;
+  logic signed [TEST_ROW_W-1:0] arrival_row;
+  logic                         unused_frame;
 
   assign unused_frame = ^frame_q;
 
@@ -119,7 +119,11 @@ module ctg_cfar_checker
 
   // SCAN ORDER
   // Input row R - 1 - p arrives in row period p, while row R + lag - p is tested.
-  assign arrival_row = test_row_q - $signed(TEST_ROW_W'(frame_q.lag_rows)) - $signed(TEST_ROW_W'(1));
+  assign arrival_row = test_row_q - $signed(
+      TEST_ROW_W'(frame_q.lag_rows)
+  ) - $signed(
+      TEST_ROW_W'(1)
+  );
 
   a_cell_position :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,8 +152,9 @@ module ctg_cfar_checker
   // LIST
   // The list clears in the cycle after the start.
   a_count_within_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    running_q && !$past(seq_cfar_start) |-> cfar_out_count <= list_depth_q)
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && !$past(
+      seq_cfar_start
+  ) |-> cfar_out_count <= list_depth_q)
   else $error("list count above M");
 
   a_reads_after_done :

@@ -3,10 +3,10 @@ module ctg_cfar_sorter_checker
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [OS_CELLS-1:0][OS_VALUE_W-1:0]   window_q,
-    input logic [OS_CELLS-1:0][OS_VALUE_W-1:0]   next_q
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [OS_CELLS-1:0][OS_VALUE_W-1:0] window_q,
+    input logic [OS_CELLS-1:0][OS_VALUE_W-1:0] next_q
 );
 
   logic window_sorted;
@@ -17,7 +17,7 @@ module ctg_cfar_sorter_checker
     next_sorted   = 1'b1;
     for (int j = 0; j + 1 < OS_CELLS; j++) begin
       window_sorted &= window_q[j] <= window_q[j+1];
-      next_sorted   &= next_q[j] <= next_q[j+1];
+      next_sorted &= next_q[j] <= next_q[j+1];
     end
   end
 

@@ -6,20 +6,20 @@ module ctg_cube_write_arb_checker
     parameter  int unsigned CLIENTS  = 3,
     localparam int unsigned CLIENT_W = $clog2(CLIENTS)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                grant,
-    input logic [CLIENT_W-1:0] pick_index,
-    input logic [ CLIENTS-1:0] client_aw_valid,
-    input logic [ CLIENTS-1:0] client_aw_allowed,
-    input logic [ CLIENTS-1:0] client_aw_ready,
-    input logic [ CLIENTS-1:0] client_w_ready,
-    input logic                aw_valid,
-    input logic                aw_ready,
-    input ctg_client_e         aw_client,
-    input logic                w_valid,
-    input logic                w_ready,
-    input logic                w_last
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       grant,
+    input logic        [CLIENT_W-1:0] pick_index,
+    input logic        [ CLIENTS-1:0] client_aw_valid,
+    input logic        [ CLIENTS-1:0] client_aw_allowed,
+    input logic        [ CLIENTS-1:0] client_aw_ready,
+    input logic        [ CLIENTS-1:0] client_w_ready,
+    input logic                       aw_valid,
+    input logic                       aw_ready,
+    input ctg_client_e                aw_client,
+    input logic                       w_valid,
+    input logic                       w_ready,
+    input logic                       w_last
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -31,12 +31,12 @@ module ctg_cube_write_arb_checker
   localparam int unsigned ORDER_SLOTS = 8;
   localparam int unsigned ORDER_SLOT_W = $clog2(ORDER_SLOTS);
 
-  logic [CLIENT_W-1:0] granted_q[ORDER_SLOTS];
-  logic [  ORDER_SLOT_W-1:0] grant_ptr_q;
-  logic [  ORDER_SLOT_W-1:0] aw_ptr_q;
-  logic [  ORDER_SLOT_W-1:0] w_ptr_q;
-  logic                aw_take;
-  logic                w_take;
+  logic [    CLIENT_W-1:0] granted_q   [ORDER_SLOTS];
+  logic [ORDER_SLOT_W-1:0] grant_ptr_q;
+  logic [ORDER_SLOT_W-1:0] aw_ptr_q;
+  logic [ORDER_SLOT_W-1:0] w_ptr_q;
+  logic                    aw_take;
+  logic                    w_take;
 
   assign aw_take = aw_valid && aw_ready;
   assign w_take  = w_valid && w_ready;

@@ -3,50 +3,50 @@ module ctg_dfft_checker
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 seq_dfft_start,
-    input logic                                 seq_be_abort,
-    input logic                                 dfft_seq_done,
-    input logic                                 dfft_seq_idle,
-    input logic                                 dfft_seq_busy,
-    input logic                                 dfft_cube_rd_req_valid,
-    input logic                                 dfft_cube_rd_req_ready,
-    input ctg_cube_rd_req_t                     dfft_cube_rd_req,
-    input logic                                 cube_dfft_rd_beat_valid,
-    input logic                                 dfft_cube_wb_valid,
-    input logic                                 dfft_cube_wb_ready,
-    input ctg_cube_wb_t                         dfft_cube_wb,
-    input logic                                 dfft_cfar_cell_valid,
-    input logic                                 dfft_cfar_cell_ready,
-    input ctg_rd_cell_t                         dfft_cfar_cell,
-    input logic                                 table_collision,
-    input logic                                 fetch_idle,
-    input logic             [              9:0] fetch_outstanding,
-    input logic             [  RING_SLOT_W-1:0] fetch_credit,
-    input logic             [  RING_SLOT_W-1:0] ring_slots,
-    input logic                                 writeback_queue_valid,
-    input logic                                 writeback_queue_ready,
-    input logic             [              3:0] writeback_queue_level,
-    input logic             [             15:0] writeback_queue_copies,  // out valid of every chunk
-    input logic             [       NUM_RX-1:0] writeback_read_enables,
-    input logic             [       NUM_RX-1:0][ STAGE_ROW_W-1:0] writeback_read_rows,
-    input logic             [              1:0][             1:0][RING_COLUMNS-1:0] ring_read_enables,
-    input logic             [              1:0][             1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_read_rows,
-    input logic             [              1:0][             1:0][RING_COLUMNS-1:0] ring_write_enables,
-    input logic             [              1:0][             1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_write_rows,
-    input logic                                 nci_queue_valid,
-    input logic                                 nci_queue_ready,
-    input logic                                 nci_accumulate_valid,
-    input logic             [ NCI_BUFFER_W-1:0] nci_accumulate_buffer,
-    input logic                                 nci_drain_issue,
-    input logic             [ NCI_BUFFER_W-1:0] nci_drain_buffer,
-    input logic                                 ring_wr_en,
-    input logic                                 ring_rd_en,
-    input logic                                 scale_valid,
-    input logic                                 feed_core_valid,
-    input logic                                 core_block_out,
-    input logic             [CORE_BLOCKS_W-1:0] core_blocks
+    input logic clk,
+    input logic rst_n,
+    input logic seq_dfft_start,
+    input logic seq_be_abort,
+    input logic dfft_seq_done,
+    input logic dfft_seq_idle,
+    input logic dfft_seq_busy,
+    input logic dfft_cube_rd_req_valid,
+    input logic dfft_cube_rd_req_ready,
+    input ctg_cube_rd_req_t dfft_cube_rd_req,
+    input logic cube_dfft_rd_beat_valid,
+    input logic dfft_cube_wb_valid,
+    input logic dfft_cube_wb_ready,
+    input ctg_cube_wb_t dfft_cube_wb,
+    input logic dfft_cfar_cell_valid,
+    input logic dfft_cfar_cell_ready,
+    input ctg_rd_cell_t dfft_cfar_cell,
+    input logic table_collision,
+    input logic fetch_idle,
+    input logic [9:0] fetch_outstanding,
+    input logic [RING_SLOT_W-1:0] fetch_credit,
+    input logic [RING_SLOT_W-1:0] ring_slots,
+    input logic writeback_queue_valid,
+    input logic writeback_queue_ready,
+    input logic [3:0] writeback_queue_level,
+    input logic [15:0] writeback_queue_copies,  // out valid of every chunk
+    input logic [NUM_RX-1:0] writeback_read_enables,
+    input logic [NUM_RX-1:0][STAGE_ROW_W-1:0] writeback_read_rows,
+    input logic [1:0][1:0][RING_COLUMNS-1:0] ring_read_enables,
+    input logic [1:0][1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_read_rows,
+    input logic [1:0][1:0][RING_COLUMNS-1:0] ring_write_enables,
+    input logic [1:0][1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_write_rows,
+    input logic nci_queue_valid,
+    input logic nci_queue_ready,
+    input logic nci_accumulate_valid,
+    input logic [NCI_BUFFER_W-1:0] nci_accumulate_buffer,
+    input logic nci_drain_issue,
+    input logic [NCI_BUFFER_W-1:0] nci_drain_buffer,
+    input logic ring_wr_en,
+    input logic ring_rd_en,
+    input logic scale_valid,
+    input logic feed_core_valid,
+    input logic core_block_out,
+    input logic [CORE_BLOCKS_W-1:0] core_blocks
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -102,8 +102,9 @@ module ctg_dfft_checker
 
   // The fetch takes its credit in the cycle after the start.
   a_ring_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dfft_seq_busy && !$past(seq_dfft_start) |-> fetch_credit <= ring_slots)
+  assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_busy && !$past(
+      seq_dfft_start
+  ) |-> fetch_credit <= ring_slots)
   else $error("ring slot credit above the slot count");
 
   // QUEUES NEVER REFUSE

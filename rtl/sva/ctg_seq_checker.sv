@@ -288,7 +288,9 @@ module ctg_seq_checker
     a_no_start_in_abort_or_pause :
     assert property (@(posedge clk) disable iff (!rst_n)
       phase_before_q == PHASE_IDLE && phase == PHASE_DOPPLER
-          |-> !abort_before_q && !$past(regs_backend_pause))
+          |-> !abort_before_q && !$past(
+        regs_backend_pause
+    ))
     else $error("DOPPLER started during an abort or a pause");
 
     a_starts_together :
@@ -304,14 +306,22 @@ module ctg_seq_checker
 
     a_config_steady :
     assert property (@(posedge clk) disable iff (!rst_n)
-      phase != PHASE_IDLE && phase_before_q != PHASE_IDLE |-> $stable(seq_be.cfg))
+      phase != PHASE_IDLE && phase_before_q != PHASE_IDLE |-> $stable(
+        seq_be.cfg
+    ))
     else $error("back-end configuration changed inside a frame");
 
     a_frame_steady :
     assert property (@(posedge clk) disable iff (!rst_n)
-      phase != PHASE_IDLE && phase_before_q != PHASE_IDLE |-> $stable(seq_be.frame.frame)
-          && $stable(seq_be.frame.timestamp) && $stable(seq_be.frame.buffer)
-          && (!$past(seq_be.frame.bad) || seq_be.frame.bad))
+      phase != PHASE_IDLE && phase_before_q != PHASE_IDLE |-> $stable(
+        seq_be.frame.frame
+    ) && $stable(
+        seq_be.frame.timestamp
+    ) && $stable(
+        seq_be.frame.buffer
+    ) && (!$past(
+        seq_be.frame.bad
+    ) || seq_be.frame.bad))
     else $error("frame facts changed inside a frame, or BAD fell");
 
     a_doppler_tables_closed :
@@ -326,7 +336,9 @@ module ctg_seq_checker
 
     a_detections_after_list :
     assert property (@(posedge clk) disable iff (!rst_n)
-      be_irq_detections |-> phase_before_q == PHASE_LIST || $past(phase_before_q) == PHASE_LIST)
+      be_irq_detections |-> phase_before_q == PHASE_LIST || $past(
+        phase_before_q
+    ) == PHASE_LIST)
     else $error("DETECTIONS outside the end of LIST");
 
     // TEST PLAN COVER POINTS

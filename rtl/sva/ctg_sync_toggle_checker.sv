@@ -43,8 +43,9 @@ module ctg_sync_toggle_checker (
   else $error("event not through the synchronizer within three destination cycles");
 
   a_no_invented_event :
-  assert property (@(posedge dst_clk) disable iff (!rst_both_n)
-    dst_pulse |-> $past(dst_toggle_sync != dst_toggle_prev_q))
+  assert property (@(posedge dst_clk) disable iff (!rst_both_n) dst_pulse |-> $past(
+      dst_toggle_sync != dst_toggle_prev_q
+  ))
   else $error("destination pulse without a source event");
 
   /* verilator lint_on SYNCASYNCNET */

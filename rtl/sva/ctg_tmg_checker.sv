@@ -42,7 +42,11 @@ module ctg_tmg_checker
   input logic                                       take_copy,
   input ctg_adc_events_t                            event_pulse,
   input logic                                       adopt_pulse,
-  input logic                                       abort_done_pulse
+  input logic                                       abort_done_pulse,
+  input logic                                       run,
+  input logic                                       first_ramp,
+  input logic            [FRAME_W-1:0]              run_frames,
+  input logic            [PERIOD_W-1:0]             frame_limit
 );
 
   // The resets only disable the properties and the window counter.
@@ -55,6 +59,8 @@ module ctg_tmg_checker
   logic [WINDOW_COUNT_W-1:0] window_len;
   logic [WINDOW_COUNT_W-1:0] window_len_q;
   logic [WINDOW_COUNT_W-1:0] window_count_q;
+  logic                      run_q;
+  logic                      run_restart;
 
   assign outputs_idle = !sync_out && !mmic_ramp_start && (mmic_tx_enable == '0)
                         && (mmic_tx_phase == '0) && !mmic_adc_window && !tmg_adc_chirp_start;
@@ -77,6 +83,17 @@ module ctg_tmg_checker
       window_count_q <= '0;
     end
   end
+
+  // RUN EDGES
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= run;
+    end
+  end
+
+  assign run_restart = (run && !run_q) || (adopt && run);
 
   // RESETS AND STOPS
   a_reset_outputs_idle :
@@ -181,6 +198,30 @@ module ctg_tmg_checker
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) take_copy |-> !pending_valid)
   else $error("APPLY toggle arrived while a copy was pending");
 
+  // FRAME LIMIT
+  a_run_count_restart :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) run_restart |=> run_frames == '0)
+  else $error("frame count of the run not restarted at a RUN edge or an adoption");
+
+  a_run_count_step :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    !run_restart && !first_ramp |=> $stable(
+    run_frames
+  ) || (run_frames == '0))
+  else $error("frame count of the run changed without a frame start");
+
+  a_run_count_frame :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    first_ramp && !run_restart |=> run_frames == $past(
+    run_frames
+  ) + 1'b1)
+  else $error("frame start not counted in the run");
+
+  a_run_within_limit :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    first_ramp |-> (frame_limit == '0) || (run_frames < frame_limit))
+  else $error("frame started past FRAME_LIMIT");
+
   // EVENT PULSES
   // The toggle crossing needs each source two ADC cycles apart.
   a_event_spacing :
@@ -253,5 +294,9 @@ bind ctg_tmg ctg_tmg_checker u_tmg_checker (
   .take_copy(u_receiver.take_copy),
   .event_pulse(sequencer_report_event),
   .adopt_pulse(sequencer_report_adopt),
-  .abort_done_pulse(sequencer_report_abort_done)
+  .abort_done_pulse(sequencer_report_abort_done),
+  .run(receiver_sequencer_run),
+  .first_ramp(u_sequencer.first_ramp),
+  .run_frames(u_sequencer.run_frames_q),
+  .frame_limit(u_sequencer.working_q.tmg.frame_limit)
 );

@@ -78,6 +78,7 @@ module ctg_tmg_sequencer
   logic           [     FRAME_W-1:0]              frame_q;
   logic           [     FRAME_W-1:0]              next_frame_q;
   logic           [     FRAME_W-1:0]              run_frames_q;
+  logic                                           run_seen_q;
   logic           [    DITHER_W-1:0]              frame_dither_q;
   logic                                           frame_overrun_q;
   logic                                           frame_started_q;
@@ -100,6 +101,7 @@ module ctg_tmg_sequencer
   logic                                           launch_overrun;
   logic                                           chirp_load;
   logic                                           run_start;
+  logic                                           run_restart;
   logic                                           limit_stop;
   logic                                           frame_end;
   logic                                           first_ramp;
@@ -386,10 +388,24 @@ module ctg_tmg_sequencer
     end
   end
 
+  // FRAME_LIMIT counts the frames of the run. A RUN rising edge and an adoption while RUN is
+  // set each begin a new run, including an adoption at a frame start, so the frame starting
+  // there is the first of the new run.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      run_seen_q <= 1'b0;
+    end else begin
+      run_seen_q <= receiver_sequencer_run;
+    end
+  end
+
+  assign run_restart = run_start || (receiver_sequencer_run && !run_seen_q)
+                       || (adopt && receiver_sequencer_run);
+
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
       run_frames_q <= '0;
-    end else if (run_start) begin
+    end else if (run_restart) begin
       run_frames_q <= '0;
     end else if (first_ramp) begin
       run_frames_q <= run_frames_q + 1'b1;
