@@ -68,11 +68,33 @@ def read_table(path, columns):
     return rows
 
 
-def excluded(rules, source, line, kind):
+def function_lines(rules):
+    """A rule can name a function instead of lines, so that edits above it do not move the rule."""
+    resolved = []
+    for pattern, lines, kinds, reason in rules:
+        if lines.startswith("function "):
+            name = lines.split()[1]
+            first = last = None
+            with open(pattern, encoding="utf-8") as source:
+                for number, text in enumerate(source, 1):
+                    if first is None and re.search(rf"\bfunction\b.*\b{name}\s*\(", text):
+                        first = number
+                    elif first is not None and re.search(r"\bendfunction\b", text):
+                        last = number
+                        break
+            if first is None or last is None:
+                sys.exit(f"ERROR exclusion {pattern} {lines}: no such function")
+            lines = f"{first}-{last}"
+        resolved.append((pattern, lines, kinds, reason))
+    return resolved
+
+
+def excluded(rules, source, line, kind, comment=""):
     for pattern, lines, kinds, _ in rules:
         if not fnmatch.fnmatch(source, pattern):
             continue
-        if kinds != "all" and kind not in kinds.split(","):
+        # A kind can be narrowed to one arm, branch:if being the arm taken when the condition holds.
+        if kinds != "all" and kind not in kinds.split(",") and f"{kind}:{comment}" not in kinds.split(","):
             continue
         if lines == "*":
             return True
@@ -95,7 +117,7 @@ def main():
     if args.files:
         check_files(args.files)
     points = parse_points(args.data)
-    rules = read_table(args.exclusions, 4)
+    rules = function_lines(read_table(args.exclusions, 4))
     cover_points = read_table(args.cover_points, 4)
 
     # RTL POINTS PER UNIT
@@ -109,7 +131,7 @@ def main():
         if kind not in ("line", "branch"):
             continue
         unit = source.split("/")[1]
-        if excluded(rules, source, line, kind):
+        if excluded(rules, source, line, kind, comment):
             totals[unit][kind + "_excluded"] += 1
             continue
         totals[unit][kind] += 1
