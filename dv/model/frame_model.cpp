@@ -148,8 +148,13 @@ FrameResult FrameModel::dropped_frame(const FrameSchedule& schedule) {
 }
 
 LaneBlock FrameModel::flushed_chirp(const Config& config, const ChirpEvent& event, const PinSource& pins,
-                                    unsigned window_cycles) {
-  return adc_.window(config, event.window, std::min(window_cycles, event.window_len), pins);
+                                    unsigned window_cycles, bool passed) {
+  const LaneBlock beats = adc_.window(config, event.window, std::min(window_cycles, event.window_len), pins);
+  if (passed && config.ifm_enable) {
+    LaneBlock blanked = beats;
+    ifm_.chirp(config, blanked, blanked.points);
+  }
+  return beats;
 }
 
 FrameResult FrameModel::frame(const Config& config, const FrameSchedule& schedule, const PinSource& pins,

@@ -110,10 +110,12 @@ class FrameModel {
 
   // A chirp the core discards on a flush, its window cut to window_cycles
   // when an abort or reset ended it early. The DC estimate takes the cycles
-  // of the window, and the interference averages and counts are left as they
-  // were. Returns the ceil(L / D) beats ctg_adc sends.
+  // of the window. Set passed when interference mitigation took its last
+  // beat before the flush, so that the averages and counts keep its update.
+  // Otherwise they are left as they were. Returns the ceil(L / D) beats
+  // ctg_adc sends.
   LaneBlock flushed_chirp(const Config& config, const ChirpEvent& event, const PinSource& pins,
-                          unsigned window_cycles);
+                          unsigned window_cycles, bool passed = false);
 
   Build build() const { return build_; }
   const InterferenceMitigator& ifm() const { return ifm_; }

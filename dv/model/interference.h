@@ -11,7 +11,9 @@ namespace ctg::model {
 // Envelope detection against a running threshold, tapered blanking and
 // per-frame hit counts. The running averages live from one core reset to
 // the next and follow chirp order. Do not pass a chirp that a flush
-// discards, since it leaves the averages and counts as they were.
+// discards inside the unit, since it leaves the averages and counts as they
+// were. A chirp whose last beat the unit took before the flush is passed as
+// usual, even when an abort or ADC reset discards it further on.
 class InterferenceMitigator {
  public:
   InterferenceMitigator() { reset(); }

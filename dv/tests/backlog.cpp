@@ -774,15 +774,17 @@ BacklogResult solve_backlog(TestContext& ctx, model::Build build, const std::vec
 
         // Chirps that crossed and never reached the memory or the stream.
         // With a frame dropped on a held buffer they pass the unit, whole or
-        // after losing beats at any K, which nothing shows. Chirps discarded by
-        // a flush leave the averages alone. Either kind can raise FIFO_OVERFLOW
-        // and CHIRP_OVERRUN unseen.
+        // after losing beats at any K, which nothing shows. A chirp that an
+        // abort or ADC reset discards may have passed the unit before the
+        // flush, at any K, or not (K = 0 leaves the averages as they were),
+        // so both are kept. Either kind can raise FIFO_OVERFLOW and
+        // CHIRP_OVERRUN unseen.
         if (!seen.delivered) {
           if (seen.skipped) continue;
           const bool unseen = held || frame.end == FrameEnd::kAborted;
           for (Branch& branch : branches) {
             branch.tallies.back().unseen_chirps += unseen ? 1 : 0;
-            if (!held) continue;
+            if (!unseen) continue;
             const Outcome passed = arrive(step, branch, kept_range(0, points), false, seen.records, -1);
             branch.lanes = passed.lanes;
           }

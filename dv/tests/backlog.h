@@ -93,11 +93,13 @@ struct SeenFrame {
 // skipped at the descriptor crossing or be closed by a closing chirp. The
 // beats a chirp kept cannot be told at the ports when compression hides the
 // samples next to the cut or when the chirp also found no buffer half, and
-// in the full build no chirp carries a flag. The walk therefore keeps, for
-// each lane, every running state that explains what the device delivered,
-// and drops a state at the first chirp or frame report it fails. Lanes are
-// followed apart, so a set of states can pair lanes that came from
-// different K of one chirp. A chirp that no state explains fails.
+// in the full build no chirp carries a flag. Nor do the ports show whether
+// a chirp that an abort or ADC reset discarded passed interference
+// mitigation before the flush. The walk therefore keeps, for each lane,
+// every running state that explains what the device delivered, and drops a
+// state at the first chirp or frame report it fails. Lanes are followed
+// apart, so a set of states can pair lanes that came from different K of
+// one chirp. A chirp that no state explains fails.
 // Events of one frame that the error counts and SKIPPED_CHIRPS add up
 struct BacklogTally {
   unsigned overrun_chirps = 0;    // CHIRP_OVERRUN events
