@@ -199,7 +199,7 @@ Frame starts follow the interface specification:
 
 * A master starts its first frame in the cycle after it sees RUN with a configuration held, and each next one at F + FRAME_PERIOD. A down-counter loaded with FRAME_PERIOD at F gives the distance to the programmed start and sticks at zero. At the last chirp's last cycle a count of 1 starts the next frame at once on time, a count of 0 starts it at once with FRAME_OVERRUN, and a larger count goes to WAIT_PERIOD.
 * A slave takes a rising edge of ``sync_in`` (low in s - 1, high in s), found in cycle s + 1, and starts in s + 2. It takes the edge while it waits and also in its last chirp's last cycle. A master that starts a frame right at its own last chirp's end raises ``sync_out`` two cycles before the slave's last chirp ends, so the slave must take that edge to keep up. A slave never flags FRAME_OVERRUN.
-* With RUN low at a frame end, or in WAIT_PERIOD or WAIT_SYNC, the engine stops. FRAME_LIMIT counts the frames of a run (from leaving STOPPED) and stops the engine at the end of the last one. The engine then stays stopped until it sees RUN low or adopts a new generation, and with RUN still set an adoption starts a new run at once.
+* With RUN low at a frame end, or in WAIT_PERIOD or WAIT_SYNC, the engine stops. FRAME_LIMIT counts the frames of a run and stops the engine at the end of the last one. The count restarts at every rising edge of the synchronized RUN level and at every adoption while RUN is set, including an adoption at a frame start, whose frame is then the first of the new run. After a limit stop the engine stays stopped until it sees RUN low or adopts a new generation, and with RUN still set an adoption starts a new run at once.
 
 A frame takes its number at its first ramp start R\ :sub:`0`, where the frame counter increments and frame_start is reported. A frame stopped between F and R\ :sub:`0` reports nothing, and its number and dither go to the next frame. Only an ADC-domain reset clears the frame counter.
 
@@ -304,4 +304,4 @@ Notes for ctg_adc
 Assertions
 ----------
 
-``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that every event pulse source stays two cycles apart, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.
+``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that the frame count of the run restarts at every RUN rising edge and every adoption while RUN is set, that it otherwise counts each frame start and moves in no other way than back to zero, that it never lets a frame start past FRAME_LIMIT, that every event pulse source stays two cycles apart, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.
