@@ -3,50 +3,50 @@ module ctg_tmg_checker
   import ctg_pkg::*;
   import ctg_tmg_pkg::*;
 (
-  input logic                                       adc_clk,
-  input logic                                       adc_rst_n,
-  input logic                                       core_clk,
-  input logic                                       core_rst_n,
-  input logic                                       sync_out,
-  input logic                                       mmic_ramp_start,
-  input logic            [ NUM_TX-1:0]              mmic_tx_enable,
-  input logic            [ NUM_TX-1:0][PHASE_W-1:0] mmic_tx_phase,
-  input logic                                       mmic_adc_window,
-  input logic                                       tmg_adc_chirp_start,
-  input logic                                       desc_write,
-  input logic                                       desc_room,
-  // lint_off reason: only the flags of a written descriptor are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  input ctg_desc_t                                  desc_written,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic                                       chirp_write,
-  input logic                                       close_owed,
-  input logic                                       frame_skip,
-  input logic                                       desc_read_open,
-  input logic                                       tmg_ifm_desc_valid,
-  input logic                                       tmg_ifm_desc_ready,
-  input ctg_desc_t                                  tmg_ifm_desc,
-  input ctg_tmg_state_e                             state,
-  input logic            [CYCLE_W-1:0]              ramp_cycle,
-  input logic                                       chirp_first,
-  input logic                                       launch,
-  input logic                                       adopt,
-  input logic                                       core_up,
-  input logic                                       abort,
-  input logic                                       configured,
-  input logic            [  GEN_W-1:0]              generation,
-  input logic            [        3:0]              log2_fft,
-  input ctg_decim_e                                 decim,
-  input logic                                       pending_valid,
-  input logic                                       pending_ready,
-  input logic                                       take_copy,
-  input ctg_adc_events_t                            event_pulse,
-  input logic                                       adopt_pulse,
-  input logic                                       abort_done_pulse,
-  input logic                                       run,
-  input logic                                       first_ramp,
-  input logic            [FRAME_W-1:0]              run_frames,
-  input logic            [PERIOD_W-1:0]             frame_limit
+    input logic                                        adc_clk,
+    input logic                                        adc_rst_n,
+    input logic                                        core_clk,
+    input logic                                        core_rst_n,
+    input logic                                        sync_out,
+    input logic                                        mmic_ramp_start,
+    input logic            [  NUM_TX-1:0]              mmic_tx_enable,
+    input logic            [  NUM_TX-1:0][PHASE_W-1:0] mmic_tx_phase,
+    input logic                                        mmic_adc_window,
+    input logic                                        tmg_adc_chirp_start,
+    input logic                                        desc_write,
+    input logic                                        desc_room,
+    // lint_off reason: only the flags of a written descriptor are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctg_desc_t                                   desc_written,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                        chirp_write,
+    input logic                                        close_owed,
+    input logic                                        frame_skip,
+    input logic                                        desc_read_open,
+    input logic                                        tmg_ifm_desc_valid,
+    input logic                                        tmg_ifm_desc_ready,
+    input ctg_desc_t                                   tmg_ifm_desc,
+    input ctg_tmg_state_e                              state,
+    input logic            [ CYCLE_W-1:0]              ramp_cycle,
+    input logic                                        chirp_first,
+    input logic                                        launch,
+    input logic                                        adopt,
+    input logic                                        core_up,
+    input logic                                        abort,
+    input logic                                        configured,
+    input logic            [   GEN_W-1:0]              generation,
+    input logic            [         3:0]              log2_fft,
+    input ctg_decim_e                                  decim,
+    input logic                                        pending_valid,
+    input logic                                        pending_ready,
+    input logic                                        take_copy,
+    input ctg_adc_events_t                             event_pulse,
+    input logic                                        adopt_pulse,
+    input logic                                        abort_done_pulse,
+    input logic                                        run,
+    input logic                                        first_ramp,
+    input logic            [ FRAME_W-1:0]              run_frames,
+    input logic            [PERIOD_W-1:0]              frame_limit
 );
 
   // The resets only disable the properties and the window counter.
@@ -157,7 +157,7 @@ module ctg_tmg_checker
   a_window_full :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     !mmic_adc_window && (window_count_q != '0) && $past(
-    core_up && !abort
+      core_up && !abort
   ) |-> window_count_q == window_len_q)
   else $error("ADC window closed before N D cycles");
 
@@ -174,7 +174,7 @@ module ctg_tmg_checker
   a_sync_out_at_start :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     sync_out |-> (state == ST_CHIRP_IDLE) && chirp_first && $past(
-    launch
+      launch
   ))
   else $error("sync_out outside a frame start cycle");
 
@@ -190,7 +190,7 @@ module ctg_tmg_checker
 
   a_generation_stable_in_frame :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) in_frame && !launch |=> $stable(
-    generation
+      generation
   ))
   else $error("generation changed inside a frame");
 
@@ -206,14 +206,14 @@ module ctg_tmg_checker
   a_run_count_step :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     !run_restart && !first_ramp |=> $stable(
-    run_frames
+      run_frames
   ) || (run_frames == '0))
   else $error("frame count of the run changed without a frame start");
 
   a_run_count_frame :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     first_ramp && !run_restart |=> run_frames == $past(
-    run_frames
+      run_frames
   ) + 1'b1)
   else $error("frame start not counted in the run");
 
@@ -227,7 +227,7 @@ module ctg_tmg_checker
   a_event_spacing :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     (event_pulse != '0) |=> ((event_pulse & $past(
-    event_pulse
+      event_pulse
   )) == '0))
   else $error("event pulses in consecutive cycles");
 
@@ -244,13 +244,13 @@ module ctg_tmg_checker
   // An ADC-domain reset flushes the FIFO and may drop a waiting descriptor, so the rule is
   // checked only while the read side is open.
   ctg_handshake_checker #(
-    .WIDTH($bits(ctg_desc_t))
+      .WIDTH($bits(ctg_desc_t))
   ) u_desc_handshake (
-    .clk  (core_clk),
-    .rst_n(core_rst_n && desc_read_open),
-    .valid(tmg_ifm_desc_valid),
-    .ready(tmg_ifm_desc_ready),
-    .data (tmg_ifm_desc)
+      .clk  (core_clk),
+      .rst_n(core_rst_n && desc_read_open),
+      .valid(tmg_ifm_desc_valid),
+      .ready(tmg_ifm_desc_ready),
+      .data (tmg_ifm_desc)
   );
 
   /* verilator lint_on SYNCASYNCNET */
@@ -258,45 +258,45 @@ module ctg_tmg_checker
 endmodule
 
 bind ctg_tmg ctg_tmg_checker u_tmg_checker (
-  .adc_clk(adc_clk),
-  .adc_rst_n(adc_rst_n),
-  .core_clk(core_clk),
-  .core_rst_n(core_rst_n),
-  .sync_out(sync_out),
-  .mmic_ramp_start(mmic_ramp_start),
-  .mmic_tx_enable(mmic_tx_enable),
-  .mmic_tx_phase(mmic_tx_phase),
-  .mmic_adc_window(mmic_adc_window),
-  .tmg_adc_chirp_start(tmg_adc_chirp_start),
-  .desc_write(sequencer_fifo_desc_valid),
-  .desc_room(fifo_sequencer_ready),
-  .desc_written(sequencer_fifo_desc),
-  .chirp_write(u_sequencer.chirp_write),
-  .close_owed(u_sequencer.close_owed_q),
-  .frame_skip(u_sequencer.frame_skip_q),
-  .desc_read_open(u_desc_fifo.rd_open),
-  .tmg_ifm_desc_valid(tmg_ifm_desc_valid),
-  .tmg_ifm_desc_ready(tmg_ifm_desc_ready),
-  .tmg_ifm_desc(tmg_ifm_desc),
-  .state(u_sequencer.state_q),
-  .ramp_cycle(u_sequencer.ramp_cycle_q),
-  .chirp_first(u_sequencer.chirp_q.first),
-  .launch(u_sequencer.launch),
-  .adopt(u_sequencer.adopt),
-  .core_up(receiver_sequencer_core_up),
-  .abort(receiver_sequencer_abort),
-  .configured(u_sequencer.configured_q),
-  .generation(u_sequencer.working_q.generation),
-  .log2_fft(u_sequencer.working_q.tmg.log2_fft),
-  .decim(u_sequencer.working_q.tmg.decim),
-  .pending_valid(u_receiver.pending_valid_q),
-  .pending_ready(receiver_pending_ready),
-  .take_copy(u_receiver.take_copy),
-  .event_pulse(sequencer_report_event),
-  .adopt_pulse(sequencer_report_adopt),
-  .abort_done_pulse(sequencer_report_abort_done),
-  .run(receiver_sequencer_run),
-  .first_ramp(u_sequencer.first_ramp),
-  .run_frames(u_sequencer.run_frames_q),
-  .frame_limit(u_sequencer.working_q.tmg.frame_limit)
+    .adc_clk(adc_clk),
+    .adc_rst_n(adc_rst_n),
+    .core_clk(core_clk),
+    .core_rst_n(core_rst_n),
+    .sync_out(sync_out),
+    .mmic_ramp_start(mmic_ramp_start),
+    .mmic_tx_enable(mmic_tx_enable),
+    .mmic_tx_phase(mmic_tx_phase),
+    .mmic_adc_window(mmic_adc_window),
+    .tmg_adc_chirp_start(tmg_adc_chirp_start),
+    .desc_write(sequencer_fifo_desc_valid),
+    .desc_room(fifo_sequencer_ready),
+    .desc_written(sequencer_fifo_desc),
+    .chirp_write(u_sequencer.chirp_write),
+    .close_owed(u_sequencer.close_owed_q),
+    .frame_skip(u_sequencer.frame_skip_q),
+    .desc_read_open(u_desc_fifo.rd_open),
+    .tmg_ifm_desc_valid(tmg_ifm_desc_valid),
+    .tmg_ifm_desc_ready(tmg_ifm_desc_ready),
+    .tmg_ifm_desc(tmg_ifm_desc),
+    .state(u_sequencer.state_q),
+    .ramp_cycle(u_sequencer.ramp_cycle_q),
+    .chirp_first(u_sequencer.chirp_q.first),
+    .launch(u_sequencer.launch),
+    .adopt(u_sequencer.adopt),
+    .core_up(receiver_sequencer_core_up),
+    .abort(receiver_sequencer_abort),
+    .configured(u_sequencer.configured_q),
+    .generation(u_sequencer.working_q.generation),
+    .log2_fft(u_sequencer.working_q.tmg.log2_fft),
+    .decim(u_sequencer.working_q.tmg.decim),
+    .pending_valid(u_receiver.pending_valid_q),
+    .pending_ready(receiver_pending_ready),
+    .take_copy(u_receiver.take_copy),
+    .event_pulse(sequencer_report_event),
+    .adopt_pulse(sequencer_report_adopt),
+    .abort_done_pulse(sequencer_report_abort_done),
+    .run(receiver_sequencer_run),
+    .first_ramp(u_sequencer.first_ramp),
+    .run_frames(u_sequencer.run_frames_q),
+    .frame_limit(u_sequencer.working_q.tmg.frame_limit)
 );

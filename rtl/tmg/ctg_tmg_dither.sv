@@ -2,10 +2,10 @@
 module ctg_tmg_dither
   import ctg_tmg_pkg::*;
 (
-  input  logic                enable,
-  input  logic [  LFSR_W-1:0] seed,
-  input  logic [  LFSR_W-1:0] frame,
-  output logic [DITHER_W-1:0] dither
+    input  logic                enable,
+    input  logic [  LFSR_W-1:0] seed,
+    input  logic [  LFSR_W-1:0] frame,
+    output logic [DITHER_W-1:0] dither
 );
 
   logic [  LFSR_W-1:0]             start;

@@ -3,18 +3,18 @@ module ctg_tmg_plan
   import ctg_pkg::*;
   import ctg_tmg_pkg::*;
 (
-  input  logic                          adc_clk,
-  input  logic                          adc_rst_n,
-  input  ctg_tmg_cfg_t                  receiver_plan_pending,
-  input  logic                          receiver_pending_ready,
-  input  ctg_tmg_cfg_t                  sequencer_plan_working,
-  input  logic                          sequencer_plan_in_frame,
-  input  logic           [  SLOT_W-1:0] sequencer_plan_slot,
-  input  logic           [  LOOP_W-1:0] sequencer_plan_loop,
-  input  logic                          sequencer_plan_last,
-  input  logic           [  LFSR_W-1:0] sequencer_plan_next_frame,
-  input  logic           [DITHER_W-1:0] sequencer_plan_dither,
-  output ctg_tmg_chirp_t                plan_sequencer_chirp
+    input  logic                          adc_clk,
+    input  logic                          adc_rst_n,
+    input  ctg_tmg_cfg_t                  receiver_plan_pending,
+    input  logic                          receiver_pending_ready,
+    input  ctg_tmg_cfg_t                  sequencer_plan_working,
+    input  logic                          sequencer_plan_in_frame,
+    input  logic           [  SLOT_W-1:0] sequencer_plan_slot,
+    input  logic           [  LOOP_W-1:0] sequencer_plan_loop,
+    input  logic                          sequencer_plan_last,
+    input  logic           [  LFSR_W-1:0] sequencer_plan_next_frame,
+    input  logic           [DITHER_W-1:0] sequencer_plan_dither,
+    output ctg_tmg_chirp_t                plan_sequencer_chirp
 );
 
   logic                              new_frame;
@@ -62,10 +62,10 @@ module ctg_tmg_plan
 
   // DITHER
   ctg_tmg_dither u_dither (
-    .enable(cfg.dither_en),
-    .seed  (cfg.dither_seed),
-    .frame (sequencer_plan_next_frame),
-    .dither(new_dither)
+      .enable(cfg.dither_en),
+      .seed  (cfg.dither_seed),
+      .frame (sequencer_plan_next_frame),
+      .dither(new_dither)
   );
 
   assign dither       = new_frame ? new_dither : sequencer_plan_dither;

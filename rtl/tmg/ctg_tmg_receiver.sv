@@ -3,19 +3,19 @@ module ctg_tmg_receiver
   import ctg_pkg::*;
   import ctg_tmg_pkg::*;
 (
-  input  logic          adc_clk,
-  input  logic          adc_rst_n,
-  input  logic          core_rst_n,
-  input  ctg_bank_t     seq_tmg_bank,
-  input  logic          seq_tmg_apply_toggle,
-  input  logic          seq_tmg_abort_toggle,
-  input  logic          seq_tmg_run,
-  input  logic          sequencer_receiver_adopt,
-  output ctg_tmg_copy_t receiver_pending,
-  output logic          receiver_pending_ready,
-  output logic          receiver_sequencer_core_up,
-  output logic          receiver_sequencer_abort,
-  output logic          receiver_sequencer_run
+    input  logic          adc_clk,
+    input  logic          adc_rst_n,
+    input  logic          core_rst_n,
+    input  ctg_bank_t     seq_tmg_bank,
+    input  logic          seq_tmg_apply_toggle,
+    input  logic          seq_tmg_abort_toggle,
+    input  logic          seq_tmg_run,
+    input  logic          sequencer_receiver_adopt,
+    output ctg_tmg_copy_t receiver_pending,
+    output logic          receiver_pending_ready,
+    output logic          receiver_sequencer_core_up,
+    output logic          receiver_sequencer_abort,
+    output logic          receiver_sequencer_run
 );
 
   logic                       rst_both_n;
@@ -43,23 +43,23 @@ module ctg_tmg_receiver
   // The core reset is sampled as data, so its assertion reaches the engine at an ADC edge
   // and the engine stops as a whole instead of losing a few flops at an arbitrary time.
   ctg_sync_2ff #(
-    .WIDTH(1),
-    .RESET_VALUE(1'b0)
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
   ) u_core_rst_sync (
-    .clk(adc_clk),
-    .rst_n(rst_both_n),
-    .in_async(core_rst_n),
-    .out_sync(core_up_sync)
+      .clk(adc_clk),
+      .rst_n(rst_both_n),
+      .in_async(core_rst_n),
+      .out_sync(core_up_sync)
   );
 
   ctg_sync_2ff #(
-    .WIDTH(3),
-    .RESET_VALUE(3'b000)
+      .WIDTH(3),
+      .RESET_VALUE(3'b000)
   ) u_control_sync (
-    .clk(adc_clk),
-    .rst_n(rst_both_n),
-    .in_async({seq_tmg_run, seq_tmg_abort_toggle, seq_tmg_apply_toggle}),
-    .out_sync({run_sync, abort_sync, apply_sync})
+      .clk(adc_clk),
+      .rst_n(rst_both_n),
+      .in_async({seq_tmg_run, seq_tmg_abort_toggle, seq_tmg_apply_toggle}),
+      .out_sync({run_sync, abort_sync, apply_sync})
   );
 
   // TOGGLE EDGES

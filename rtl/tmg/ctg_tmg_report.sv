@@ -2,30 +2,30 @@
 module ctg_tmg_report
   import ctg_pkg::*;
 (
-  input  logic                          adc_clk,
-  input  logic                          adc_rst_n,
-  input  logic                          core_clk,
-  input  logic                          core_rst_n,
-  input  ctg_adc_events_t               sequencer_report_event,
-  input  logic                          sequencer_report_adopt,
-  input  logic                          sequencer_report_abort_done,
-  input  logic            [FRAME_W-1:0] sequencer_report_frame,
-  input  logic            [  GEN_W-1:0] sequencer_report_frame_gen,
-  input  logic            [ TIME_W-1:0] sequencer_report_frame_time,
-  input  logic                          sequencer_report_frame_skipped,
-  input  logic            [  GEN_W-1:0] sequencer_report_engine_gen,
-  input  logic                          sequencer_report_running,
-  input  logic                          sequencer_report_configured,
-  output ctg_adc_events_t               tmg_seq_event,
-  output logic                          tmg_seq_adopt,
-  output logic                          tmg_seq_abort_done,
-  output logic            [FRAME_W-1:0] tmg_seq_frame,
-  output logic            [  GEN_W-1:0] tmg_seq_frame_gen,
-  output logic            [ TIME_W-1:0] tmg_seq_frame_time,
-  output logic                          tmg_seq_frame_skipped,
-  output logic                          tmg_seq_running,
-  output logic                          tmg_seq_configured,
-  output logic            [  GEN_W-1:0] tmg_seq_engine_gen
+    input  logic                          adc_clk,
+    input  logic                          adc_rst_n,
+    input  logic                          core_clk,
+    input  logic                          core_rst_n,
+    input  ctg_adc_events_t               sequencer_report_event,
+    input  logic                          sequencer_report_adopt,
+    input  logic                          sequencer_report_abort_done,
+    input  logic            [FRAME_W-1:0] sequencer_report_frame,
+    input  logic            [  GEN_W-1:0] sequencer_report_frame_gen,
+    input  logic            [ TIME_W-1:0] sequencer_report_frame_time,
+    input  logic                          sequencer_report_frame_skipped,
+    input  logic            [  GEN_W-1:0] sequencer_report_engine_gen,
+    input  logic                          sequencer_report_running,
+    input  logic                          sequencer_report_configured,
+    output ctg_adc_events_t               tmg_seq_event,
+    output logic                          tmg_seq_adopt,
+    output logic                          tmg_seq_abort_done,
+    output logic            [FRAME_W-1:0] tmg_seq_frame,
+    output logic            [  GEN_W-1:0] tmg_seq_frame_gen,
+    output logic            [ TIME_W-1:0] tmg_seq_frame_time,
+    output logic                          tmg_seq_frame_skipped,
+    output logic                          tmg_seq_running,
+    output logic                          tmg_seq_configured,
+    output logic            [  GEN_W-1:0] tmg_seq_engine_gen
 );
 
   // PULSE POSITIONS
@@ -66,12 +66,12 @@ module ctg_tmg_report
 
   for (genvar bit_index = 0; bit_index < PULSE_W; bit_index++) begin : g_pulse
     ctg_sync_toggle u_pulse_sync (
-      .src_clk  (adc_clk),
-      .src_rst_n(adc_rst_n),
-      .src_pulse(adc_pulse[bit_index]),
-      .dst_clk  (core_clk),
-      .dst_rst_n(core_rst_n),
-      .dst_pulse(core_pulse[bit_index])
+        .src_clk  (adc_clk),
+        .src_rst_n(adc_rst_n),
+        .src_pulse(adc_pulse[bit_index]),
+        .dst_clk  (core_clk),
+        .dst_rst_n(core_rst_n),
+        .dst_pulse(core_pulse[bit_index])
     );
   end
 
@@ -111,13 +111,13 @@ module ctg_tmg_report
 
   // ENGINE LEVELS
   ctg_sync_2ff #(
-    .WIDTH(2),
-    .RESET_VALUE(2'b00)
+      .WIDTH(2),
+      .RESET_VALUE(2'b00)
   ) u_level_sync (
-    .clk(core_clk),
-    .rst_n(core_rst_n),
-    .in_async({sequencer_report_configured, sequencer_report_running}),
-    .out_sync({core_configured_sync, core_running_sync})
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .in_async({sequencer_report_configured, sequencer_report_running}),
+      .out_sync({core_configured_sync, core_running_sync})
   );
 
   // An adoption report can arrive after the engine was reset, so the configured level gates
@@ -142,14 +142,14 @@ module ctg_tmg_report
     tmg_seq_event.chirp_skipped = core_pulse_q[PULSE_CHIRP_SKIPPED];
   end
 
-  assign tmg_seq_adopt      = core_pulse_q[PULSE_ADOPT];
-  assign tmg_seq_abort_done = core_pulse_q[PULSE_ABORT_DONE];
-  assign tmg_seq_frame      = frame_q;
-  assign tmg_seq_frame_gen  = frame_gen_q;
-  assign tmg_seq_frame_time = frame_time_q;
+  assign tmg_seq_adopt         = core_pulse_q[PULSE_ADOPT];
+  assign tmg_seq_abort_done    = core_pulse_q[PULSE_ABORT_DONE];
+  assign tmg_seq_frame         = frame_q;
+  assign tmg_seq_frame_gen     = frame_gen_q;
+  assign tmg_seq_frame_time    = frame_time_q;
   assign tmg_seq_frame_skipped = frame_skipped_q;
-  assign tmg_seq_running    = core_running_sync;
-  assign tmg_seq_configured = adopted_q && core_configured_sync;
-  assign tmg_seq_engine_gen = tmg_seq_configured ? engine_gen_q : '0;
+  assign tmg_seq_running       = core_running_sync;
+  assign tmg_seq_configured    = adopted_q && core_configured_sync;
+  assign tmg_seq_engine_gen    = tmg_seq_configured ? engine_gen_q : '0;
 
 endmodule

@@ -3,47 +3,47 @@ module ctg_tmg_sequencer
   import ctg_pkg::*;
   import ctg_tmg_pkg::*;
 (
-  input  logic                                        adc_clk,
-  input  logic                                        adc_rst_n,
-  input  logic            [  TIME_W-1:0]              time_ns,
-  input  logic                                        sync_in,
-  output logic                                        sync_out,
-  output logic                                        mmic_ramp_start,
-  output logic            [  NUM_TX-1:0]              mmic_tx_enable,
-  output logic            [  NUM_TX-1:0][PHASE_W-1:0] mmic_tx_phase,
-  output logic                                        mmic_adc_window,
-  output logic                                        tmg_adc_window,
-  output logic                                        tmg_adc_chirp_start,
-  output logic                                        tmg_adc_skip,
-  output ctg_adc_cfg_t                                tmg_adc_cfg,
-  output ctg_decim_e                                  tmg_adc_decim,
-  input  ctg_tmg_copy_t                               receiver_pending,
-  input  logic                                        receiver_pending_ready,
-  input  logic                                        receiver_sequencer_core_up,
-  input  logic                                        receiver_sequencer_abort,
-  input  logic                                        receiver_sequencer_run,
-  output logic                                        sequencer_receiver_adopt,
-  input  ctg_tmg_chirp_t                              plan_sequencer_chirp,
-  output ctg_tmg_cfg_t                                sequencer_plan_working,
-  output logic                                        sequencer_plan_in_frame,
-  output logic            [  SLOT_W-1:0]              sequencer_plan_slot,
-  output logic            [  LOOP_W-1:0]              sequencer_plan_loop,
-  output logic                                        sequencer_plan_last,
-  output logic            [  LFSR_W-1:0]              sequencer_plan_next_frame,
-  output logic            [DITHER_W-1:0]              sequencer_plan_dither,
-  output logic                                        sequencer_fifo_desc_valid,
-  output ctg_desc_t                                   sequencer_fifo_desc,
-  input  logic                                        fifo_sequencer_ready,
-  output ctg_adc_events_t                             sequencer_report_event,
-  output logic                                        sequencer_report_adopt,
-  output logic                                        sequencer_report_abort_done,
-  output logic            [ FRAME_W-1:0]              sequencer_report_frame,
-  output logic            [   GEN_W-1:0]              sequencer_report_frame_gen,
-  output logic            [  TIME_W-1:0]              sequencer_report_frame_time,
-  output logic                                        sequencer_report_frame_skipped,
-  output logic            [   GEN_W-1:0]              sequencer_report_engine_gen,
-  output logic                                        sequencer_report_running,
-  output logic                                        sequencer_report_configured
+    input  logic                                        adc_clk,
+    input  logic                                        adc_rst_n,
+    input  logic            [  TIME_W-1:0]              time_ns,
+    input  logic                                        sync_in,
+    output logic                                        sync_out,
+    output logic                                        mmic_ramp_start,
+    output logic            [  NUM_TX-1:0]              mmic_tx_enable,
+    output logic            [  NUM_TX-1:0][PHASE_W-1:0] mmic_tx_phase,
+    output logic                                        mmic_adc_window,
+    output logic                                        tmg_adc_window,
+    output logic                                        tmg_adc_chirp_start,
+    output logic                                        tmg_adc_skip,
+    output ctg_adc_cfg_t                                tmg_adc_cfg,
+    output ctg_decim_e                                  tmg_adc_decim,
+    input  ctg_tmg_copy_t                               receiver_pending,
+    input  logic                                        receiver_pending_ready,
+    input  logic                                        receiver_sequencer_core_up,
+    input  logic                                        receiver_sequencer_abort,
+    input  logic                                        receiver_sequencer_run,
+    output logic                                        sequencer_receiver_adopt,
+    input  ctg_tmg_chirp_t                              plan_sequencer_chirp,
+    output ctg_tmg_cfg_t                                sequencer_plan_working,
+    output logic                                        sequencer_plan_in_frame,
+    output logic            [  SLOT_W-1:0]              sequencer_plan_slot,
+    output logic            [  LOOP_W-1:0]              sequencer_plan_loop,
+    output logic                                        sequencer_plan_last,
+    output logic            [  LFSR_W-1:0]              sequencer_plan_next_frame,
+    output logic            [DITHER_W-1:0]              sequencer_plan_dither,
+    output logic                                        sequencer_fifo_desc_valid,
+    output ctg_desc_t                                   sequencer_fifo_desc,
+    input  logic                                        fifo_sequencer_ready,
+    output ctg_adc_events_t                             sequencer_report_event,
+    output logic                                        sequencer_report_adopt,
+    output logic                                        sequencer_report_abort_done,
+    output logic            [ FRAME_W-1:0]              sequencer_report_frame,
+    output logic            [   GEN_W-1:0]              sequencer_report_frame_gen,
+    output logic            [  TIME_W-1:0]              sequencer_report_frame_time,
+    output logic                                        sequencer_report_frame_skipped,
+    output logic            [   GEN_W-1:0]              sequencer_report_engine_gen,
+    output logic                                        sequencer_report_running,
+    output logic                                        sequencer_report_configured
 );
 
   // ENGINE STATE
@@ -531,7 +531,7 @@ module ctg_tmg_sequencer
   assign chirp_skip  = chirp_q.first ? (close_owed_q || !fifo_sequencer_ready)
                                      : (frame_skip_q || !fifo_sequencer_ready);
   assign chirp_write = ramp_start_q && !chirp_skip;
-  assign refuse      = ramp_start_q && !chirp_q.first && !frame_skip_q && !fifo_sequencer_ready;
+  assign refuse = ramp_start_q && !chirp_q.first && !frame_skip_q && !fifo_sequencer_ready;
   assign close_write = close_owed_q && fifo_sequencer_ready;
 
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
@@ -622,24 +622,24 @@ module ctg_tmg_sequencer
     sequencer_report_event.frame_start   = report_start_q;
   end
 
-  assign sequencer_report_adopt      = report_adopt_q;
-  assign sequencer_report_abort_done = abort_stage_q[2];
-  assign sequencer_report_frame      = report_frame_q;
-  assign sequencer_report_frame_gen  = report_gen_q;
-  assign sequencer_report_frame_time = report_time_q;
+  assign sequencer_report_adopt         = report_adopt_q;
+  assign sequencer_report_abort_done    = abort_stage_q[2];
+  assign sequencer_report_frame         = report_frame_q;
+  assign sequencer_report_frame_gen     = report_gen_q;
+  assign sequencer_report_frame_time    = report_time_q;
   assign sequencer_report_frame_skipped = report_skipped_q;
-  assign sequencer_report_engine_gen = working_q.generation;
-  assign sequencer_report_running    = (state_q != ST_STOPPED);
-  assign sequencer_report_configured = configured_q;
+  assign sequencer_report_engine_gen    = working_q.generation;
+  assign sequencer_report_running       = (state_q != ST_STOPPED);
+  assign sequencer_report_configured    = configured_q;
 
   // PLAN INPUTS
-  assign sequencer_receiver_adopt    = adopt;
-  assign sequencer_plan_working      = working_q.tmg;
-  assign sequencer_plan_in_frame     = (state_q == ST_CHIRP_IDLE) || (state_q == ST_CHIRP_RAMP);
-  assign sequencer_plan_slot         = chirp_q.slot;
-  assign sequencer_plan_loop         = chirp_q.loop;
-  assign sequencer_plan_last         = chirp_q.last;
-  assign sequencer_plan_next_frame   = next_frame_q[LFSR_W-1:0];
-  assign sequencer_plan_dither       = frame_dither_q;
+  assign sequencer_receiver_adopt       = adopt;
+  assign sequencer_plan_working         = working_q.tmg;
+  assign sequencer_plan_in_frame        = (state_q == ST_CHIRP_IDLE) || (state_q == ST_CHIRP_RAMP);
+  assign sequencer_plan_slot            = chirp_q.slot;
+  assign sequencer_plan_loop            = chirp_q.loop;
+  assign sequencer_plan_last            = chirp_q.last;
+  assign sequencer_plan_next_frame      = next_frame_q[LFSR_W-1:0];
+  assign sequencer_plan_dither          = frame_dither_q;
 
 endmodule
