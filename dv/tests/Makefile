@@ -39,7 +39,10 @@ endif
 # Bound checkers of each build
 HEAD_SVA_F ?= $(ROOT)/rtl/sva_head.f
 FULL_SVA_F ?= $(ROOT)/rtl/sva_full.f
-sva_list = $(if $(wildcard $(1)),-f $(1))
+# RTL sources named by a file list, so a changed source rebuilds the harness
+list_sources = $(addprefix $(ROOT)/,$(filter %.sv,$(shell sed -e 's://.*::' $(1))))
+HEAD_RTL := $(call list_sources,$(HEAD_F)) $(call list_sources,$(HEAD_SVA_F))
+FULL_RTL := $(call list_sources,$(FULL_F)) $(call list_sources,$(FULL_SVA_F))
 
 # CI SET
 HEAD_TESTS := \
@@ -103,7 +106,7 @@ mutant-case:
 # The CI set one case a line, and one case on a harness already built, so that a runner can
 # place the cases side by side
 ci-cases:
-	@$(foreach name,$(if $(HAVE_FULL),$(FULL_TESTS)),echo full:$(name);)
+	@$(foreach name,$(FULL_TESTS),echo full:$(name);)
 	@$(foreach name,$(HEAD_TESTS),echo head:$(name);)
 
 run-case:
@@ -122,30 +125,28 @@ FORCE:
 head: $(HEAD_BIN)
 full: $(FULL_BIN)
 
-$(HEAD_BIN): $(SOURCES) $(HEAD_F) $(wildcard $(HEAD_SVA_F)) $(MODEL_LIB)
+$(HEAD_BIN): $(SOURCES) $(HEAD_F) $(HEAD_SVA_F) $(HEAD_RTL) $(MODEL_LIB)
 	@mkdir -p $(BUILD)/head
 	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) -CFLAGS -DCTG_BUILD_HEAD --top-module ctg_rsp_head \
-		-f $(HEAD_F) $(call sva_list,$(HEAD_SVA_F)) --Mdir $(BUILD)/head -o ctg_head_tests \
+		-f $(HEAD_F) -f $(HEAD_SVA_F) --Mdir $(BUILD)/head -o ctg_head_tests \
 		$(HARNESS_SRC) $(TEST_SRC) $(MODEL_LIB)
 
-$(FULL_BIN): $(SOURCES) $(FULL_F) $(wildcard $(FULL_SVA_F)) $(MODEL_LIB)
+$(FULL_BIN): $(SOURCES) $(FULL_F) $(FULL_SVA_F) $(FULL_RTL) $(MODEL_LIB)
 	@mkdir -p $(BUILD)/full
 	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) -CFLAGS -DCTG_BUILD_FULL --top-module ctg_rsp_full \
-		-f $(FULL_F) $(call sva_list,$(FULL_SVA_F)) --Mdir $(BUILD)/full -o ctg_full_tests \
+		-f $(FULL_F) -f $(FULL_SVA_F) --Mdir $(BUILD)/full -o ctg_full_tests \
 		$(HARNESS_SRC) $(TEST_SRC) $(MODEL_LIB)
 
 # RUNS
 # A build that fails leaves no binary, and the runner then fails its tests.
-# The full build joins once its file list exists.
 
-HAVE_FULL := $(wildcard $(FULL_F))
-CI_SET := --bin $(HEAD_BIN) $(HEAD_TESTS) $(if $(HAVE_FULL),--bin $(FULL_BIN) $(FULL_TESTS))
-LONG_SET := --bin $(HEAD_BIN) $(LONG_HEAD) $(if $(HAVE_FULL),--bin $(FULL_BIN) $(LONG_FULL))
+CI_SET := --bin $(HEAD_BIN) $(HEAD_TESTS) --bin $(FULL_BIN) $(FULL_TESTS)
+LONG_SET := --bin $(HEAD_BIN) $(LONG_HEAD) --bin $(FULL_BIN) $(LONG_FULL)
 
 # A stale binary never stands in for a failed build
 builds:
 	@$(MAKE) --no-print-directory head || rm -f $(HEAD_BIN)
-	$(if $(HAVE_FULL),@$(MAKE) --no-print-directory full || rm -f $(FULL_BIN),@echo "rtl/full.f is not present: no full build")
+	@$(MAKE) --no-print-directory full || rm -f $(FULL_BIN)
 
 test: builds
 	@$(RUN) $(SEED) $(BUILD)/logs/test $(CI_SET)

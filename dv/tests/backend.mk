@@ -25,15 +25,13 @@ BACKEND_LONG_TESTS := \
 # Float checks that the back-end cases call on their own files
 export CTG_PY_DIR := $(ROOT)/dv/py
 
-# RD-map monitor, bound into ctg_cfar once the full build carries that unit
+# RD-map monitor, bound into ctg_cfar beside the full build's checkers
 RD_MONITOR_SV := $(ROOT)/dv/harness/ctg_rd_cell_monitor.sv
 RD_MONITOR_F := $(BUILD)/full_monitor.f
 RD_MONITOR_BASE_F := $(FULL_SVA_F)
-ifneq ($(shell grep -s 'ctg_cfar\.sv' $(FULL_F)),)
-$(RD_MONITOR_F): $(RD_MONITOR_SV) $(wildcard $(RD_MONITOR_BASE_F))
+$(RD_MONITOR_F): $(RD_MONITOR_SV) $(RD_MONITOR_BASE_F)
 	@mkdir -p $(dir $@)
-	printf '%s\n' $(if $(wildcard $(RD_MONITOR_BASE_F)),'-f $(RD_MONITOR_BASE_F)') '$(RD_MONITOR_SV)' > $@
+	printf '%s\n' '-f $(RD_MONITOR_BASE_F)' '$(RD_MONITOR_SV)' > $@
 $(FULL_BIN): $(RD_MONITOR_F)
 $(FULL_BIN): FULL_SVA_F := $(RD_MONITOR_F)
 $(FULL_BIN): VERILATOR_FLAGS += -CFLAGS -DCTG_RD_MONITOR
-endif
