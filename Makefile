@@ -16,7 +16,7 @@ YOSYS ?= yosys
 
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
-.PHONY: all lint elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth synth-unit place pnr clean \
+.PHONY: all lint lint-format format elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth synth-unit place pnr clean \
         formal coverage \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
@@ -24,7 +24,23 @@ all: lint elab test
 
 # LINT
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL file must be as the formatter leaves it with the project's flags.
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS := --flagfile=rtl/verible_format.flags
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@status=0; \
+	for file in $$(find rtl -name '*.sv' | sort); do \
+	  $(VERIBLE_FORMAT) $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] && echo "lint format: clean"; exit $$status
+
+# Formats every RTL file in place.
+format:
+	@for file in $$(find rtl -name '*.sv' | sort); do $(VERIBLE_FORMAT) $(FORMAT_FLAGS) --inplace $$file || exit 1; done
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) $(LINT_FLAGS) -f rtl/$*.f --top-module ctg_rsp_$*
