@@ -88,6 +88,8 @@ Timing of the synthesized head build, before placement:
 
 The core_clk figure comes from the range FFT's unbuffered nets of several thousand loads, as before the change (this tree predates the fanout cuts in the range FFT). Of the 28,421 failing core_clk endpoints, 647 pass through no net of fanout over 32. They are all in the read side of ``ctg_fifo_async``: 520 in the beat FIFO of ctg_adc and 127 in the descriptor FIFO of ctg_tmg, worst -631 ps, from the read gate state (``u_rd_gate.state[0]``) through the read load to the pointer and the 514 data flops of the output register. The descriptor FIFO passes after placement in the ctg_tmg run below (+1,949 ps between registers), and the beat FIFO was not placed. Hold at BC misses by 2 ps on core_clk.
 
+The head build was synthesized again on commit a639d21, the tree with every unit's timing changes of the full build (``make synth``, 2,634 s with six cores, ``syn/reports/synth_head.txt``): 849,421 cells, 206,119 um\ :sup:`2` and 338 macros, with ctg_adc at 377,606 cells, ctg_rfft 262,728, ctg_ifm 114,675, ctg_seq 40,631, ctg_tmg 23,350, ctg_out 15,834 and ctg_bfp 14,585. adc_clk keeps +12,014 ps, core_clk to adc_clk +2,415 ps and adc_clk to core_clk +2,319 ps. core_clk fails at 962 endpoints only, all from ``rd_out_valid_copy_q`` of the beat FIFO in ctg_adc through ctg_ifm's admission to the output register of the descriptor FIFO in ctg_tmg, worst -6,803 ps, with no net of fanout over 32 on the path. ctg_ifm now registers its beat, descriptor and flush inputs (commit 077b493), so that path ends in ctg_ifm, but the head build was not synthesized after the change. Hold misses by 2.0 ps at BC on core_clk as before.
+
 Full build
 ----------
 
@@ -183,7 +185,7 @@ Timing of that netlist before placement: adc_clk +11,986 ps, core_clk to adc_clk
      - -142
      - fixed (be90dde)
 
-The first two groups cross units, so the unit runs below cannot show them: a unit's input port is driven ideally there and only carries the 30% budget. In the whole build the table request registers of ctg_seq_table drive the write index and data of every table RAM of every unit, one flop per bit, and the descriptor FIFO's valid reaches the beat FIFO's 514 output flops through ctg_ifm's admission logic in the same cycle. The slew on those nets reaches tens of nanoseconds because nothing buffers them before placement. The fix is the one made for the window tables: each unit registers a table write in copies per RAM group before it reaches the RAMs, and ctg_seq_table keeps its request registers once per owner. It is now made for ctg_aoa and ctg_cfar (see Table writes and unit inputs below) but not for the taper of ctg_ifm, and the full build was not synthesized again after the changes, so the whole-build figure on the current tree is not known. Note that the fanout the report gives for a path counts the loads of one hierarchical segment of a net, so across kept units it understates the load, and the count of failing endpoints "without a net of fanout over 32" includes these nets.
+The first two groups cross units, so the unit runs below cannot show them: a unit's input port is driven ideally there and only carries the 30% budget. In the whole build the table request registers of ctg_seq_table drive the write index and data of every table RAM of every unit, one flop per bit, and the descriptor FIFO's valid reaches the beat FIFO's 514 output flops through ctg_ifm's admission logic in the same cycle. The slew on those nets reaches tens of nanoseconds because nothing buffers them before placement. The fix is the one made for the window tables: each unit registers a table write in copies per RAM group before it reaches the RAMs, and ctg_seq_table keeps its request registers once per owner. It is now made for ctg_aoa and ctg_cfar (see Table writes and unit inputs below) and for the taper of ctg_ifm (commit 077b493, writes registered per group of four entries), and the full build was not synthesized again after the changes, so the whole-build figure on the current tree is not known. Note that the fanout the report gives for a path counts the loads of one hierarchical segment of a net, so across kept units it understates the load, and the count of failing endpoints "without a net of fanout over 32" includes these nets.
 
 The figures of every unit synthesized alone with the full build's sources (``make synth-unit``, OpenSTA before placement at WC, ideal clocks, no wires, ports with the SoC budgets). The first column is the tree of the first attempt (aa695f8), which is also the tree on which the failing paths were found, and the second is the unit after its timing changes.
 
@@ -531,13 +533,18 @@ The crossings are core_clk to adc_clk and adc_clk to core_clk against their one-
 Units after routing
 -------------------
 
-``make pnr PNR_UNIT=ctg_bfp`` at commit 0a43f9e took ctg_bfp through the whole flow in 8,856 s on a shared machine: 14,303 synthesized cells, 38,554 placed instances with fill and taps, 2,059 um\ :sup:`2` of cell area at 44% utilization, detailed routing with no violation left and no antenna violation. With the OpenRCX parasitics and the propagated clock tree the worst setup slack is +749 ps at WC and +911 ps at BC (+1,266 ps between registers), and the worst hold slack +35 ps at WC and +43 ps at BC, with no failing endpoint (``syn/reports/pnr_ctg_bfp.txt``). DRC and LVS sign-off were not run. No other unit was routed.
+``make pnr PNR_UNIT=ctg_bfp`` at commit 0a43f9e took ctg_bfp through the whole flow in 8,856 s on a shared machine: 14,303 synthesized cells, 38,554 placed instances with fill and taps, 2,059 um\ :sup:`2` of cell area at 44% utilization, detailed routing with no violation left and no antenna violation. With the OpenRCX parasitics and the propagated clock tree the worst setup slack is +749 ps at WC and +911 ps at BC (+1,266 ps between registers), and the worst hold slack +35 ps at WC and +43 ps at BC, with no failing endpoint (``syn/reports/pnr_ctg_bfp.txt``). DRC and LVS sign-off were not run.
+
+``make pnr PNR_UNIT=ctg_out_list`` at commit 9cb57f5 (before the AOA ENABLE copies of commit ebe62b1) took 3,873 s with four cores: 12,406 synthesized cells, 35,816 placed instances, 2,095 um\ :sup:`2` at 44% utilization, no detailed-routing or antenna violation. The worst setup slack is +768 ps at WC and +1,329 ps at BC (+1,380 ps between registers), and the worst hold slack +32 ps at WC and +37 ps at BC (``syn/reports/pnr_ctg_out_list.txt``).
+
+``make pnr PNR_UNIT=ctg_out`` at commit d6bd583 stopped in clock tree synthesis. After the tree was built, 1,552 endpoints missed hold, the worst -82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros, and the flow's repair stopped at its buffer limit (RSZ-0060) after inserting 4,416 hold buffers. Clock tree synthesis built separate trees for the registers (3,068 sinks, four to five levels) and for the macros (three levels), so the likely cause is the latency between the two trees. It was not analysed further. This is the first attempt at ctg_out.
+
 
 What was not run
 ----------------
 
-* The full build was synthesized once, on commit 5871d11, and the head build not since commit 80dc4d6, so neither build has a timing report on its current RTL. The table-write and input changes above were checked by load counts and by the unit run of ctg_cfar only.
-* Clock tree synthesis and routing were run for ctg_bfp only. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
+* The full build was synthesized once, on commit 5871d11, and the head build last on commit a639d21, so neither build has a timing report on its current RTL. The table-write and input changes above were checked by load counts and by the unit run of ctg_cfar only.
+* Clock tree synthesis and routing passed for ctg_bfp and ctg_out_list only, and stopped in clock tree synthesis for ctg_out. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
 * ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.
 * The head build was synthesized once, at the halfband change. The synthesis time is not comparable with the earlier 65 minutes, because the machine was shared with other jobs.
