@@ -36,8 +36,9 @@ Two builds ship from one set of units:
 - Full build memory port: 3-D stride cube addressing, 64 KB front-end write buffer, reads with up to 16 bursts outstanding, fixed write priority (front end, Doppler write-back, list), per-client outstanding counts and error reporting.
 - Corner turn and Doppler FFT: a 3,072-record ring used whole with look-ahead across bin pairs, Doppler window, the shared FFT core at 16 to 256 points, Doppler-scale shift, recompression and in-place write-back, noncoherent integration into double-buffered rows.
 - CFAR at one cell per cycle: range arm with weighted leading and lagging sides and edge doubling, Doppler arm with wrap, CA, GO and SO on each arm, OS on the Doppler arm with an insertion-sorted window, 3x3 local maximum with a scan-order tie rule, M-deep list (M from 1 to 1,024) that drops the farthest entries first.
-- Angle estimation: per-channel calibration, TDM Doppler phase correction, 32 complex MACs over up to 512 steering vectors, peak and four neighbour powers, fetch queue across detections.
+- Angle estimation: per-channel calibration, TDM Doppler phase correction, 32 complex MACs over up to 512 steering vectors, peak and four neighbour powers, fetch queue across detections that keeps 16 reads outstanding and reads a detection's exponents as one burst at Nc = 32.
 - Detection list with header, DETECTIONS interrupt after the header's write response, per-phase cycle counters and a latency counter.
+- Crossing backlog: when the core falls behind, the ADC side sheds whole chirps at the descriptor crossing and chirp tails at the sample crossing, so descriptors and samples stay paired and every frame ends. SKIPPED_CHIRPS and per-frame FRAME_CHIRPS counts, and SAMPLES_LOST and NO_BUFFER flags in the stream header.
 - Each clock domain can be reset alone, and no port accepts a transfer while the logic behind it is in reset.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, event schedule, configuration protocol, packets, memory and the back end), `datapath.rst`, `fft.rst` and `backend.rst` (arithmetic), `units.rst` and `units/` (unit interfaces), `design_review.rst`, `verification.rst`, `test_plan.rst` and `synthesis.rst`. The register header is `include/ctg_rsp_regs.h`.
@@ -78,34 +79,40 @@ Targets are the customer's figures. Each figure names the make target that measu
 | 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls, 768 of 768 per-chirp checksums equal to the model (commit 7853932) | `make target2` |
 | 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, longest joined stall about 79 us (commit c81a01f) | `make long` (`target2_stream_stall_random`) |
 | 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs (commit c81a01f) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
+| Crossing backlog: a 300 us output stall over chirps 3.4 us apart, 10 frames, with interference mitigation on, alone and with either domain's reset in the middle, and an abort over a backlog | every frame ends, no chirp carries another chirp's samples | every frame ends as the specification's crossing rules say, and every chirp delivered equals the model, in 15 cases of both builds (commit 0856ea2) | `make test` (`review_descriptor_fifo_full*`, `stream_descriptor_fifo_full*`, `*abort_marker_backlog*`, `review_overflow_frame_ends`, `stream_stall_lost_beats`) |
 | 3. Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, range output X_k 2^e_k against NumPy float64 | at least 72 dB | 1,200 tones: minimum 81.9 dB, median 85.0 dB (commit 7853932) | `make target3` |
 | Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 80.0 dB, median 81.3 dB | `make target3` |
 | Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.3 dB, median 85.0 dB, none below 72 dB | `make sweep` |
 | 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,913 cycles against 5,210,451 (90.8%) | `make target4` |
-| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors: 100,304 against 123,347; DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 164,992 against 182,202 | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`) |
+| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors: 100,307 against 123,347; DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 164,995 against 182,202 (commit 491065e) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`) |
+| Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 456,902 against 459,296 (99.5%), 54.8 fetch cycles a detection with exponent bursts; 2 to 32 vectors 98.0% to 89.0%; at Nc 16 (R 256) 494,435 against 459,296, missed (see known issues) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
 | The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics | `make long` (`backend_chapter_example`) |
-| Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0104 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
+| Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
+| Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
 | Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12); 15 min 24 s on two cores with one job | `make mutants` |
 | Formal proofs at small sizes | every property proved, a bounded proof with its depth | 11 of 11 tasks pass in 57 s on two cores: full proofs (pdr) of the synchronous FIFO at depths 4 and 3, the toggle synchronizer and the cube read path and write arbiter; the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
 | Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 91.7% of lines), 98.3% of lines and 98.6% of branches overall (one exclusion per reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit (commit 983f3aa); 47 min 31 s wall and 45 min 33 s CPU on two cores | `make coverage` |
-| Head build synthesis, ASAP7, WC corner | | 898,540 cells, 209,031 um2, 338 macros (commit 80dc4d6); per unit in `doc/synthesis.rst` | `make synth` |
-| Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk fails on the range FFT's fanouts of that commit (see known issues) | `make synth` |
+| Head build synthesis, ASAP7, WC corner | | 849,421 cells, 206,119 um2, 338 macros (commit a639d21); per unit in `doc/synthesis.rst` | `make synth` |
+| Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -6.8 ns at 962 endpoints, all on the descriptor valid through ctg_ifm's admission, which ctg_ifm registers since (not re-timed, see known issues); hold -2.0 ps at BC | `make synth` |
 | Full build synthesis, ASAP7, WC corner | | 1,977,940 cells, 608,771 um2, 1,190 macros (commit 5871d11); per unit in `doc/synthesis.rst` | `make synth SYNTH_BUILD=full` |
-| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -13.9 ns at 26,823 endpoints on that commit, from the table writes of ctg_seq into every unit's table RAMs and from the descriptor valid through ctg_ifm into the beat FIFO's output register, plus unit paths fixed since (see known issues) | `make synth SYNTH_BUILD=full` |
+| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -13.9 ns at 26,823 endpoints on that commit, from the table writes of ctg_seq into every unit's table RAMs and from the descriptor valid through ctg_ifm into the beat FIFO's output register, plus unit paths; all registered in the RTL since and not re-timed (see known issues) | `make synth SYNTH_BUILD=full` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 | Timing of each unit of the full build synthesized alone, before placement, WC corner, ideal clocks, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar); 1,968,242 cells, 608,777 um2 and 1,190 macros over the eleven units; before the timing changes of this tree 2,078 + 195 + 192 + 107 + 7 endpoints failed in ctg_dfft, ctg_cfar, ctg_rfft, ctg_ifm and ctg_cube (per unit and commit in `doc/synthesis.rst`) | `make synth-unit SYNTH_UNIT=...` |
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
+| Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
+| Same for ctg_out | no negative slack | stopped in clock tree synthesis: 1,552 hold endpoints at the packet buffer's macros, worst -82 ps (commit d6bd583, see known issues) | `make pnr PNR_UNIT=ctg_out` |
 
 ## Known issues
 
 Work may land with these. Each has its reason.
 
-- **A chirp descriptor that finds its crossing FIFO full is not handled.** A chirp that loses sample beats at the ADC crossing is closed by a zero beat, or crosses as a one-beat marker when its first beat is lost, so its frame ends with CHIRP_OVERRUN (`review_overflow_frame_ends`). The descriptor FIFO of ctg_tmg is only four deep, and `review_descriptor_fifo_full` (CI set, listed as failing) backs more than four descriptors up with a 300 us write stall over chirps 3.4 us apart. There the ctg_adc checker's `a_lost_count_room` fires at the end of the stall, because the count of chirps owed a marker wraps. With that checker left out, descriptors and chirps stay paired four chirps apart after the stall, one frame ends done with every chirp holding the samples of the chirp four later, and two frames never end. The specification does not yet say what a refused descriptor does to its chirp and frame.
-- **Interference mitigation on a chirp that lost beats is not compared with the model.** The cases that lose beats (`review_overflow_frame_ends`, `stream_stall_lost_beats`) compare every such chirp with the model's chirp cut after K samples, K found by search, and pass. They run with interference mitigation off, because the model carries the whole chirp's update of the running average, not the update from the beats the chirp kept that `doc/datapath.rst` specifies. A chirp that kept no sample cannot be told apart from one that found no free range-FFT buffer half, because both give K = 0.
-- **Target 4 is missed on small steering grids (design review AR1).** The angle fetch reads 2 S single beats per detection with at most 16 outstanding, and the bound counts MAC cycles only. At R = 128, S = 12, Nc = 32, one vector and 1,024 detections the latency is 506,828 cycles against 459,296 (110.3%, `angle_ar1_fetch_s12_one_vector`, in the CI set and listed as failing). With 2, 4 and 8 vectors the figure is 108.7%, 105.7% and 100.1% of the bound, and with 16 and 32 vectors 90.4% and 89.3% (`angle_ar1_fetch_s12_vector_sweep`, `make long`). At the default R, S and Nc one vector meets it (93.6%). The fetch takes 103.6 cycles a detection, with 13.7 reads outstanding on average and 59 cycles of read latency, about 19% more than the 87 cycles of the estimate in `doc/backend.rst`, and has not been looked into. Even at 87 cycles the bound would be missed in that case.
-- **core_clk is not met by the whole full build, after two attempts, and neither build has a timing report after placement.** The full build was synthesized once (commit 5871d11, `make synth SYNTH_BUILD=full`, after a first run stopped by the out-of-memory killer): core_clk fails before placement by up to -13.9 ns at 26,823 endpoints. Two groups cross units and are not fixed on the current tree: the table request registers of ctg_seq drive the write index and data of the table RAMs of ctg_aoa (steering and calibration), ctg_cfar (range weights) and ctg_ifm (taper) from one flop per bit (the window tables of ctg_rfft and ctg_dfft now register their writes per copy, which removed 4,096 of these endpoints), and the descriptor FIFO's valid reaches the beat FIFO's output register through ctg_ifm in one cycle (that register now loads per 32-bit group, not timed in the whole build). The remaining fix is to register table writes in each unit in copies per RAM group and to keep ctg_seq's request registers once per owner. The best figures are per unit: every unit synthesized alone on the current RTL has no failing core_clk endpoint (worst +265 ps, ctg_cfar), after register copies and split RAMs removed 2,579 failing endpoints of the earlier tree, but a unit run drives its ports ideally and cannot see these paths. ctg_bfp meets both clocks after routing (`make pnr`), and ctg_tmg, ctg_seq, ctg_out and the halfband filter after placement, but the large units have not been placed. Hold before placement misses by 2 ps at BC in ctg_ifm, from a flop into a macro's write-data pin.
-- **ctg_adc is large.** It is 378,729 cells synthesized alone (commit 8c9d24d), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
-- **`make coverage` is outside CI.** It passes at commit 983f3aa, but takes 47 min 31 s of wall time and 45 min 33 s of CPU time on two cores (a shared machine, so an upper figure), longer than the 30-minute CI, because the cases of the CI set run one after another on the coverage build. The seq register decode is excluded from branch coverage because Verilator 5.052 does not count an `if` arm that ends in `return` inside a function. The figures predate the timing changes to the Doppler, range and CFAR units that landed later in the same session.
+- **core_clk of the whole builds is not known on the current tree.** The cross-unit paths that failed the full build at 5871d11 are now registered in the RTL: the table writes of ctg_seq reach the table RAMs of ctg_aoa, ctg_cfar and ctg_ifm through registered copies per RAM group, ctg_seq keeps one set of request registers per owning unit, and ctg_ifm registers the incoming beat, descriptor and flush, so the descriptor FIFO's valid no longer reaches the beat FIFO's output register. The head build was synthesized once this session, on the tree before these changes (commit a639d21, `make synth`): core_clk failed only at 962 endpoints, all on that descriptor path (-6,803 ps), and hold missed by 2 ps at BC. Neither build was synthesized after the changes, because the full build's synthesis takes over two hours alone on the machine. Inputs that still reach many flops in one cycle, counted in the netlist of each unit (not timed): the abort and stall handshakes of the back end (a few direct loads, thousands of flops behind them), `tmg_adc_cfg` (1,088 direct loads) and `tmg_adc_window` (518) in ctg_adc, `tmg_seq_event` (105) in ctg_seq, `bfp_cube_chirp` (107 reached) and `seq_cube_buffer` (105) in ctg_cube, and the Doppler unit's chirp-count setting (49), `out_aoa_rd_valid` (53) and `dfft_cfar_cell` (33).
+- **Only two units are routed.** ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass `make pnr` with no negative slack at WC and BC and no routing violation. The first `make pnr PNR_UNIT=ctg_out` (commit d6bd583) stopped in clock tree synthesis: 1,552 hold endpoints at the write-data pins of the packet buffer's fakeregfile_128x64 macros, worst -82 ps, and the flow's hold repair stopped at its buffer limit after 4,416 buffers. The units above about 40,000 cells have no reduced-size parameters yet, so none of them has been placed or routed.
+- **Target 4 is missed on small steering grids at Nc = 16 (design review AR1).** At Nc = 32 the angle fetch reads the exponents of a detection as one burst and the CI case meets the bound (456,902 against 459,296 cycles, 99.5%, `angle_ar1_fetch_s12_one_vector`, a thin margin). At Nc = 16 the exponents are still read as 2 S single beats, 90.1 cycles a detection against 6 MAC cycles, and R = N = 256, S = 12, one vector and 1,024 detections give 494,435 cycles against 459,296 (107.7%, `angle_ar1_fetch_s12_nc16_one_vector`, CI set, listed as failing). With 24 single-beat reads, 16 outstanding and 150 ns the latency floor is 86.4 cycles a detection and the bandwidth floor 36.9, while the bound allows 6.6 cycles a vector. Nc = 64 at R = 128 is estimated near 99.6% and was not measured.
+- **The chapter example fails one float check** (`backend_chapter_example`, `make long`). Its three detections are the expected ones and the float CFAR check passes, but `dv/py/check_backend.py` gives an RD-map figure of 82.586 dB against its bound of 82.589 dB. The bound assumes independent rounding errors, while the error at the three peaks is a common gain of about 1e-4 across the channels. The bound was not changed.
+- **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
+- **Open points of the crossing rules, found by reasoning and not shown by a case.** A commit completes without counting descriptors still in the descriptor FIFO. The specification does not say whether ABORT empties the crossing FIFOs or forgets owed closing beats and markers, and a marker written after the abort's flush could pair with a descriptor of the next run; eight abort cases over a backlog (`*abort_marker_backlog*`, 16 runs at two seeds) showed no such pairing. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
+- **ctg_adc is large.** It is 377,606 cells in the head build (commit a639d21), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
-- **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end).
+- **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
 - **Interference settings.** A FACTOR of 16 (unity) or less keeps every sample above IFM_MIN a hit. This is the specified arithmetic, not a fault, and software must program FACTOR above 16.
