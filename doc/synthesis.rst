@@ -540,6 +540,47 @@ Units after routing
 ``make pnr PNR_UNIT=ctg_out`` at commit d6bd583 stopped in clock tree synthesis. After the tree was built, 1,552 endpoints missed hold, the worst -82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros, and the flow's repair stopped at its buffer limit (RSZ-0060) after inserting 4,416 hold buffers. Clock tree synthesis built separate trees for the registers (3,068 sinks, four to five levels) and for the macros (three levels), so the likely cause is the latency between the two trees. It was not analysed further. This is the first attempt at ctg_out.
 
 
+Gate-level checks
+-----------------
+
+``make gate`` runs two simulations of the head build's synthesized netlist, outside CI. It takes ``1_2_yosys.v`` from the results of ``make synth`` (``GATE_NETLIST`` names another file) and fails when either check fails, when the netlist is missing, or when Yosys, Verilator, Icarus Verilog, g++ or GNU time is missing.
+
+* The C++ harness runs ``gate_stream_short`` with the netlist in place of the RTL. The case is one frame of ``stream_random_scenes`` cut to one slot: 16 chirps at N = 128 and D = 1, with dither, DC removal, interference mitigation, the Hann window and a random bin range. The MMIC schedule, the stream's packets and the frame report must equal the model, as in the RTL runs. Verilator reads no UDP table, so Yosys gives every ASAP7 cell the function of its WC Liberty view and flattens the cells into the netlist, and the RAM macros take their models from ``syn/models``. The bound checkers are left out because they bind to RTL modules. The initial state is random, as in the RTL runs.
+* Icarus Verilog runs the same netlist from X with the platform's Verilog cell models (the ``*RVT*.v`` files and ``empty.v``) and the macro models, so no flop and no macro word has a value at time zero. Both resets are asserted from time zero. The ADC reset is released after eight ADC cycles and the core reset 53 ns later, with every input held at a known value. For 4,096 core cycles after the release, every control output must be 0 or 1 at each falling edge of ``core_clk``: ``mmic_ramp_start``, ``mmic_tx_enable``, ``mmic_tx_phase``, ``mmic_adc_window``, ``sync_out``, the ready, valid and response outputs of the AXI4-Lite port, ``m_axis_tvalid`` and ``irq``. Unknown bits of the data outputs are counted and reported but do not fail the check.
+
+Both simulations have zero delays, and the netlist has no clock tree yet. No path delay or timing check is simulated.
+
+We ran the checks on the netlist of commit a639d21 (``make synth``, 2,634 s of synthesis): 849,083 standard cells and 338 register-file macros, 849,421 cells in the synthesis report. The harness and the model were those of the same commit. The harness check ran with the gate-level files of commit 3c6c0e7 and the Icarus check with those of commit f8084d3, on the shared machine with three build jobs. A first harness build, in which Verilator translated and compiled in one step, was stopped after 1,905 s at 12.6 GiB; translation and C++ build are now separate steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time (s)
+     - Peak memory (MiB)
+   * - Yosys flattening with the cells' Liberty functions
+     - 375
+     - 9,924
+   * - Verilator translation
+     - 896
+     - 12,620
+   * - C++ build of the harness
+     - 1,317
+     - 947
+   * - harness run of ``gate_stream_short``
+     - 56
+     - 57
+   * - Icarus compile
+     - 417
+     - 9,574
+   * - Icarus run, 4,096 cycles after reset
+     - 2,767
+     - 3,541
+
+Both checks pass. ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case, which takes 0.8 s. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets of the stream equal the model. In the Icarus run every control output was known at the end of reset and in each of the 4,096 cycles after it. All 128 bits of ``m_axis_tdata`` were still unknown at the end with ``m_axis_tvalid`` low, as expected for data that no chirp has written yet.
+
+The full build has no netlist on this tree, because its synthesis needs more than two hours and most of the memory of the machine, so ``make gate`` runs the head build only. Each check ran once, with one seed. The Icarus run covers reset and an idle device, with no register access and no frame. The harness run uses the Liberty functions of the cells rather than their Verilog models, so it does not check the two against each other.
+
 What was not run
 ----------------
 
