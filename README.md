@@ -66,6 +66,8 @@ make lint elab test coverage formal mutants
 | `make synth-unit SYNTH_UNIT=...` | One unit alone with the full build's sources, with the same report. |
 | `make place PLACE_UNIT=...` | One unit through placement, repair and timing at both corners (see `doc/synthesis.rst`). |
 | `make pnr PNR_UNIT=...` | One unit through placement, clock tree synthesis, routing and timing with extracted parasitics at both corners. |
+| `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
+| `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
 On two cores `.ci/run` passed in 25 min 52 s of wall time and 41 min of CPU time (lint, elab, 84 top-level cases with the 2 listed as known issues failing as listed, the unit suites, 11 formal proofs and the 30 mutants). It was timed on a clean clone of commit 0ff0c39 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 2,3 .ci/run`, while a synthesis ran on two other cores. The same run on six cores at commit 3d8650a took 19 min 28 s.
 
@@ -91,7 +93,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
 | Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12); 15 min 24 s on two cores with one job | `make mutants` |
 | Formal proofs at small sizes | every property proved, a bounded proof with its depth | 11 of 11 tasks pass in 57 s on two cores: full proofs (pdr) of the synchronous FIFO at depths 4 and 3, the toggle synchronizer and the cube read path and write arbiter; the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
-| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 91.7% of lines), 98.3% of lines and 98.6% of branches overall (one exclusion per reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit (commit 983f3aa); 47 min 31 s wall and 45 min 33 s CPU on two cores | `make coverage` |
+| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 91.9% of lines), 98.4% of lines and 98.8% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented CI run of `.ci/run` on a clean clone of commit 6eba896 | `make test coverage` (in CI) |
 | Head build synthesis, ASAP7, WC corner | | 849,421 cells, 206,119 um2, 338 macros (commit a639d21); per unit in `doc/synthesis.rst` | `make synth` |
 | Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -6.8 ns at 962 endpoints, all on the descriptor valid through ctg_ifm's admission, which ctg_ifm registers since (not re-timed, see known issues); hold -2.0 ps at BC | `make synth` |
 | Full build synthesis, ASAP7, WC corner | | 1,977,940 cells, 608,771 um2, 1,190 macros (commit 5871d11); per unit in `doc/synthesis.rst` | `make synth SYNTH_BUILD=full` |
@@ -101,6 +103,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
 | Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
 | Same for ctg_out | no negative slack | stopped in clock tree synthesis: 1,552 hold endpoints at the packet buffer's macros, worst -82 ps (commit d6bd583, see known issues) | `make pnr PNR_UNIT=ctg_out` |
+| Gate-level checks of the synthesized head build (commit a639d21) | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset. The full build has no netlist on this tree | `make gate` |
 
 ## Known issues
 
