@@ -69,7 +69,7 @@ make lint elab test coverage formal mutants
 | `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
 | `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
-On two cores `.ci/run` passed in 25 min 52 s of wall time and 41 min of CPU time (lint, elab, 84 top-level cases with the 2 listed as known issues failing as listed, the unit suites, 11 formal proofs and the 30 mutants). It was timed on a clean clone of commit 0ff0c39 with `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 2,3 .ci/run`, while a synthesis ran on two other cores. The same run on six cores at commit 3d8650a took 19 min 28 s.
+`.ci/run` passed on a clean clone of commit 6eba896 with `env -i HOME=$(mktemp -d) PATH=$PATH .ci/run` in 46 min 45 s of wall time and 114 min 34 s of CPU time, on eight cores shared with other jobs: lint with the format check, elab, 97 top-level cases with the one listed as a known issue failing as listed, every unit suite, coverage (every unit at 90% or more, 7 of 7 cover points), 11 formal tasks and the 30 mutants. It was not timed on two cores this time. From the CPU time it would take about an hour there, about twice the half hour CI aims at, mostly in the coverage-instrumented builds and cases.
 
 ## Measured results
 
