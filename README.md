@@ -115,6 +115,7 @@ Work may land with these. Each has its reason.
 - **The chapter example fails one float check** (`backend_chapter_example`, `make long`). Its three detections are the expected ones and the float CFAR check passes, but `dv/py/check_backend.py` gives an RD-map figure of 82.586 dB against its bound of 82.589 dB. The bound assumes independent rounding errors, while the error at the three peaks is a common gain of about 1e-4 across the channels. The bound was not changed.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **Open points of the crossing rules, found by reasoning and not shown by a case.** A commit completes without counting descriptors still in the descriptor FIFO. The specification does not say whether ABORT empties the crossing FIFOs or forgets owed closing beats and markers, and a marker written after the abort's flush could pair with a descriptor of the next run; eight abort cases over a backlog (`*abort_marker_backlog*`, 16 runs at two seeds) showed no such pairing. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
+- **CI is longer than its half-hour aim.** With coverage in CI, `.ci/run` took 114 min of CPU time (46 min 45 s on eight shared cores), so about an hour on two cores. Most of it is the coverage-instrumented top-level builds and cases.
 - **ctg_adc is large.** It is 377,606 cells in the head build (commit a639d21), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
 - **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
