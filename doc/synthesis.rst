@@ -539,7 +539,6 @@ Units after routing
 
 ``make pnr PNR_UNIT=ctg_out`` at commit d6bd583 stopped in clock tree synthesis. After the tree was built, 1,552 endpoints missed hold, the worst -82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros, and the flow's repair stopped at its buffer limit (RSZ-0060) after inserting 4,416 hold buffers. Clock tree synthesis built separate trees for the registers (3,068 sinks, four to five levels) and for the macros (three levels), so the likely cause is the latency between the two trees. It was not analysed further. This is the first attempt at ctg_out.
 
-
 Gate-level checks
 -----------------
 
@@ -550,7 +549,7 @@ Gate-level checks
 
 Both simulations have zero delays, and the netlist has no clock tree yet. No path delay or timing check is simulated.
 
-We ran the checks on the netlist of commit a639d21 (``make synth``, 2,634 s of synthesis): 849,083 standard cells and 338 register-file macros, 849,421 cells in the synthesis report. The harness and the model were those of the same commit. The harness check ran with the gate-level files of commit 3c6c0e7 and the Icarus check with those of commit f8084d3, on the shared machine with three build jobs. A first harness build, in which Verilator translated and compiled in one step, was stopped after 1,905 s at 12.6 GiB; translation and C++ build are now separate steps.
+We ran ``make gate`` on the netlist of commit a639d21 (``make synth``, 2,634 s of synthesis): 849,083 standard cells and 338 register-file macros, 849,421 cells in the synthesis report. The tree was a clone of that commit with the gate-level files of commit 3c6c0e7, so the harness and the model were those of the netlist. It ran on the shared machine with three build jobs and passed in 4,460 s. The peak memory of a step is that of its largest process.
 
 .. list-table::
    :header-rows: 1
@@ -561,6 +560,9 @@ We ran the checks on the netlist of commit a639d21 (``make synth``, 2,634 s of s
    * - Yosys flattening with the cells' Liberty functions
      - 375
      - 9,924
+   * - model library
+     - 13
+     - 146
    * - Verilator translation
      - 896
      - 12,620
@@ -571,15 +573,17 @@ We ran the checks on the netlist of commit a639d21 (``make synth``, 2,634 s of s
      - 56
      - 57
    * - Icarus compile
-     - 417
+     - 130
      - 9,574
    * - Icarus run, 4,096 cycles after reset
-     - 2,767
-     - 3,541
+     - 1,673
+     - 3,542
 
 Both checks pass. ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case, which takes 0.8 s. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets of the stream equal the model. In the Icarus run every control output was known at the end of reset and in each of the 4,096 cycles after it. All 128 bits of ``m_axis_tdata`` were still unknown at the end with ``m_axis_tvalid`` low, as expected for data that no chirp has written yet.
 
-The full build has no netlist on this tree, because its synthesis needs more than two hours and most of the memory of the machine, so ``make gate`` runs the head build only. Each check ran once, with one seed. The Icarus run covers reset and an idle device, with no register access and no frame. The harness run uses the Liberty functions of the cells rather than their Verilog models, so it does not check the two against each other.
+An earlier run from a clone of commit f8084d3, with the same harness and model, gave the same results under a heavier load (417 s for the Icarus compile and 2,767 s for the Icarus run). Its Verilator step translated and compiled in one process, which kept its 12.6 GiB through the C++ build and was stopped there, so translation and C++ build are now separate steps.
+
+The full build has no netlist on this tree, because its synthesis needs more than two hours and most of the memory of the machine, so ``make gate`` runs the head build only. Both runs used seed 1 only. The Icarus run covers reset and an idle device, with no register access and no frame. The harness run uses the Liberty functions of the cells rather than their Verilog models, so it does not check the two against each other.
 
 What was not run
 ----------------
