@@ -98,43 +98,6 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - M = 1, two frames. Frame 1's header response held for 30,000 cycles and ABORT written while it is outstanding.
      - No DETECTIONS. LIST_FRAME, LIST_COUNT, LIST_OVERWRITES and the cycle registers keep frame 0's values, and LIST_OVERFLOW is neither raised nor counted for frame 1.
 
-Formal properties
------------------
-
-Each property below is proved by SymbiYosys at small sizes and checked in simulation by a concurrent assertion in a bound checker. The proofs, their sizes and their assumptions are described in :doc:`verification` (Formal proofs).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Proof
-     - Concurrent assertion
-     - Cases that run it
-   * - The front end never writes a cube buffer that the back end holds, and a frame takes only a free buffer.
-     - ``ctg_seq_cube``, full
-     - ``a_writer_not_backend``, ``a_start_on_free``
-     - ``full_held_buffer_drop``, ``review_br3_release_during_doppler``
-   * - A buffer goes to the back end only after its frame's last front-end write response, and never during an abort.
-     - ``ctg_seq_cube``, full
-     - ``a_backend_after_last_response``, ``a_writing_ends_by_rule``
-     - ``review_br8_done_during_abort``, ``review_br3_release_during_doppler``
-   * - A buffer returns to the front end only by the rule of the interface: at the end of its frame without a back end, with DETECTIONS, in an abort, when its frame is aborted or by a core reset, and through CUBE_HOLD and CUBE_RELEASE when it is kept.
-     - ``ctg_seq_cube``, full
-     - ``a_backend_ends_by_rule``, ``a_kept_by_hold``, ``a_kept_ends_by_rule``, ``a_aborted_frame_frees``, ``a_free_after_reset``
-     - ``full_adc_reset_mid_frame``, ``backend_abort_mid_doppler``, ``review_br11_abort_after_header``
-   * - No corner-turn ring slot is written again before the FFT feed has read all of its segment, no slot is read before its segment is whole, and every fetched segment is read exactly once.
-     - ``ctg_dfft_ring``, full at Nc = 256
-     - ``a_refill_after_reads``, ``a_read_after_fill``, ``a_all_read_at_end``
-     - ``backend_size_s1_nc256``, ``backend_size_s12_nc16``
-   * - Every angle read names the detection and slot due, and every beat reaches the correction with the detection that asked for it, in list order.
-     - ``ctg_aoa_fetch``, bounded to 20 and 16 steps
-     - ``a_slot_of_detection``, ``a_detections_in_order``, ``a_beat_answers_request``
-     - ``angle_random_s3_nc64_5x3``, ``angle_point_targets_s12``
-   * - The list header is written only after every record's write response, the DETECTIONS interrupt only after the header's response, and the writer goes idle only with every addressed burst sent.
-     - ``ctg_out_list``, fails on the last rule
-     - ``a_header_after_records``, ``a_done_after_header_answer``, ``a_detections_after_done``, ``a_idle_bursts_sent``
-     - ``review_br2_list_queued_last_record_slverr``, ``review_br11_abort_after_header``
-
 Sign-off
 --------
 

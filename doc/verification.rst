@@ -674,9 +674,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The whole target took 129 s of wall time and 256 s of CPU time with two jobs on a shared machine (tree of commit a47c22a with these proofs), the longest task being the ring's cover at 88 s. It fails, on the list writer (see below), and the other 21 tasks pass.
-
-Where a unit is too large to prove whole, the proof takes the submodules that hold the rule and drives the rest of their inputs freely within the interface rules. The blocks with counters that run over thousands of cycles (the ring, the list writer) are proved by k-induction, with helper assertions in the harness that tie the reference to the block's own counters, so that a short induction closes. Those helpers are checked like every other assertion and are not rules of the interface.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The whole target took 57 s on two cores (``taskset -c 0,1``), most of it in the bounded check of the asynchronous FIFO.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
@@ -713,32 +711,8 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - write addresses in grant order, write data in address order and never interleaved, at most four granted bursts awaiting data, one client granted at a time, a grant only to an eligible client, ``w_ready`` only to the client whose burst is due
      - abc pdr, full proof
      - ``ctg_cube_write_arb_checker`` (new), bound in the full build
-   * - ``ctg_seq_cube``
-     - ``ctg_seq_frames``, ``ctg_seq_cube``, ``ctg_seq_backend`` and ``ctg_seq_abort`` together, frame numbers of three bits, every other input free
-     - a frame takes only a free buffer, the front end never writes a buffer that the back end holds, a buffer leaves the front end only at its frame's last write response or once its cancelled frame has drained, it goes to the back end only in the cycle after that response with BACKEND.ENABLE latched and no abort, the back end lets it go only with DETECTIONS of its frame in LIST or in an abort, a buffer is kept for software only while CUBE_HOLD is set and leaves that hold only by CUBE_RELEASE or CUBE_HOLD cleared, an aborted frame frees its buffer, a core reset frees both, DETECTIONS comes two cycles after the list writer's done in LIST
-     - abc pdr, full proof
-     - ``ctg_seq_cube_checker`` (new), bound to ``ctg_seq`` in the full build, and ``a_detections_after_done`` of ``ctg_list_order_checker``
-   * - ``ctg_dfft_ring``
-     - ``ctg_dfft_fetch`` and ``ctg_dfft_feed`` at Nc = 256 (12 ring slots) with S = 1, 3 and 12, any R, one ring slot picked freely
-     - a slot is written again only after the feed has issued all 16 Nc reads of its segment, a slot is read only once all 2 Nc words of its segment are written, both banks read the same slot, and a phase that ends without an abort leaves no segment unread, so every fetched segment is read exactly once
-     - smtbmc bitwuzla, full proof (k-induction of depth 3)
-     - ``ctg_dfft_ring_checker`` (new), with a word and a read count per slot
-   * - ``ctg_aoa_fetch``
-     - ``ctg_aoa_fetch`` with the FIFO model, Nc = 32 with S = 3 (exponent bursts) and Nc = 64 with S = 1, up to 64 detections
-     - every request names the detection at the head of the list order and the slot and plane due next, detections reach the correction in list order, and each slot the correction takes carries the mantissa and the exponent that answer that detection's own requests for that slot
-     - abc bmc3, bounded to 20 steps (Nc = 32) and 16 steps (Nc = 64)
-     - ``ctg_aoa_order_checker`` (new), which follows every beat to its request
-   * - ``ctg_out_list``
-     - ``ctg_out_list`` with the FIFO model, against a model of its client in ``ctg_cube``, up to 1,024 records at any base
-     - the header is addressed only once every record beat is written and every record burst answered, no record burst follows the header, the done pulse comes once, only after the header's response and never after an abort, and the writer is idle only with every addressed burst sent
-     - smtbmc yices, k-induction of depth 8, fails on the last rule (see below)
-     - ``ctg_list_order_checker`` (new), bound to the full top against the responses of ``m_axi``
 
-Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, a buffer freed by DETECTIONS or by an aborted frame, the first read of a ring slot (at Nc = 32, step 71), the second detection taken by the correction, a list of nine records done or a header waiting for two record responses, so the assumptions leave the interesting states reachable.
-
-The angle fetch and the list writer hold their queues in ``ctg_fifo_sync``. Their proofs read ``dv/formal/ctg_fifo_sync_model.sv`` in its place, a model with the FIFO's order, level and ready that offers the head word at once or one cycle late and holds it until it is taken. Every behaviour of ``ctg_fifo_sync`` is one of the model's, by the properties of its own proof (at depths 3 and 4) and of ``ctg_fifo_sync_checker`` (at every depth in simulation), so a rule proved with the model holds with the FIFO. The model's entries are plain registers that a harness can relate to its counters. The angle proof keeps only the low 32 bits of each queued word (``CTG_FIFO_MODEL_BITS``), because its properties read no other bit.
-
-The limit of 16 reads outstanding is a rule of ``ctg_cube``, proved by ``ctg_cube_read`` for any mix of requesters. Since the fetch queue of commit d4ba463 the angle fetch itself may have up to 16 mantissa and 32 exponent beats asked for, which its credits keep within the room of its queues.
+Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding or a page-end burst, so the assumptions leave the interesting states reachable.
 
 The harnesses assume the following:
 
@@ -746,36 +720,11 @@ The harnesses assume the following:
 - The toggle synchronizer gets an event only once the previous one has come out, which keeps the spacing the block requires. The bound of three destination edges holds for ideal flops, and a synchronizer flop that goes metastable can add one edge.
 - The read slave answers only bursts whose address it has taken, and read requests ask for 1 to 512 beats as the interface specifies.
 - In the write arbiter each client's data beats carry the client number, so the beat on the channel names its burst.
-- The cube buffer proof drives frame starts, frame numbers, chirp reports, the done reports of ``ctg_cube``, the back-end units' done and idle levels and the register bits freely. The core reset may come at any cycle, and the ADC-domain reset is seen through its synchronized level as ``ctg_seq`` sees it. It leaves out that ``ctg_cube`` reports a frame done only after its last front-end write response, which is ``ctg_cube``'s rule and not proved, and the input registers of ``ctg_seq``.
-- The ring proof returns beats in request order and only for requests taken. A phase starts with both parts idle and every beat back, its settings hold, and an abort holds until the next start. The write-back and integration credits are free pulses. The helpers are written for Nc of 32 or more, and the proofs run at Nc = 256, so Nc = 16 with its shared exponent beat is left to simulation.
-- The angle proof answers a list read two cycles later with row n and Doppler bin n mod Nc for entry n, returns beats in request order, and takes slots like ``ctg_aoa_correct``, only with a detection at the head of the pending queue and that detection with its last slot. Every nibble of an exponent beat is equal, so the choice of byte and nibble within the beat is not checked here. Nc = 16 is left to simulation.
-- The list proof models the list client of ``ctg_cube``: a burst counts from its address to its response, a response comes only for a burst whose last beat was taken, at most six bursts wait unanswered, and the idle level follows from these counts one cycle after each change, as in ``ctg_cube``. Both units answer reads two cycles later, a list starts only on an idle writer with its earlier writes answered, and an abort holds until the writer and its writes are idle.
 
-As a check of the harnesses, we applied two faults to copies of the tree (bypass data corrupted at level 1 in ``ctg_fifo_sync``, and the order queue of the write arbiter popped on every beat instead of the last), and the proofs failed on ``a_order_kept`` and ``a_w_in_aw_order``. For the four proofs added since, one fault each was applied to a scratch copy and both the proof and the checker in a top-level case caught it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Fault
-     - Proof
-     - Top-level case and assertion
-   * - ``ctg_seq_cube``: the held level leaves out the back end's hold
-     - ``a_writer_not_backend`` at step 4
-     - ``review_br3_release_during_doppler``, ``a_writer_not_backend``
-   * - ``ctg_out_list``: the record responses counted as answered at once
-     - ``a_header_after_records`` at step 12 (bounded check without the helpers; the induction fails on a helper)
-     - ``review_br2_list_queued_last_record_slverr``, ``a_header_after_records``
-   * - ``ctg_dfft_fetch``: a segment reported ready with its first record
-     - ``a_read_after_fill`` at step 7 (as above)
-     - ``backend_size_s12_nc16``, ``a_read_after_fill``
-   * - ``ctg_aoa_fetch``: the detection queue names the next list entry
-     - ``a_pending_in_order`` at step 9
-     - ``angle_random_s3_nc64_5x3``, ``a_detections_in_order`` and ``a_slot_of_detection``
+As a check of the harnesses, we applied two faults to copies of the tree (bypass data corrupted at level 1 in ``ctg_fifo_sync``, and the order queue of the write arbiter popped on every beat instead of the last), and the proofs failed on ``a_order_kept`` and ``a_w_in_aw_order``.
 
 What is not proved:
 
-- The list writer. Its proof fails on ``a_idle_bursts_closed`` at step 6. After an abort in LIST the writer leaves LIST_DRAIN when its burst queue shows no valid head, but the queue's output register can be empty for a cycle while a burst still waits inside it, so the writer goes idle with a burst addressed and not sent. With ``ctg_fifo_sync`` itself in place of the model, three records in two bursts and the abort in the cycle the first burst's beat is taken give the same end, and the second burst's beat goes out in LIST_IDLE. Had the record queue been empty, that burst would never be sent, ``ctg_cube`` would wait for its data and the abort would never end, and the burst queue, which no clear empties, would hand its length to the next list. With LIST_DRAIN waiting for the queue's level instead, the proof passes in 6 s. The writer is not changed by this note.
-- The angle fetch is proved only to 20 and 16 steps. At Nc = 32 the bound reaches the last slot of the second detection (the cover task finds it at step 19), and neither bound fills a queue. An induction with helpers for every queue entry did not close in five minutes, so the target runs the bounded check.
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
 - The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. The simulations check them with ``a_response_expected`` and the idle assertions of the cube checker.
 
