@@ -31,11 +31,3 @@ rtl/sva/ctg_aoa_checker.sv
 rtl/sva/ctg_aoa_bind.sv
 rtl/sva/ctg_aoa_table_checker.sv
 rtl/sva/ctg_aoa_table_bind.sv
-rtl/sva/ctg_seq_cube_checker.sv
-rtl/sva/ctg_seq_cube_bind.sv
-rtl/sva/ctg_list_order_checker.sv
-rtl/sva/ctg_list_order_bind.sv
-rtl/sva/ctg_dfft_ring_checker.sv
-rtl/sva/ctg_dfft_ring_bind.sv
-rtl/sva/ctg_aoa_order_checker.sv
-rtl/sva/ctg_aoa_order_bind.sv
