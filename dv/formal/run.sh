@@ -13,7 +13,6 @@ for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
 done
 
 # TASKS
-began=$(date +%s)
 runs=()
 for sby_file in *.sby; do
   proof=${sby_file%.sby}
@@ -55,5 +54,5 @@ for run in "${runs[@]}"; do
     grep -E 'failed assertion|unreached cover|ERROR' "$build/${proof}_$task.log" | head -5 | sed 's/^/    /'
   fi
 done
-echo "formal: $((${#runs[@]} - failed)) passed, $failed failed, $(($(date +%s) - began)) s"
+echo "formal: $((${#runs[@]} - failed)) passed, $failed failed"
 [ "$failed" -eq 0 ]
