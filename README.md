@@ -116,6 +116,7 @@ Work may land with these. Each has its reason.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **Open points of the crossing rules, found by reasoning and not shown by a case.** A commit completes without counting descriptors still in the descriptor FIFO. The specification does not say whether ABORT empties the crossing FIFOs or forgets owed closing beats and markers, and a marker written after the abort's flush could pair with a descriptor of the next run; eight abort cases over a backlog (`*abort_marker_backlog*`, 16 runs at two seeds) showed no such pairing. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
 - **CI is longer than its half-hour aim.** With coverage in CI, `.ci/run` took 1 h 3 min on two cores (commit f84143b) and 46 min 45 s on eight shared cores (commit 6eba896, 114 min of CPU time). Most of it is the coverage-instrumented top-level builds and cases, because the instrumented models take about twice the CPU time of the plain ones for the same case.
+- **The detection-list writer can leave a burst open after an abort (found by a proof, not fixed).** A k-induction proof of ctg_out_list written this session failed at step 6: with three records in two bursts and ABORT in the cycle the first burst's beat is taken, `drained` reads only the burst queue's output register, which is empty for one cycle while the second burst waits in the queue's read stage, so the writer goes idle with that burst addressed and sends its beat later. With the record queue empty the burst is never sent and the abort never ends, and the queue's stale length carries into the next list. The suggested fix is to test the queue's level instead. The new proofs of the cube buffer hand-over, the ring slots, the angle fetch order and the list writer, and their bound checkers, were not landed because of this failure and an unresolved firing of the cube buffer checker in abort cases, so `make formal` still holds its 11 earlier tasks.
 - **ctg_adc is large.** It is 377,606 cells in the head build (commit a639d21), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
 - **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
