@@ -731,22 +731,40 @@ What is not proved:
 Coverage
 --------
 
-``make coverage`` builds the CI test set of both builds and every unit suite under ``dv/unit`` again with Verilator's line and user coverage, runs them, merges the counters and reports them per unit. ``dv/coverage/run.sh`` does this without touching the suites. It points ``VERILATOR`` at ``dv/coverage/verilator_cov.sh``, which adds ``--coverage-line --coverage-user`` and binds ``ctg_coverage_dump`` into the testbench top. The dump module writes the model's counters from a ``final`` block, one file per model and process, because the harnesses never write them. Every suite builds into its own folder under ``$(BUILD)/coverage``, so the coverage builds never share objects with the test builds.
+Coverage comes from the test run itself. With ``coverage`` among the goals (``make test coverage`` in CI, or ``make coverage`` alone, which runs the tests first), ``scripts/run_tests.sh`` builds every Verilator model through ``dv/coverage/verilator_cov.sh``. The wrapper adds ``--coverage-line --coverage-user`` and binds ``ctg_coverage_dump`` into the testbench top. The dump module writes the model's counters from a ``final`` block, one file per model and process, into the folder named by ``CTG_COVERAGE_DIR``, because the harnesses never write them. The instrumented builds go to their own folders under ``$(BUILD)/coverage``, so a plain binary never stands in for an instrumented one. A plain ``make test`` builds without coverage.
 
-``dv/coverage/report.py`` reads the merged file written by ``verilator_coverage`` and sums each point over instances and builds. Only sources under ``rtl/`` count, and the checkers under ``rtl/sva`` are left out. Verilator 5.052 gives two kinds of point:
+The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites, and then every case of the CI set as a job of its own once its harness is built. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status and its number of files. Known issues are handled as in a plain run: a listed case that fails is reported and does not fail the run.
+
+``dv/coverage/run.sh`` then checks the run, merges the files with ``verilator_coverage`` and reports them per unit. The target fails when
+
+- a unit suite or a top-level case left no counter file, unless it is a listed known issue that failed, because a run stopped by a failed assertion never reaches its final blocks,
+- a file is not a whole Verilator coverage file (no header, or a line that does not parse) or the merge fails,
+- a unit is below 90 % of lines or of branches,
+- a cover point of the test plan was never hit,
+- a source has no point at all and no exclusion, or an exclusion has no reason.
+
+A second model in one process, such as the cascade slave, writes a file with no point, because the first model already wrote and cleared the counters they share. Such a file is accepted.
+
+``dv/coverage/report.py`` sums each point over instances, builds and runs. Only sources under ``rtl/`` count, and the checkers under ``rtl/sva`` are left out. A unit is a folder under ``rtl``. Verilator 5.052 gives two kinds of point:
 
 - line points, one per block of statements,
 - branch points, one per arm of every ``if``, ``case`` and ``?:``.
 
-A unit is a folder under ``rtl``. Its line and branch figures are compared against 90 %, and the target fails when a unit is below it, when a cover point was never hit, or when a source has no point at all and no exclusion.
+Exclusions are listed in ``dv/coverage/exclusions.tsv`` with a file pattern, the lines (a range, ``*`` or ``function NAME``), the kinds of point and a written reason. No coverage pragma is placed in the RTL. The cover points of :doc:`test_plan` are cover properties in the checkers, listed in ``dv/coverage/cover_points.tsv`` with the case they stand for. A point is met when its property fired at least once in any run. The other cover properties of the checkers are listed with their counts for information.
 
-Exclusions are listed in ``dv/coverage/exclusions.tsv`` with a file pattern, a line range, the kinds of point and a written reason. No coverage pragma is placed in the RTL.
+The report is written to ``$(BUILD)/coverage/report.txt`` and the merged counters to ``$(BUILD)/coverage/merged.dat``. The log of every job is in ``$(BUILD)/logs/cases``, and its wall time in ``$(BUILD)/logs/times.tsv``.
 
-The cover points of :doc:`test_plan` are cover properties in the checkers, listed in ``dv/coverage/cover_points.tsv`` with the case they stand for. A point is met when its property fired at least once in any run.
+Build settings
+~~~~~~~~~~~~~~
 
-We run it as ``make coverage BUILD=<folder>``. The report is written to ``<folder>/coverage/report.txt`` and each suite's log to ``<folder>/coverage/logs``. The target also fails when a suite fails a case that ``dv/tests/known_issues.txt`` does not name, or writes no counters or no closing line.
+The counter set-up of a model sits in its slow code, which runs once. In the head harness one such file took the compiler 39 s at ``-O1`` against 6 s at ``-O0``. An ``-O`` level given through ``-CFLAGS`` reaches the slow code as well, so the wrapper moves it to the fast code and compiles the slow code without optimization. The top-level harness gives its level to the fast code itself. The set-up is then left in one function. Splitting every function at 1,000 statements, which had kept the set-up small, made the full harness run ``full_write_stall_random`` in 16.5 s of CPU time against 13.6 s without the split (best of three runs), and saved 48 s of its 255 s build.
 
-The last run was made on a clean clone of commit 983f3aa. It merged 191 coverage files, 85 from the 84 cases of the CI set of both builds and 106 from the unit suites, 26 of them from the cfar suite, whose testbench now calls the model's ``final()``. Every case passed except ``review_descriptor_fifo_full`` and ``angle_ar1_fetch_s12_one_vector``, which are on the known-issue list. The figures below are points hit against points counted. A run at commit 6f09b97, before the changes to ctg_aoa, gave the same figures for every other unit and 147 of 147 lines and 230 of 234 branches for aoa.
+The instrumented models take about twice the CPU time of the plain ones for the same case (``full_write_stall_random``, 13.6 s against 7.1 s). The full harness built at ``-O2`` took 651 s of CPU time against 264 s at ``-O1`` and ran that case no faster in three runs, so ``-O1`` is kept.
+
+Results
+~~~~~~~
+
+The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which is on the known-issue list. The figures are points hit against points counted.
 
 .. list-table::
    :header-rows: 1
@@ -757,29 +775,29 @@ The last run was made on a clean clone of commit 983f3aa. It merged 191 coverage
      - Branches
      - Branch %
    * - adc
-     - 55 / 60
-     - 91.7
-     - 71 / 74
-     - 95.9
+     - 57 / 62
+     - 91.9
+     - 73 / 76
+     - 96.1
    * - aoa
-     - 155 / 156
+     - 165 / 166
      - 99.4
-     - 228 / 232
-     - 98.3
+     - 256 / 260
+     - 98.5
    * - bfp
      - 36 / 37
      - 97.3
      - 37 / 38
      - 97.4
    * - cfar
-     - 170 / 172
-     - 98.8
-     - 232 / 232
+     - 180 / 182
+     - 98.9
+     - 244 / 244
      - 100.0
    * - common
-     - 53 / 53
+     - 62 / 62
      - 100.0
-     - 82 / 82
+     - 102 / 102
      - 100.0
    * - cube
      - 75 / 75
@@ -787,7 +805,7 @@ The last run was made on a clean clone of commit 983f3aa. It merged 191 coverage
      - 114 / 114
      - 100.0
    * - dfft
-     - 165 / 166
+     - 168 / 169
      - 99.4
      - 309 / 312
      - 99.0
@@ -797,42 +815,42 @@ The last run was made on a clean clone of commit 983f3aa. It merged 191 coverage
      - 210 / 216
      - 97.2
    * - ifm
-     - 73 / 75
-     - 97.3
-     - 117 / 120
-     - 97.5
+     - 87 / 89
+     - 97.8
+     - 134 / 136
+     - 98.5
    * - out
-     - 105 / 109
-     - 96.3
-     - 122 / 122
+     - 106 / 110
+     - 96.4
+     - 124 / 124
      - 100.0
    * - rfft
-     - 156 / 157
+     - 157 / 158
      - 99.4
-     - 232 / 236
+     - 236 / 240
      - 98.3
    * - seq
-     - 255 / 259
+     - 270 / 274
      - 98.5
-     - 231 / 234
-     - 98.7
-   * - tmg
-     - 87 / 88
+     - 280 / 283
      - 98.9
-     - 94 / 96
-     - 97.9
+   * - tmg
+     - 94 / 95
+     - 98.9
+     - 106 / 108
+     - 98.1
    * - top
      - 1 / 1
      - 100.0
      - 2 / 2
      - 100.0
    * - all
-     - 1,466 / 1,491
-     - 98.3
-     - 2,081 / 2,110
-     - 98.6
+     - 1,538 / 1,563
+     - 98.4
+     - 2,227 / 2,255
+     - 98.8
 
-Every unit is at 90 % or more on both counts. Without the exclusion of ``ctg_seq_regmap.sv`` the seq branches read 264 of 298 (88.6 %). That exclusion covers the 64 branch points of the register decode function, because Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a function, even when it is taken. A three-line function shows the same. The other exclusions are whole files with no point at all: the macro wrappers built only for synthesis, the unused clock gate, files of instances and continuous assignments only, and the packages.
+Every unit is at 90 % or more on both counts. Without its exclusion the seq branches read 280 of 316 (88.6 %). That exclusion covers the 33 taken arms of the ``if`` statements in the register decode function, because Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a function, even when it is taken. A three-line function shows the same. The else arms of the same statements are counted and stay in. The other exclusions are whole files with no point at all: the macro wrappers built only for synthesis, the unused clock gate, files of instances and continuous assignments only, and the packages.
 
 All seven cover points were hit:
 
@@ -847,23 +865,28 @@ All seven cover points were hit:
      - 23,508
    * - ``c_reads_at_limit``
      - DR5
-     - 1,058,124
+     - 1,192,736
    * - ``c_list_held_by_slave``
      - BR2
-     - 6,075
+     - 6,081
    * - ``c_pause_in_doppler``
      - BR7
-     - 16,981
+     - 16,984
    * - ``c_abort_in_backend``
      - BR8 and BR11
-     - 30,296
+     - 30,299
    * - ``c_cube_drop``
      - BR3 and BR7
-     - 12
+     - 9
    * - ``c_detections``
      - latency target
-     - 73
+     - 74
 
 ``c_list_held_by_slave`` replaces a point that asked for a list burst waiting while write-back bursts were open. That cannot happen, because the list starts only after the last write-back response (BR1). The new point fires when the slave holds a list address while the next list burst waits in ctg_cube, which is the queue that BR2 builds. Run alone with the coverage build, ``review_br2_list_queued_last_record_slverr`` hit it in 5,991 cycles, while ``review_br1_last_write_back_queued`` and ``backend_cfar_arm_modes`` did not hit it.
 
-The run at commit 983f3aa took 47 min 31 s of wall time and 45 min 33 s of CPU time on two cores (``env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 make coverage``), with other builds on the same cores, so this is an upper figure. The run at commit 6f09b97 took 44 min 35 s of wall time and 47 min 27 s of CPU time on eight cores, shared with other builds that held the machine's load between 25 and 38. Both times are about the same because the cases of the CI set run one after another once the two coverage models are built, and that takes most of the wall time. The target alone is longer than the 30 minutes of a CI run on two cores, and it stays outside CI.
+Run time
+~~~~~~~~
+
+``make test coverage`` took 34 min 49 s of wall time and 67 min of CPU time on two cores at commit 6eba896 (``env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v make test coverage JOBS=2``, with NumPy and SciPy on the path). The two slots were busy almost throughout, so the run is bound by its CPU time. Of the job time, the 97 top-level cases took 65 %, the head and full harness builds 13 % and the unit suites 21 %, the longest jobs being the full harness build (302 s), the head harness build (251 s) and the cube suite (250 s). The longest case took 176 s. The report itself takes 7 s.
+
+For comparison, a plain ``make test`` took 24 min 4 s of wall time and 31 min of CPU time on two cores at commit ec6389b, and the earlier ``make coverage``, which built the CI set again and ran its cases one after another, took 47 min 31 s at commit 983f3aa. One instrumented run with the cases side by side now replaces the two.
