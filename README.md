@@ -69,7 +69,7 @@ make lint elab test coverage formal mutants
 | `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
 | `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
-`.ci/run` passed on a clean clone of commit 6eba896 with `env -i HOME=$(mktemp -d) PATH=$PATH .ci/run` in 46 min 45 s of wall time and 114 min 34 s of CPU time, on eight cores shared with other jobs: lint with the format check, elab, 97 top-level cases with the one listed as a known issue failing as listed, every unit suite, coverage (every unit at 90% or more, 7 of 7 cover points), 11 formal tasks and the 30 mutants. On two cores the same command took 1 h 3 min of wall time and 90 min of CPU time on a clean clone of commit f84143b (86 top-level cases, `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run`, machine load average 8 to 23): lint and elab 4 min, test with coverage 42 min, formal 1 min and the mutants 15 min. At commit 6eba896 `make test coverage JOBS=2` alone took 34 min 49 s of wall time and 67 min of CPU time under `taskset -c 0,1`, with 65% of its job time in the 97 instrumented top-level cases, 13% in the two harness builds and 21% in the unit suites. That is about twice the half hour CI aims at.
+`.ci/run` passed on a clean clone of commit 6eba896 with `env -i HOME=$(mktemp -d) PATH=$PATH .ci/run` in 46 min 45 s of wall time and 114 min 34 s of CPU time, on eight cores shared with other jobs: lint with the format check, elab, 97 top-level cases with the one listed as a known issue failing as listed, every unit suite, coverage (every unit at 90% or more, 7 of 7 cover points), 11 formal tasks and the 30 mutants. On two cores of an otherwise idle machine the same run passed in 54 min 14 s of wall time and 105 min of CPU time on a clean clone of commit 218535e (`env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run`): lint and elab 1 min 10 s, test with coverage 36 min 29 s, the coverage report 5 s, formal 55 s and the mutants 15 min 15 s. The test run spent 65% of its job time in the 97 instrumented top-level cases, 12% in the two harness builds and 23% in the unit suites. That is nearly twice the half hour CI aims at.
 
 ## Measured results
 
@@ -115,7 +115,7 @@ Work may land with these. Each has its reason.
 - **The chapter example fails one float check** (`backend_chapter_example`, `make long`). Its three detections are the expected ones and the float CFAR check passes, but `dv/py/check_backend.py` gives an RD-map figure of 82.586 dB against its bound of 82.589 dB. The bound assumes independent rounding errors, while the error at the three peaks is a common gain of about 1e-4 across the channels. The bound was not changed.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **Open points of the crossing rules, found by reasoning and not shown by a case.** A commit completes without counting descriptors still in the descriptor FIFO. The specification does not say whether ABORT empties the crossing FIFOs or forgets owed closing beats and markers, and a marker written after the abort's flush could pair with a descriptor of the next run; eight abort cases over a backlog (`*abort_marker_backlog*`, 16 runs at two seeds) showed no such pairing. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
-- **CI is longer than its half-hour aim.** With coverage in CI, `.ci/run` took 1 h 3 min on two cores (commit f84143b) and 46 min 45 s on eight shared cores (commit 6eba896, 114 min of CPU time). Most of it is the coverage-instrumented top-level builds and cases, because the instrumented models take about twice the CPU time of the plain ones for the same case.
+- **CI is longer than its half-hour aim.** With coverage in CI, `.ci/run` took 54 min 14 s on two cores (commit 218535e, 105 min of CPU time) and 46 min 45 s on eight shared cores (commit 6eba896). Most of it is the coverage-instrumented top-level builds and cases, because the instrumented models take about twice the CPU time of the plain ones for the same case.
 - **The detection-list writer can leave a burst open after an abort (found by a proof, not fixed).** A k-induction proof of ctg_out_list written this session failed at step 6: with three records in two bursts and ABORT in the cycle the first burst's beat is taken, `drained` reads only the burst queue's output register, which is empty for one cycle while the second burst waits in the queue's read stage, so the writer goes idle with that burst addressed and sends its beat later. With the record queue empty the burst is never sent and the abort never ends, and the queue's stale length carries into the next list. The suggested fix is to test the queue's level instead. The new proofs of the cube buffer hand-over, the ring slots, the angle fetch order and the list writer, and their bound checkers, were not landed because of this failure and an unresolved firing of the cube buffer checker in abort cases, so `make formal` still holds its 11 earlier tasks.
 - **ctg_adc is large.** It is 377,606 cells in the head build (commit a639d21), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
