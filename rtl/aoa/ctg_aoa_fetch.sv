@@ -88,6 +88,7 @@ module ctg_aoa_fetch
   logic                                       tag_valid;
   ctg_aoa_exp_tag_t                           tag_head;
   logic               [                  7:0] exponent_byte;
+  logic               [                  4:0] tag_byte_index;
   logic               [           GEXP_W-1:0] exponent_in;
   logic                                       mantissa_valid;
   logic                                       exponent_valid;
@@ -194,19 +195,14 @@ module ctg_aoa_fetch
     request_next.slot = issue_slot_q;
     request_next.loop = LOOP_W'(list_head.dbin);
     request_next.half = !issue_exponent_q && list_head.row[0];
-    request_next.beats          = SEGMENT_BEATS_W'(issue_exponent_q ? issue_exponents : EXPONENT_CREDIT_W'(1));
+    request_next.beats = SEGMENT_BEATS_W'(issue_exponent_q ? issue_exponents : EXPONENT_CREDIT_W'(1));
   end
 
-  assign tag_in = '{
-          byte_index:
-          (
-          log2_chirps == 4'd4
-          ) ?
-          {segment_odd, list_head.dbin[3:0]}
-          :
-          list_head.dbin[4:0],
-          high: list_head.row[0]
-      };
+  // At Nc = 16 two segments share an exponent beat, so the segment picks the half
+  assign tag_byte_index = (log2_chirps == 4'd4) ? {segment_odd, list_head.dbin[3:0]}
+      : list_head.dbin[4:0];
+
+  assign tag_in = '{byte_index: tag_byte_index, high: list_head.row[0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

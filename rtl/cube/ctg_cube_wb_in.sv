@@ -34,6 +34,7 @@ module ctg_cube_wb_in
   logic                                  wb_take;
   logic                                  s1_advance;
   logic                                  s2_advance;
+  logic            [        INDEX_W-1:0] s1_index;
 
   // HANDSHAKE
   // Records offered during an abort are taken and dropped.
@@ -64,22 +65,15 @@ module ctg_cube_wb_in
     end
   end
 
+  assign s1_index = ((INDEX_W'(s1_product_q) + INDEX_W'(s1_wb_q.slot))
+      << seq_cube_buffer[s1_wb_q.buffer].log2_chirps) + INDEX_W'(s1_wb_q.loop);
+
   always_ff @(posedge clk) begin
     if (s1_advance) begin
       s2_entry_q <= '{
           data: s1_wb_q.data,
           exponents: s1_wb_q.exponents,
-          index:
-          (
-          (
-          INDEX_W'(s1_product_q) + INDEX_W'(s1_wb_q.slot)
-          ) <<
-          seq_cube_buffer[s1_wb_q.buffer].log2_chirps
-          ) +
-          INDEX_W
-          '(
-          s1_wb_q.loop
-          ),
+          index: s1_index,
           buffer: s1_wb_q.buffer,
           frame_last: 1'b0
       };
