@@ -230,7 +230,9 @@ Taking an APPLY:
 #. The shadow set is checked (see Valid settings). An invalid set is refused: no generation is made, the CONFIG_REFUSED error is raised and APPLY clears.
 #. A valid set is copied into the bank not in use, in the cycle the APPLY is taken, and a commit begins. Shadow writes accepted before that cycle are part of the generation. Later ones are not.
 #. The ADC domain copies its part as soon as the request arrives. An idle engine (stopped, never started, after ABORT, or a slave waiting for sync) adopts it at once. A running engine adopts it at its next frame boundary, and the frame that starts there is the new generation's first, in the cycle the old grid gives it. FRAME_PERIOD of the new generation applies from that frame on. The generation then travels with every chirp of the frames that use it, so a frame is processed with exactly one generation.
-#. The commit completes when the engine has adopted the new generation and every chirp the engine issued under an older generation has left the front end. A chirp has left the front end when its last packet has been accepted at the stream port (head) or its last write has been accepted into ctg_cube's write buffer (full). GENERATION.COMMITTED then takes the new number, the CONFIG_APPLIED interrupt is raised and the other bank is free.
+#. The commit completes when the engine has adopted the new generation and every chirp the engine issued under an older generation has left the front end. A chirp is issued when its descriptor is written into the descriptor FIFO, and it has left the front end when its last packet has been accepted at the stream port (head), its last write has been accepted into ctg_cube's write buffer (full), or the core has discarded it. GENERATION.COMMITTED then takes the new number, the CONFIG_APPLIED interrupt is raised and the other bank is free.
+
+A chirp always runs with the generation its descriptor carries, in every unit of the front end, even when its descriptor still waits in the descriptor FIFO while the engine adopts a newer generation. Such a chirp holds the commit until it has left, and so does a closing descriptor still owed by the last frame of the older generation (see Crossing backlog). The engine reports an adoption to the core only once the core has read from the descriptor FIFO every descriptor written before it, and the closing descriptor owed at that point. While the core works through such a backlog, GENERATION.ENGINE therefore changes later than the adoption itself, and a commit never completes while a chirp of the older generation is still on its way. The bank of an older generation is given to no APPLY until its last chirp has left.
 
 CTRL.APPLY reads 1 from the write until the commit completes or the APPLY is refused. An APPLY written while a commit is pending is queued and taken when the commit completes, with the shadow values of that moment. Further APPLY writes while one is queued merge into it. STATUS.COMMIT_PENDING and STATUS.APPLY_QUEUED show the two states.
 
@@ -258,7 +260,15 @@ APPLY is refused unless all of the following hold:
 Abort
 ~~~~~
 
-Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive and forgets an owed closing descriptor, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set.
+Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
+
+The abort empties both crossing FIFOs of the aborted run before it completes:
+
+* In the ADC domain, from the first cycle in which the stopped engine holds every MMIC output inactive, an owed closing descriptor, an owed closing beat and every owed marker are forgotten. No beat of a chirp whose sample window opened before that cycle is written from that cycle on, including samples still in the decimation filters. From that cycle the ADC side writes nothing into either FIFO until the engine issues the first ramp start of a new frame, which needs RUN after the abort has completed.
+* In the core, from the ABORT write until the abort completes, every descriptor and every beat read from the two FIFOs is discarded, and a chirp that interference mitigation has open is dropped.
+* The abort completes only after the ADC domain has reported the stop, and while both FIFOs and the input registers of interference mitigation are empty.
+
+The first descriptor that reaches the core after ABORT_BUSY falls is therefore that of the first ``mmic_ramp_start`` after ABORT_BUSY reads 0, and it is paired only with beats of that chirp's own sample window. No beat, closing beat or marker of the aborted run is ever paired with a descriptor of the next run. The cut tail of the interrupted chirp and the forgotten closing beats and markers raise no FIFO_OVERFLOW. Chirps that the stop prevents are never issued and do not count in SKIPPED_CHIRPS.
 
 Register map
 ------------
@@ -716,7 +726,7 @@ At the beat FIFO:
 
 A chirp of one zero sample, a marker or a closing descriptor, leaves the interference running averages unchanged (see :doc:`datapath`).
 
-ABORT and a reset of either domain forget an owed closing descriptor, as described under Clocks and resets and Abort, and the frame that owed it ends as aborted (ADC-domain reset, ABORT) or is forgotten with the rest of the core (core reset).
+ABORT and a reset of either domain forget an owed closing descriptor, as described under Clocks and resets and Abort, and the frame that owed it ends as aborted (ADC-domain reset, ABORT) or is forgotten with the rest of the core (core reset). ABORT also forgets owed closing beats and markers, and it completes only once both FIFOs are empty, so nothing of the aborted run crosses after it.
 
 In the head build the core follows two frames at a time. A frame that is still waiting for its last chirp when the frame two numbers later starts, and that later frame is not dropped, ends as aborted at that start (FRAME_ABORTED), and packets of its remaining chirps are still sent. In the full build the later frame is dropped instead, because the earlier frame still holds the same cube buffer.
 
