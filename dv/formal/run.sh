@@ -13,6 +13,7 @@ for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
 done
 
 # TASKS
+began=$(date +%s)
 runs=()
 for sby_file in *.sby; do
   proof=${sby_file%.sby}
@@ -54,5 +55,5 @@ for run in "${runs[@]}"; do
     grep -E 'failed assertion|unreached cover|ERROR' "$build/${proof}_$task.log" | head -5 | sed 's/^/    /'
   fi
 done
-echo "formal: $((${#runs[@]} - failed)) passed, $failed failed"
+echo "formal: $((${#runs[@]} - failed)) passed, $failed failed, $(($(date +%s) - began)) s"
 [ "$failed" -eq 0 ]
