@@ -77,3 +77,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export MACRO_PLACE_HALO  = 2 2
 export CORE_UTILIZATION ?= 40
+
+# CLOCK TREE
+# The macros' Liberty views carry no clock insertion delay, so the flow's default of a
+# separate macro tree padded to the average register latency gains nothing here. That
+# default left the packet buffer of ctg_out up to 82 ps short of hold at its write pins.
+# Without insertion delay handling the macros are sinks of the one balanced tree.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+
+# HOLD REPAIR
+# The register files require 50 ps of hold at both corners, slightly more than the clock to
+# output time of a flop at BC, so a write pin fed straight from a flop misses hold by about
+# 2 ps even with ideal clocks. Repair after clock tree synthesis and global routing aims
+# 10 ps above zero, so the extracted parasitics of the routed design do not undo it.
+export HOLD_SLACK_MARGIN = 10

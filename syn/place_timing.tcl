@@ -96,6 +96,36 @@ foreach {name selection} $groups {
   }
 }
 
+# Every endpoint that misses hold, and the worst hold slack at the data pins of the RAM
+# macros, whose 50 ps hold requirement is the same at both corners
+set macro_inputs {}
+foreach cell [get_cells *] {
+  if {[string match fake* [get_property $cell ref_name]]} {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[get_property $pin direction] eq "input" && ![get_property $pin is_clock]} {
+        lappend macro_inputs $pin
+      }
+    }
+  }
+}
+
+puts "== failing hold endpoints"
+foreach corner {WC BC} {
+  set paths [find_timing_paths -corner $corner -path_delay min -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  puts "hold_failing $corner [llength $paths]"
+}
+foreach corner {WC BC} {
+  if {[llength $macro_inputs] == 0} {
+    puts "hold_macro $corner none"
+  } else {
+    puts "hold_macro $corner [worst [list -to $macro_inputs] $corner min]"
+  }
+}
+foreach corner {WC BC} {
+  report_clock_skew -hold -corner $corner -digits 1
+}
+
 puts "== failing setup paths"
 set failing [find_timing_paths -corner WC -path_delay max -slack_max 0 \
   -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]

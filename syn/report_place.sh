@@ -15,8 +15,8 @@ for file in "$timing" "$dir/run_time.txt" "$dir/synth_stat.txt"; do
   [ -s "$file" ] || fail "missing or empty $file"
 done
 [ $status -eq 0 ] || exit 1
-for section in design clocks setup "register to register" hold "failing setup paths" \
-  "critical paths" end; do
+for section in design clocks setup "register to register" hold "failing hold endpoints" \
+  "failing setup paths" "critical paths" end; do
   grep -qx "== $section" "$timing" || fail "timing report has no section '$section'"
 done
 
@@ -37,6 +37,12 @@ case $stage in
     echo "run: synthesis, floorplan, placement, repair, clock tree, global and detailed routing, fill"
     echo "timing: OpenRCX parasitics, propagated clocks, WC and BC"
     echo "not run: DRC and LVS sign-off"
+    commit=$(awk '/^commit / {print $2}' "$dir/run_time.txt")
+    violations=$(awk '/^route_violations / {print $2}' "$dir/run_time.txt")
+    [ -n "$commit" ] || fail "no commit in $dir/run_time.txt"
+    [ -n "$violations" ] || fail "no routing violation count in $dir/run_time.txt"
+    echo "commit: $commit"
+    echo "detailed routing violations: $violations"
     ;;
   *) fail "no stage line in $timing" ;;
 esac
@@ -88,5 +94,18 @@ failing=$(awk '/^failing_count/ {print $2}' "$timing")
 [ -n "$failing" ] || fail "failing path count missing"
 echo "failing setup endpoints at WC: ${failing:-unknown}"
 grep '^failing -' "$timing" | head -10 || true
+
+# HOLD
+for corner in WC BC; do
+  count=$(awk -v corner=$corner '$1 == "hold_failing" && $2 == corner {print $3}' "$timing")
+  macro=$(awk -v corner=$corner '$1 == "hold_macro" && $2 == corner {print $3}' "$timing")
+  [ -n "$count" ] || fail "no failing hold count at $corner"
+  [ -n "$macro" ] || fail "no macro input hold slack at $corner"
+  echo "failing hold endpoints at $corner: $count"
+  case $macro in
+    none) echo "worst hold slack at macro inputs $corner: no macro" ;;
+    *) echo "worst hold slack at macro inputs $corner: $macro ps" ;;
+  esac
+done
 
 exit $status

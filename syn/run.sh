@@ -268,20 +268,41 @@ run_place_timing() {
 # flow's final report, which extracts parasitics with OpenRCX. Timing is then taken with the
 # propagated clock tree and the extracted SPEF.
 run_pnr() {
-  local start results
+  local start results logs hook violations
   mkdir -p "$out/pnr"
   start=$(date +%s)
+
+  # The flow's repair after clock tree synthesis stops with an error once its buffers reach
+  # 20% of the instances. The run skips it and repairs in the flow's post-CTS hook with a
+  # budget of 40%, then legalizes again as the flow does.
+  hook=$out/pnr/cts_repair.tcl
+  cat > "$hook" <<'EOF'
+repair_timing_helper -max_buffer_percent 40
+detailed_placement
+check_placement -verbose
+EOF
+
   "${flow[@]}" clean_all > "$out/make_pnr.log" 2>&1
-  if ! "${flow[@]}" finish >> "$out/make_pnr.log" 2>&1; then
+  if ! "${flow[@]}" SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL="$hook" finish \
+    >> "$out/make_pnr.log" 2>&1; then
     tail -40 "$out/make_pnr.log"
     echo "syn: placement and routing of $design failed, see $out/make_pnr.log" >&2
     exit 1
   fi
   results=$(flow_var RESULTS_DIR)
+  logs=$(flow_var LOG_DIR)
   for file in 6_final.odb 6_final.sdc 6_final.spef; do
     [ -f "$results/$file" ] || { echo "syn: no $file after the flow" >&2; exit 1; }
   done
-  echo "pnr_seconds $(($(date +%s) - start))" > "$out/pnr/run_time.txt"
+
+  # Violations left after the last iteration of detailed routing
+  violations=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -1)
+  [ -n "$violations" ] || { echo "syn: no violation count in $logs/5_2_route.log" >&2; exit 1; }
+  {
+    echo "pnr_seconds $(($(date +%s) - start))"
+    echo "commit $(git -C "$root" describe --always --dirty --abbrev=7)"
+    echo "route_violations $violations"
+  } > "$out/pnr/run_time.txt"
   run_pnr_timing
 }
 
