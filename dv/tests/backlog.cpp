@@ -289,6 +289,14 @@ void attach_ends(TestContext& ctx, const BacklogWatch& watch, std::vector<SeenFr
   }
 }
 
+void mark_cut_window(Device& device, SeenFrame& frame) {
+  if (frame.issued == 0) return;
+  const model::ChirpEvent& event = frame.schedule.chirps[frame.issued - 1];
+  int64_t length = 0;
+  while (length < int64_t(event.window_len) && device.mmic.at(event.window + length).adc_window) ++length;
+  frame.last_window = length < int64_t(event.window_len) ? length : -1;
+}
+
 std::vector<SeenFrame> seen_frames(const model::Config& config, const std::vector<model::FrameSchedule>& frames) {
   std::vector<SeenFrame> seen;
   for (const model::FrameSchedule& frame : frames) {
@@ -768,6 +776,22 @@ BacklogResult solve_backlog(TestContext& ctx, model::Build build, const std::vec
       for (unsigned c = 0; c < frame.issued; ++c) {
         const model::ChirpEvent& event = frame.schedule.chirps[c];
         const SeenChirp& seen = frame.chirps[c];
+
+        // A window cut by ABORT or an ADC reset moves the DC estimate by its
+        // open cycles only. None of its beats is written after the stop, so
+        // it never closes in interference mitigation, whose flush returns
+        // the averages to where the chirp found them.
+        if (c + 1 == frame.issued && frame.last_window >= 0) {
+          adc.window(config, event.window, unsigned(frame.last_window), pins);
+          if (seen.delivered || seen.partial) {
+            if (report)
+              ctx.check(false, format("chirp %s delivered after its window was cut to %lld cycles",
+                                      chirp_name(event).c_str(), (long long)frame.last_window));
+            return false;
+          }
+          for (Branch& branch : branches) branch.tallies.back().unseen_chirps += seen.skipped ? 0 : 1;
+          continue;
+        }
         const model::LaneBlock samples = adc.chirp(config, event.window, pins);
         ChirpStep step(config, samples, seen.records, hit_cap);
         const std::vector<unsigned> whole_only(1, points);
@@ -1184,6 +1208,34 @@ void backlog_mitigation(model::Config& config) {
   config.ifm_taper_len = 4;
   const uint16_t taper[4] = {4096, 12288, 20480, 28672};
   for (int k = 0; k < model::kTaperEntries; ++k) config.taper[k] = k < 4 ? taper[k] : 32768;
+}
+
+model::Config short_chirp_config(std::mt19937_64& random) {
+  model::Config config = reduced_config(random);
+  config.num_slots = 1;
+  for (model::Profile& profile : config.profile) {
+    profile.adc_start = 1;
+    profile.ramp_len = uint16_t(config.fft_size() + 4);
+    profile.idle = 40;
+    profile.tx_lead = 8;
+  }
+  config.dither_en = false;
+  config.range_shift = config.log2_fft;
+  backlog_mitigation(config);
+  config.frame_period = uint32_t(frame_length(config, 0) + 64);
+  return config;
+}
+
+std::vector<SeenFrame> numbered_before(const model::Config& config, const std::vector<model::FrameSchedule>& frames,
+                                       int64_t adc_cycle) {
+  std::vector<SeenFrame> seen;
+  for (SeenFrame& frame : seen_frames(config, frames)) {
+    if (frame.schedule.first_ramp >= adc_cycle) break;
+    frame.issued = 0;
+    while (frame.issued < frame.chirps.size() && frame.schedule.chirps[frame.issued].ramp < adc_cycle) ++frame.issued;
+    seen.push_back(std::move(frame));
+  }
+  return seen;
 }
 
 void spread_interferer(scene::Scene& scene, uint32_t first, uint32_t step, uint32_t chirps) {

@@ -87,6 +87,7 @@ struct SeenFrame {
   int64_t reports_to = INT64_MAX;
   bool adc_reset_after = false;
   bool core_reset_after = false;
+  int64_t last_window = -1;  // ADC cycles of its last issued chirp's window, when a stop cut it short
 };
 
 // Model of a run in which chirps may cross short, find no buffer half, be
@@ -155,6 +156,9 @@ void place_skips(TestContext& ctx, Device& device, const BacklogWatch& watch, st
 // frame's report window
 void attach_ends(TestContext& ctx, const BacklogWatch& watch, std::vector<SeenFrame>& frames);
 
+// Cut window of the frame's last issued chirp, from mmic_adc_window
+void mark_cut_window(Device& device, SeenFrame& frame);
+
 // SeenFrame entries for frames of a schedule, every chirp issued
 std::vector<SeenFrame> seen_frames(const model::Config& config, const std::vector<model::FrameSchedule>& frames);
 
@@ -173,6 +177,16 @@ void check_backlog_counts(TestContext& ctx, Device& device, const BacklogResult&
 // Mitigation settings that hit on an interfering chirp and leave the scene
 // alone
 void backlog_mitigation(model::Config& config);
+
+// Short chirps (N = 128, 16 loops of one slot, 3.4 us apart, frames 56 us
+// apart) with interference mitigation on, so a long output stall fills both
+// crossing FIFOs within a few chirps
+model::Config short_chirp_config(std::mt19937_64& random);
+
+// Frames of a run that took a number before an ADC cycle, each with the
+// chirps whose ramp came before it
+std::vector<SeenFrame> numbered_before(const model::Config& config, const std::vector<model::FrameSchedule>& frames,
+                                       int64_t adc_cycle);
 
 // The scene's interfering chirp on every step-th chirp of the run from
 // first on, so that chirps after a backlog hit with averages it left

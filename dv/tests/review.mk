@@ -36,6 +36,15 @@ REVIEW_HEAD_TESTS := \
 	stream_abort_marker_backlog_in_stall_ifm_off \
 	stream_abort_marker_backlog_after_stall_ifm_off
 
+# ABORT as soon as markers are owed, and a commit over descriptors of the old
+# generation, both builds
+REVIEW_FULL_TESTS += \
+	review_abort_owed_marker_then_run \
+	review_commit_over_descriptor_backlog
+REVIEW_HEAD_TESTS += \
+	stream_abort_owed_marker_then_run \
+	stream_commit_over_descriptor_backlog
+
 FULL_TESTS += $(REVIEW_FULL_TESTS)
 HEAD_TESTS += $(REVIEW_HEAD_TESTS)
 LONG_FULL += $(REVIEW_LONG_TESTS)

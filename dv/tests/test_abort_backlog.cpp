@@ -1,4 +1,4 @@
-// Cases that write ABORT while chirps are owed a marker at the beat crossing.
+// Cases that write ABORT or APPLY while chirps wait at the clock crossing.
 #include <algorithm>
 
 #include "backlog.h"
@@ -12,7 +12,7 @@ namespace reg = harness::reg;
 
 // SETUP
 
-enum class AbortPoint { kInStall, kAfterStall };
+enum class AbortPoint { kInStall, kAfterStall, kOwedMarker };
 
 constexpr unsigned kPlannedFrames = 16;  // of the first run, which has no frame limit
 constexpr unsigned kRestartFrames = 3;
@@ -25,37 +25,22 @@ constexpr model::Build kBuild = model::Build::kHead;
 void stall_port(Device& device, int64_t core_cycles) { device.stream.stall(core_cycles); }
 #endif
 
-// Short chirps (N = 128, 16 loops of one slot, 3.4 us apart, frames 56 us
-// apart) with interference mitigation on, so a long stall fills both
-// crossing FIFOs within a few chirps
-model::Config short_chirps(std::mt19937_64& random) {
-  model::Config config = reduced_config(random);
-  config.num_slots = 1;
-  for (model::Profile& profile : config.profile) {
-    profile.adc_start = 1;
-    profile.ramp_len = uint16_t(config.fft_size() + 4);
-    profile.idle = 40;
-    profile.tx_lead = 8;
-  }
-  config.dither_en = false;
-  config.range_shift = config.log2_fft;
-  backlog_mitigation(config);
-  config.frame_period = uint32_t(frame_length(config, 0) + 64);
-  return config;
-}
+// Chirps that must have lost beats under the stall before ABORT is written
+// in the owed-marker case. Every chirp after the first one that lost beats
+// finds the beat FIFO still full and is owed a marker.
+constexpr uint32_t kOwedChirps = 3;
 
-// Frames of the first run that took a number before an ADC cycle, with the
-// chirps whose ramp came before it
-std::vector<SeenFrame> numbered_before(const model::Config& config, const std::vector<model::FrameSchedule>& frames,
-                                       int64_t adc_cycle) {
-  std::vector<SeenFrame> seen;
-  for (SeenFrame& frame : seen_frames(config, frames)) {
-    if (frame.schedule.first_ramp >= adc_cycle) break;
-    frame.issued = 0;
-    while (frame.issued < frame.chirps.size() && frame.schedule.chirps[frame.issued].ramp < adc_cycle) ++frame.issued;
-    seen.push_back(std::move(frame));
-  }
-  return seen;
+// One register read and the core cycles between which it was sampled
+struct Sample {
+  int64_t first_cycle = 0;
+  int64_t last_cycle = 0;
+  uint32_t value = 0;
+};
+
+Sample read_sample(Device& device, uint32_t address) {
+  harness::AxilHandle access = device.host.post_read(address, -1, true);
+  device.host.wait(access);
+  return Sample{access->address_cycle, access->response_cycle, access->data};
 }
 
 // CASE
@@ -64,9 +49,12 @@ std::vector<SeenFrame> numbered_before(const model::Config& config, const std::v
 // from frame 0's second ramp, so chirps lose their first beat and wait for
 // a marker while their descriptors sit in the crossing. ABORT is written
 // 150 us into the stall or just after it releases, and RUN with APPLY in
-// the next access. The first run must end as the abort rules say, and the
-// run after it must deliver every chirp equal to the model, with no chirp
-// of the new run paired with a late marker of the old one.
+// the next access. In the owed-marker variant ABORT goes out with APPLY as
+// soon as ERR_COUNT[FIFO_OVERFLOW] shows kOwedChirps chirps cut under the
+// stall, and RUN follows the first STATUS read with ABORT_BUSY clear. The
+// first run must end as the abort rules say, and the run after it must
+// deliver every chirp equal to the model, with no chirp of the new run
+// paired with a late marker of the old one.
 void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -74,9 +62,13 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   Device& dut = bench.dut();
   Sim& sim = bench.sim;
   dut.adc.set_time_start(random() >> 4);
-  model::Config config = short_chirps(random);
+  model::Config config = short_chirp_config(random);
   config.ifm_enable = mitigation;
   config.frame_limit = 0;
+
+  // The owed-marker variant also estimates DC, which carries the cut
+  // window of the stop into the next run
+  if (point == AbortPoint::kOwedMarker) config.dc_mode = 2;
   const int64_t stall = 300 * kMicrosecond;
   const int64_t period = int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
 
@@ -100,25 +92,76 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   const uint8_t first_generation = uint8_t(dut.host.read(reg::kGeneration) & 0xff);
   const auto planned = master_frames(config, frame_starts(dut)[0], 0, kPlannedFrames, first_generation, time_bus(dut));
 
-  // The next generation differs in its frame limit only
+  // The next generation differs in its frame limit, and in the owed-marker
+  // variant also in its range bins, so its chirps are told apart at the ports
+  const bool owed = point == AbortPoint::kOwedMarker;
   model::Config restart = config;
   restart.frame_limit = kRestartFrames;
   dut.host.write(reg::kFrameLimit, restart.frame_limit);
+  if (owed) {
+    restart.first_bin = 8;
+    restart.bin_count = 96;
+    dut.host.write(reg::kRangeSel, restart.first_bin | (restart.bin_count << 16));
+  }
 
-  // Into the backlog, then ABORT and RUN with APPLY back to back
-  const int64_t delay = point == AbortPoint::kInStall ? 150 * kMicrosecond : stall + int64_t(random() % 256);
-  watch.run([&] { return stall_start >= 0 && sim.core_cycle() >= stall_start + delay; }, 4 * period + stall);
+  // Into the backlog
+  std::vector<Sample> overflow_reads;
+  if (owed) {
+    watch.run(
+        [&] {
+          if (stall_start < 0) return false;
+          overflow_reads.push_back(read_sample(dut, reg::err_count(reg::err::kFifoOverflow)));
+          return overflow_reads.back().value >= kOwedChirps;
+        },
+        4 * period + stall);
+  } else {
+    const int64_t delay = point == AbortPoint::kInStall ? 150 * kMicrosecond : stall + int64_t(random() % 256);
+    watch.run([&] { return stall_start >= 0 && sim.core_cycle() >= stall_start + delay; }, 4 * period + stall);
+  }
   ctx.check(stall_start >= 0, "the stall did not start");
   if (stall_start < 0) return;
-  harness::AxilHandle abort = dut.host.post_write(reg::kCtrl, reg::kAbort);
-  harness::AxilHandle again = dut.host.post_write(reg::kCtrl, reg::kRun | reg::kApply);
+
+  // ABORT and RUN with APPLY back to back, or in the owed-marker variant
+  // ABORT with APPLY, then RUN once ABORT_BUSY reads 0
+  harness::AxilHandle abort;
+  harness::AxilHandle again;
+  Sample idle;
+  if (owed) {
+    const Sample& trigger = overflow_reads.back();
+    const uint32_t skipped_then = watch.polls().empty() ? 0 : watch.polls().back().skipped;
+    ctx.check(trigger.value >= kOwedChirps && trigger.last_cycle < stall_start + stall - 20 * kMicrosecond,
+              format("ERR_COUNT[FIFO_OVERFLOW] %u in core cycle %lld, %lld cycles into a stall of %lld: the backlog "
+                     "of owed markers was not seen in time",
+                     trigger.value, (long long)trigger.last_cycle, (long long)(trigger.last_cycle - stall_start),
+                     (long long)stall));
+    ctx.note(format("ERR_COUNT[FIFO_OVERFLOW] %u and SKIPPED_CHIRPS %u read %lld cycles into the stall, after %zu "
+                    "reads of the count",
+                    trigger.value, skipped_then, (long long)(trigger.last_cycle - stall_start),
+                    overflow_reads.size()));
+    abort = dut.host.post_write(reg::kCtrl, reg::kAbort | reg::kApply);
+    dut.host.wait(abort);
+    watch.run(
+        [&] {
+          idle = read_sample(dut, reg::kStatus);
+          return !(idle.value & reg::kAbortBusy);
+        },
+        stall + 4 * period);
+    ctx.check(!(idle.value & reg::kAbortBusy),
+              format("ABORT_BUSY still set in core cycle %lld", (long long)idle.last_cycle));
+    if (idle.value & reg::kAbortBusy) return;
+    again = dut.host.post_write(reg::kCtrl, reg::kRun);
+  } else {
+    abort = dut.host.post_write(reg::kCtrl, reg::kAbort);
+    again = dut.host.post_write(reg::kCtrl, reg::kRun | reg::kApply);
+  }
   dut.host.wait(again);
   const int64_t abort_core = abort->data_cycle;
   const int64_t abort_adc = sim.adc_cycle_at(sim.core_edge(abort_core));
   ctx.note(format("ABORT accepted in core cycle %lld, %lld cycles after the stall began (stall %lld cycles), "
-                  "RUN and APPLY in core cycle %lld",
+                  "%sRUN%s in core cycle %lld",
                   (long long)abort_core, (long long)(abort_core - stall_start), (long long)stall,
-                  (long long)again->data_cycle));
+                  owed ? format("ABORT_BUSY read 0 in core cycle %lld, ", (long long)idle.last_cycle).c_str() : "",
+                  owed ? "" : " and APPLY", (long long)again->data_cycle));
 
   // The new run, until its last frame of the new generation has ended
   const uint8_t next_generation = uint8_t(first_generation + 1);
@@ -149,6 +192,20 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
 
   std::vector<SeenFrame> seen = numbered_before(config, planned, last_old_ramp + 1);
   const size_t old_frames = seen.size();
+  if (!seen.empty()) mark_cut_window(dut, seen.back());
+  if (!seen.empty() && seen.back().last_window >= 0)
+    ctx.note(format("the stop cut the window of chirp %u of frame %u to %lld ADC cycles", seen.back().issued - 1,
+                    seen.back().schedule.frame, (long long)seen.back().last_window));
+
+  // A run started after the abort behaves as on an engine never aborted,
+  // and nothing of the first run is written once ABORT_BUSY reads 0
+  if (owed) {
+    const int64_t run_adc = sim.adc_cycle_at(sim.core_edge(again->response_cycle));
+    ctx.check(*new_start <= run_adc + 8,
+              format("first frame after the abort starts in ADC cycle %lld, %lld cycles after the RUN write response",
+                     (long long)*new_start, (long long)(*new_start - run_adc)));
+    for (SeenFrame& frame : seen) frame.window_end = idle.last_cycle;
+  }
   ctx.check(old_frames < kPlannedFrames, "the first run outlived its planned frames");
   check_schedule(ctx, dut, planned, planned.front().start - 1, last_old_ramp, "MMIC event schedule before the abort");
 
@@ -219,6 +276,32 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   for (const harness::StreamPacket& packet : dut.stream.packets())
     late += packet.first_cycle >= new_core && packet.header().frame < old_frames ? 1 : 0;
   ctx.check(late == 0, format("%zu packets of the first run began after the new run started", late));
+  if (owed) {
+    size_t after_idle = 0;
+    for (const harness::StreamPacket& packet : dut.stream.packets())
+      after_idle += packet.last_cycle >= idle.last_cycle && packet.header().frame < old_frames ? 1 : 0;
+    ctx.check(after_idle == 0,
+              format("%zu packets of the first run ended after ABORT_BUSY read 0 in core cycle %lld", after_idle,
+                     (long long)idle.last_cycle));
+  }
+#endif
+#if defined(CTG_BUILD_FULL)
+  if (owed) {
+    // Every write of the first run answered before ABORT_BUSY read 0, and
+    // no front-end write between then and the new run's first ramp
+    const int64_t new_ramp_core = sim.core_cycle_at(sim.adc_edge(after.front().first_ramp));
+    size_t open = 0;
+    size_t between = 0;
+    for (const harness::WriteBurst& burst : dut.memory.bursts()) {
+      const bool answered = burst.response_cycle >= 0 && burst.response_cycle < idle.last_cycle;
+      if (burst.address_cycle < idle.first_cycle && !answered) ++open;
+      const bool front = burst.id == reg::kClientFrontEnd;
+      if (front && burst.address_cycle >= idle.last_cycle && burst.address_cycle < new_ramp_core) ++between;
+    }
+    ctx.check(open == 0, format("%zu write bursts of the first run answered after ABORT_BUSY read 0", open));
+    ctx.check(between == 0,
+              format("%zu front-end write bursts after ABORT_BUSY read 0 and before the new run", between));
+  }
 #endif
 
   // The first run ends on the abort
@@ -242,6 +325,20 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   ctx.note(format("first run: %u chirps lost beats, %u skipped, %u crossed and not delivered", before.lost_beat_chirps,
                   before.skipped_chirps, before.unseen_chirps));
   const uint32_t overflows = read_err_count(dut, reg::err::kFifoOverflow);
+
+  // The abort raises no FIFO_OVERFLOW for the cut chirp or the closing
+  // beats and markers it forgets. Only a ramp close to the read that
+  // triggered the abort, or after it, can add one.
+  if (owed) {
+    const Sample& trigger = overflow_reads.back();
+    const int64_t from = trigger.first_cycle - 2 * BacklogWatch::kCountLatency;
+    unsigned ramps_after = 0;
+    for (int64_t ramp : ramp_cycles)
+      ramps_after += ramp <= last_old_ramp && sim.core_cycle_at(sim.adc_edge(ramp)) >= from ? 1 : 0;
+    ctx.check(overflows <= trigger.value + ramps_after,
+              format("ERR_COUNT[FIFO_OVERFLOW] %u after the abort, %u before it with %u ramps after that read",
+                     overflows, trigger.value, ramps_after));
+  }
   ctx.check(overflows > before.skipping_frames,
             format("ERR_COUNT[FIFO_OVERFLOW] %u with %u frames skipping chirps: no chirp lost beats under the stall",
                    overflows, before.skipping_frames));
@@ -264,6 +361,238 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
 #endif
 }
 
+// CASE: COMMIT OVER A DESCRIPTOR BACKLOG
+
+constexpr unsigned kThirdFrames = 3;  // of the third generation, which ends the run
+
+uint8_t committed_of(uint32_t generation) { return uint8_t(generation >> 8); }
+uint8_t engine_of(uint32_t generation) { return uint8_t(generation >> 16); }
+
+// A 300 us stall from frame 0's second ramp fills the crossing, so frame 1
+// is refused part way and owes a closing descriptor while its chirps wait
+// in the descriptor FIFO. APPLY of a second generation is written early in
+// frame 1 and adopted at frame 2, and APPLY of a third generation is queued
+// behind it, so the third takes the first generation's bank as soon as the
+// commit completes. The three generations select different range bins.
+// Every chirp must run with its own frame's generation, the commit must
+// wait for the last chirp of the first generation, and every frame's
+// generation and data must equal the model.
+void commit_over_backlog(TestContext& ctx) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 4);
+  model::Config first = short_chirp_config(random);
+  first.frame_limit = 0;
+  model::Config second = first;
+  second.first_bin = 16;
+  second.bin_count = 64;
+  model::Config third = first;
+  third.first_bin = 40;
+  third.bin_count = 48;
+  third.frame_limit = kThirdFrames;
+  const int64_t stall = 300 * kMicrosecond;
+  const int64_t period = int64_t(first.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
+
+  Device* target = &dut;
+  int ramps = 0;
+  int64_t stall_start = -1;
+  dut.mmic.on_cycle([target, &ramps, &stall_start, stall](int64_t, const model::MmicOutputs& value) {
+    if (!value.ramp_start || ++ramps != 2) return;
+    stall_port(*target, stall);
+    stall_start = target->sim().core_cycle();
+  });
+
+  scene::Scene scene = random_scene(random, first, true);
+  spread_interferer(scene, 2, 5, 400);
+  dut.adc.set_source(std::make_shared<harness::SceneSource>(scene, first));
+  program(dut, first);
+  BacklogWatch watch(dut);
+  watch.run_for(200);
+  apply(dut);
+  wait_frame_starts(dut, 1, 1000);
+  const uint8_t generation = uint8_t(dut.host.read(reg::kGeneration) & 0xff);
+  const model::Config* configs[3] = {&first, &second, &third};
+
+  // Early in frame 1: the second generation, then the third queued behind it
+  watch.run([&] { return frame_starts(dut).size() >= 2; }, 3 * period);
+  ctx.check(frame_starts(dut).size() >= 2 && stall_start >= 0, "frame 1 or the stall did not start");
+  if (frame_starts(dut).size() < 2 || stall_start < 0) return;
+  dut.host.write(reg::kRangeSel, second.first_bin | (second.bin_count << 16));
+  harness::AxilHandle second_apply = post_apply(dut);
+  dut.host.wait(second_apply);
+  dut.host.write(reg::kRangeSel, third.first_bin | (third.bin_count << 16));
+  dut.host.write(reg::kFrameLimit, third.frame_limit);
+  harness::AxilHandle third_apply = post_apply(dut);
+  dut.host.wait(third_apply);
+  const uint32_t queued = dut.host.read(reg::kStatus);
+  ctx.check((queued & reg::kCommitPending) && (queued & reg::kApplyQueued),
+            format("STATUS 0x%x after the third APPLY, a pending commit and a queued APPLY expected", queued));
+
+  // The run to its end, with GENERATION read at every round
+  std::vector<Sample> generations;
+  const uint8_t last_generation = uint8_t(generation + 2);
+  auto last_ends = [&] {
+    unsigned count = 0;
+    for (const BacklogWatch::End& end : watch.ends())
+      count += (end.status & reg::kFrameGenMask) == last_generation && !(end.status & reg::kFrameDropped) ? 1 : 0;
+    return count;
+  };
+  watch.run(
+      [&] {
+        generations.push_back(read_sample(dut, reg::kGeneration));
+        return last_ends() >= kThirdFrames;
+      },
+      stall + int64_t(kThirdFrames + 12) * period + 400000);
+  ctx.check(last_ends() >= kThirdFrames, format("%u frames of generation %u ended, %u expected", last_ends(),
+                                                last_generation, kThirdFrames));
+  watch.run_for(20000);
+
+  // Every frame with the generation its end reports
+  const std::vector<int64_t>& starts = frame_starts(dut);
+  std::vector<model::FrameSchedule> schedules;
+  std::vector<SeenFrame> seen;
+  for (size_t f = 0; f < starts.size(); ++f) {
+    int used = -1;
+    for (const BacklogWatch::End& end : watch.ends())
+      if (end.number == uint32_t(f)) used = int(uint8_t((end.status & reg::kFrameGenMask) - generation));
+    ctx.check(used >= 0 && used < 3, format("frame %zu was not seen to end with one of generations %u to %u", f,
+                                            generation, last_generation));
+    if (used < 0 || used >= 3) return;
+    schedules.push_back(
+        master_frames(*configs[used], starts[f], uint32_t(f), 1, uint8_t(generation + used), time_bus(dut)).front());
+    seen.push_back(seen_frames(*configs[used], {schedules.back()}).front());
+  }
+  wait_adc_cycle(sim, schedules.back().last_end + 8);
+  check_schedule(ctx, dut, schedules, schedules.front().start - 1, schedules.back().last_end + 8,
+                 "MMIC event schedule");
+
+  // Generations as the APPLY writes give them: the second from the first
+  // boundary 96 core cycles after its write response, the third from the
+  // first boundary 96 cycles after the read that saw it taken
+  int64_t third_taken_from = -1;
+  int64_t third_taken_by = -1;
+  for (size_t k = 0; k < generations.size(); ++k)
+    if (uint8_t(generations[k].value) == last_generation) {
+      third_taken_by = generations[k].last_cycle;
+      third_taken_from = k > 0 ? generations[k - 1].first_cycle : second_apply->response_cycle;
+      break;
+    }
+  ctx.check(third_taken_by >= 0, "the queued APPLY was never seen taken in GENERATION.LAST_TAKEN");
+  std::string order;
+  for (size_t f = 0; f < schedules.size(); ++f) {
+    const int64_t start = sim.core_cycle_at(sim.adc_edge(schedules[f].start));
+    const unsigned used = uint8_t(schedules[f].generation - generation);
+    unsigned low = 0;
+    unsigned high = 0;
+    if (start >= second_apply->response_cycle + 96) low = 1;
+    if (start >= second_apply->response_cycle) high = 1;
+    if (third_taken_by >= 0 && start >= third_taken_by + 96) low = 2;
+    if (third_taken_by >= 0 && start >= third_taken_from) high = 2;
+    order += format(" %zu:%u", f, schedules[f].generation);
+    ctx.check(used >= low && used <= high && (f == 0 || schedules[f].generation >= schedules[f - 1].generation),
+              format("frame %zu starting in core cycle %lld ran with generation %u, generation %u to %u expected", f,
+                     (long long)start, schedules[f].generation, generation + low, generation + high));
+  }
+  ctx.note(format("frames (number:generation):%s; second APPLY answered in core cycle %lld, third taken between "
+                  "%lld and %lld",
+                  order.c_str(), (long long)second_apply->response_cycle, (long long)third_taken_from,
+                  (long long)third_taken_by));
+
+  // How every frame ended and what crossed
+  const uint32_t status = dut.host.read(reg::kStatus);
+  ctx.check(!(status & (reg::kFrameActive | reg::kCommitPending | reg::kApplyQueued)),
+            format("STATUS 0x%x after the last frame", status));
+  const uint32_t final_generation = dut.host.read(reg::kGeneration);
+  ctx.check(final_generation == (uint32_t(last_generation) * 0x010101u),
+            format("GENERATION 0x%06x after the last frame", final_generation));
+#if defined(CTG_BUILD_FULL)
+  const uint32_t cubes = dut.host.read(reg::kCubeStatus);
+  ctx.check(cubes == 0, format("CUBE_STATUS 0x%x after the last frame", cubes));
+#endif
+  attach_ends(ctx, watch, seen);
+  for (const SeenFrame& frame : seen)
+    ctx.check(frame.end_seen, format("frame %u (generation %u) was not seen to end", frame.schedule.frame,
+                                     frame.schedule.generation));
+  place_skips(ctx, dut, watch, seen);
+#if defined(CTG_BUILD_FULL)
+  collect_writes(ctx, dut, seen, sim.core_cycle());
+#else
+  collect_packets(ctx, dut, seen);
+#endif
+
+  // The hazard was there: a frame of the first generation refused part
+  // way, so its closing descriptor was owed and its chirps filled the
+  // descriptor FIFO, and the second generation's first frame dropped
+  size_t refused = seen.size();
+  for (size_t f = 0; f < seen.size() && seen[f].schedule.generation == generation; ++f)
+    if (!seen[f].chirps.front().skipped && seen[f].chirps.back().skipped) refused = f;
+  size_t first_second = 0;
+  while (first_second < seen.size() && seen[first_second].schedule.generation == generation) ++first_second;
+  ctx.check(refused < seen.size() && first_second < seen.size() && seen[first_second].end == FrameEnd::kDropped,
+            "no frame of the first generation was refused part way with the next generation's first frame "
+            "dropped, so no descriptor of the first generation waited across the adoption");
+
+  // The commit waits for the last chirp of the first generation. In the
+  // head build that chirp leaves with its last packet. In the full build
+  // the refused frame's closing chirp is written only once the stall has
+  // released the full write buffer.
+  int64_t left = -1;
+  const char* left_what = "";
+#if defined(CTG_BUILD_FULL)
+  if (refused < seen.size()) {
+    left = stall_start + stall;
+    left_what = "the write stall released, which the refused frame's closing chirp needs";
+  }
+#else
+  for (const SeenFrame& frame : seen)
+    if (frame.schedule.generation == generation)
+      for (const SeenChirp& chirp : frame.chirps) left = std::max(left, chirp.delivered_cycle);
+  left_what = "the last packet of the first generation";
+#endif
+  std::string trace;
+  uint32_t previous = ~0u;
+  for (const Sample& sample : generations) {
+    if (sample.value != previous)
+      trace += format(" %lld:%02x/%02x/%02x", (long long)sample.first_cycle, sample.value & 0xff,
+                      committed_of(sample.value), engine_of(sample.value));
+    previous = sample.value;
+    const bool committed = uint8_t(committed_of(sample.value) - generation) >= 1 &&
+                           uint8_t(committed_of(sample.value) - generation) <= 2;
+    if (committed && left >= 0 && sample.last_cycle < left) {
+      ctx.check(false, format("GENERATION 0x%06x read in core cycles %lld to %lld, before %s in core cycle %lld",
+                              sample.value, (long long)sample.first_cycle, (long long)sample.last_cycle, left_what,
+                              (long long)left));
+      break;
+    }
+  }
+  ctx.note("GENERATION (core cycle:LAST_TAKEN/COMMITTED/ENGINE):" + trace);
+  ctx.note(format("the first generation's chirps left by core cycle %lld (%s)", (long long)left, left_what));
+
+  // Every chirp against the model, then the counts
+  const BacklogResult result = check_backlog(ctx, dut, seen, kBuild);
+  if (!result.explained) return;
+  check_backlog_counts(ctx, dut, result);
+  ctx.check(result.total().skipped_chirps > 0, "no chirp skipped under the stall");
+
+  // Frames a period after the stall as without it
+  const int64_t settled = stall_start + stall + period;
+  for (size_t f = 0; f < seen.size(); ++f) {
+    if (sim.core_cycle_at(sim.adc_edge(seen[f].schedule.start)) < settled) continue;
+    const BacklogTally& tally = result.tallies[f];
+    bool whole = true;
+    for (const SeenChirp& chirp : seen[f].chirps) whole = whole && chirp.delivered;
+    ctx.check(seen[f].end == FrameEnd::kDone && whole && !result.frames[f].chirp_overrun && tally.skipped_chirps == 0,
+              format("frame %u (generation %u) after the stall: FRAME_STATUS 0x%04x, %u chirps skipped",
+                     seen[f].schedule.frame, seen[f].schedule.generation, seen[f].report.status, tally.skipped_chirps));
+  }
+#if defined(CTG_BUILD_FULL)
+  check_bursts(ctx, dut);
+#endif
+}
+
 }  // namespace
 
 #if defined(CTG_BUILD_FULL)
@@ -279,6 +608,14 @@ CTG_TEST(review_abort_marker_backlog_after_stall) { abort_marker_backlog(ctx, Ab
 CTG_TEST(review_abort_marker_backlog_in_stall_ifm_off) { abort_marker_backlog(ctx, AbortPoint::kInStall, false); }
 CTG_TEST(review_abort_marker_backlog_after_stall_ifm_off) { abort_marker_backlog(ctx, AbortPoint::kAfterStall, false); }
 
+// ABORT as soon as chirps are seen owed a marker under a write stall, RUN
+// as soon as ABORT_BUSY reads 0
+CTG_TEST(review_abort_owed_marker_then_run) { abort_marker_backlog(ctx, AbortPoint::kOwedMarker, true); }
+
+// A commit and a queued APPLY while descriptors of the old generation wait
+// in the crossing under a write stall
+CTG_TEST(review_commit_over_descriptor_backlog) { commit_over_backlog(ctx); }
+
 #else
 
 // ABORT 150 us into a 300 us tready stall, with chirps owed a marker
@@ -290,6 +627,14 @@ CTG_TEST(stream_abort_marker_backlog_after_stall) { abort_marker_backlog(ctx, Ab
 // The same two with interference mitigation off
 CTG_TEST(stream_abort_marker_backlog_in_stall_ifm_off) { abort_marker_backlog(ctx, AbortPoint::kInStall, false); }
 CTG_TEST(stream_abort_marker_backlog_after_stall_ifm_off) { abort_marker_backlog(ctx, AbortPoint::kAfterStall, false); }
+
+// ABORT as soon as chirps are seen owed a marker under a tready stall, RUN
+// as soon as ABORT_BUSY reads 0
+CTG_TEST(stream_abort_owed_marker_then_run) { abort_marker_backlog(ctx, AbortPoint::kOwedMarker, true); }
+
+// A commit and a queued APPLY while descriptors of the old generation wait
+// in the crossing under a tready stall
+CTG_TEST(stream_commit_over_descriptor_backlog) { commit_over_backlog(ctx); }
 
 #endif
 
