@@ -46,6 +46,11 @@ Both resets are the synchronized resets of their own domain.
      - ADC
      - 1
      - the chirp's descriptor was not written, held from its ramp start to the next
+   * - ``tmg_adc_abort``
+     - in
+     - ADC
+     - 1
+     - pulse, the engine is stopped by an abort from the next cycle
    * - ``core_clk``, ``core_rst_n``
      - in
      - 
@@ -104,7 +109,7 @@ Chirp framing
 
 The first flag marks the first window cycle. The last flag marks the window cycle followed by a low window, which is known one cycle later, so it is formed as the sample leaves the first register. A stage carries first to the output of its first odd input and last to the output of its last input.
 
-A window of N D cycles gives exactly N beats. A window cut short (ABORT) can have odd length at a stage input. The stage then appends one zero sample in the next odd slot, so the chirp still closes with a last beat and has ceil(L / D) beats for a window of L cycles. ctg_rfft sees the wrong length and ctg_ifm drops such chirps during the abort flush anyway.
+A window of N D cycles gives exactly N beats. A window cut short (ABORT) can have odd length at a stage input. The stage then appends one zero sample in the next odd slot, so the chirp still closes with a last beat and has ceil(L / D) beats for a window of L cycles. None of these beats is written into the FIFO (see Crossing and events), so the cut chirp only keeps the filters' framing intact.
 
 Latency
 -------
@@ -148,6 +153,8 @@ Resets follow the FIFO's rules:
 * ``adc_rst_n`` clears the whole ADC side including the DC estimate. The FIFO is flushed, so the core holds at most a partial chirp without a last beat, which ctg_ifm discards on ``seq_fe_flush``.
 * ``core_rst_n`` is seen on the ADC side through a two-flop synchronizer. From then on the rest of the interrupted chirp is not written, owed closing beats and markers are forgotten, and writing resumes with the next first beat. The reopened FIFO therefore starts on a chirp boundary, and the tail of the interrupted chirp raises no overflow event.
 
+An abort empties the crossing of the aborted run. From the cycle after ``tmg_adc_abort`` the owed closing beat and markers are forgotten, and a cut flag stops every write until a window opens again. Beats of a chirp whose window opened before the stop, including those still in the filters, are therefore never written, and they raise no overflow event. The next window opens only after the core has finished the abort and RUN has crossed again, which is far longer than the 18 cycles the filters take to empty at D = 4, so no beat of the cut chirp is left when the cut flag clears. ctg_seq ends the abort only when both FIFOs are empty, so the next run's first descriptor meets only its own beats.
+
 Checker
 -------
 
@@ -158,6 +165,7 @@ Checker
 * a first beat opens a chirp and every other beat falls inside one;
 * no beat of a skipped chirp is offered to the crossing;
 * at most six chirps are owed a marker, and the count never wraps;
+* an abort leaves no closing beat or marker owed, and nothing is written or lost from the stop until a window opens again;
 * each chirp closes after ceil(L / D) beats for its window of L cycles;
 * overflow events are at least two ADC cycles apart.
 

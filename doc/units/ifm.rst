@@ -56,7 +56,7 @@ Ports
    * - ``ifm_seq_idle``
      - out
      - 1
-     - nothing held and no chirp open
+     - nothing held, no chirp open, and neither crossing FIFO offers anything
    * - ``ifm_seq_busy``
      - out
      - 1
@@ -140,7 +140,7 @@ The unit keeps descriptors and chirps paired through flushes and lost beats:
 
 ctg_adc closes a chirp that lost beats with a zero beat and sends a marker for one that lost its first beat, so the last two rules only act after a reset or a flush.
 
-A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open and no beat or status is held. It says nothing about beats still crossing from ctg_adc or waiting in the input registers, which a flush discards.
+A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open, no beat or status is held, both input registers are empty and neither crossing FIFO offers a beat or a descriptor. ctg_seq ends an abort only on it, after the ADC side has stopped writing, so nothing of the aborted run is left to pair with a descriptor of the next run.
 
 Checker
 -------
@@ -153,5 +153,6 @@ Checker
 * a descriptor leaves the input register only when one is held;
 * a chirp starts only with the line drained;
 * a drop happens only inside a chirp;
+* when a flush ends, both input registers are empty and neither crossing FIFO offers anything;
 * the taper table is never read in the cycle after a write;
 * the taper table is not written in a cycle where a lane reads it.

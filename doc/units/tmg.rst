@@ -100,6 +100,11 @@ Ports
      - 1
      - ADC
      - the chirp whose ramp started last is skipped, held from the cycle after its ramp start to the next ramp start
+   * - ``tmg_adc_abort``
+     - out
+     - 1, pulse
+     - ADC
+     - the engine sees an abort and is stopped from the next cycle
    * - ``tmg_adc_cfg``
      - out
      - ``ctg_adc_cfg_t``
@@ -139,12 +144,12 @@ Ports
      - out
      - 1, pulse
      - core
-     - the engine adopted a generation, given by ``tmg_seq_engine_gen`` in the same cycle
+     - the engine adopted a generation, given by ``tmg_seq_engine_gen`` in the same cycle, and the core has read every descriptor written before the adoption
    * - ``tmg_seq_abort_done``
      - out
      - 1, pulse
      - core
-     - the engine has stopped after an abort
+     - the engine has stopped after an abort, and no adoption report is held back
    * - ``tmg_seq_event``
      - out
      - ``ctg_adc_events_t``, pulses
@@ -213,11 +218,20 @@ The descriptor is written into the FIFO in the ramp start cycle R\ :sub:`c`, and
 * The close register is written into the FIFO in any cycle with room, and no chirp descriptor is written while a close is owed. A frame crosses only while no close is owed, so one register is enough.
 * ABORT and a core reset seen in the ADC domain drop an owed close, because the core ends the frame that owed it as aborted or forgets it.
 
+The core counts a chirp against the bank of its generation from the cycle its descriptor leaves the FIFO, so a descriptor still in the FIFO is invisible to the commit. The adopt pulse is therefore held back until the core has read every descriptor written before the adoption:
+
+* The core side counts the descriptors it reads and sends the count in gray code through two flops. The sequencer counts the descriptors it writes. Both counts are five bits wide, and at most six descriptors are ever unread, so the difference never wraps.
+* At an adoption the sequencer stores its write count, including a descriptor written in the same cycle, as the mark. A close owed at that point belongs to the older generation and raises the mark by one when it is written. If it is dropped instead, the mark stays.
+* The adopt pulse is raised once the read count has reached the mark and no such close is owed. With the FIFO empty, as in every case without a backlog, the pulse follows the adoption by one cycle.
+* While the engine holds no configuration it writes nothing, and both resets that clear the configuration empty the FIFO, so the write count follows the read count.
+
+A held report delays GENERATION.ENGINE, STATUS.CONFIGURED after a reset, and the completion of the commit. It never delays the adoption itself or the frames of the new generation.
+
 ``tmg_adc_skip`` is a flop loaded at every ramp start. ctg_adc takes it at the first window cycle of the chirp, and writes no beat of a skipped chirp. fifo_overflow is raised at the first skipped chirp of a frame and chirp_skipped at every skipped chirp, both from the ramp start cycle. Ramp starts are at least 128 cycles apart, so both pulses are far enough apart for the toggle crossing.
 
 The FIFO holds four descriptors. The first beat of a chirp reaches ctg_ifm at most a few cycles after its ramp start plus ADC_START, and ctg_ifm takes a descriptor as soon as the previous one has left its input register, so a full FIFO means that the core has fallen four chirps behind or is in reset.
 
-The frame report registers (number, generation, ``time_ns`` of R\ :sub:`0` and the skipped flag) load at the edge after R\ :sub:`0`, and the frame_start pulse follows one ADC cycle later. The core samples the registers when the pulse arrives. frame_overrun is raised with frame_start of the delayed frame. frame_aborted is raised two cycles after the abort is seen, and abort_done one cycle after that, so the core always receives frame_start, frame_aborted and abort_done of one frame in that order.
+The frame report registers (number, generation, ``time_ns`` of R\ :sub:`0` and the skipped flag) load at the edge after R\ :sub:`0`, and the frame_start pulse follows one ADC cycle later. The core samples the registers when the pulse arrives. frame_overrun is raised with frame_start of the delayed frame. frame_aborted is raised two cycles after the abort is seen, and abort_done one cycle after that, so the core always receives frame_start, frame_aborted and abort_done of one frame in that order. An adoption report still held back at that point delays abort_done until it has gone out, because ctg_seq renumbers its generations from ``tmg_seq_engine_gen`` when the abort ends. The FIFO is emptied by the flush during the abort, so the wait is short.
 
 SYNC_TIMEOUT counts from 0 in the first waiting cycle w, and the events fall in cycles w + T, w + 2T and so on. The count also restarts when a waiting slave adopts a generation. A SYNC_TIMEOUT of 1 is taken as 2 to keep the events two cycles apart for the toggle crossing.
 
@@ -273,6 +287,9 @@ Latencies are counted from the source edge that changes the signal. Each synchro
    * - running and configured levels
      - 2 flops
      - 2 core edges
+   * - descriptor read to the sequencer's read count
+     - gray count, 2 flops
+     - 1 core edge and 3 ADC edges
 
 ``tmg_seq_adopt`` and the frame_start pulse come with multi-bit values that are sampled without a synchronizer. They load at least one ADC cycle before the pulse toggles and hold until the next pulse, so the SDC needs a maximum delay of at most one core period on the paths from ``u_sequencer`` report and working registers to ``u_report``. The bank copy in the receiver is the same kind of path (``seq_tmg_bank`` is held while a commit is pending) and needs the same constraint.
 
@@ -281,7 +298,7 @@ Resets and abort
 
 * ``adc_rst_n`` resets every engine flop asynchronously, so the MMIC outputs go inactive at the assertion. After the release the engine is stopped without a configuration and the frame counter is 0.
 * A core reset seen in the ADC domain stops the engine at the next edge with the outputs inactive, drops the configuration and the pending copy, and raises no event. The frame counter and dither are kept.
-* An abort stops the engine at the next edge and drops the pending copy. The generation is kept. The run level is ignored for three cycles after the abort, because ctg_seq clears RUN with the abort but the two cross separately.
+* An abort stops the engine at the next edge, drops the pending copy and an owed close, and pulses ``tmg_adc_abort`` so that ctg_adc forgets its owed beats and cuts the open chirp. The generation is kept. The run level is ignored for three cycles after the abort, because ctg_seq clears RUN with the abort but the two cross separately. From the stop nothing is written into the FIFO until the first ramp start of a new run.
 
 ``tmg_seq_configured`` is set by the adopt pulse and gated by the synchronized configured level, so an adopt pulse that arrives after an ADC-domain reset never shows the engine as configured.
 
@@ -304,4 +321,4 @@ Notes for ctg_adc
 Assertions
 ----------
 
-``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that the frame count of the run restarts at every RUN rising edge and every adoption while RUN is set, that it otherwise counts each frame start and moves in no other way than back to zero, that it never lets a frame start past FRAME_LIMIT, that every event pulse source stays two cycles apart, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.
+``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that no APPLY arrives while a copy is pending, that the frame count of the run restarts at every RUN rising edge and every adoption while RUN is set, that it otherwise counts each frame start and moves in no other way than back to zero, that it never lets a frame start past FRAME_LIMIT, that every event pulse source stays two cycles apart, that an abort leaves no close owed and no descriptor is written from the stop to the next ramp start, that the core sees an adopt pulse only when no descriptor of another generation waits in the FIFO, its read register or the close register, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.

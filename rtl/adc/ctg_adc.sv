@@ -10,6 +10,7 @@ module ctg_adc
     input  logic         [NUM_RX-1:0][ADC_W-1:0] adc_lane_q,
     input  logic                                 tmg_adc_window,
     input  logic                                 tmg_adc_skip,
+    input  logic                                 tmg_adc_abort,
     input  ctg_adc_cfg_t                         tmg_adc_cfg,
     input  ctg_decim_e                           tmg_adc_decim,
     input  logic                                 core_clk,
@@ -86,6 +87,7 @@ module ctg_adc
   logic core_up_sync;
   logic skip_q;
   logic chirp_skip_q;  // descriptor refused, nothing written
+  logic cut_q;  // chirp cut by an abort, nothing written
   logic fifo_wr_valid;
   logic fifo_wr_ready;
   ctg_beat_t fifo_wr_beat;
@@ -135,6 +137,21 @@ module ctg_adc
   end
 
   assign last_s1 = window_s1 && !tmg_adc_window;
+
+  // ABORT CUT
+  // Beats of a chirp whose window opened before the engine stopped for an abort are not
+  // written, including those still in the filters, so the core can empty the FIFO of the
+  // aborted run. The cut lasts until a window opens after the stop, which is far later than
+  // the filter latency because it needs a new RUN.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      cut_q <= 1'b0;
+    end else if (tmg_adc_abort) begin
+      cut_q <= 1'b1;
+    end else if (tmg_adc_window && !window_s1) begin
+      cut_q <= 1'b0;
+    end
+  end
 
   // DC REMOVAL
   ctg_adc_dc u_dc (
@@ -281,7 +298,7 @@ module ctg_adc
     end
   end
 
-  assign beat_offered = beat_valid_s2 && core_up_sync && !chirp_skip_q
+  assign beat_offered = beat_valid_s2 && core_up_sync && !chirp_skip_q && !cut_q
                         && (!skip_q || beat_s2.first);
 
   // LOST BEATS
@@ -289,6 +306,7 @@ module ctg_adc
   // its descriptors paired. A chirp that loses a beat writes nothing more and is owed a
   // closing beat, and a chirp whose first beat is lost is owed a one-beat marker (first and
   // last). Owed beats carry zero data and go ahead of new beats as soon as a slot is free.
+  // An abort forgets them with the descriptors they belong to.
   assign owed = close_q || (lost_q != '0);
   assign owed_write = owed && fifo_wr_ready;
   assign beat_write = beat_offered && !owed && fifo_wr_ready && (beat_s2.first || !tail_drop_q);
@@ -299,7 +317,7 @@ module ctg_adc
       close_q     <= 1'b0;
       tail_drop_q <= 1'b0;
       lost_q      <= '0;
-    end else if (!core_up_sync) begin
+    end else if (!core_up_sync || tmg_adc_abort) begin
       close_q     <= 1'b0;
       tail_drop_q <= 1'b0;
       lost_q      <= '0;

@@ -515,13 +515,16 @@ module ctg_ifm
   assign ifm_seq_hits = frame_hits_q;
 
   // IDLE AND TABLE OWNERSHIP
+  // Idle also needs both crossing FIFOs and the input registers empty, so an abort ends only
+  // once nothing of the aborted run is left to pair with a descriptor of the next.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       ifm_seq_idle <= 1'b0;
       ifm_seq_busy <= 1'b0;
     end else begin
       ifm_seq_idle <= !in_chirp_q && !detect_busy && !tail_busy && !pipe_busy
-                      && (out_level == '0) && (status_level == '0);
+                      && (out_level == '0) && (status_level == '0) && !beat_valid_q
+                      && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid;
       ifm_seq_busy <= ((in_chirp_q || detect_busy) && chirp_enable) || table_busy;
     end
   end

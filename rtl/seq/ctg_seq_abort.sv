@@ -24,8 +24,9 @@ module ctg_seq_abort (
     output logic abort_fe_abort
 );
 
-  // The flush stays up this long after the engine has stopped, so the beats of a cut chirp
-  // still in the ADC pipeline (18 ADC cycles at D = 4) are discarded under it.
+  // The flush stays up at least this long after the engine has stopped. The ADC side writes
+  // nothing of the aborted run after the stop, so the count is margin over the FIFO pointer
+  // crossing, and the end also waits for both FIFOs to be seen empty (fe_abort_idle).
   localparam int unsigned DRAIN_CYCLES = 256;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 

@@ -26,7 +26,9 @@ module ctg_adc_checker
     input logic             beat_offered,
     input logic             chirp_skip,
     input logic       [2:0] lost_count,
-    input logic             lost_full
+    input logic             lost_full,
+    input logic             close_owed,
+    input logic             tmg_adc_abort
 );
 
   // The reset only disables the properties here and clears the reference counters.
@@ -108,13 +110,14 @@ module ctg_adc_checker
   else $error("chirp closed with a wrong number of beats");
 
   // CROSSING GROUPS
-  // A core reset closes the FIFO, and the reopened FIFO starts on a first beat.
+  // A core reset closes the FIFO, and the reopened FIFO starts on a first beat. An abort cuts
+  // the open group, whose start the core discards under the flush.
   logic write_open_q;
 
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
       write_open_q <= 1'b0;
-    end else if (!core_up_sync) begin
+    end else if (!core_up_sync || tmg_adc_abort) begin
       write_open_q <= 1'b0;
     end else if (fifo_wr_valid && fifo_wr_ready) begin
       write_open_q <= !fifo_wr_last;
@@ -143,6 +146,30 @@ module ctg_adc_checker
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     beat_valid_s2 && chirp_skip |-> !beat_offered)
   else $error("a beat of a skipped chirp was offered to the crossing");
+
+  // ABORT
+  // From the stop nothing is written until a window opens again, and nothing owed survives.
+  logic abort_cut_q;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      abort_cut_q <= 1'b0;
+    end else if (tmg_adc_abort) begin
+      abort_cut_q <= 1'b1;
+    end else if (tmg_adc_window && !window_prev_q) begin
+      abort_cut_q <= 1'b0;
+    end
+  end
+
+  a_abort_forgets_owed :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    tmg_adc_abort |=> (lost_count == '0) && !close_owed)
+  else $error("closing beat or marker still owed after an abort");
+
+  a_abort_cut_silent :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    abort_cut_q |-> !fifo_wr_valid && !overflow_event)
+  else $error("beat of an aborted run written or lost after the stop");
 
   a_overflow_spacing :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) overflow_event |=> !overflow_event)
@@ -177,5 +204,7 @@ bind ctg_adc ctg_adc_checker u_adc_checker (
     .beat_offered(beat_offered),
     .chirp_skip(chirp_skip_q),
     .lost_count(lost_q),
-    .lost_full(&lost_q)
+    .lost_full(&lost_q),
+    .close_owed(close_q),
+    .tmg_adc_abort(tmg_adc_abort)
 );

@@ -32,7 +32,9 @@ module ctg_ifm_checker
     input logic                            start_chirp,
     input logic                            line_drained,
     input logic                            drop_chirp,
-    input logic                            in_chirp_q
+    input logic                            in_chirp_q,
+    input logic                            adc_ifm_valid,
+    input logic                            tmg_ifm_desc_valid
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -97,6 +99,15 @@ module ctg_ifm_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n) drop_chirp |-> in_chirp_q)
   else $error("drop outside a chirp");
 
+  // FLUSH
+  // An abort or a reset lowers the flush only once both crossings are empty, so nothing of
+  // the flushed run is left to pair with a descriptor of the next.
+  a_flush_ends_empty :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $fell(
+      flush_q
+  ) |-> !beat_valid_q && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid)
+  else $error("flush ended with a beat or descriptor of the flushed run waiting");
+
   // TAPER TABLE
   // A table write lands a cycle after its request, so a read right behind it would miss it.
   a_table_write_idle :
@@ -143,5 +154,7 @@ bind ctg_ifm ctg_ifm_checker #(
     .start_chirp(start_chirp),
     .line_drained(line_drained),
     .drop_chirp(drop_chirp),
-    .in_chirp_q(in_chirp_q)
+    .in_chirp_q(in_chirp_q),
+    .adc_ifm_valid(adc_ifm_valid),
+    .tmg_ifm_desc_valid(tmg_ifm_desc_valid)
 );

@@ -2,7 +2,11 @@
 module ctg_tmg_checker
   import ctg_pkg::*;
   import ctg_tmg_pkg::*;
-(
+#(
+    localparam int unsigned DESC_W  = $bits(ctg_desc_t),
+    localparam int unsigned STORE_W = DESC_W << DESC_LOG2_DEPTH,
+    localparam int unsigned PTR_W   = DESC_LOG2_DEPTH + 1
+) (
     input logic                                        adc_clk,
     input logic                                        adc_rst_n,
     input logic                                        core_clk,
@@ -46,7 +50,16 @@ module ctg_tmg_checker
     input logic                                        run,
     input logic                                        first_ramp,
     input logic            [ FRAME_W-1:0]              run_frames,
-    input logic            [PERIOD_W-1:0]              frame_limit
+    input logic            [PERIOD_W-1:0]              frame_limit,
+    // lint_off reason: only the generation of each waiting descriptor is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctg_desc_t                                   close_desc,
+    input logic            [ STORE_W-1:0]              desc_storage,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            [   PTR_W-1:0]              desc_wr_ptr,
+    input logic            [   PTR_W-1:0]              desc_rd_ptr,
+    input logic                                        core_adopt,
+    input logic            [   GEN_W-1:0]              core_engine_gen
 );
 
   // The resets only disable the properties and the window counter.
@@ -198,6 +211,59 @@ module ctg_tmg_checker
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) take_copy |-> !pending_valid)
   else $error("APPLY toggle arrived while a copy was pending");
 
+  // ABORT
+  // From the stop the engine writes no descriptor until the next ramp start, an owed close
+  // included.
+  logic abort_silent_q;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      abort_silent_q <= 1'b0;
+    end else if (abort) begin
+      abort_silent_q <= 1'b1;
+    end else if (mmic_ramp_start) begin
+      abort_silent_q <= 1'b0;
+    end
+  end
+
+  a_abort_forgets_close :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) abort |=> !close_owed)
+  else $error("closing descriptor still owed after an abort");
+
+  a_abort_writes_nothing :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    abort_silent_q && !mmic_ramp_start |-> !desc_write)
+  else $error("descriptor written between an abort and the next ramp start");
+
+  // ADOPTION REPORT
+  // The core hears of an adoption only once no descriptor of another generation waits in the
+  // FIFO, in its read register or as an owed close, so the commit counts every older chirp.
+  logic                            older_waiting;
+  logic      [          PTR_W-1:0] desc_level;
+  logic      [DESC_LOG2_DEPTH-1:0] desc_slot;
+  // lint_off reason: only the generation of a waiting descriptor is checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctg_desc_t                       desc_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign desc_level = desc_wr_ptr - desc_rd_ptr;
+
+  always_comb begin
+    older_waiting = (close_owed && (close_desc.generation != core_engine_gen))
+        || (tmg_ifm_desc_valid && (tmg_ifm_desc.generation != core_engine_gen));
+    for (int unsigned k = 0; k < (1 << DESC_LOG2_DEPTH); k++) begin
+      desc_slot = desc_rd_ptr[DESC_LOG2_DEPTH-1:0] + DESC_LOG2_DEPTH'(k);
+      desc_waiting = ctg_desc_t'(desc_storage[desc_slot*DESC_W+:DESC_W]);
+      if ((PTR_W'(k) < desc_level) && (desc_waiting.generation != core_engine_gen)) begin
+        older_waiting = 1'b1;
+      end
+    end
+  end
+
+  a_adopt_after_older_descriptors :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) core_adopt |-> !older_waiting)
+  else $error("adoption reported while a descriptor of an older generation waits");
+
   // FRAME LIMIT
   a_run_count_restart :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) run_restart |=> run_frames == '0)
@@ -298,5 +364,11 @@ bind ctg_tmg ctg_tmg_checker u_tmg_checker (
     .run(receiver_sequencer_run),
     .first_ramp(u_sequencer.first_ramp),
     .run_frames(u_sequencer.run_frames_q),
-    .frame_limit(u_sequencer.working_q.tmg.frame_limit)
+    .frame_limit(u_sequencer.working_q.tmg.frame_limit),
+    .close_desc(u_sequencer.close_desc_q),
+    .desc_storage(u_desc_fifo.storage_q),
+    .desc_wr_ptr(u_desc_fifo.wr_bin_q),
+    .desc_rd_ptr(u_desc_fifo.rd_bin_q),
+    .core_adopt(tmg_seq_adopt),
+    .core_engine_gen(u_report.engine_gen_q)
 );

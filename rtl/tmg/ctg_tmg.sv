@@ -19,6 +19,7 @@ module ctg_tmg
     output logic                                   tmg_adc_window,
     output logic                                   tmg_adc_chirp_start,
     output logic                                   tmg_adc_skip,
+    output logic                                   tmg_adc_abort,
     output ctg_adc_cfg_t                           tmg_adc_cfg,
     output ctg_decim_e                             tmg_adc_decim,
 
@@ -74,6 +75,11 @@ module ctg_tmg
   logic                                    fifo_sequencer_overflow;
   // verilator lint_on UNUSEDSIGNAL
   logic            [$bits(ctg_desc_t)-1:0] fifo_desc_data;
+  ctg_desc_count_t                         read_count_q;
+  ctg_desc_count_t                         read_count_next;
+  ctg_desc_count_t                         read_gray_q;
+  ctg_desc_count_t                         read_gray_sync;
+  ctg_desc_count_t                         fifo_sequencer_read_count;
 
   // SEQUENCER TO REPORT
   ctg_adc_events_t                         sequencer_report_event;
@@ -153,6 +159,7 @@ module ctg_tmg
       .sequencer_fifo_desc_valid(sequencer_fifo_desc_valid),
       .sequencer_fifo_desc(sequencer_fifo_desc),
       .fifo_sequencer_ready(fifo_sequencer_ready),
+      .fifo_sequencer_read_count(fifo_sequencer_read_count),
       .sequencer_report_event(sequencer_report_event),
       .sequencer_report_adopt(sequencer_report_adopt),
       .sequencer_report_abort_done(sequencer_report_abort_done),
@@ -184,6 +191,41 @@ module ctg_tmg
   );
 
   assign tmg_ifm_desc = ctg_desc_t'(fifo_desc_data);
+
+  // DESCRIPTORS READ BY THE CORE
+  // The count crosses in gray code. The sequencer holds an adoption report until every
+  // descriptor written before the adoption has been read here.
+  assign read_count_next = read_count_q + 1'b1;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      read_count_q <= '0;
+      read_gray_q  <= '0;
+    end else if (tmg_ifm_desc_valid && tmg_ifm_desc_ready) begin
+      read_count_q <= read_count_next;
+      read_gray_q  <= read_count_next ^ (read_count_next >> 1);
+    end
+  end
+
+  ctg_sync_2ff #(
+      .WIDTH(DESC_COUNT_W),
+      .RESET_VALUE('0)
+  ) u_read_count_sync (
+      .clk(adc_clk),
+      .rst_n(adc_rst_n),
+      .in_async(read_gray_q),
+      .out_sync(read_gray_sync)
+  );
+
+  always_comb begin
+    fifo_sequencer_read_count[DESC_COUNT_W-1] = read_gray_sync[DESC_COUNT_W-1];
+    for (int i = DESC_COUNT_W - 2; i >= 0; i--) begin
+      fifo_sequencer_read_count[i] = fifo_sequencer_read_count[i+1] ^ read_gray_sync[i];
+    end
+  end
+
+  // The ADC side forgets owed beats and cuts the open chirp when the engine stops for an abort.
+  assign tmg_adc_abort = receiver_sequencer_abort;
 
   // CORE REPORTS
   ctg_tmg_report u_report (

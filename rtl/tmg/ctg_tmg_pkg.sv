@@ -23,6 +23,11 @@ package ctg_tmg_pkg;
   // Descriptor FIFO depth, enough for the chirps between ramp start and first beat
   localparam int unsigned DESC_LOG2_DEPTH = 2;
 
+  // Descriptor counts on both sides of the FIFO. At most six descriptors are unread (four
+  // entries, the read register and an owed close), so the difference never reaches the sign.
+  localparam int unsigned DESC_COUNT_W = DESC_LOG2_DEPTH + 3;
+  typedef logic [DESC_COUNT_W-1:0] ctg_desc_count_t;
+
   // ADC-domain part of one configuration bank
   typedef struct packed {
     logic [GEN_W-1:0] generation;

@@ -34,6 +34,7 @@ module ctg_tmg_sequencer
     output logic                                        sequencer_fifo_desc_valid,
     output ctg_desc_t                                   sequencer_fifo_desc,
     input  logic                                        fifo_sequencer_ready,
+    input  ctg_desc_count_t                             fifo_sequencer_read_count,
     output ctg_adc_events_t                             sequencer_report_event,
     output logic                                        sequencer_report_adopt,
     output logic                                        sequencer_report_abort_done,
@@ -150,8 +151,20 @@ module ctg_tmg_sequencer
   logic                                           report_aborted_q;
   logic           [             2:0]              abort_stage_q;
   logic                                           report_adopt_q;
+  logic                                           abort_done_wait_q;
 
   assign cfg = working_q.tmg;
+
+  // ADOPTION REPORT
+  ctg_desc_count_t desc_written_q;
+  ctg_desc_count_t desc_written_next;
+  ctg_desc_count_t adopt_mark_q;
+  ctg_desc_count_t adopt_mark;
+  ctg_desc_count_t adopt_read_ahead;
+  logic            adopt_close_q;  // close owed at the adoption
+  logic            adopt_close;
+  logic            adopt_wait_q;
+  logic            adopt_release;
 
   // CONTROL DECODE
   assign stop_now = !receiver_sequencer_core_up || receiver_sequencer_abort;
@@ -609,7 +622,66 @@ module ctg_tmg_sequencer
       abort_frame_q     <= receiver_sequencer_abort && frame_in_progress;
       report_aborted_q  <= abort_frame_q;
       abort_stage_q     <= {abort_stage_q[1:0], receiver_sequencer_abort};
-      report_adopt_q    <= adopt;
+      report_adopt_q    <= adopt_release;
+    end
+  end
+
+  // DESCRIPTORS WRITTEN
+  // An unconfigured engine writes nothing, and both resets that unconfigure it empty the FIFO,
+  // so the count takes the core's read count there.
+  assign desc_written_next = desc_written_q + DESC_COUNT_W'(sequencer_fifo_desc_valid);
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      desc_written_q <= '0;
+    end else if (!configured_q) begin
+      desc_written_q <= fifo_sequencer_read_count;
+    end else if (sequencer_fifo_desc_valid) begin
+      desc_written_q <= desc_written_next;
+    end
+  end
+
+  // ADOPTION REPORT
+  // The core counts a chirp in its generation's bank from the read of its descriptor. An
+  // adoption is therefore reported only once every descriptor written before it, and a close
+  // owed at that point, has been read, so a commit never completes while a chirp of the old
+  // generation still waits in the FIFO.
+  assign adopt_mark = adopt ? desc_written_next : adopt_mark_q;
+  assign adopt_close = adopt ? (close_owed_q && !close_write) : adopt_close_q;
+  assign adopt_read_ahead = fifo_sequencer_read_count - adopt_mark;
+  assign adopt_release = (adopt || adopt_wait_q) && !adopt_close
+                         && !adopt_read_ahead[DESC_COUNT_W-1] && !report_adopt_q;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      adopt_wait_q  <= 1'b0;
+      adopt_mark_q  <= '0;
+      adopt_close_q <= 1'b0;
+    end else if (!receiver_sequencer_core_up) begin
+      adopt_wait_q  <= 1'b0;
+      adopt_close_q <= 1'b0;
+    end else begin
+      adopt_wait_q <= (adopt || adopt_wait_q) && !adopt_release;
+      if (adopt) begin
+        adopt_mark_q  <= desc_written_next;
+        adopt_close_q <= close_owed_q && !close_write;
+      end else if (adopt_close_q && (close_write || stop_now)) begin
+        adopt_mark_q  <= adopt_mark_q + DESC_COUNT_W'(close_write);
+        adopt_close_q <= 1'b0;
+      end
+    end
+  end
+
+  // ABORT DONE
+  // The core renumbers its generations from the engine's at the end of an abort, so the
+  // abort is reported done only after a held adoption report has gone out.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      abort_done_wait_q <= 1'b0;
+    end else if (!adopt_wait_q) begin
+      abort_done_wait_q <= 1'b0;
+    end else if (abort_stage_q[2]) begin
+      abort_done_wait_q <= 1'b1;
     end
   end
 
@@ -623,7 +695,7 @@ module ctg_tmg_sequencer
   end
 
   assign sequencer_report_adopt         = report_adopt_q;
-  assign sequencer_report_abort_done    = abort_stage_q[2];
+  assign sequencer_report_abort_done    = (abort_stage_q[2] || abort_done_wait_q) && !adopt_wait_q;
   assign sequencer_report_frame         = report_frame_q;
   assign sequencer_report_frame_gen     = report_gen_q;
   assign sequencer_report_frame_time    = report_time_q;

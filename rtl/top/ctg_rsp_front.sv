@@ -113,6 +113,7 @@ module ctg_rsp_front
   // ADC DOMAIN
   logic                                tmg_adc_window;
   logic                                tmg_adc_skip;
+  logic                                tmg_adc_abort;
   ctg_adc_cfg_t                        tmg_adc_cfg;
   ctg_decim_e                          tmg_adc_decim;
 
@@ -196,6 +197,7 @@ module ctg_rsp_front
       .tmg_adc_window(tmg_adc_window),
       .tmg_adc_chirp_start(),
       .tmg_adc_skip(tmg_adc_skip),
+      .tmg_adc_abort(tmg_adc_abort),
       .tmg_adc_cfg(tmg_adc_cfg),
       .tmg_adc_decim(tmg_adc_decim),
       .core_clk(core_clk),
@@ -227,6 +229,7 @@ module ctg_rsp_front
       .adc_lane_q(adc_lane_q),
       .tmg_adc_window(tmg_adc_window),
       .tmg_adc_skip(tmg_adc_skip),
+      .tmg_adc_abort(tmg_adc_abort),
       .tmg_adc_cfg(tmg_adc_cfg),
       .tmg_adc_decim(tmg_adc_decim),
       .core_clk(core_clk),
