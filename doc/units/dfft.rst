@@ -72,7 +72,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``dfft_cube_wb_valid``, ``dfft_cube_wb_ready``
      - out, in
      - 1
-     - write-back handshake, record from a flop
+     - write-back handshake, record from one of two registers
    * - ``dfft_cube_wb``
      - out
      - ``ctg_cube_wb_t``
@@ -88,7 +88,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``dfft_cfar_cell_valid``, ``dfft_cfar_cell_ready``
      - out, in
      - 1
-     - cell handshake, cell from a flop
+     - cell handshake, cell from one of two registers
    * - ``dfft_cfar_cell``
      - out
      - ``ctg_rd_cell_t``
@@ -157,14 +157,14 @@ Output side
 
 Result pair i of a channel holds bins d = rev(2i) and d + Nc/2. The Doppler scale takes three cycles: the input register, s = e - DOPPLER_SHIFT with the shift, then the rounding and sat\ :sub:`16`. A left shift is clamped at 16 and a right shift at 18, which changes no result. The scaled pair is written into the staging and enters the integration in the same cycle.
 
-The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. A staging slot is free again when its last group has been read.
+The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. Records leave through a buffer of two entries with a write and a read pointer, and the encoder is stalled only when the entry to be written is still full. ``dfft_cube_wb_ready`` therefore moves only the read pointer, the entry flags and the done flop, and the records still go out back to back. Map cells leave the integration queue through a buffer of the same kind. A staging slot is free again when its last group has been read.
 
 The integration squares I and Q in one cycle, adds them in the next and adds the power to the row word in the third, A = 0 + power for the first channel of a row (t = 0, r = 0) and A + power otherwise. Each buffer holds the two rows of a pair in two banks by d[L-1], so a core pair updates both banks in one cycle. A bin of a row is updated again Nc/2 cycles later at the earliest (8 at Nc = 16), after the previous write, so the read-modify-write needs no bypass. There are three buffers. When the last channel of slot S - 1 has been added, the pair is handed to the drain, which reads row 2p + 1 and then row 2p, shifts each word by NCI_SHIFT, clamps it to 24 bits and queues the cell. The buffer is free again when its last word has been read. Accumulation and drain always use different buffers, so each RAM has one reader at a time.
 
 Abort
 -----
 
-While ``seq_be_abort`` is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the output registers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request is outstanding, no block is left in the core (a count of blocks in and out) and every queue is empty.
+The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the five parts, and acts on it from the next cycle. While the registered level is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the two-entry output buffers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request is outstanding, no block is left in the core (a count of blocks in and out) and every queue is empty. Because the idle level is formed from the parts' own state, work started in the cycle the abort rises keeps it low until that work has been dropped. A start must not come in the cycle after the abort falls, which the checker asserts (ctg_seq_backend starts a phase at the earliest two cycles later).
 
 Throughput
 ----------
@@ -286,7 +286,7 @@ The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets 
 
 The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
 
-A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). ``seq_be_abort`` and ``dfft_cube_wb_ready`` still reach several thousand flops through the stall and abort logic (see :doc:`../synthesis`).
+A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. The loads of these inputs before and after are given in :doc:`../synthesis`.
 
 Verification
 ------------

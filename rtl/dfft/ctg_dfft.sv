@@ -35,7 +35,6 @@ module ctg_dfft
 );
 
   // Settings of the frame
-  logic [LOG2_SIZE_W-1:0] log2_chirps;
   logic [PAIR_W-1:0] last_pair;
 
   // Phase control
@@ -111,25 +110,57 @@ module ctg_dfft
   logic unused_settings;
 
   // SETTINGS
-  assign log2_chirps = seq_be_cfg.log2_chirps;
+  // The chirp count holds from the back end's start, a cycle before seq_dfft_start, so a
+  // registered copy per part is settled when the parts start.
+  localparam int unsigned SIZE_COPIES = 6;  // fetch, feed, core, scale, write-back, map
+
+  logic [SIZE_COPIES-1:0][LOG2_SIZE_W-1:0] log2_chirps_q;
+  logic [LOG2_SIZE_W-1:0] log2_chirps;  // the fetch's copy
+
+  for (genvar copy = 0; copy < SIZE_COPIES; copy++) begin : g_size_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        log2_chirps_q[copy] <= '0;
+      end else begin
+        log2_chirps_q[copy] <= seq_be_cfg.log2_chirps;
+      end
+    end
+  end
+
+  assign log2_chirps = log2_chirps_q[0];
   assign last_pair = PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
 
   // The CFAR and list settings and the frame facts belong to other units.
   assign unused_settings = ^{seq_be_cfg, seq_be_frame};
 
   // STOP
+  // The abort is registered once for the phase control and once per part, so the port loads
+  // six flops. Every part stops a cycle after the sequencer raised it, in the same cycle as
+  // the cube port, and the idle level follows from the parts' own state.
+  logic abort_q;
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_be_abort;
+    end
+  end
+
   // Work dropped by an abort stays dropped after the abort level falls, until the next start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_q <= 1'b0;
     end else if (seq_dfft_start) begin
       halted_q <= 1'b0;
-    end else if (seq_be_abort) begin
+    end else if (abort_q) begin
       halted_q <= 1'b1;
     end
   end
 
-  assign stop = seq_be_abort || halted_q;
+  assign stop = abort_q || halted_q;
 
   // START COPIES
   // Each part starts from its own registered copy of the start, a cycle after the phase
@@ -145,6 +176,7 @@ module ctg_dfft
   localparam int unsigned PART_NCI = 4;
 
   logic [PARTS-1:0] part_start_q;
+  logic [PARTS-1:0] part_abort_q;
   logic [PARTS-1:0] part_stop;
 
   for (genvar k = 0; k < PARTS; k++) begin : g_part_start
@@ -152,12 +184,14 @@ module ctg_dfft
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         part_start_q[k] <= 1'b0;
+        part_abort_q[k] <= 1'b0;
       end else begin
         part_start_q[k] <= seq_dfft_start;
+        part_abort_q[k] <= seq_be_abort;
       end
     end
 
-    assign part_stop[k] = stop || part_start_q[k];
+    assign part_stop[k] = part_abort_q[k] || halted_q || part_start_q[k];
   end
 
   // The scale follows the core's output and takes no abort.
@@ -282,7 +316,7 @@ module ctg_dfft
       .start                   (part_start_q[PART_FEED]),
       .abort                   (part_stop[PART_FEED]),
       .num_slots               (seq_be_cfg.num_slots),
-      .log2_chirps             (log2_chirps),
+      .log2_chirps             (log2_chirps_q[1]),
       .last_pair               (last_pair),
       .window_en               (seq_be_cfg.window_en),
       .fetch_feed_segment_ready(fetch_feed_segment_ready),
@@ -316,7 +350,7 @@ module ctg_dfft
       .rst_n             (rst_n),
       .in_valid          (feed_core_valid),
       .in_first          (feed_core_first),
-      .in_log2_size      (log2_chirps),
+      .in_log2_size      (log2_chirps_q[2]),
       .in_magnitude      (feed_core_magnitude),
       .in_data           (feed_core_data),
       .out_valid         (core_scale_valid),
@@ -350,7 +384,7 @@ module ctg_dfft
       .rst_n                       (rst_n),
       .start                       (part_start_q[PART_SCALE]),
       .num_slots                   (seq_be_cfg.num_slots),
-      .log2_chirps                 (log2_chirps),
+      .log2_chirps                 (log2_chirps_q[3]),
       .doppler_shift               (seq_be_cfg.doppler_shift),
       .core_scale_valid            (core_scale_valid),
       .core_scale_data             (core_scale_data),
@@ -376,7 +410,7 @@ module ctg_dfft
       .abort                       (part_stop[PART_WRITEBACK]),
       .buffer                      (seq_be_frame.buffer),
       .num_slots                   (seq_be_cfg.num_slots),
-      .log2_chirps                 (log2_chirps),
+      .log2_chirps                 (log2_chirps_q[4]),
       .last_pair                   (last_pair),
       .scale_valid                 (scale_valid),
       .scale_z                     (scale_z),
@@ -397,7 +431,7 @@ module ctg_dfft
       .rst_n               (rst_n),
       .start               (part_start_q[PART_NCI]),
       .abort               (part_stop[PART_NCI]),
-      .log2_chirps         (log2_chirps),
+      .log2_chirps         (log2_chirps_q[5]),
       .last_pair           (last_pair),
       .nci_shift           (seq_be_cfg.nci_shift),
       .scale_valid         (scale_valid),

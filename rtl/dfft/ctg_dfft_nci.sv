@@ -82,9 +82,13 @@ module ctg_dfft_nci
   logic queue_out_valid;
   logic queue_out_ready;
   logic [CELL_W-1:0] queue_out_data;
-  logic out_valid_q;
-  ctg_rd_cell_t out_cell_q;
-  logic out_load;
+  logic [1:0] out_valid_q;
+  ctg_rd_cell_t [1:0] out_cell_q;
+  logic out_write_q;
+  logic out_read_q;
+  logic out_room;
+  logic out_push;
+  logic out_pop;
   logic [QUEUE_LEVEL_W-1:0] queue_level;
   logic done_q;
   logic unused_flags;
@@ -353,28 +357,44 @@ module ctg_dfft_nci
       .level    (queue_level)
   );
 
-  // OUTPUT REGISTER
-  // During an abort queued cells are dropped, and only a cell already presented stays
-  // until it is taken.
-  assign out_load        = !out_valid_q || dfft_cfar_cell_ready;
-  assign queue_out_ready = out_load || abort;
+  // OUTPUT BUFFER
+  // Two entries hold cells for ctg_cfar. The port's ready moves only the read pointer, the
+  // entry flags and the done flop, and the queue is popped while the entry to write is free,
+  // so the ready never reaches the queue. During an abort queued cells are dropped, and only
+  // the cells already presented stay until they are taken.
+  assign out_room        = !out_valid_q[out_write_q];
+  assign queue_out_ready = out_room || abort;
+  assign out_push        = queue_out_valid && out_room && !abort;
+  assign out_pop         = out_valid_q[out_read_q] && dfft_cfar_cell_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= queue_out_valid && !abort;
+      out_valid_q <= '0;
+      out_write_q <= 1'b0;
+      out_read_q  <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < 2; entry++) begin
+        if (out_push && out_write_q == entry[0]) begin
+          out_valid_q[entry] <= 1'b1;
+        end else if (out_pop && out_read_q == entry[0]) begin
+          out_valid_q[entry] <= 1'b0;
+        end
+      end
+      if (out_push) out_write_q <= !out_write_q;
+      if (out_pop) out_read_q <= !out_read_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (out_load && queue_out_valid) begin
-      out_cell_q <= queue_out_data;
+  for (genvar entry = 0; entry < 2; entry++) begin : g_out_entry
+    always_ff @(posedge clk) begin
+      if (out_push && out_write_q == entry[0]) begin
+        out_cell_q[entry] <= queue_out_data;
+      end
     end
   end
 
-  assign dfft_cfar_cell_valid = out_valid_q;
-  assign dfft_cfar_cell       = out_cell_q;
+  assign dfft_cfar_cell_valid = out_valid_q[out_read_q];
+  assign dfft_cfar_cell       = out_cell_q[out_read_q];
 
   // Drain reads are issued only with room in the queue, which the checker asserts.
   assign unused_flags         = ^{queue_in_ready, tag_n3.first};
@@ -384,13 +404,13 @@ module ctg_dfft_nci
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= dfft_cfar_cell_valid && dfft_cfar_cell_ready && dfft_cfar_cell.map_last;
+      done_q <= out_pop && dfft_cfar_cell.map_last;
     end
   end
 
   assign nci_done = done_q;
   assign nci_idle = (drain_valid_q == '0) && !shift_valid_q && !cell_valid_q && (queue_level == '0) &&
-                    !out_valid_q &&
+                    (out_valid_q == '0) &&
                     !valid_n1 && !valid_n2 && !valid_n3 && !pair_done_q;
 
 endmodule

@@ -72,13 +72,18 @@ module ctg_dfft_writeback
   logic                                                            odd_q;
   logic         [GROUP_BYTES*MANT_W-1:0]                           even_mantissa_q;
   logic         [            GEXP_W-1:0]                           even_exponent_q;
-  logic                                                            record_valid_q;
-  ctg_cube_wb_t                                                    record_q;
-  logic                                                            record_load;
+  logic         [                   1:0]                           entry_valid_q;
+  ctg_cube_wb_t [                   1:0]                           entry_q;
+  logic         [                   1:0]                           entry_last_q;
+  logic                                                            write_entry_q;
+  logic                                                            read_entry_q;
+  logic                                                            record_room;
+  logic                                                            record_push;
+  logic                                                            record_pop;
+  logic                                                            record_last;
   logic         [            PAIR_W-1:0]                           record_pair_q;
   logic         [            SLOT_W-1:0]                           record_slot_q;
   logic         [    LOG2_LOOPS_MAX-1:0]                           record_loop_q;
-  logic                                                            record_last_q;
   logic                                                            done_q;
 
   // STAGING
@@ -259,8 +264,8 @@ module ctg_dfft_writeback
   // RECORD ASSEMBLY
   // The even group waits in a register for the odd one. During an abort groups are still
   // taken from the encoder but no new record is presented.
-  assign record_load       = !record_valid_q || dfft_cube_wb_ready;
-  assign encoder_out_ready = !odd_q || record_load || abort;
+  assign encoder_out_ready = !odd_q || record_room || abort;
+  assign record_push = encoder_take && odd_q && !abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,22 +284,44 @@ module ctg_dfft_writeback
     end
   end
 
+  // RECORD BUFFER
+  // Two entries hold records for the cube port. The port's ready moves only the read pointer,
+  // the entry flags and the done flop, and a record is written while its entry is free, so
+  // the ready never reaches the record registers or the encoder.
+  assign record_room = !entry_valid_q[write_entry_q];
+  assign record_pop = entry_valid_q[read_entry_q] && dfft_cube_wb_ready;
+  assign record_last = (record_pair_q == '0) && (record_slot_q == num_slots - 1'b1)
+      && (record_loop_q == last_loop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_valid_q <= 1'b0;
-    end else if (record_load) begin
-      record_valid_q <= encoder_take && odd_q && !abort;
+      entry_valid_q <= '0;
+      write_entry_q <= 1'b0;
+      read_entry_q  <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < 2; entry++) begin
+        if (record_push && write_entry_q == entry[0]) begin
+          entry_valid_q[entry] <= 1'b1;
+        end else if (record_pop && read_entry_q == entry[0]) begin
+          entry_valid_q[entry] <= 1'b0;
+        end
+      end
+      if (record_push) write_entry_q <= !write_entry_q;
+      if (record_pop) read_entry_q <= !read_entry_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (record_load && encoder_take && odd_q) begin
-      record_q.buffer    <= buffer;
-      record_q.pair      <= record_pair_q;
-      record_q.slot      <= record_slot_q;
-      record_q.loop      <= LOOP_W'(record_loop_q);
-      record_q.exponents <= {encoder_exponent, even_exponent_q};
-      record_q.data      <= {encoder_mantissa, even_mantissa_q};
+  for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (record_push && write_entry_q == entry[0]) begin
+        entry_q[entry].buffer    <= buffer;
+        entry_q[entry].pair      <= record_pair_q;
+        entry_q[entry].slot      <= record_slot_q;
+        entry_q[entry].loop      <= LOOP_W'(record_loop_q);
+        entry_q[entry].exponents <= {encoder_exponent, even_exponent_q};
+        entry_q[entry].data      <= {encoder_mantissa, even_mantissa_q};
+        entry_last_q[entry]      <= record_last;
+      end
     end
   end
 
@@ -303,15 +330,11 @@ module ctg_dfft_writeback
       record_pair_q <= '0;
       record_slot_q <= '0;
       record_loop_q <= '0;
-      record_last_q <= 1'b0;
     end else if (start) begin
       record_pair_q <= last_pair;
       record_slot_q <= '0;
       record_loop_q <= '0;
-      record_last_q <= 1'b0;
     end else if (encoder_take && odd_q) begin
-      record_last_q <= (record_pair_q == '0) && (record_slot_q == num_slots - 1'b1) &&
-                       (record_loop_q == last_loop);
       if (record_loop_q != last_loop) begin
         record_loop_q <= record_loop_q + 1'b1;
       end else begin
@@ -326,20 +349,20 @@ module ctg_dfft_writeback
     end
   end
 
-  assign dfft_cube_wb_valid = record_valid_q;
-  assign dfft_cube_wb       = record_q;
+  assign dfft_cube_wb_valid = entry_valid_q[read_entry_q];
+  assign dfft_cube_wb       = entry_q[read_entry_q];
 
   // COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= record_valid_q && dfft_cube_wb_ready && record_last_q;
+      done_q <= record_pop && entry_last_q[read_entry_q];
     end
   end
 
   assign writeback_done = done_q;
   assign writeback_idle = (read_valid_q == '0) && (queue_level == '0) && (encoder_count_q == '0) &&
-                          !record_valid_q;
+                          (entry_valid_q == '0);
 
 endmodule

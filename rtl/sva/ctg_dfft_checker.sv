@@ -190,6 +190,22 @@ module ctg_dfft_checker
   assert property (@(posedge clk) disable iff (!rst_n) seq_dfft_start |-> dfft_seq_idle && !seq_be_abort)
   else $error("DOPPLER started while the unit was not idle");
 
+  // The unit registers the abort at its port, so a start must not follow the abort's last
+  // cycle directly.
+  logic abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_be_abort;
+    end
+  end
+
+  a_start_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_dfft_start |-> !abort_q)
+  else $error("DOPPLER started in the cycle after an abort");
+
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_done |=> !dfft_seq_done)
   else $error("done longer than one cycle");
