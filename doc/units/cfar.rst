@@ -82,7 +82,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``dfft_cfar_cell_valid``, ``dfft_cfar_cell_ready``
      - in, out
      - 1
-     - cell handshake. Ready is high from the end of the tap-ring load (about 40 cycles after the start) to the last cell, and throughout an abort.
+     - cell handshake. Ready is high from the end of the tap-ring load (about 40 cycles after the start) to the cycle after the last cell, and throughout an abort. A cell is registered at the port and enters the scan in the next cycle.
    * - ``dfft_cfar_cell``
      - in
      - ``ctg_rd_cell_t``
@@ -168,7 +168,7 @@ Pipeline
    * - 13
      - list write
 
-``cfar_seq_done`` rises 14 cycles after the final step. From the first cell to ``cfar_seq_done``, a map takes R Nc + (L + 1) Nc + 14 cycles when ctg_dfft sends one cell per cycle. The unit testbench measured 4,814 cycles for R = 64, Nc = 64 with L = 10, 33,486 cycles for R = 512, Nc = 64 with L = 10, and 266,510 cycles for R = 1,024, Nc = 256 with L = 16, each with the input taken at one cell per cycle without a stall.
+``cfar_seq_done`` rises 14 cycles after the final step. A cell enters the scan a cycle after the port takes it, so from the first cell at the port to ``cfar_seq_done`` a map takes R Nc + (L + 1) Nc + 15 cycles when ctg_dfft sends one cell per cycle. The unit testbench measured 4,815 cycles for R = 64, Nc = 64 with L = 10 and 33,487 cycles for R = 512, Nc = 64 with L = 10, each with the input taken at one cell per cycle without a stall. R = 1,024, Nc = 256 with L = 16 measured 266,510 cycles before the cell register was added and was not run again.
 
 Timing
 ------
@@ -198,6 +198,8 @@ The count above 32 rose because each copy drives 25 to 50 loads.
 
 The frame settings and the scan counters load in every idle cycle, the start cycle among them, instead of on the start pulse, and the list clears in the cycle after the start, with M already registered. ``seq_cfar_start`` then drives 37 gate inputs instead of 248. The settings hold from the cycle before the start, and a start always finds the unit idle.
 
+The abort and the cell port are registered as well. The abort is kept in three copies, one for the scan control, one for the pipeline and one for the decision and status flops. A cell, its valid and its power go into a register that loads in every cycle, and the scan takes the cell from there a cycle later. Ready depends only on the state and the registered abort. The state leaves RUN only on the registered last cell, so a cell taken at the port is never refused by the scan. The loads of these inputs before and after are given in :doc:`../synthesis`.
+
 The 29 x 16 threshold multiply of each arm and the 24 x 16 tap multiplies stay in one stage. A registered multiply alone, mapped to ASAP7 RVT cells at the slow corner without wires, had its output settle 1.80 ns (29 x 16) and 1.63 ns (24 x 16) after the clock edge, against 1.48 ns for 16 x 16, which leaves about 0.8 ns of the 2.6 ns period. No placed timing of the unit has been run.
 
 List
@@ -212,7 +214,7 @@ The detection record reports the estimate of the Doppler arm when it is on, else
 Abort
 -----
 
-While ``seq_be_abort`` is high the unit drops its frame. Every pipeline stage is emptied, the state returns to idle, no list write or done pulse follows, and the cell port takes and drops every cell it is offered. ``cfar_seq_idle`` is high from the cycle after the abort starts. An abort after ``cfar_seq_done`` leaves the list readable until the next start, so the list writer can complete the bursts whose addresses ctg_cube has already taken.
+The unit registers ``seq_be_abort`` at the port, in three copies (scan control, pipeline, decision and status), and acts on it from the next cycle. While the registered level is high the unit drops its frame. Every pipeline stage is emptied, the state returns to idle, no list write or done pulse follows, and the cell port takes and drops every cell it is offered. ``cfar_seq_idle`` is high from the second cycle after the abort starts, and a start must not come in the cycle after the abort falls, which the checker asserts. An abort after ``cfar_seq_done`` leaves the list readable until the next start, so the list writer can complete the bursts whose addresses ctg_cube has already taken.
 
 Storage
 -------

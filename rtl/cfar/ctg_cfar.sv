@@ -98,6 +98,39 @@ module ctg_cfar
   ctg_rd_cell_t unused_cell;
   logic unused_cfg;
 
+  // Port registers
+  logic [2:0] abort_q;  // scan control, pipeline, decision and status
+  logic cell_valid_q;
+  ctg_rd_cell_t cell_q;
+
+  // PORT REGISTERS
+  // The abort is registered once per group it clears, and a cell is registered before the
+  // scan takes it, so the abort, the cell valid and the cell's power each load a few flops.
+  // The unit is ready in every cycle of RUN, and the state leaves RUN only on a registered
+  // cell, so the cell stage never holds a cell back.
+  for (genvar copy = 0; copy < 3; copy++) begin : g_abort_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abort_q[copy] <= 1'b0;
+      end else begin
+        abort_q[copy] <= seq_be_abort;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_valid_q <= 1'b0;
+    end else begin
+      cell_valid_q <= dfft_cfar_cell_valid && dfft_cfar_cell_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cell_q <= dfft_cfar_cell;
+  end
+
   // FRAME SETTINGS
   assign range_reach = 6'(seq_be_cfg.range_guard) + 6'(seq_be_cfg.range_train);
   assign doppler_reach = 6'(seq_be_cfg.doppler_guard) + 6'(seq_be_cfg.doppler_train);
@@ -153,16 +186,16 @@ module ctg_cfar
   assign row_end = bin_q == frame_q.last_bin;
   assign arrival_end = row_end && test_row_q == $signed(TEST_ROW_W'(frame_q.lag_rows)) + ROW_ONE;
   assign final_step = test_row_q < 0;
-  assign cell_take = state_q == STATE_RUN && dfft_cfar_cell_valid && !seq_be_abort;
-  assign step_valid = cell_take || (state_q == STATE_FLUSH && !seq_be_abort);
+  assign cell_take = state_q == STATE_RUN && cell_valid_q && !abort_q[0];
+  assign step_valid = cell_take || (state_q == STATE_FLUSH && !abort_q[0]);
 
   // Cells of an aborted frame are taken and dropped.
-  assign dfft_cfar_cell_ready = state_q == STATE_RUN || seq_be_abort;
+  assign dfft_cfar_cell_ready = state_q == STATE_RUN || abort_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= STATE_IDLE;
-    end else if (seq_be_abort) begin
+    end else if (abort_q[0]) begin
       state_q <= STATE_IDLE;
     end else if (seq_cfar_start) begin
       state_q <= STATE_LOAD;
@@ -271,7 +304,7 @@ module ctg_cfar
       for (int k = 2; k < STAGES; k++) begin
         step_q[k] <= step_q[k-1];
       end
-      if (seq_be_abort) begin
+      if (abort_q[1]) begin
         for (int k = 1; k < STAGES; k++) begin
           step_q[k].valid <= 1'b0;
         end
@@ -279,8 +312,8 @@ module ctg_cfar
     end
   end
 
-  assign rotate_valid = step_q[STAGE_ROTATE].valid && !seq_be_abort;
-  assign column_valid = step_q[STAGE_COLUMN].valid && !seq_be_abort;
+  assign rotate_valid = step_q[STAGE_ROTATE].valid && !abort_q[1];
+  assign column_valid = step_q[STAGE_COLUMN].valid && !abort_q[1];
 
   // LINE BUFFERS
   ctg_cfar_lines u_lines (
@@ -291,7 +324,7 @@ module ctg_cfar
       .step_bin_next  (bin_next),
       .write_valid    (cell_take),
       .write_slot     (write_slot_q),
-      .write_power    (dfft_cfar_cell.power),
+      .write_power    (cell_q.power),
       .rotate_valid   (rotate_valid),
       .rotate_cut_slot(step_q[STAGE_ROTATE].cut_slot),
       .slot_power     (slot_power),
@@ -333,7 +366,7 @@ module ctg_cfar
       .next_row_power  (column.down),
       .engine_step     (step_q[STAGE_DOPPLER_ENGINE]),
       .early_step      (step_q[STAGE_DOPPLER_ENGINE-1]),
-      .early_valid     (step_q[STAGE_DOPPLER_ENGINE-1].valid && !seq_be_abort),
+      .early_valid     (step_q[STAGE_DOPPLER_ENGINE-1].valid && !abort_q[1]),
       .test_power      (power_q[STAGE_DOPPLER_PASS-1]),
       .doppler_estimate(doppler_estimate),
       .doppler_pass    (doppler_pass)
@@ -392,7 +425,7 @@ module ctg_cfar
       previous_entry_q <= '0;
       list_write_q     <= 1'b0;
       list_entry_q     <= '0;
-    end else if (seq_cfar_start || seq_be_abort) begin
+    end else if (seq_cfar_start || abort_q[2]) begin
       previous_valid_q <= 1'b0;
       list_write_q     <= 1'b0;
     end else begin
@@ -444,8 +477,8 @@ module ctg_cfar
       busy_q       <= 1'b0;
       reads_open_q <= 1'b0;
     end else begin
-      done_q <= !seq_be_abort && step_q[STAGE_LIST].valid && step_q[STAGE_LIST].final_step;
-      busy_q <= seq_be_abort ? 1'b0 : seq_cfar_start ? 1'b1 : done_q ? 1'b0 : busy_q;
+      done_q <= !abort_q[2] && step_q[STAGE_LIST].valid && step_q[STAGE_LIST].final_step;
+      busy_q <= abort_q[2] ? 1'b0 : seq_cfar_start ? 1'b1 : done_q ? 1'b0 : busy_q;
       // An abort in LIST leaves the list readable, so the writer can finish its bursts.
       if (seq_cfar_start) begin
         reads_open_q <= 1'b0;
@@ -460,7 +493,7 @@ module ctg_cfar
   assign cfar_seq_idle = state_q == STATE_IDLE && !busy_q;
 
   // The unit keeps its own scan counters; the cell's position fields go to the checker.
-  assign unused_cell = dfft_cfar_cell;
+  assign unused_cell = cell_q;
   assign unused_cfg = ^seq_be_cfg;
 
 endmodule

@@ -15,6 +15,7 @@ bind ctg_cfar ctg_cfar_checker u_cfar_checker (
     .out_cfar_rd_valid   (out_cfar_rd_valid),
     .cfar_out_count      (cfar_out_count),
     .cell_take           (cell_take),
+    .cell_q              (cell_q),
     .step_valid          (step_valid),
     .bin_q               (bin_q),
     .test_row_q          (test_row_q),

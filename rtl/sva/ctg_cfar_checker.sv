@@ -17,6 +17,7 @@ module ctg_cfar_checker
     input logic                                                             out_cfar_rd_valid,
     input logic            [LIST_COUNT_W-1:0]                               cfar_out_count,
     input logic                                                             cell_take,
+    input ctg_rd_cell_t                                                     cell_q,
     input logic                                                             step_valid,
     input logic            [      DBIN_W-1:0]                               bin_q,
     input logic signed     [  TEST_ROW_W-1:0]                               test_row_q,
@@ -35,10 +36,11 @@ module ctg_cfar_checker
 );
 
   logic                         running_q;
+  logic                         abort_q;
   logic signed [TEST_ROW_W-1:0] arrival_row;
   logic                         unused_frame;
 
-  assign unused_frame = ^frame_q;
+  assign unused_frame = ^{frame_q, cell_q};
 
   // CHANNEL RULES
   ctg_handshake_checker #(
@@ -55,10 +57,19 @@ module ctg_cfar_checker
   /* verilator lint_off SYNCASYNCNET */
 
   // FRAME
+  // The unit registers the abort at its port and acts on it a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_be_abort;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
-    end else if (seq_be_abort || cfar_seq_done) begin
+    end else if (abort_q || cfar_seq_done) begin
       running_q <= 1'b0;
     end else if (seq_cfar_start) begin
       running_q <= 1'b1;
@@ -74,8 +85,12 @@ module ctg_cfar_checker
   else $error("start while a frame is in progress");
 
   a_busy_follows_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_cfar_start && !seq_be_abort |=> cfar_seq_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfar_start && !abort_q |=> cfar_seq_busy)
   else $error("busy not raised after the start");
+
+  a_start_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfar_start |-> !abort_q)
+  else $error("start in the cycle after an abort, which the registered abort would cancel");
 
   // The frame settings and scan counters load while the unit is idle, so a start must find
   // it idle.
@@ -127,14 +142,14 @@ module ctg_cfar_checker
 
   a_cell_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cell_take |-> TEST_ROW_W'(dfft_cfar_cell.row) == arrival_row && dfft_cfar_cell.dbin == bin_q)
+    cell_take |-> TEST_ROW_W'(cell_q.row) == arrival_row && cell_q.dbin == bin_q)
   else $error("RD cell out of scan order");
 
   a_cell_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cell_take |-> dfft_cfar_cell.row_first == (bin_q == '0)
-        && dfft_cfar_cell.row_last == (bin_q == frame_q.last_bin)
-        && dfft_cfar_cell.map_last == (bin_q == frame_q.last_bin && arrival_row == '0))
+    cell_take |-> cell_q.row_first == (bin_q == '0)
+        && cell_q.row_last == (bin_q == frame_q.last_bin)
+        && cell_q.map_last == (bin_q == frame_q.last_bin && arrival_row == '0))
   else $error("RD cell flags disagree with its position");
 
   // One cell per cycle from the first cell of the map to its last
