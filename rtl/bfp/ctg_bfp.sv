@@ -35,41 +35,42 @@ module ctg_bfp
     logic last;
   } bin_tag_t;
 
-  logic                                     bin_open_q;  // chirp status taken, bins still due
-  logic                                     chirp_open_q;  // status sent, records still due
+  logic                                        bin_open_q;  // chirp status taken, bins still due
+  logic                                        chirp_open_q;  // status sent, records still due
 
-  logic                                     chirp_push;
-  logic                                     chirp_fifo_ready;
-  logic                                     chirp_fifo_valid;
-  logic                                     chirp_fifo_pop_ready;
-  logic     [      CHIRP_W-1:0]             chirp_fifo_data;
-  logic     [CHIRP_LEVEL_W-1:0]             chirp_level;
-  logic                                     chirp_send;
+  logic                                        chirp_push;
+  logic                                        chirp_fifo_ready;
+  logic                                        chirp_fifo_valid;
+  logic                                        chirp_fifo_pop_ready;
+  logic        [      CHIRP_W-1:0]             chirp_fifo_data;
+  logic        [CHIRP_LEVEL_W-1:0]             chirp_level;
+  logic                                        chirp_send;
 
-  logic                                     bin_take;
-  logic                                     encoder_in_ready;
-  bin_tag_t                                 encoder_in_tag;
-  logic                                     encoder_valid;
-  logic                                     encoder_ready;
-  logic     [  GROUP_BYTES-1:0][MANT_W-1:0] encoder_mantissa;
-  logic     [       GEXP_W-1:0]             encoder_exponent;
-  bin_tag_t                                 encoder_tag;
-  logic                                     group_take;
-  logic                                     group_even;
+  logic                                        bin_take;
+  logic                                        encoder_in_ready;
+  bin_tag_t                                    encoder_in_tag;
+  logic                                        encoder_valid;
+  logic                                        encoder_ready;
+  logic        [  GROUP_BYTES-1:0][MANT_W-1:0] encoder_mantissa;
+  logic        [       GEXP_W-1:0]             encoder_exponent;
+  bin_tag_t                                    encoder_tag;
+  logic                                        group_take;
+  logic                                        group_even;
 
-  logic                                     even_valid_q;  // even group of the pair held
-  logic     [      GROUP_W-1:0]             even_mantissa_q;
-  logic     [       GEXP_W-1:0]             even_exponent_q;
-  logic                                     even_first_q;
-  logic     [       PAIR_W-1:0]             pair_count_q;
-  logic     [       PAIR_W-1:0]             pair_next;
-  logic                                     record_valid_q;
-  logic     [     RECORD_W-1:0]             record_data_q;
-  logic     [     2*GEXP_W-1:0]             record_exponents_q;
-  logic     [       PAIR_W-1:0]             record_pair_q;
-  logic                                     record_first_q;
-  logic                                     record_last_q;
-  logic                                     record_send;
+  logic                                        even_valid_q;  // even group of the pair held
+  logic        [      GROUP_W-1:0]             even_mantissa_q;
+  logic        [       GEXP_W-1:0]             even_exponent_q;
+  logic                                        even_first_q;
+  logic        [       PAIR_W-1:0]             pair_count_q;
+  logic        [       PAIR_W-1:0]             pair_next;
+  logic        [              1:0]             entry_valid_q;
+  ctg_record_t [              1:0]             entry_q;
+  logic                                        write_entry_q;
+  logic                                        read_entry_q;
+  logic                                        record_room;
+  logic                                        record_push;
+  logic                                        record_last;
+  logic                                        record_send;
 
   // CHIRP STATUS INTAKE
   // A status is taken only between chirps, which keeps statuses and bins in one order.
@@ -124,12 +125,15 @@ module ctg_bfp
   );
 
   // RECORD ASSEMBLY
-  // The even group waits in its own register, so a record can be formed in the cycle the
-  // previous one leaves and records go out back to back under back-pressure.
-  assign record_send   = bfp_out_record_valid && bfp_out_record_ready;
+  // The even group waits in its own register, and a record goes into one of two entries, so
+  // records go out back to back under back-pressure. The output's ready moves only the read
+  // pointer, the entry flags and the chirp state, and the encoder stalls on a full buffer,
+  // which the flags tell a cycle ahead, so the ready never reaches the encoder.
+  assign record_room   = !entry_valid_q[write_entry_q];
   assign group_even    = !even_valid_q;
-  assign encoder_ready = group_even || !record_valid_q || record_send;
+  assign encoder_ready = group_even || record_room;
   assign group_take    = encoder_valid && encoder_ready;
+  assign record_push   = group_take && !group_even;
   assign pair_next     = even_first_q ? '0 : pair_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,35 +162,41 @@ module ctg_bfp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_count_q <= '0;
-    end else if (group_take && !group_even) begin
+    end else if (record_push) begin
       pair_count_q <= pair_next + 1'b1;
     end
   end
 
+  // RECORD BUFFER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_valid_q <= 1'b0;
-    end else if (group_take || record_send) begin
-      record_valid_q <= (group_take && !group_even) || (record_valid_q && !record_send);
+      entry_valid_q <= '0;
+      write_entry_q <= 1'b0;
+      read_entry_q  <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < 2; entry++) begin
+        if (record_push && write_entry_q == entry[0]) begin
+          entry_valid_q[entry] <= 1'b1;
+        end else if (record_send && read_entry_q == entry[0]) begin
+          entry_valid_q[entry] <= 1'b0;
+        end
+      end
+      if (record_push) write_entry_q <= !write_entry_q;
+      if (record_send) read_entry_q <= !read_entry_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (group_take && !group_even) begin
-      record_data_q      <= {encoder_mantissa, even_mantissa_q};
-      record_exponents_q <= {encoder_exponent, even_exponent_q};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_pair_q  <= '0;
-      record_first_q <= 1'b0;
-      record_last_q  <= 1'b0;
-    end else if (group_take && !group_even) begin
-      record_pair_q  <= pair_next;
-      record_first_q <= even_first_q;
-      record_last_q  <= encoder_tag.last;
+  for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (record_push && write_entry_q == entry[0]) begin
+        entry_q[entry] <= '{
+            first: even_first_q,
+            last: encoder_tag.last,
+            pair: pair_next,
+            exponents: {encoder_exponent, even_exponent_q},
+            data: {encoder_mantissa, even_mantissa_q}
+        };
+      end
     end
   end
 
@@ -198,19 +208,15 @@ module ctg_bfp
   assign chirp_fifo_pop_ready = bfp_out_chirp_ready && !chirp_open_q;
   assign chirp_send = bfp_out_chirp_valid && bfp_out_chirp_ready;
 
-  assign bfp_out_record_valid = record_valid_q && chirp_open_q;
-  assign bfp_out_record = '{
-          first: record_first_q,
-          last: record_last_q,
-          pair: record_pair_q,
-          exponents: record_exponents_q,
-          data: record_data_q
-      };
+  assign record_last = entry_q[read_entry_q].last;
+  assign record_send = bfp_out_record_valid && bfp_out_record_ready;
+  assign bfp_out_record_valid = entry_valid_q[read_entry_q] && chirp_open_q;
+  assign bfp_out_record = entry_q[read_entry_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chirp_open_q <= 1'b0;
-    end else if (chirp_send || (record_send && record_last_q)) begin
+    end else if (chirp_send || (record_send && record_last)) begin
       chirp_open_q <= chirp_send;
     end
   end

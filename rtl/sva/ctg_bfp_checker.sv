@@ -19,7 +19,7 @@ module ctg_bfp_checker
     input ctg_record_t bfp_out_record,
     input logic        bfp_seq_idle,
     input logic        even_valid_q,
-    input logic        record_valid_q,
+    input logic        records_held,
     input logic        encoder_busy
 );
 
@@ -153,7 +153,7 @@ module ctg_bfp_checker
   // IDLE
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bfp_seq_idle |-> !even_valid_q && !record_valid_q && !encoder_busy && !in_open_q && !out_open_q)
+    bfp_seq_idle |-> !even_valid_q && !records_held && !encoder_busy && !in_open_q && !out_open_q)
   else $error("idle reported with a chirp in flight");
 
   c_flush_busy :
@@ -181,6 +181,6 @@ bind ctg_bfp ctg_bfp_checker u_bfp_checker (
     .bfp_out_record(bfp_out_record),
     .bfp_seq_idle(bfp_seq_idle),
     .even_valid_q(even_valid_q),
-    .record_valid_q(record_valid_q),
+    .records_held(entry_valid_q != '0),
     .encoder_busy(u_encoder.valid_s1 || u_encoder.valid_s2)
 );
