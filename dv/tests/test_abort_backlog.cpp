@@ -93,13 +93,14 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   const auto planned = master_frames(config, frame_starts(dut)[0], 0, kPlannedFrames, first_generation, time_bus(dut));
 
   // The next generation differs in its frame limit, and in the owed-marker
-  // variant also in its range bins, so its chirps are told apart at the ports
+  // variant also in its bin count, so its chirps are told apart at the ports.
+  // Bin 0 stays in, because it shows the DC estimate that the cut window left.
   const bool owed = point == AbortPoint::kOwedMarker;
   model::Config restart = config;
   restart.frame_limit = kRestartFrames;
   dut.host.write(reg::kFrameLimit, restart.frame_limit);
   if (owed) {
-    restart.first_bin = 8;
+    restart.first_bin = 0;
     restart.bin_count = 96;
     dut.host.write(reg::kRangeSel, restart.first_bin | (restart.bin_count << 16));
   }
@@ -138,6 +139,12 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
                     "reads of the count",
                     trigger.value, skipped_then, (long long)(trigger.last_cycle - stall_start),
                     overflow_reads.size()));
+
+    // A random part of a chirp period later, so the stop cuts the window at
+    // a different point from seed to seed
+    const model::Profile& profile = config.profile_of_slot(0);
+    const int64_t spacing = int64_t(profile.idle + profile.ramp_len) * Sim::kAdcPeriod / Sim::kCorePeriod;
+    watch.run_for(int64_t(random() % uint64_t(spacing)));
     abort = dut.host.post_write(reg::kCtrl, reg::kAbort | reg::kApply);
     dut.host.wait(abort);
     watch.run(
