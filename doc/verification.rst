@@ -208,7 +208,16 @@ The scripts in ``dv/py`` reimplement what they check in NumPy and never call the
 
 ``run_checks.py`` drives these on fixed scenes and seeds: the scene alone, a reduced frame with decimation by 2 and dither, two default frames with different dither, head build packets with a Hann window and range selection, full build cube writes with saturation, interference mitigation, the range FFT at 1,024 points, and the back end on three settings (CA arms with Hann windows, OS and GO arms with a list of three that overflows, and the chapter example below). Two cases damage one bit of a packet file and pass only when ``check_stream.py`` fails, one passes a wrong slope to ``check_scene.py`` and one a wrong Doppler scale to ``check_backend.py``, so the checks are shown to catch errors.
 
-The error budget of ``check_backend.py`` covers, per channel of Nc bins, the rounding of z to integers (1/6 per complex value), the rounding of the windowed input (Nc / 6 after the transform, times 4\ :sup:`-D`) and the core's own error at 70 dB below the channel's energy, the least the model's FFT tests allow at any size. The measured error energy of the Doppler spectra must stay within twice that budget. For the map, independent errors of variance s per channel value give A - A\ :sub:`f` a variance of 2 \|Z\|\ :sup:`2` s summed over the channels plus the square of the summed s, and the measured map error must stay within four times that sum. Saturated Doppler values fail the check, so its scenes avoid them.
+The error budget of ``check_backend.py`` covers, per channel of Nc bins, the rounding of z to integers (1/6 per complex value), the rounding of the windowed input (Nc / 6 after the transform, times 4\ :sup:`-D`) and the core's own error at 70 dB below the channel's energy, the least the model's FFT tests allow at any size. The measured error energy of the Doppler spectra must stay within twice that budget. Saturated Doppler values fail the check, so its scenes avoid them.
+
+For the map, a channel with float Doppler value Z and error e of variance s adds 2 Re(Z\* e) + \|e\|\ :sup:`2` to A - A\ :sub:`f`. The first term has a standard deviation of \|Z\| (2 s)\ :sup:`1/2`. The roundings of the window, the transform and the Doppler scale are the same function of every channel's input, so channels whose inputs are nearly equal carry nearly equal errors, and the arithmetic gives no bound on that correlation. We therefore add the standard deviations of a cell's channels in full, which bounds the deviation of their sum for any correlation and is reached when every channel carries the same error. The mean of the \|e\|\ :sup:`2` terms adds the square of the summed s. The measured map error must stay within four times the sum of both over the cells:
+
+::
+
+    A - A_f  = sum over channels of (2 Re(Z* e) + |e|^2)
+    bound    = 4 x sum over cells of ((sum of |Z| (2 s)^1/2)^2 + (sum of s)^2)
+
+Where the channels of a cell are in fact independent, this bound lies up to 10 log10(16 S) dB below the one for independent errors (12 dB at S = 1, 23 dB at S = 12), so the map comparison is a coarse check. The Doppler spectra keep the tight budget, because their error energy does not depend on the correlation, and A and P are compared exactly with z. The check prints both bounds. On the three back-end scenes of ``run_checks.py`` the maps gave 85.484, 104.053 and 80.145 dB against bounds of 60.468, 71.951 and 60.171 dB (77.277, 88.763 and 72.208 dB for independent errors), and the check still fails in ``model_backend_wrong_scale_is_caught``.
 
 Float CFAR check
 ~~~~~~~~~~~~~~~~
@@ -463,7 +472,7 @@ Every map cell of every frame lay within the tolerance of the rounded float map,
 
 The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler components exceed 16 bits (the largest is 37,558). All 16 are exact, and so is the one map cell at 2\ :sup:`24` - 1. No value was near a limit, so no cell or decision was left out, and the case passes. Before the float chain saturated, the check refused this frame, with the same counts and figures. This case, ``backend_size_s1_nc256`` and ``backend_cfar_arm_modes`` were run again for the saturation on the working tree at commit ab8b153 with seed 1, each with the check before and after the change. The other two have no clipped component, but 5 map cells of ``backend_size_s1_nc256`` and 3 to 6 in every frame of ``backend_cfar_arm_modes`` are clamped for certain. Their cells compared, detections, differences and relations did not change. The band narrowed only at tests that read a clamped cell, most in frame 2 of ``backend_cfar_arm_modes``, where the largest range-arm band went from 35.9 to 23.3 dB, its median from 3.098 to 3.079 dB, and one decision fewer lay within the band.
 
-In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame fails ``check_backend.py``, so the case fails in ``make long``. Its Doppler spectra are at 59.25 dB against a bound of 46.23 dB, but its map is at 82.586 dB against a bound of 82.589 dB. The three cells with the largest map error, at or next to the targets, hold two thirds of it, and each has A above A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`, all of one sign. The bound assumes errors that are independent across channels, which these are not. We have left the bound as it is.
+In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores.
 
 Writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6 s of wall time per CI case, 26 s over the eight cases, on a machine with a load of about 20 on 8 cores. A CI case writes 0.5 to 4.1 MB and keeps 0.3 to 2.4 MB after a pass. ``backend_chapter_example`` writes 36 MB, of which 34 MB are samples, and took 6 to 9 min on the same machine, 7 s of it in the two scripts.
 

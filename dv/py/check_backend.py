@@ -197,18 +197,27 @@ def check_frame(config, frames, writes, entry, checker, options):
     words = np.minimum(exact >> config.nci_shift, MAP_MAX)
     checker.expect(np.array_equal(words.astype(np.uint32), entry["map"]), f"{where}: P differs from A >> NCI_SHIFT")
     float_sums = np.transpose(np.sum(np.abs(spectra) ** 2, axis=(1, 4)), (0, 2, 1)).reshape(rows, bins)
-    # With independent errors of variance s per channel value, A - A_f has
-    # variance 2 |Z|^2 s summed over the channels, plus (sum of s)^2
-    variance = budget / bins  # per value of each channel [p][t][b][r]
-    spread = 2.0 * np.abs(spectra) ** 2 * variance[:, :, None, :, :]
-    predicted = np.transpose(np.sum(spread, axis=(1, 4)), (0, 2, 1)).reshape(rows, bins)
-    predicted += np.transpose(np.sum(np.broadcast_to(variance[:, :, None, :, :], spread.shape), axis=(1, 4)),
-                              (0, 2, 1)).reshape(rows, bins) ** 2
+
+    # Channel c adds 2 Re(Z* e) + |e|^2 to A - A_f, with a deviation of
+    # |Z| (2 s)^1/2 for an error of variance s per value. The roundings are
+    # the same function of every channel's input, so channels with nearly
+    # equal inputs carry nearly equal errors, and the deviations can add in
+    # full. The mean of the |e|^2 terms, the sum of s, adds on top.
+    def cells(values):
+        return np.transpose(np.sum(values, axis=(1, 4)), (0, 2, 1)).reshape(rows, bins)
+
+    variance = np.broadcast_to((budget / bins)[:, :, None, :, :], spectra.shape)  # per value [p][t][d][b][r]
+    deviation = np.abs(spectra) * np.sqrt(2.0 * variance)
+    bias = cells(variance) ** 2
+    predicted = cells(deviation) ** 2 + bias
+    independent = cells(deviation ** 2) + bias
     map_error = float(np.sum((exact - float_sums) ** 2))
     map_signal = float(np.sum(float_sums ** 2))
     map_snr = 10.0 * np.log10(map_signal / map_error) if map_error > 0 else np.inf
     map_bound = 10.0 * np.log10(map_signal / (4.0 * float(np.sum(predicted))))
-    print(f"  {where}: RD map against float64: SNR {map_snr:.2f} dB, bound {map_bound:.2f} dB")
+    independent_bound = 10.0 * np.log10(map_signal / (4.0 * float(np.sum(independent))))
+    print(f"  {where}: RD map against float64: SNR {map_snr:.3f} dB, bound {map_bound:.3f} dB "
+          f"({independent_bound:.3f} dB for errors independent across channels)")
     checker.expect(map_snr >= map_bound, f"{where}: map SNR {map_snr:.2f} dB below the bound {map_bound:.2f} dB")
 
     # CFAR, local maximum and list, exactly
