@@ -124,9 +124,9 @@ An access lands two cycles after ctg_seq_table let it through with the unit idle
 Fetch
 -----
 
-List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts or one more at a 4 KB boundary, instead of 2 S. The beats return in request order, and a receive state that walks the same sequence, counting the beats of a burst, sorts them. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts or one more at a 4 KB boundary, instead of 2 S. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
 
-A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent nibbles (EXPONENT_QUEUE_DEPTH) hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes S exponent credits at once, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the slot, about nine cycles after its beat arrives. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
+A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent nibbles (EXPONENT_QUEUE_DEPTH) hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes S exponent credits at once, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the slot, about ten cycles after its beat arrives at the port. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
 
 The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used for every beat of the request when it returns.
 
@@ -198,12 +198,12 @@ The peak register takes a vector's B when it is the first of the detection or st
 Abort
 -----
 
-While ``seq_be_abort`` is high no list read or request is issued and every queue, bank and pipeline is cleared. Read beats are still taken and dropped. A request already presented stays until ctg_cube takes it. The unit stays stopped after the abort level falls, until the next start, and no done pulse is given for the aborted phase. ``aoa_seq_idle`` rises when no request is presented and no list read is in flight.
+The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the fetch, the correction, the beamformer and the peak search, and acts on it from the next cycle. While the registered level is high no list read or request is issued and every queue, bank and pipeline is cleared. Read beats are still taken and dropped. A request already presented stays until ctg_cube takes it. The unit stays stopped after the abort level falls, until the next start, and no done pulse is given for the aborted phase. ``aoa_seq_idle`` rises when no request is presented, no list read is in flight and no beat is in the beat register. A start must not come in the cycle after the abort falls, which the checker asserts.
 
 Throughput
 ----------
 
-A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, or S + 1 at Nc = 32. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 9) / D cycles (the mantissa credits). At Nc = 32 the first limit becomes (S T + sum over the exponent bursts of T + 1.5 (beats - 1)) / 16 cycles, each beat taking about 1.5 cycles at 8 GB/s. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
+A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, or S + 1 at Nc = 32. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 10) / D cycles (the mantissa credits). At Nc = 32 the first limit becomes (S T + sum over the exponent bursts of T + 1.5 (beats - 1)) / 16 cycles, each beat taking about 1.5 cycles at 8 GB/s. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
 
 .. list-table:: AOA cycles in the unit testbench
    :header-rows: 1

@@ -42,6 +42,12 @@ module ctg_aoa
     output ctg_angle_t                           aoa_out_rd_angle
 );
 
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned PART_FETCH = 0;
+  localparam int unsigned PART_CORRECT = 1;
+  localparam int unsigned PART_BEAM = 2;
+  localparam int unsigned PART_PEAK = 3;
+
   // Settings of the frame
   ctg_aoa_cfg_t aoa_cfg;
   logic [LIST_COUNT_W-1:0] count_q;
@@ -52,6 +58,7 @@ module ctg_aoa
   logic done_q;
   logic idle_q;
   logic stop;
+  logic [PARTS-1:0] part_stop;
   logic begin_work;
   logic [LIST_COUNT_W-1:0] results_q;
   logic last_result;
@@ -111,18 +118,45 @@ module ctg_aoa
   assign unused_settings = ^{seq_be_cfg, seq_be_frame};
 
   // STOP
+  // The abort is registered once for the phase control and once per part, so the port loads
+  // five flops. Every part stops a cycle after the sequencer raised it, in the same cycle as
+  // the cube port, and the idle level follows from the parts' own state.
+  logic abort_q;
+  logic [PARTS-1:0] part_abort_q;
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_be_abort;
+    end
+  end
+
+  for (genvar k = 0; k < PARTS; k++) begin : g_part_abort
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_abort_q[k] <= 1'b0;
+      end else begin
+        part_abort_q[k] <= seq_be_abort;
+      end
+    end
+  end
+
   // Work dropped by an abort stays dropped after the abort level falls, until the next start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_q <= 1'b0;
     end else if (seq_aoa_start) begin
       halted_q <= 1'b0;
-    end else if (seq_be_abort) begin
+    end else if (abort_q) begin
       halted_q <= 1'b1;
     end
   end
 
-  assign stop = seq_be_abort || halted_q;
+  assign stop = abort_q || halted_q;
+  assign part_stop = part_abort_q | {PARTS{halted_q}};
 
   // PHASE CONTROL
   // With ENABLE clear or an empty list the start is answered in the next cycle.
@@ -181,7 +215,7 @@ module ctg_aoa
       .clk                   (clk),
       .rst_n                 (rst_n),
       .start                 (begin_work),
-      .stop                  (stop),
+      .stop                  (part_stop[PART_FETCH]),
       .buffer                (seq_be_frame.buffer),
       .num_slots             (seq_be_cfg.num_slots),
       .log2_chirps           (seq_be_cfg.log2_chirps),
@@ -233,7 +267,7 @@ module ctg_aoa
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (begin_work),
-      .stop                (stop),
+      .stop                (part_stop[PART_CORRECT]),
       .num_slots           (seq_be_cfg.num_slots),
       .log2_chirps         (seq_be_cfg.log2_chirps),
       .table_cal_req       (table_cal_req),
@@ -265,7 +299,7 @@ module ctg_aoa
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (begin_work),
-      .stop                (stop),
+      .stop                (part_stop[PART_BEAM]),
       .num_slots           (seq_be_cfg.num_slots),
       .az_count            (aoa_cfg.az_count),
       .el_count            (aoa_cfg.el_count),
@@ -295,7 +329,7 @@ module ctg_aoa
   ctg_aoa_peak u_peak (
       .clk               (clk),
       .rst_n             (rst_n),
-      .stop              (stop),
+      .stop              (part_stop[PART_PEAK]),
       .az_count          (aoa_cfg.az_count),
       .el_count          (aoa_cfg.el_count),
       .beam_peak_valid   (beam_peak_valid),
@@ -316,7 +350,7 @@ module ctg_aoa
       .READ_LATENCY(1)
   ) u_results (
       .clk    (clk),
-      .wr_en  (peak_result_valid && running_q && !stop),
+      .wr_en  (peak_result_valid && running_q && !part_stop[PART_PEAK]),
       .wr_addr(peak_result_index),
       .wr_data(peak_result_angle),
       .rd_en  (out_aoa_rd_valid),

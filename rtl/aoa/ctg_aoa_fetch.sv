@@ -82,6 +82,8 @@ module ctg_aoa_fetch
   logic               [           SLOT_W-1:0] receive_slot_q;
   logic                                       receive_after_burst;
   logic                                       receive_burst_end;
+  logic                                       beat_valid_q;
+  logic               [       AXI_DATA_W-1:0] beat_data_q;
   logic                                       beat_take;
   logic                                       mantissa_push;
   logic                                       exponent_push;
@@ -292,10 +294,25 @@ module ctg_aoa_fetch
   );
 
   // BEATS
+  // A beat is registered before the receive state and the queues take it, so the valid and
+  // the data from ctg_cube load only this stage. Its queue place was counted as a credit
+  // when the request was issued, so the extra cycle never overfills a queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= cube_aoa_rd_beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_data_q <= cube_aoa_rd_beat.data;
+  end
+
   // Beats that arrive after a stop belong to dropped work and are not kept. An error beat
   // carries zero data and is used as it is. The beats return in request order, and the
   // receive state walks the same sequence, with the slot counting the beats of a burst.
-  assign beat_take = cube_aoa_rd_beat_valid && !stop;
+  assign beat_take = beat_valid_q && !stop;
   assign mantissa_push = beat_take && !receive_exponent_q;
   assign exponent_push = beat_take && receive_exponent_q;
   assign receive_after_burst = exponent_burst && (receive_slot_q != '0);
@@ -325,7 +342,7 @@ module ctg_aoa_fetch
     end
   end
 
-  assign exponent_byte = cube_aoa_rd_beat.data[8*tag_head.byte_index+:8];
+  assign exponent_byte = beat_data_q[8*tag_head.byte_index+:8];
   assign exponent_in   = tag_head.high ? exponent_byte[7:4] : exponent_byte[3:0];
 
   ctg_fifo_sync #(
@@ -337,7 +354,7 @@ module ctg_aoa_fetch
       .clear    (clear),
       .in_valid (mantissa_push),
       .in_ready (mantissa_in_ready),
-      .in_data  (cube_aoa_rd_beat.data),
+      .in_data  (beat_data_q),
       .out_valid(mantissa_valid),
       .out_ready(correct_slot_take),
       .out_data (fetch_slot_mantissas),
@@ -364,7 +381,7 @@ module ctg_aoa_fetch
 
   // IDLE
   // A request already presented is held until ctg_cube takes it, also under a stop.
-  assign fetch_idle = !request_valid_q && (read_pipe_q == '0);
+  assign fetch_idle = !request_valid_q && (read_pipe_q == '0) && !beat_valid_q;
 
   // The queue levels and input readiness are implied by the credits.
   assign unused_fifo = ^{list_level, list_in_ready, mantissa_level, mantissa_in_ready,

@@ -121,6 +121,7 @@ module ctg_aoa_checker
     logic              half;
   } place_t;
 
+  logic abort_q;  // the unit's registered abort
   logic tracking;
   logic request_take;
   logic mantissa_seen_q;
@@ -134,14 +135,22 @@ module ctg_aoa_checker
   logic burst_close;
   logic [SEGMENT_BEATS_W-1:0] burst_beats_q;
 
-  assign tracking = aoa_seq_busy && !seq_be_abort;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_be_abort;
+    end
+  end
+
+  assign tracking = aoa_seq_busy && !abort_q;
   assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready && tracking;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mantissa_seen_q <= 1'b0;
       exponent_last_q <= 1'b0;
-    end else if (seq_aoa_start || seq_be_abort) begin
+    end else if (seq_aoa_start || abort_q) begin
       mantissa_seen_q <= 1'b0;
       exponent_last_q <= 1'b0;
     end else if (request_take) begin
@@ -172,7 +181,7 @@ module ctg_aoa_checker
       burst_open_q   <= 1'b0;
       burst_closed_q <= 1'b0;
       burst_beats_q  <= '0;
-    end else if (seq_aoa_start || seq_be_abort) begin
+    end else if (seq_aoa_start || abort_q) begin
       burst_open_q   <= 1'b0;
       burst_closed_q <= 1'b0;
       burst_beats_q  <= '0;
@@ -233,7 +242,7 @@ module ctg_aoa_checker
       flight_read_q  <= '0;
       flight_level_q <= '0;
       flight_count_q <= '0;
-    end else if (seq_aoa_start || seq_be_abort) begin
+    end else if (seq_aoa_start || abort_q) begin
       flight_write_q <= '0;
       flight_read_q  <= '0;
       flight_level_q <= '0;
@@ -301,8 +310,12 @@ module ctg_aoa_checker
   else $error("done longer than one cycle");
 
   a_done_not_aborted :
-  assert property (@(posedge clk) disable iff (!rst_n) aoa_seq_done |-> !seq_be_abort)
+  assert property (@(posedge clk) disable iff (!rst_n) aoa_seq_done |-> !$past(abort_q))
   else $error("done under an abort");
+
+  a_start_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_aoa_start |-> !abort_q)
+  else $error("AOA started in the cycle after an abort");
 
   a_done_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) aoa_seq_done |-> !aoa_seq_busy)
