@@ -31,3 +31,5 @@ rtl/sva/ctg_aoa_checker.sv
 rtl/sva/ctg_aoa_bind.sv
 rtl/sva/ctg_aoa_table_checker.sv
 rtl/sva/ctg_aoa_table_bind.sv
+rtl/sva/ctg_dfft_ring_checker.sv
+rtl/sva/ctg_dfft_ring_bind.sv
