@@ -381,9 +381,10 @@ uint8_t engine_of(uint32_t generation) { return uint8_t(generation >> 16); }
 // frame 1 and adopted at frame 2, and APPLY of a third generation is queued
 // behind it, so the third takes the first generation's bank as soon as the
 // commit completes. The three generations select different range bins.
-// Every chirp must run with its own frame's generation, the commit must
-// wait for the last chirp of the first generation, and every frame's
-// generation and data must equal the model.
+// Every chirp must run with its own frame's generation, GENERATION.ENGINE
+// must not move while descriptors of the first generation are unread, the
+// commit must wait for the last chirp of the first generation, and every
+// frame's generation and data must equal the model.
 void commit_over_backlog(TestContext& ctx) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -538,45 +539,57 @@ void commit_over_backlog(TestContext& ctx) {
     if (!seen[f].chirps.front().skipped && seen[f].chirps.back().skipped) refused = f;
   size_t first_second = 0;
   while (first_second < seen.size() && seen[first_second].schedule.generation == generation) ++first_second;
-  ctx.check(refused < seen.size() && first_second < seen.size() && seen[first_second].end == FrameEnd::kDropped,
+  ctx.check(refused < seen.size() && first_second < seen.size() && seen[first_second].end == FrameEnd::kDropped &&
+                seen[first_second].chirps.front().skipped,
             "no frame of the first generation was refused part way with the next generation's first frame "
             "dropped, so no descriptor of the first generation waited across the adoption");
 
-  // The commit waits for the last chirp of the first generation. In the
-  // head build that chirp leaves with its last packet. In the full build
-  // the refused frame's closing chirp is written only once the stall has
-  // released the full write buffer.
-  int64_t left = -1;
-  const char* left_what = "";
-#if defined(CTG_BUILD_FULL)
-  if (refused < seen.size()) {
-    left = stall_start + stall;
-    left_what = "the write stall released, which the refused frame's closing chirp needs";
+  // Frames skipped whole from the second generation's first one write no
+  // descriptor, so at each of their first ramps the FIFO was still full of
+  // older descriptors or a close of the first generation was owed. Up to
+  // the last such ramp, less a margin for the ADC side's late view of the
+  // FIFO level, some chirp of the first generation had not been read.
+  int64_t unread_until = -1;
+  unsigned unread_frame = 0;
+  for (size_t f = first_second; f < seen.size() && seen[f].issued > 0 && seen[f].chirps.front().skipped; ++f) {
+    unread_until = sim.core_cycle_at(sim.adc_edge(seen[f].schedule.first_ramp)) - BacklogWatch::kCountLatency;
+    unread_frame = seen[f].schedule.frame;
   }
-#else
+
+  // ENGINE moves only once those descriptors and the close have been read,
+  // and COMMITTED only once the chirps have left, in the head build with
+  // their last packet
+  int64_t left = unread_until;
+#if !defined(CTG_BUILD_FULL)
   for (const SeenFrame& frame : seen)
     if (frame.schedule.generation == generation)
       for (const SeenChirp& chirp : frame.chirps) left = std::max(left, chirp.delivered_cycle);
-  left_what = "the last packet of the first generation";
 #endif
+  ctx.note(format("first generation unread up to core cycle %lld (first ramp of frame %u), left by %lld",
+                  (long long)unread_until, unread_frame, (long long)left));
   std::string trace;
   uint32_t previous = ~0u;
+  bool early_engine = false;
+  bool early_commit = false;
   for (const Sample& sample : generations) {
     if (sample.value != previous)
       trace += format(" %lld:%02x/%02x/%02x", (long long)sample.first_cycle, sample.value & 0xff,
                       committed_of(sample.value), engine_of(sample.value));
     previous = sample.value;
-    const bool committed = uint8_t(committed_of(sample.value) - generation) >= 1 &&
-                           uint8_t(committed_of(sample.value) - generation) <= 2;
-    if (committed && left >= 0 && sample.last_cycle < left) {
-      ctx.check(false, format("GENERATION 0x%06x read in core cycles %lld to %lld, before %s in core cycle %lld",
-                              sample.value, (long long)sample.first_cycle, (long long)sample.last_cycle, left_what,
-                              (long long)left));
-      break;
-    }
+    const bool engine = engine_of(sample.value) != generation && sample.last_cycle < unread_until;
+    const bool committed = committed_of(sample.value) != generation && sample.last_cycle < left;
+    if (engine && !early_engine)
+      ctx.check(false, format("GENERATION 0x%06x read in core cycles %lld to %lld, while chirps of generation %u "
+                              "were still unread",
+                              sample.value, (long long)sample.first_cycle, (long long)sample.last_cycle, generation));
+    if (committed && !early_commit)
+      ctx.check(false, format("GENERATION 0x%06x read in core cycles %lld to %lld, before the chirps of generation "
+                              "%u had left",
+                              sample.value, (long long)sample.first_cycle, (long long)sample.last_cycle, generation));
+    early_engine = early_engine || engine;
+    early_commit = early_commit || committed;
   }
   ctx.note("GENERATION (core cycle:LAST_TAKEN/COMMITTED/ENGINE):" + trace);
-  ctx.note(format("the first generation's chirps left by core cycle %lld (%s)", (long long)left, left_what));
 
   // Every chirp against the model, then the counts
   const BacklogResult result = check_backlog(ctx, dut, seen, kBuild);
