@@ -6,7 +6,7 @@ ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit
 Ports
 -----
 
-Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that ``bfp_cube_record_ready`` also follows ``seq_fe_flush`` and ``seq_fe_abort``, and the back-end read request readies follow ``seq_be_abort`` and, through the burst issue, ``m_axi_arready``, ``m_axi_rvalid`` and ``m_axi_rlast``, in the same cycle. Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that the back-end read request readies follow ``m_axi_arready``, ``m_axi_rvalid`` and ``m_axi_rlast`` through the burst issue in the same cycle. The abort levels, the buffer settings and the chirp status are registered at the port before any use. Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -175,7 +175,7 @@ Pulses toward ctg_seq come from flops, and the AXI address and read-data payload
 Operation
 ---------
 
-A chirp status is taken only when no chirp is open. It fixes the buffer *b* (bit 0 of the frame number), the start index t Nc + k and the step S Nc of that chirp, both formed with shifts because Nc is a power of two. Each record takes the current index and adds the step, so record *p* gets (p S + t) Nc + k without a multiplier. The record, its exponent byte, the 21-bit index, the buffer bit and a frame-last mark (last record of the last chirp of a frame) go into the write buffer as one 543-bit entry. The chirp is reported done in the cycle after its last record enters the buffer.
+A chirp status is registered in a one-entry slot whenever the slot is empty, and it leaves the slot when no chirp is open, so the next status waits there while the records of the previous chirp arrive. It fixes the buffer *b* (bit 0 of the frame number), the start index t Nc + k and the step S Nc of that chirp, both formed with shifts because Nc is a power of two. Each record takes the current index and adds the step, so record *p* gets (p S + t) Nc + k without a multiplier. The record, its exponent byte, the 21-bit index, the buffer bit and a frame-last mark (last record of the last chirp of a frame) go into the write buffer as one 543-bit entry. The chirp is reported done in the cycle after its last record enters the buffer.
 
 The write buffer is a first-word-fall-through FIFO of 1,024 entries on a one-read one-write RAM, so it holds four default chirps of records (64 KB of mantissas) with their exponents. The depth is set by the random stall case below. The issue stage pops one entry at a time, adds the index to the plane bases (index times 64 for the mantissa plane) and produces, in this order:
 
@@ -215,12 +215,16 @@ Abort and resets
 
 While ``seq_fe_flush`` and ``seq_fe_abort`` are both high, front-end records are accepted and discarded, the open chirp is reported with ``cube_seq_chirp_drop`` at its last record, and the write buffer is cleared. The record in the issue stage is completed, both its bursts and all three data beats, so no address is left without its data. Up to four bursts can therefore still appear after the abort begins. The unit then waits for every outstanding response and raises ``cube_seq_idle``. A flush without the abort (an ADC-domain reset) changes nothing here, because complete chirps must still be written.
 
+Both abort levels are registered at the port, once for each block they clear, so every block acts in the cycle after the level rises or falls, the same cycle as the back-end units. A record or request taken in the cycle the level rises is therefore dropped a cycle later, and ``cube_seq_idle``, ``cube_seq_read_idle`` and ``cube_seq_write_idle`` are formed from the blocks' own state, so they stay low until the work taken in that cycle has been dropped or answered. For the same reason a request or write-back record first offered in the cycle after ``seq_be_abort`` falls would still be dropped. The back-end units are halted until their next start then, which comes two cycles later at the earliest, and the checker asserts that nothing new is offered in that cycle.
+
 While ``seq_be_abort`` is high the read pipeline and the splitter are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the ARVALID register stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
 
 A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_n`` is low and in the first cycle after release, and the chirp and record readies and ``bready`` stay low for that cycle too. Writes in flight are lost with the interconnect, which shares the reset.
 
 Timing
 ~~~~~~
+
+No port input reaches more than a few flops in the same cycle, except the AXI handshakes and the write-back, list and record valids, which feed the queues and the burst issue. The abort levels are registered once per block they clear (three copies each). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once.
 
 No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue takes ARREADY and, at the read limit, RVALID and RLAST from the ports, so a port input reaches the load enables of the splitter and the ARVALID register and, through the request pipeline, the fetch readies in the same cycle. RVALID and RLAST join ARREADY on that path through one more gate.
 

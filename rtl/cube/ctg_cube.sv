@@ -8,7 +8,10 @@ module ctg_cube
     // SEQUENCER
     input  logic                                seq_fe_flush,
     input  logic                                seq_fe_abort,
+    // The bin count and the plane bases of the other parity are not used by the cube.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ctg_cube_cfg_t     [            1:0] seq_cube_buffer,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                seq_cube_drop,
     input  logic              [    FRAME_W-1:0] seq_cube_drop_frame,
     input  logic              [      GEN_W-1:0] seq_cube_drop_gen,
@@ -212,17 +215,94 @@ module ctg_cube
     end
   end
 
+  // ABORT COPIES
+  // The abort levels are registered at the port, one copy per block they clear, so no
+  // sequencer flop drives the write buffer, the intakes and the read path together. The
+  // blocks act a cycle after the sequencer, in the same cycle as the back-end units.
+  logic [2:0] discard_q;  // record intake, write buffer, burst issue
+  logic [2:0] be_abort_q;  // write-back intake, write-back issue, read path
+
   // An ADC-domain reset raises the flush too, but complete chirps are still written then,
   // so only an abort discards.
   assign discard = seq_fe_flush && seq_fe_abort;
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_abort_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        discard_q[copy]  <= 1'b0;
+        be_abort_q[copy] <= 1'b0;
+      end else begin
+        discard_q[copy]  <= discard;
+        be_abort_q[copy] <= seq_be_abort;
+      end
+    end
+  end
+
+  // SETTING COPIES
+  // A buffer's settings hold while a frame uses the buffer, so they are registered here: the
+  // sizes once per block that forms record indices, the plane bases once.
+  logic          [2:0][           1:0][SLOT_W-1:0] size_slots_q;  // intake, write-back, read
+  logic          [2:0][           1:0][       3:0] size_log2_chirps_q;
+  logic          [1:0][AXI_ADDR_W-1:0]             mant_base_q;
+  logic          [1:0][AXI_ADDR_W-1:0]             exp_base_q;
+  ctg_cube_cfg_t [2:0][           1:0]             size_cfg;
+  ctg_cube_cfg_t [1:0]                             base_cfg;
+  ctg_cube_cfg_t [1:0]                             read_cfg;
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_size_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        size_slots_q[copy]       <= '0;
+        size_log2_chirps_q[copy] <= '0;
+      end else begin
+        for (int b = 0; b < 2; b++) begin
+          size_slots_q[copy][b]       <= seq_cube_buffer[b].num_slots;
+          size_log2_chirps_q[copy][b] <= seq_cube_buffer[b].log2_chirps;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mant_base_q <= '0;
+      exp_base_q  <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        mant_base_q[b] <= seq_cube_buffer[b].mant_base[b];
+        exp_base_q[b]  <= seq_cube_buffer[b].exp_base[b];
+      end
+    end
+  end
+
+  // Each block gets the fields it reads, and the others are zero.
+  always_comb begin
+    size_cfg = '0;
+    base_cfg = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        size_cfg[copy][b].num_slots   = size_slots_q[copy][b];
+        size_cfg[copy][b].log2_chirps = size_log2_chirps_q[copy][b];
+      end
+      base_cfg[b].mant_base[b] = mant_base_q[b];
+      base_cfg[b].exp_base[b]  = exp_base_q[b];
+    end
+    read_cfg = size_cfg[2];
+    for (int b = 0; b < 2; b++) begin
+      read_cfg[b].mant_base = base_cfg[b].mant_base;
+      read_cfg[b].exp_base  = base_cfg[b].exp_base;
+    end
+  end
 
   // RECORD INTAKE
   ctg_cube_fe_in u_fe_in (
       .clk(clk),
       .rst_n(rst_n),
       .active(active_q),
-      .discard(discard),
-      .seq_cube_buffer(seq_cube_buffer),
+      .discard(discard_q[0]),
+      .seq_cube_buffer(size_cfg[0]),
       .seq_cube_drop(seq_cube_drop),
       .seq_cube_drop_frame(seq_cube_drop_frame),
       .seq_cube_drop_gen(seq_cube_drop_gen),
@@ -250,7 +330,7 @@ module ctg_cube
   ) u_write_buffer (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(discard),
+      .clear(discard_q[1]),
       .in_valid(in_buffer_valid),
       .in_ready(in_buffer_ready),
       .in_data(in_buffer_entry),
@@ -264,8 +344,8 @@ module ctg_cube
   ctg_cube_issue u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .discard(discard),
-      .seq_cube_buffer(seq_cube_buffer),
+      .discard(discard_q[2]),
+      .seq_cube_buffer(base_cfg),
       .buffer_issue_valid(buffer_issue_valid),
       .buffer_issue_ready(buffer_issue_ready),
       .buffer_issue_entry(buffer_issue_entry),
@@ -317,8 +397,8 @@ module ctg_cube
       .clk(clk),
       .rst_n(rst_n),
       .active(active_q),
-      .seq_be_abort(seq_be_abort),
-      .seq_cube_buffer(seq_cube_buffer),
+      .seq_be_abort(be_abort_q[0]),
+      .seq_cube_buffer(size_cfg[1]),
       .dfft_cube_wb_valid(dfft_cube_wb_valid),
       .dfft_cube_wb_ready(dfft_cube_wb_ready),
       .dfft_cube_wb(dfft_cube_wb),
@@ -333,8 +413,8 @@ module ctg_cube
   ) u_wb_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .discard(seq_be_abort),
-      .seq_cube_buffer(seq_cube_buffer),
+      .discard(be_abort_q[1]),
+      .seq_cube_buffer(base_cfg),
       .buffer_issue_valid(wb_issue_valid),
       .buffer_issue_ready(wb_issue_ready),
       .buffer_issue_entry(wb_issue_entry),
@@ -601,8 +681,8 @@ module ctg_cube
       .clk(clk),
       .rst_n(rst_n),
       .active(active_q),
-      .seq_be_abort(seq_be_abort),
-      .seq_cube_buffer(seq_cube_buffer),
+      .seq_be_abort(be_abort_q[2]),
+      .seq_cube_buffer(read_cfg),
       .dfft_cube_rd_req_valid(dfft_cube_rd_req_valid && !fe_backlog_q),
       .dfft_cube_rd_req_ready(read_dfft_ready),
       .dfft_cube_rd_req(dfft_cube_rd_req),

@@ -34,6 +34,8 @@ module ctg_cube_fe_in
     output logic                                       in_idle
 );
 
+  logic                     slot_valid_q;
+  ctg_chirp_t               slot_chirp_q;
   logic                     chirp_open_q;
   ctg_chirp_t               chirp_q;
   logic                     chirp_buffer_q;
@@ -61,18 +63,39 @@ module ctg_cube_fe_in
   logic                     record_take;
   logic                     chirp_end;
 
+  // CHIRP SLOT
+  // A chirp record is registered before its first use, so the record and its valid load only
+  // this stage. The slot loads in every cycle while it is empty, and the next chirp waits in
+  // it while the previous one is still open.
+  assign bfp_cube_chirp_ready = active && !slot_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+    end else if (bfp_cube_chirp_ready || chirp_take) begin
+      slot_valid_q <= bfp_cube_chirp_ready && bfp_cube_chirp_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_chirp_q <= '0;
+    end else if (!slot_valid_q) begin
+      slot_chirp_q <= bfp_cube_chirp;
+    end
+  end
+
   // CHIRP STATUS
-  assign bfp_cube_chirp_ready = active && !chirp_open_q;
-  assign chirp_take = bfp_cube_chirp_valid && bfp_cube_chirp_ready;
-  assign chirp_buffer = bfp_cube_chirp.desc.frame[0];
+  assign chirp_take = active && slot_valid_q && !chirp_open_q;
+  assign chirp_buffer = slot_chirp_q.desc.frame[0];
   assign chirp_log2_chirps = seq_cube_buffer[chirp_buffer].log2_chirps;
   assign chirp_num_slots = seq_cube_buffer[chirp_buffer].num_slots;
   assign chirp_dropped = drop_match[chirp_buffer];
 
   // Record (p, t, k) has index (p S + t) Nc + k. Nc is a power of two, so the chirp start
   // t Nc + k and the pair step S Nc are shifts, and later pairs add the step.
-  assign chirp_index = (INDEX_W'(bfp_cube_chirp.desc.slot) << chirp_log2_chirps)
-      + INDEX_W'(bfp_cube_chirp.desc.loop);
+  assign chirp_index = (INDEX_W'(slot_chirp_q.desc.slot) << chirp_log2_chirps)
+      + INDEX_W'(slot_chirp_q.desc.loop);
   assign chirp_step = INDEX_W'(chirp_num_slots) << chirp_log2_chirps;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,10 +114,10 @@ module ctg_cube_fe_in
       chirp_frame_last_q <= 1'b0;
       step_q             <= '0;
     end else if (chirp_take) begin
-      chirp_q            <= bfp_cube_chirp;
+      chirp_q            <= slot_chirp_q;
       chirp_buffer_q     <= chirp_buffer;
       chirp_dropped_q    <= chirp_dropped;
-      chirp_frame_last_q <= bfp_cube_chirp.desc.last_of_frame;
+      chirp_frame_last_q <= slot_chirp_q.desc.last_of_frame;
       step_q             <= chirp_step;
     end
   end
@@ -148,8 +171,8 @@ module ctg_cube_fe_in
     logic             retire_here;
     logic [GEN_W-1:0] committed_ahead;
 
-    assign drop_match[b] = drop_valid_q[b] && (drop_frame_q[b] == bfp_cube_chirp.desc.frame)
-        && (drop_gen_q[b] == bfp_cube_chirp.desc.generation);
+    assign drop_match[b] = drop_valid_q[b] && (drop_frame_q[b] == slot_chirp_q.desc.frame)
+        && (drop_gen_q[b] == slot_chirp_q.desc.generation);
     assign drop_here = seq_cube_drop && (seq_cube_drop_frame[0] == b[0]);
     assign forget_here = chirp_take && (chirp_buffer == b[0]) && !drop_match[b];
     assign committed_ahead = seq_cube_committed - drop_gen_q[b];
@@ -173,7 +196,7 @@ module ctg_cube_fe_in
       if (!rst_n) begin
         frame_number_q[b] <= '0;
       end else if (chirp_take && (chirp_buffer == b[0]) && !chirp_dropped) begin
-        frame_number_q[b] <= bfp_cube_chirp.desc.frame;
+        frame_number_q[b] <= slot_chirp_q.desc.frame;
       end
     end
 
@@ -194,6 +217,6 @@ module ctg_cube_fe_in
   assign cube_seq_chirp_done = report_done_q;
   assign cube_seq_chirp_drop = report_drop_q;
   assign cube_seq_chirp      = chirp_q;
-  assign in_idle             = !chirp_open_q;
+  assign in_idle             = !slot_valid_q && !chirp_open_q;
 
 endmodule

@@ -48,6 +48,8 @@ bind ctg_cube ctg_cube_checker u_cube_checker (
     .out_cube_list_w_valid(out_cube_list_w_valid),
     .out_cube_list_w_ready(out_cube_list_w_ready),
     .out_cube_list_w(out_cube_list_w),
+    .aoa_cube_rd_req_valid(aoa_cube_rd_req_valid),
     .aoa_cube_rd_req_ready(aoa_cube_rd_req_ready),
+    .seq_be_abort(seq_be_abort),
     .buffer_level(buffer_level)
 );

@@ -50,7 +50,9 @@ module ctg_cube_checker
     input logic out_cube_list_w_valid,
     input logic out_cube_list_w_ready,
     input ctg_cube_list_w_t out_cube_list_w,
+    input logic aoa_cube_rd_req_valid,
     input logic aoa_cube_rd_req_ready,
+    input logic seq_be_abort,
     input logic [$clog2(BUFFER_RECORDS + 1)-1:0] buffer_level
 );
 
@@ -170,6 +172,30 @@ module ctg_cube_checker
       |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !bfp_cube_chirp_ready
           && !bfp_cube_record_ready && !m_axi_bready)
   else $error("port active in reset or in the cycle after release");
+
+  // ABORT
+  // The unit registers the abort, so a request or record first offered in the cycle after
+  // the abort falls would still be dropped. The back-end units are halted then.
+  logic       abort_q;
+  logic [2:0] offers;
+  logic [2:0] offers_q;
+
+  assign offers = {dfft_cube_rd_req_valid, aoa_cube_rd_req_valid, dfft_cube_wb_valid};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q  <= 1'b0;
+      offers_q <= '0;
+    end else begin
+      abort_q  <= seq_be_abort;
+      offers_q <= offers;
+    end
+  end
+
+  a_no_offer_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_q && !seq_be_abort |-> (offers & ~offers_q) == '0)
+  else $error("request or record offered in the cycle after the abort fell");
 
   // BURST SHAPE
   logic        cube_client;

@@ -1105,6 +1105,16 @@ int BackendBench::run() {
   const uint64_t limit = 3'000'000;
   uint64_t abort_end = 0;
   while (errors_ == 0 && cycle_ < limit) {
+    // A second batch after the abort must be read exactly. The unit registers the abort, so
+    // like the back-end units the source offers nothing new in the cycle after it falls.
+    if (abort_done_ && abort_end != 0 && cycle_ == abort_end + 1) {
+      for (int request = 0; request < 40; ++request) {
+        read_plan_.push_back({static_cast<int>(rng_() & 1), 0, static_cast<int>(rng_() % spec_.pairs),
+                              static_cast<int>(rng_() % spec_.slots),
+                              static_cast<int>(rng_() % (1 << spec_.log2_chirps)), 1,
+                              1 + static_cast<int>(rng_() % 40)});
+      }
+    }
     const bool sources_done = read_plan_.empty() && wb_sent_ >= spec_.write_backs &&
                               list_sent_ >= spec_.list_bursts && list_pending_w_.empty() &&
                               !top_->rd_req_valid && !top_->wb_valid && !top_->list_aw_valid &&
@@ -1125,14 +1135,7 @@ int BackendBench::run() {
       abort_done_ = true;
       abort_end = cycle_;
       if (reads_outstanding_ != 0) fail("read idle with %d bursts outstanding", reads_outstanding_);
-      // A second batch after the abort must be read exactly.
       expected_beats_.clear();
-      for (int request = 0; request < 40; ++request) {
-        read_plan_.push_back({static_cast<int>(rng_() & 1), 0, static_cast<int>(rng_() % spec_.pairs),
-                              static_cast<int>(rng_() % spec_.slots),
-                              static_cast<int>(rng_() % (1 << spec_.log2_chirps)), 1,
-                              1 + static_cast<int>(rng_() % 40)});
-      }
     }
     top_->seq_be_abort = abort_active_;
     drive();
