@@ -113,7 +113,8 @@ class FrameModel {
   // of the window. Set passed when interference mitigation took its last
   // beat before the flush, so that the averages and counts keep its update.
   // Otherwise they are left as they were. Returns the ceil(L / D) beats
-  // ctg_adc sends.
+  // the decimation filters give the window. After ABORT none of them that
+  // is still in the filters when the engine stops reaches the FIFO.
   LaneBlock flushed_chirp(const Config& config, const ChirpEvent& event, const PinSource& pins,
                           unsigned window_cycles, bool passed = false);
 
