@@ -791,7 +791,42 @@ Frame *f* uses cube buffer A when *f* is even and B when it is odd. If that buff
 * record (*p*, *t*, *k*) is written at MANT + ((*p* S + *t*) Nc + *k*) 64 as one INCR burst of two 32-byte beats (``awsize`` 5, ``awlen`` 1, all strobes set);
 * its exponent byte is written at EXP + (*p* S + *t*) Nc + *k* as one single-beat write (``awsize`` 0, ``awlen`` 0) whose data byte sits on byte lane *a* mod 32 and whose only strobe bit is bit *a* mod 32, *a* being the byte address.
 
-The order of these writes is free. Every record and exponent byte of a frame is written exactly once, except those of chirps skipped at the descriptor crossing, which are not written (see Crossing backlog). A buffer is held from its frame's start until the frame is done or, with BACKEND.ENABLE set in the frame's generation, until its back end ends, and then, while CTRL.CUBE_HOLD is set, until software writes CUBE_RELEASE. The write buffer of 64 KB rides out a 20 us stall of the write channels once per chirp at the default sizes, also when the stall falls at a random point of each chirp period.
+The order of these writes is free. Every record and exponent byte of a frame is written exactly once, except those of chirps skipped at the descriptor crossing, which are not written (see Crossing backlog). The write buffer of 64 KB rides out a 20 us stall of the write channels once per chirp at the default sizes, also when the stall falls at a random point of each chirp period.
+
+A buffer is free or held. A held buffer has one owner at a time: the front end while its frame writes it (CUBE_STATUS shows it writing), the back end while its frame is queued or in a phase, or software while it is kept under CTRL.CUBE_HOLD. The owner changes only at the events below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Buffer
+     - Change
+   * - A frame takes its number, is not skipped whole and finds its buffer free
+     - the frame's
+     - free to writing
+   * - The frame's last front-end write response returns, with BACKEND.ENABLE clear in the frame's generation or during an abort
+     - the frame's
+     - writing to kept while CUBE_HOLD is set, else to free
+   * - The same with BACKEND.ENABLE set and no abort in progress
+     - the frame's
+     - writing to queued
+   * - DETECTIONS is raised
+     - the frame's in LIST
+     - back end to kept while CUBE_HOLD is set, else to free
+   * - ABORT discards the back end of a frame, at once when it is queued and once the back end has drained when it is in a phase
+     - the frame's
+     - back end to kept while CUBE_HOLD is set, else to free
+   * - The frame ends as aborted
+     - the frame's
+     - writing to free, whatever CUBE_HOLD
+   * - CUBE_RELEASE with the buffer's bit set, or CUBE_HOLD cleared
+     - a kept buffer
+     - kept to free
+   * - ``core_rst_n``
+     - both
+     - free
+
+A frame ends as aborted when it was writing at an ABORT or at the entry into an ADC-domain reset, or took its buffer while either was in progress, and the front end has since drained without its last write response returning. The front end has drained at the end of the abort, or, with no abort in progress, once the core front end is idle with every front-end write answered. An ADC-domain reset touches no buffer of the back end or of software. A dropped frame takes no buffer and changes no owner. The front end therefore never writes a buffer that the back end or software holds, and a frame reaches the back end only after its last front-end write response.
 
 Back end (full build)
 ---------------------
@@ -878,7 +913,7 @@ Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is i
    * - 26 to 31
      - zero
 
-BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The buffer of the frame is released when DETECTIONS is raised (or held further by CUBE_HOLD). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
+BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The frame's buffer leaves the back end when DETECTIONS is raised (see Cube writes). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
 
 CTRL.ABORT in a back-end phase stops new reads and writes, waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and *_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
 

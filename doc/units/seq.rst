@@ -396,7 +396,11 @@ Cube buffers
 
 Frame *f* gets buffer *f* mod 2 at its start unless the buffer is held. The buffer is then writing until the frame ends. A done frame keeps its buffer while CTRL.CUBE_HOLD is set, until CUBE_RELEASE. Clearing CUBE_HOLD releases every kept buffer. An aborted frame releases its buffer. The cube part and the back-end part of the frame's bank are latched for that buffer at the start, the back-end part with the list base of that buffer.
 
-A buffer is held while it is writing, kept for software (``kept_q``) or held by the back end. With BACKEND.ENABLE set in the latched part, a done frame is queued instead of kept, and software's hold starts when its back end ends or is discarded. CUBE_RELEASE and CUBE_HOLD act on the software hold only.
+A buffer is held while it is writing, kept for software (``kept_q``) or held by the back end. With BACKEND.ENABLE set in the latched part, a done frame is queued instead of kept, and software's hold starts when its back end ends or is discarded. A frame done during an abort is kept or released at once. CUBE_RELEASE and CUBE_HOLD act on the software hold only, and an aborted frame is never kept.
+
+Writing ends with the frame, so it relies on the end selection of ``ctg_seq_frames``. A done report wins over every other end in its cycle. A cancelled frame ends only once its cancel is registered and the front end has drained, and when a done frame or a dropped frame's record takes that cycle, it waits for the next cycle in which the front end is drained. We rely on ctg_cube to report a frame done only after its last front-end write response, one cycle before its front-end idle level can rise.
+
+``ctg_seq_cube_checker`` is bound to ``ctg_seq`` in the full build and checks the owner changes of the interface, each against the event that allows it. ``dv/formal/ctg_seq_cube.sby`` proves the same rules on ``ctg_seq_abort``, ``ctg_seq_frames``, ``ctg_seq_cube`` and ``ctg_seq_backend`` together, with every other input free.
 
 Back end
 --------
