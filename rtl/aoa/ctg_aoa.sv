@@ -161,8 +161,26 @@ module ctg_aoa
   // PHASE CONTROL
   // With ENABLE clear or an empty list the start is answered in the next cycle.
   assign begin_work = seq_aoa_start && aoa_cfg.enable && (cfar_out_count != '0);
+
+  // START COPIES
+  // The fetch, the correction and the beamformer start from their own registered copy of the
+  // start, a cycle after the phase control, so the start port, ENABLE and the list count do
+  // not select the start values of several thousand flops. The settings and COUNT hold
+  // through that cycle, and the parts are idle until they start.
+  logic [PART_BEAM:0] part_start_q;  // the peak search has no start
+
+  for (genvar k = 0; k <= PART_BEAM; k++) begin : g_part_start
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_start_q[k] <= 1'b0;
+      end else begin
+        part_start_q[k] <= begin_work;
+      end
+    end
+  end
   assign last_result = peak_result_valid && (results_q + 1'b1 == count_q);
-  assign units_idle = fetch_idle && correct_idle && beam_idle && peak_idle;
+  assign units_idle  = fetch_idle && correct_idle && beam_idle && peak_idle;
 
   // COUNT loads on the start, because the fetch reads the list up to it. The result count
   // clears in every cycle outside the phase, so the start port does not select it.
@@ -214,7 +232,7 @@ module ctg_aoa
   ctg_aoa_fetch u_fetch (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .start                 (begin_work),
+      .start                 (part_start_q[PART_FETCH]),
       .stop                  (part_stop[PART_FETCH]),
       .buffer                (seq_be_frame.buffer),
       .num_slots             (seq_be_cfg.num_slots),
@@ -266,7 +284,7 @@ module ctg_aoa
   ctg_aoa_correct u_correct (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .start               (begin_work),
+      .start               (part_start_q[PART_CORRECT]),
       .stop                (part_stop[PART_CORRECT]),
       .num_slots           (seq_be_cfg.num_slots),
       .log2_chirps         (seq_be_cfg.log2_chirps),
@@ -298,7 +316,7 @@ module ctg_aoa
   ctg_aoa_beam u_beam (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .start               (begin_work),
+      .start               (part_start_q[PART_BEAM]),
       .stop                (part_stop[PART_BEAM]),
       .num_slots           (seq_be_cfg.num_slots),
       .az_count            (aoa_cfg.az_count),
