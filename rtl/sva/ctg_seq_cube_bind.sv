@@ -1,0 +1,31 @@
+// Checker bind of the cube buffer hand-over in ctg_seq (full build).
+
+bind ctg_seq ctg_seq_cube_checker u_seq_cube_checker (
+    .clk(core_clk),
+    .rst_n(core_rst_n),
+    .frame_start(tmg_event_q.frame_start),
+    .frame_number(tmg_frame_q),
+    .frame_skipped(tmg_frame_skipped_q),
+    .frames_cube_start(frames_cube_start),
+    .frames_cube_start_buffer(frames_cube_start_buffer),
+    .frames_cube_start_parity(frames_cube_start_parity),
+    .frame_aborted(tmg_event_q.frame_aborted),
+    .fe_empty(fe_empty),
+    .cube_done(cube_frame_done_q),
+    .cube_done_frame(cube_frame_q),
+    .abort_busy(abort_busy),
+    .abort_start(abort_start),
+    .abort_end(abort_end),
+    .adc_reset_enter(adc_reset_enter),
+    .adc_in_reset(adc_in_reset),
+    .bank_backend_enable({shadow_be_bank[1].cfg.enable, shadow_be_bank[0].cfg.enable}),
+    .cube_frames_held(cube_frames_held),
+    .writing(cube_regs_status[3:2]),
+    .be_held(g_cube.be_held),
+    .cube_hold(regs_cube_hold),
+    .cube_release(regs_cube_release),
+    .cube_release_mask(regs_cube_release_mask),
+    .be_phase(be_status[1:0]),
+    .be_buffer(be_status[4]),
+    .be_irq_detections(be_irq_detections)
+);
