@@ -15,7 +15,8 @@ BACKEND_FULL_TESTS := \
 	backend_abort_mid_doppler \
 	backend_dr1_last_write_back_stall \
 	backend_dr7_back_to_back_pairs \
-	backend_dr8_strong_target_hann
+	backend_dr8_strong_target_hann \
+	review_list_abort_second_burst_addressed
 
 # Default-frame and chapter-example runs
 BACKEND_LONG_TESTS := \

@@ -815,6 +815,156 @@ CTG_TEST(backend_abort_mid_doppler) {
   run_backend(ctx, bench, config, backend, scene, 1, numbered_frames(dut));
 }
 
+// LIST WRITER AFTER AN ABORT
+
+namespace {
+
+// Cycles allowed from the ABORT write to ABORT_BUSY clear. The abort also
+// stops the timing engine across the clock crossing, which takes a few
+// hundred cycles, while a writer that stops with a burst addressed and its
+// data unsent keeps the abort busy for good.
+constexpr int64_t kListAbortBound = 1000;
+
+// ABORT write cycles swept, counted from the last write-back response. The
+// list's first address leaves about 135 cycles after that response, so the
+// window runs from the end of the DOPPLER phase to past the list's last
+// burst.
+constexpr int64_t kListAbortFirst = 115;
+constexpr int64_t kListAbortLast = 155;
+
+struct ListAbortRun {
+  int64_t abort_cycle = -1;  // write handshake of CTRL.ABORT
+  int64_t done_cycle = -1;   // ABORT_BUSY seen clear, -1 if not within the bound
+  int64_t first_address = -1;
+  int64_t second_address = -1;
+  int64_t first_beat = -1;  // last beat of the first list burst
+  size_t list_bursts = 0;   // list bursts whose data was taken
+};
+
+}  // namespace
+
+// Ten to sixteen records from the last beat of a 4 KB page, so the list
+// leaves as a one-beat burst and two longer ones, the second addressed with
+// the first record beat. ABORT is written at every cycle of a window across
+// the list's start, one sub-run per cycle, so that one sub-run lands it on
+// the writer's first record beat with the second burst addressed. Every
+// abort must end within kListAbortBound cycles with nothing outstanding,
+// and the next frame's list and header must equal the model.
+CTG_TEST(review_list_abort_second_burst_addressed) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 4);
+  const model::Config config = backend_front(random, 2, 4, 7, 64);
+  model::BackendConfig backend = backend_of(config);
+  backend.doppler_shift = quiet_shift(config, random);
+  backend.nci_shift = unsigned(random() % 4);
+  busy_scales(backend, random);
+  backend.list_depth = 16;
+  const scene::Scene scene = busy_scene(random, config);
+
+  // Record 0 on the last beat of a page, the others on the next one
+  backend.list_base[0] = 0x0020000000ull + 4096 - 64;
+  backend.list_base[1] = 0x0020100000ull + 4096 - 64;
+
+  std::vector<int64_t> list_addresses;
+  dut.memory.on_write_address([&](unsigned id, uint64_t, int64_t cycle) {
+    if (id == reg::kClientList) list_addresses.push_back(cycle);
+  });
+  const size_t write_backs = 2 * size_t(backend.pairs()) * backend.num_slots * backend.chirps();
+
+  auto abort_in_list = [&](int64_t offset) {
+    ListAbortRun result;
+    dut.memory.storage().clear_counts();
+    dut.memory.clear_log();
+    harness::RdMonitor::instance().clear();
+    list_addresses.clear();
+    const uint32_t frame = numbered_frames(dut);
+    const FullRun run = full_frames(bench, config, scene, 1, frame, 0, [&](Device& device) {
+      program_backend(device, backend);
+      write_backend_tables(device, backend);
+    });
+    const BackendFrame expected = backend_frame(backend, run.expected, frame);
+    if (expected.result.list.size() < 10)
+      throw Failure(format("model: %zu records in the list, at least ten needed for three bursts",
+                           expected.result.list.size()));
+    dut.host.write(reg::kIrqStatus, reg::kIrqDetections);
+
+    size_t seen = 0;
+    size_t write_back_bursts = 0;
+    sim.run_until(
+        [&] {
+          const std::vector<harness::WriteBurst>& bursts = dut.memory.bursts();
+          for (; seen < bursts.size(); ++seen) write_back_bursts += bursts[seen].id == reg::kClientDoppler;
+          return write_back_bursts == write_backs && dut.memory.outstanding_writes() == 0;
+        },
+        frame_budget(config), "every write-back response");
+    harness::AxilHandle abort = dut.host.post_write(reg::kCtrl, reg::kAbort, 0xf, sim.core_cycle() + offset, true);
+    dut.host.wait(abort);
+    result.abort_cycle = std::max(abort->address_cycle, abort->data_cycle);
+    const int64_t limit = result.abort_cycle + kListAbortBound;
+    while (sim.core_cycle() < limit)
+      if ((dut.host.read(reg::kStatus) & reg::kAbortBusy) == 0) {
+        result.done_cycle = sim.core_cycle();
+        break;
+      }
+    if (list_addresses.size() > 0) result.first_address = list_addresses[0];
+    if (list_addresses.size() > 1) result.second_address = list_addresses[1];
+    for (const harness::WriteBurst& burst : dut.memory.bursts()) {
+      if (burst.id != reg::kClientList) continue;
+      if (result.list_bursts++ == 0) result.first_beat = burst.last_data_cycle;
+    }
+    return result;
+  };
+
+  auto relative = [](int64_t cycle, int64_t base) {
+    return cycle < 0 ? std::string("none") : format("%+lld", (long long)(cycle - base));
+  };
+  size_t hung = 0;
+  for (int64_t offset = kListAbortFirst; offset <= kListAbortLast; ++offset) {
+    const ListAbortRun result = abort_in_list(offset);
+    const std::string where =
+        format("offset %lld: list addresses %s and %s, first beat %s, from the ABORT write; %zu list bursts written",
+               (long long)offset, relative(result.first_address, result.abort_cycle).c_str(),
+               relative(result.second_address, result.abort_cycle).c_str(),
+               relative(result.first_beat, result.abort_cycle).c_str(), result.list_bursts);
+    if (result.done_cycle >= 0) {
+      ctx.note(format("%s; ABORT_BUSY clear after %lld cycles", where.c_str(),
+                      (long long)(result.done_cycle - result.abort_cycle)));
+      ctx.check(dut.memory.outstanding_writes() == 0,
+                format("%s: %lld writes outstanding once the abort ended", where.c_str(),
+                       (long long)dut.memory.outstanding_writes()));
+      const size_t bursts = dut.memory.bursts().size();
+      sim.run_core_cycles(2000);
+      ctx.check(dut.memory.bursts().size() == bursts && dut.memory.outstanding_writes() == 0,
+                format("%s: memory traffic after the abort ended", where.c_str()));
+      ctx.check((dut.host.read(reg::kIrqStatus) & reg::kIrqDetections) == 0,
+                format("%s: DETECTIONS raised for the aborted list", where.c_str()));
+      const uint32_t status = dut.host.read(reg::kBeStatus);
+      const uint32_t cubes = dut.host.read(reg::kCubeStatus);
+      ctx.check(status == 0 && cubes == 0,
+                format("%s: BE_STATUS 0x%x, CUBE_STATUS 0x%x after the abort", where.c_str(), status, cubes));
+    } else {
+      ++hung;
+      ctx.check(false, format("%s: ABORT_BUSY still set %lld cycles after the write, %lld writes outstanding",
+                              where.c_str(), (long long)kListAbortBound, (long long)dut.memory.outstanding_writes()));
+
+      // A core reset ends the stuck abort, so the sweep goes on
+      dut.set_core_reset(true);
+      sim.run_ticks(8 * Sim::kAdcPeriod);
+      dut.set_core_reset(false);
+      sim.run_core_cycles(2000);
+    }
+
+    // The next frame through the back end, list and header against the model
+    run_backend(ctx, bench, config, backend, scene, 1, numbered_frames(dut));
+  }
+  ctx.note(format("%zu of %lld sub-runs left the abort busy beyond %lld cycles", hung,
+                  (long long)(kListAbortLast - kListAbortFirst + 1), (long long)kListAbortBound));
+}
+
 // DESIGN-REVIEW CASES
 
 // DR1: one target in bin pair 0, M = 1, and every write-back of the last
