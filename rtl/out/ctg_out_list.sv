@@ -132,9 +132,11 @@ module ctg_out_list
   // Each burst is counted outstanding in ctg_cube from its acceptance to its response.
   // Once the last address is taken, the client must be seen busy before its idle level
   // is trusted, so a count that has not yet risen cannot end the wait.
+  // The drain after an abort tests the burst queue's level, not its output register,
+  // because a length can sit in the queue's read stage while the output is still empty.
   assign list_idle = cube_seq_write_idle[CLIENT_LIST];
   assign records_addressed = address_left_q == '0 && !aw_valid_q;
-  assign drained = !aw_valid_q && !burst_valid && reads_flying_q == '0;
+  assign drained = !aw_valid_q && burst_level == '0 && reads_flying_q == '0;
   assign answered = list_idle && (low_seen_q || count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,7 +274,7 @@ module ctg_out_list
   ) u_bursts (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
+      .clear    (state_q == LIST_IDLE),
       .in_valid (aw_take && !aw_header_q),
       .in_ready (burst_in_ready),
       .in_data  (aw_q.len),
