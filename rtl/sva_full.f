@@ -33,5 +33,7 @@ rtl/sva/ctg_aoa_table_checker.sv
 rtl/sva/ctg_aoa_table_bind.sv
 rtl/sva/ctg_seq_cube_checker.sv
 rtl/sva/ctg_seq_cube_bind.sv
+rtl/sva/ctg_list_order_checker.sv
+rtl/sva/ctg_list_order_bind.sv
 rtl/sva/ctg_dfft_ring_checker.sv
 rtl/sva/ctg_dfft_ring_bind.sv

@@ -248,11 +248,21 @@ ctg_cube counts a burst outstanding from the moment it takes the address until i
 Abort
 ~~~~~
 
-While ``seq_be_abort`` is high no new burst address is issued. A burst address already presented is held until it is taken, because the channel may not withdraw it, and every burst whose address was taken gets all its beats, so ctg_cube is never left waiting for data. The writer then returns to idle without a header, and ``out_seq_done`` is not raised. An abort after the header address was taken completes the header beat and returns to idle without ``out_seq_done``.
+While ``seq_be_abort`` is high no new burst address is issued. A burst address already presented is held until it is taken, because the channel may not withdraw it, and every burst whose address was taken gets all its beats, so ctg_cube is never left waiting for data. ``out_seq_done`` is not raised after an abort. The exit depends on the state the abort finds:
+
+* During the records, the writer drains. It keeps reading records up to the last one addressed and sends their beats, and it returns to idle once no address is presented, the burst-length queue is empty and no list read is in flight.
+* While it waits for the record responses, or in the header state before the header address is presented, every addressed burst has been sent, so the drain ends at once.
+* With the header address presented or taken, the header beat is sent, and the writer then returns to idle through the answer state without waiting for the header's response.
+
+The drain tests the level of the burst-length queue, not its output valid. A length written into the queue passes through its read stage before it reaches the output register, so the output can be empty for a cycle while a burst still waits for its beats. Both queues are cleared in idle, so the next list starts with no stale length or record.
+
+The writer does not wait for the write responses of an aborted list. ctg_seq ends the abort only once ``cube_seq_write_idle[2]`` shows every list response back, and it starts the next list only after that.
 
 Assertions of the writer
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ctg_out_list_checker`` is bound to ctg_out_list in ``rtl/sva/ctg_out_list_checker.sv``. It checks the valid/ready rules on both write channels, bursts on 32-byte beats that never cross 4 KB, no beat before its burst address is taken, no open burst while idle, list reads only while a list is in progress, and done and start only in their states.
+
+``ctg_list_order_checker`` is bound to the full top and follows the list client against the write responses on ``m_axi``. It checks that the header is addressed only after every record beat is written and every record burst answered, that no record burst follows the header, that no beat is offered without a burst address taken for it, that ``out_seq_done`` comes once, only after the header's response and never after an abort, that DETECTIONS follows the done, and that the writer is idle only with every addressed burst sent. The same rules, except the DETECTIONS one, are proved on the writer by ``dv/formal/ctg_out_list.sby`` (k-induction) against a model of the list client of ctg_cube, with the FIFO model in place of ``ctg_fifo_sync``.
 
 The unit testbench of ctg_cfar (``dv/unit/cfar``) runs the writer against a write sink with random address and data readiness and random response latency. It compares every record and the header with ``Backend::list_writes`` of the back-end model, checks that the header address comes only after every record response, and in one case answers a record burst with SLVERR, sets BAD two cycles later as ctg_seq would and expects BAD in the header. A stand-in for ctg_aoa answers every angle read two cycles on with bytes drawn from the position, which must appear at bytes 12 to 31, or zeros with AOA_CTRL.ENABLE clear.
