@@ -1,25 +1,30 @@
 [tasks]
-nc32
-nc64
+nc32_s2
+nc64_s1
+nc32_s3
 cover
 
 [options]
-nc32: mode bmc
-nc32: depth 20
-nc64: mode bmc
-nc64: depth 16
+nc32_s2: mode prove
+nc32_s2: depth 1
+nc64_s1: mode prove
+nc64_s1: depth 1
+nc32_s3: mode prove
+nc32_s3: depth 1
 cover: mode cover
-cover: depth 20
+cover: depth 21
 
 [engines]
-nc32: abc bmc3
-nc64: abc bmc3
+nc32_s2: smtbmc bitwuzla
+nc64_s1: smtbmc bitwuzla
+nc32_s3: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-nc32: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=5 -G RUN_SLOTS=3 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
-nc64: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=6 -G RUN_SLOTS=1 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
-cover: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=5 -G RUN_SLOTS=3 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
+nc32_s2: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=5 -G RUN_SLOTS=2 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
+nc64_s1: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=6 -G RUN_SLOTS=1 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
+nc32_s3: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=5 -G RUN_SLOTS=3 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
+cover: read_slang --top ctg_aoa_fetch_formal -D CTG_FIFO_MODEL_BITS=32 -G LOG2_CHIRPS=5 -G RUN_SLOTS=3 -G HELPERS=0 ctg_pkg.sv ctg_aoa_pkg.sv ctg_fifo_sync_model.sv ctg_aoa_fetch.sv ctg_aoa_fetch_formal.sv
 prep -top ctg_aoa_fetch_formal
 
 [files]

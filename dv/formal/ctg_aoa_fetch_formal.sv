@@ -5,7 +5,8 @@ module ctg_aoa_fetch_formal
 #(
     parameter int unsigned LOG2_CHIRPS = 5,  // Nc of the run, exponent bursts at 32
     parameter int unsigned RUN_SLOTS   = 3,  // S of the run
-    parameter int unsigned COUNT_MAX   = 64  // detections in the list
+    parameter int unsigned COUNT_MAX   = 64,  // detections in the list
+    parameter bit          HELPERS     = 1    // the induction's helper assertions
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -15,14 +16,19 @@ module ctg_aoa_fetch_formal
     input logic [LIST_COUNT_W-1:0] count,
     input logic                    rd_req_ready,
     input logic                    rd_beat_valid,
+    input logic [            31:0] mantissa_data,    // free data of a mantissa beat
+    input logic [      GEXP_W-1:0] exponent_value,   // in every nibble of an exponent beat
+    input logic                    track,            // picks the beat the reference follows
     input logic                    take
 );
 
   // List entry i carries row i and Doppler bin i mod Nc, so every detection has its own
-  // place. Beat b of the run (from 0) carries b in its low bits as a mantissa beat, and
-  // b mod 16 in every nibble as an exponent beat.
+  // place. Beat data is free, and one mantissa beat and one exponent beat of the run are
+  // followed to the correction. Every nibble of an exponent beat is equal, so the choice of
+  // byte and nibble within the beat is not checked here.
   localparam logic BURST = LOG2_CHIRPS == 5;
   localparam int unsigned DETECTION_BEATS = 2 * RUN_SLOTS;
+  localparam int unsigned DETECTION_REQUESTS = BURST ? RUN_SLOTS + 1 : 2 * RUN_SLOTS;
   localparam int unsigned NUMBER_W = 12;
 
   typedef logic [NUMBER_W-1:0] number_t;
@@ -53,6 +59,56 @@ module ctg_aoa_fetch_formal
     return DBIN_W'(index & number_t'((1 << LOG2_CHIRPS) - 1));
   endfunction
 
+  // PLACES WITHIN A DETECTION
+  // The 2 S beats of a detection are the mantissa and then the exponent of each slot, or
+  // at Nc = 32 the mantissa of slot 0, the exponent burst and the other mantissas.
+  function automatic logic place_exponent(input number_t place);
+    return BURST ? (place >= 1 && place <= number_t'(RUN_SLOTS)) : place[0];
+  endfunction
+
+  function automatic number_t place_slot(input number_t place);
+    if (BURST) begin
+      return (place == '0) ? '0 : (place <= number_t'(RUN_SLOTS)) ? place - 1'b1
+          : place - number_t'(RUN_SLOTS);
+    end
+    return place >> 1;
+  endfunction
+
+  function automatic number_t mantissas_before(input number_t place);
+    if (BURST) begin
+      return (place == '0) ? '0 : (place <= number_t'(RUN_SLOTS)) ? number_t'(1)
+          : place - number_t'(RUN_SLOTS);
+    end
+    return (place + 1'b1) >> 1;
+  endfunction
+
+  function automatic number_t exponents_before(input number_t place);
+    if (BURST) begin
+      return (place == '0) ? '0 : (place <= number_t'(RUN_SLOTS)) ? place - 1'b1
+          : number_t'(RUN_SLOTS);
+    end
+    return place >> 1;
+  endfunction
+
+  // A request is named by its slot and plane, as the fetch's own issue state names it.
+  function automatic number_t request_place(input number_t slot, input logic exponent);
+    return BURST ? ((slot == '0) ? number_t'(exponent) : slot + 1'b1)
+        : 2 * slot + number_t'(exponent);
+  endfunction
+
+  function automatic number_t request_first_beat(input number_t slot, input logic exponent);
+    return BURST ? ((slot == '0) ? number_t'(exponent) : number_t'(RUN_SLOTS) + slot)
+        : 2 * slot + number_t'(exponent);
+  endfunction
+
+  function automatic number_t request_mantissas(input number_t slot, input logic exponent);
+    return BURST ? ((slot == '0) ? number_t'(exponent) : slot) : slot + number_t'(exponent);
+  endfunction
+
+  function automatic number_t request_exponents(input number_t slot, input logic exponent);
+    return BURST ? ((slot == '0) ? '0 : number_t'(RUN_SLOTS)) : slot;
+  endfunction
+
   // LIST
   // ctg_cfar answers a read two cycles after it is asked.
   logic [1:0]                   read_pipe_q;
@@ -81,21 +137,18 @@ module ctg_aoa_fetch_formal
   number_t owed_q;
   number_t beat_detection_q;  // detection of the next beat
   number_t beat_place_q;      // its place within the detection's 2 S beats
-  number_t beat_number;
   logic    beat_exponent;
 
-  assign request_take = aoa_cube_rd_req_valid && rd_req_ready;
-  assign beat_number  = beat_detection_q * DETECTION_BEATS + beat_place_q;
-  assign beat_exponent = BURST ? (beat_place_q >= 1 && beat_place_q <= RUN_SLOTS)
-      : beat_place_q[0];
+  assign request_take  = aoa_cube_rd_req_valid && rd_req_ready;
+  assign beat_exponent = place_exponent(beat_place_q);
 
   always_comb begin
     beat      = '0;
     beat.last = !BURST || !beat_exponent || beat_place_q == number_t'(RUN_SLOTS);
     if (beat_exponent) begin
-      beat.data = {(AXI_DATA_W / 4) {beat_number[3:0]}};
+      beat.data = {(AXI_DATA_W / GEXP_W) {exponent_value}};
     end else begin
-      beat.data = AXI_DATA_W'(beat_number);
+      beat.data = AXI_DATA_W'(mantissa_data);
     end
     if (owed_q == '0) assume (!rd_beat_valid);
   end
@@ -159,12 +212,13 @@ module ctg_aoa_fetch_formal
 
   // PHASE
   // A phase starts once the previous one has ended or stopped, with the fetch idle and every
-  // beat of an earlier phase back, and with at most COUNT_MAX detections. The count and the buffer hold for the phase, and the stop level
-  // holds until the next start.
+  // beat of an earlier phase back, and with at most COUNT_MAX detections. The count and the
+  // buffer hold for the phase, and the stop level holds until the next start.
   logic                    running_q;
   logic                    stopped_q;
   logic [LIST_COUNT_W-1:0] count_q;
   logic                    buffer_q;
+  logic                    checked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,6 +235,8 @@ module ctg_aoa_fetch_formal
       stopped_q <= 1'b1;
     end
   end
+
+  assign checked = started_q && rst_n && running_q && !stopped_q;
 
   always_comb begin
     if (start) begin
@@ -211,22 +267,6 @@ module ctg_aoa_fetch_formal
   end
 
   // REFERENCE
-  // Beat numbers of slot k of detection d: mantissa then exponent slot by slot, or at
-  // Nc = 32 the mantissa of slot 0, the exponent burst and the other mantissas.
-  function automatic number_t mantissa_beat(input number_t detection, input number_t slot);
-    if (BURST) begin
-      return detection * DETECTION_BEATS + ((slot == '0) ? '0 : number_t'(RUN_SLOTS) + slot);
-    end
-    return detection * DETECTION_BEATS + 2 * slot;
-  endfunction
-
-  function automatic number_t exponent_beat(input number_t detection, input number_t slot);
-    if (BURST) begin
-      return detection * DETECTION_BEATS + 1 + slot;
-    end
-    return detection * DETECTION_BEATS + 2 * slot + 1;
-  endfunction
-
   // Requests of the run in order: detection, slot and plane of the next one
   number_t request_detection_q;
   number_t request_slot_q;
@@ -263,15 +303,71 @@ module ctg_aoa_fetch_formal
     end
   end
 
+  // Slots are numbered through the run, detection by detection. The followed beats keep
+  // their slot number and data until the correction takes that slot.
+  number_t beat_slot;
+  number_t taken_slots;
+  logic    mantissa_tracked_q;
+  number_t mantissa_detection_q;
+  number_t mantissa_place_q;
+  number_t mantissa_beat_q;
+  number_t mantissa_slot_q;
+  logic [31:0] mantissa_data_q;
+  logic    exponent_tracked_q;
+  number_t exponent_detection_q;
+  number_t exponent_place_q;
+  number_t exponent_beat_q;
+  number_t exponent_slot_q;
+  logic [GEXP_W-1:0] exponent_value_q;
+  logic    track_beat;
+
+  assign beat_slot   = beat_detection_q * RUN_SLOTS + place_slot(beat_place_q);
+  assign taken_slots = detection_q * RUN_SLOTS + slot_q;
+  assign track_beat  = checked && !start && !stop && rd_beat_valid && track;
+  assign mantissa_beat_q = mantissa_detection_q * DETECTION_BEATS + mantissa_place_q;
+  assign mantissa_slot_q = mantissa_detection_q * RUN_SLOTS + place_slot(mantissa_place_q);
+  assign exponent_beat_q = exponent_detection_q * DETECTION_BEATS + exponent_place_q;
+  assign exponent_slot_q = exponent_detection_q * RUN_SLOTS + place_slot(exponent_place_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mantissa_tracked_q <= 1'b0;
+      exponent_tracked_q <= 1'b0;
+    end else if (start) begin
+      mantissa_tracked_q <= 1'b0;
+      exponent_tracked_q <= 1'b0;
+    end else if (track_beat) begin
+      if (!beat_exponent) mantissa_tracked_q <= 1'b1;
+      if (beat_exponent) exponent_tracked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_beat && !beat_exponent && !mantissa_tracked_q) begin
+      mantissa_detection_q <= beat_detection_q;
+      mantissa_place_q     <= beat_place_q;
+      mantissa_data_q <= mantissa_data;
+    end
+    if (track_beat && beat_exponent && !exponent_tracked_q) begin
+      exponent_detection_q <= beat_detection_q;
+      exponent_place_q     <= beat_place_q;
+      exponent_value_q <= exponent_value;
+    end
+  end
+
   // PROPERTIES
   logic [MAP_ROW_W-1:0] request_row;
   logic [ DBIN_W-1:0]   request_dbin;
+  number_t              mantissas_arrived;
+  number_t              exponents_arrived;
 
   assign request_row  = entry_row(request_detection_q);
   assign request_dbin = entry_dbin(request_detection_q);
+  assign mantissas_arrived = beat_detection_q * RUN_SLOTS + mantissas_before(beat_place_q);
+  assign exponents_arrived = beat_detection_q * RUN_SLOTS + exponents_before(beat_place_q);
 
   always_comb begin
-    if (started_q && rst_n && running_q && !stopped_q) begin
+    if (checked) begin
       a_request_of_detection : assert (!aoa_cube_rd_req_valid
           || (request_detection_q < number_t'(count_q)
               && aoa_cube_rd_req.buffer == buffer_q
@@ -285,10 +381,171 @@ module ctg_aoa_fetch_formal
       a_pending_in_order : assert (!correct_slot_take
           || (fetch_pending.index == LIST_INDEX_W'(detection_q)
               && fetch_pending.dbin == entry_dbin(detection_q)));
-      a_mantissa_of_slot : assert (!correct_slot_take
-          || number_t'(fetch_slot_mantissas) == mantissa_beat(detection_q, slot_q));
-      a_exponent_of_slot : assert (!correct_slot_take
-          || fetch_slot_exponent == GEXP_W'(exponent_beat(detection_q, slot_q)));
+      a_slot_received : assert (!correct_slot_take
+          || (mantissas_arrived > taken_slots && exponents_arrived > taken_slots));
+      a_mantissa_of_slot : assert (!(correct_slot_take && mantissa_tracked_q
+          && mantissa_slot_q == taken_slots) || fetch_slot_mantissas[31:0] == mantissa_data_q);
+      a_exponent_of_slot : assert (!(correct_slot_take && exponent_tracked_q
+          && exponent_slot_q == taken_slots) || fetch_slot_exponent == exponent_value_q);
+    end
+  end
+
+  // HELPERS
+  // These tie the reference to the fetch's own state and to the queue models so that an
+  // induction closes. They are not rules of the interface and have no concurrent form.
+  // The fetch registers each beat before its receive state and queues take it, so the
+  // counts of beats received stop at the beat in that stage.
+  if (HELPERS) begin : g_helpers
+    number_t list_pops_q;  // detections the fetch has finished asking for
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        list_pops_q <= '0;
+      end else if (start) begin
+        list_pops_q <= '0;
+      end else if (u_dut.list_pop) begin
+        list_pops_q <= list_pops_q + 1'b1;
+      end
+    end
+
+    number_t issue_slot;
+    number_t issue_requests;
+    number_t taken_requests;
+    number_t requested_beats;
+    number_t received_beats;
+    number_t issued_mantissas;
+    number_t issued_exponents;
+    number_t issued_detections;
+    number_t entries;
+    number_t reads;
+    number_t list_level;
+    number_t pending_level;
+    number_t mantissa_level;
+    number_t exponent_level;
+    number_t receive_place;
+    number_t stage_detection;
+    number_t stage_place;
+    number_t mantissas_received;
+    number_t exponents_received;
+
+    assign stage_detection = (u_dut.beat_valid_q && beat_place_q == '0) ? beat_detection_q - 1'b1
+        : beat_detection_q;
+    assign stage_place = !u_dut.beat_valid_q ? beat_place_q
+        : (beat_place_q == '0) ? number_t'(DETECTION_BEATS - 1) : beat_place_q - 1'b1;
+    assign mantissas_received = stage_detection * RUN_SLOTS + mantissas_before(stage_place);
+    assign exponents_received = stage_detection * RUN_SLOTS + exponents_before(stage_place);
+
+    always_comb begin
+      issue_slot        = number_t'(u_dut.issue_slot_q);
+      issue_requests    = list_pops_q * DETECTION_REQUESTS
+          + request_place(issue_slot, u_dut.issue_exponent_q);
+      taken_requests    = request_detection_q * DETECTION_REQUESTS
+          + request_place(request_slot_q, request_exponent_q);
+      requested_beats   = request_detection_q * DETECTION_BEATS
+          + request_first_beat(request_slot_q, request_exponent_q);
+      received_beats    = beat_detection_q * DETECTION_BEATS + beat_place_q;
+      issued_mantissas  = list_pops_q * RUN_SLOTS
+          + request_mantissas(issue_slot, u_dut.issue_exponent_q);
+      issued_exponents  = list_pops_q * RUN_SLOTS
+          + request_exponents(issue_slot, u_dut.issue_exponent_q);
+      issued_detections = list_pops_q
+          + number_t'(u_dut.issue_slot_q != '0 || u_dut.issue_exponent_q);
+      entries           = number_t'(u_dut.entry_index_q);
+      reads             = number_t'(u_dut.read_index_q);
+      list_level        = number_t'(u_dut.list_level);
+      pending_level     = number_t'(u_dut.pending_level);
+      mantissa_level    = number_t'(u_dut.mantissa_level);
+      exponent_level    = number_t'(u_dut.exponent_level);
+      receive_place     = BURST ? (u_dut.receive_exponent_q ? number_t'(u_dut.receive_slot_q) + 1'b1
+          : (u_dut.receive_slot_q == '0) ? '0 : number_t'(RUN_SLOTS) + number_t'(u_dut.receive_slot_q))
+          : 2 * number_t'(u_dut.receive_slot_q) + number_t'(u_dut.receive_exponent_q);
+    end
+
+    always_comb begin
+      if (checked) begin
+        h_ranges : assert (count_q <= LIST_COUNT_W'(COUNT_MAX)
+            && detection_q <= number_t'(count_q) && request_detection_q <= number_t'(count_q)
+            && beat_detection_q <= number_t'(count_q) && list_pops_q <= number_t'(count_q)
+            && slot_q < number_t'(RUN_SLOTS) && request_slot_q < number_t'(RUN_SLOTS)
+            && issue_slot < number_t'(RUN_SLOTS) && beat_place_q < number_t'(DETECTION_BEATS)
+            && 32'(u_dut.receive_slot_q) < RUN_SLOTS
+            && (!BURST || request_slot_q == '0 || !request_exponent_q)
+            && (!BURST || issue_slot == '0 || !u_dut.issue_exponent_q));
+        h_list_count : assert (reads <= number_t'(count_q) && list_pops_q + list_level == entries
+            && reads == entries + number_t'(u_dut.read_pipe_q[0]) + number_t'(u_dut.read_pipe_q[1]));
+        h_list_credit : assert (number_t'(u_dut.list_credit_q) + list_level
+            + number_t'(u_dut.read_pipe_q[0]) + number_t'(u_dut.read_pipe_q[1])
+            == number_t'(LIST_QUEUE_DEPTH));
+        h_list_reads : assert ((!u_dut.read_pipe_q[1] || number_t'(read_index_q[1]) == entries)
+            && (!u_dut.read_pipe_q[0]
+                || number_t'(read_index_q[0]) == entries + number_t'(u_dut.read_pipe_q[1])));
+        h_issue : assert (issue_requests == taken_requests + number_t'(u_dut.request_valid_q));
+        h_owed : assert (received_beats + owed_q == requested_beats
+            && received_beats <= requested_beats);
+        h_receive : assert (receive_place == stage_place
+            && (!u_dut.beat_valid_q || received_beats != '0));
+        h_issue_head : assert (list_level != '0 || (issue_slot == '0 && !u_dut.issue_exponent_q));
+        h_pending_level : assert (detection_q + pending_level == issued_detections);
+        h_mantissa_level : assert (taken_slots + mantissa_level == mantissas_received);
+        h_exponent_level : assert (taken_slots + exponent_level == exponents_received);
+        h_mantissa_credit : assert (number_t'(u_dut.mantissa_credit_q) + issued_mantissas
+            == taken_slots + number_t'(BEAT_QUEUE_DEPTH)
+            && u_dut.mantissa_credit_q <= CREDIT_W'(BEAT_QUEUE_DEPTH));
+        h_exponent_credit : assert (number_t'(u_dut.exponent_credit_q) + issued_exponents
+            == taken_slots + number_t'(EXPONENT_QUEUE_DEPTH)
+            && u_dut.exponent_credit_q <= EXPONENT_CREDIT_W'(EXPONENT_QUEUE_DEPTH));
+        h_received : assert (mantissas_received <= issued_mantissas
+            && exponents_received <= issued_exponents);
+        h_tracked_mantissa : assert (!mantissa_tracked_q || (mantissa_detection_q <= beat_detection_q
+            && mantissa_beat_q < received_beats
+            && mantissa_place_q < number_t'(DETECTION_BEATS) && !place_exponent(mantissa_place_q)
+            && ((u_dut.beat_valid_q && mantissa_beat_q == received_beats - 1'b1)
+                ? u_dut.beat_data_q == AXI_DATA_W'(mantissa_data_q)
+                : (mantissa_slot_q < mantissas_received && (mantissa_slot_q < taken_slots
+                    || u_dut.u_mantissas.entry_q[mantissa_slot_q - taken_slots]
+                        == mantissa_data_q)))));
+        h_tracked_exponent : assert (!exponent_tracked_q || (exponent_detection_q <= beat_detection_q
+            && exponent_beat_q < received_beats
+            && exponent_place_q < number_t'(DETECTION_BEATS) && place_exponent(exponent_place_q)
+            && ((u_dut.beat_valid_q && exponent_beat_q == received_beats - 1'b1)
+                ? u_dut.beat_data_q == {(AXI_DATA_W / GEXP_W) {exponent_value_q}}
+                : (exponent_slot_q < exponents_received && (exponent_slot_q < taken_slots
+                    || u_dut.u_exponents.entry_q[exponent_slot_q - taken_slots]
+                        == exponent_value_q)))));
+      end
+    end
+
+    // Before the first phase and after a stop the fetch is empty and asks for nothing.
+    always_comb begin
+      if (started_q && rst_n && (!running_q || stopped_q)) begin
+        h_quiet : assert (list_level == '0 && u_dut.read_pipe_q == '0 && u_dut.list_credit_q == '0
+            && (running_q || (owed_q == '0 && !u_dut.request_valid_q && !u_dut.beat_valid_q)));
+      end
+    end
+
+    // Entries of the list queue and of the pending queue, in list order
+    ctg_aoa_detection_t list_entry    [LIST_QUEUE_DEPTH];
+    ctg_aoa_pending_t   pending_entry [DETECTION_QUEUE_DEPTH];
+
+    for (genvar i = 0; i < LIST_QUEUE_DEPTH; i++) begin : g_list
+      assign list_entry[i] = ctg_aoa_detection_t'(u_dut.u_list.entry_q[i]);
+      always_comb begin
+        if (checked && number_t'(i) < list_level) begin
+          h_list_entry : assert (number_t'(list_entry[i].index) == list_pops_q + number_t'(i)
+              && list_entry[i].row == entry_row(list_pops_q + number_t'(i))
+              && list_entry[i].dbin == entry_dbin(list_pops_q + number_t'(i)));
+        end
+      end
+    end
+
+    for (genvar i = 0; i < DETECTION_QUEUE_DEPTH; i++) begin : g_pending
+      assign pending_entry[i] = ctg_aoa_pending_t'(u_dut.u_pending.entry_q[i]);
+      always_comb begin
+        if (checked && number_t'(i) < pending_level) begin
+          h_pending_entry : assert (number_t'(pending_entry[i].index) == detection_q + number_t'(i)
+              && pending_entry[i].dbin == entry_dbin(detection_q + number_t'(i)));
+        end
+      end
     end
   end
 
