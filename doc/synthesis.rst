@@ -537,7 +537,22 @@ Units after routing
 
 ``make pnr PNR_UNIT=ctg_out_list`` at commit 9cb57f5 (before the AOA ENABLE copies of commit ebe62b1) took 3,873 s with four cores: 12,406 synthesized cells, 35,816 placed instances, 2,095 um\ :sup:`2` at 44% utilization, no detailed-routing or antenna violation. The worst setup slack is +768 ps at WC and +1,329 ps at BC (+1,380 ps between registers), and the worst hold slack +32 ps at WC and +37 ps at BC (``syn/reports/pnr_ctg_out_list.txt``).
 
-``make pnr PNR_UNIT=ctg_out`` at commit d6bd583 stopped in clock tree synthesis. After the tree was built, 1,552 endpoints missed hold, the worst -82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros, and the flow's repair stopped at its buffer limit (RSZ-0060) after inserting 4,416 hold buffers. Clock tree synthesis built separate trees for the registers (3,068 sinks, four to five levels) and for the macros (three levels), so the likely cause is the latency between the two trees. It was not analysed further. This is the first attempt at ctg_out.
+``make pnr PNR_UNIT=ctg_out`` at commit d6bd583 stopped in clock tree synthesis. After the tree was built, 1,552 endpoints missed hold, the worst -82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros, and the flow's repair stopped at its buffer limit (RSZ-0060) after inserting 4,416 hold buffers. Clock tree synthesis built separate trees for the registers (3,068 sinks, four to five levels) and for the macros (three levels). This was the first attempt at ctg_out, and its logs were not kept.
+
+Clock tree and hold repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register-file macros have one Liberty view for both corners, and it requires 50 ps of hold on every input pin against the write or read clock. A DFFHQNx1 at BC takes 48 ps from clock to output, so a macro input driven straight from a flop misses hold by 2 ps even with ideal clocks, which is the -2 ps at BC in the netlists above. Any clock skew that makes a macro's clock later than that of the flop adds to it. A BUFx2 at BC adds about 18 ps, so a miss of 82 ps takes five hold buffers on every such path.
+
+By default the flow's clock tree synthesis gives the macro clock pins a tree of their own, drives the registers from a second tree below one buffer, and then inserts delay buffers so that every macro's clock latency meets the average latency of the register tree. The split is meant for macros whose Liberty view gives a clock insertion delay, which the fakeram and fakeregfile views do not. Because the macros are matched to the average register latency, every flop clocked earlier than the average launches into them with that difference added to the 2 ps. The packet buffer's 128 write-data flops each drive 16 macros, so most of the 2,048 write-data pins were affected. We did not have the logs to measure the latencies of the first run, so this cause is inferred from the tree structure it reported.
+
+The flow version on this machine offers the following settings for the clock tree and hold repair. ``HOLD_SLACK_MARGIN``, ``SKIP_CTS_REPAIR_TIMING``, ``CTS_BUF_DISTANCE`` and ``CTS_ARGS`` exist. There is no ``MAX_REPAIR_BUFFER_COUNT``, and the buffer budget of repair is only the ``-max_buffer_percent`` option of ``repair_timing``, 20% of the instances by default. ``clock_tree_synthesis`` accepts ``-delay_buffer_derate``, but the latency balancing in the OpenROAD sources we read does not use it, so only ``-no_insertion_delay`` turns the split and the delay buffers off. We now run every layout with these changes:
+
+* ``CTS_ARGS`` is the flow's default ``-sink_clustering_enable -repair_clock_nets`` with ``-no_insertion_delay``, so the macros are sinks of the one tree with the registers and no delay buffers are inserted.
+* ``HOLD_SLACK_MARGIN`` is 10 ps, so repair after clock tree synthesis and after global routing leaves room for the extracted parasitics of the routed design.
+* ``syn/run.sh`` skips the flow's repair after clock tree synthesis and makes it in the flow's post-CTS hook with ``-max_buffer_percent 40``, then legalizes the placement again as the flow does. The repair after global routing keeps the flow's budget.
+
+No clock period, latency or exception was changed. ctg_bfp and ctg_out_list were routed before the change and were not run again with it.
 
 Gate-level checks
 -----------------

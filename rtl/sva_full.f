@@ -37,3 +37,5 @@ rtl/sva/ctg_list_order_checker.sv
 rtl/sva/ctg_list_order_bind.sv
 rtl/sva/ctg_dfft_ring_checker.sv
 rtl/sva/ctg_dfft_ring_bind.sv
+rtl/sva/ctg_aoa_order_checker.sv
+rtl/sva/ctg_aoa_order_bind.sv

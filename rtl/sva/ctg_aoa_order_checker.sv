@@ -1,0 +1,242 @@
+// Checker of the angle fetch: every beat reaches the correction with the detection and slot that asked for it.
+module ctg_aoa_order_checker
+  import ctg_pkg::*;
+  import ctg_aoa_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                start,
+    input logic                                stop,
+    input logic                                buffer,
+    input logic             [      SLOT_W-1:0] num_slots,
+    input logic             [             3:0] log2_chirps,
+    input logic             [LIST_COUNT_W-1:0] count,
+    input logic                                aoa_cfar_rd_valid,
+    input logic             [LIST_INDEX_W-1:0] aoa_cfar_rd_index,
+    input ctg_detection_t                      cfar_aoa_rd_entry,
+    input logic                                request_issue,
+    input logic             [LIST_INDEX_W-1:0] issue_index,
+    input logic                                aoa_cube_rd_req_valid,
+    input logic                                aoa_cube_rd_req_ready,
+    input ctg_cube_rd_req_t                    aoa_cube_rd_req,
+    input logic                                cube_aoa_rd_beat_valid,
+    input logic             [  AXI_DATA_W-1:0] beat_data,
+    input logic                                correct_slot_take,
+    input logic             [  AXI_DATA_W-1:0] fetch_slot_mantissas,
+    input logic                                correct_pending_take,
+    input logic             [LIST_INDEX_W-1:0] pending_index
+);
+
+  // The reset only disables the properties here and is never sampled by a flop.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Requests taken wait here with their detection until their last beat. Each beat kept by
+  // the fetch is copied into a queue of its plane with the detection and slot it answers,
+  // and the correction must take the heads of both queues together, for the detection at
+  // the head of the pending queue and its next slot.
+  localparam int unsigned DEPTH = 64;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    logic [LIST_INDEX_W-1:0]    index;
+    logic [SLOT_W-1:0]          slot;
+    logic                       exponent;
+    logic [SEGMENT_BEATS_W-1:0] beats;
+  } request_t;
+
+  typedef struct packed {
+    logic [LIST_INDEX_W-1:0] index;
+    logic [SLOT_W-1:0]       slot;
+    logic [AXI_DATA_W-1:0]   data;
+  } beat_t;
+
+  logic     [   LIST_INDEX_W-1:0] presented_index_q;
+  request_t                       request_q                                         [DEPTH];
+  logic     [          PTR_W-1:0] request_write_q;
+  logic     [          PTR_W-1:0] request_read_q;
+  logic     [SEGMENT_BEATS_W-1:0] beat_count_q;  // beats back of the oldest request
+  beat_t                          mantissa_q                                        [DEPTH];
+  logic     [          PTR_W-1:0] mantissa_write_q;
+  logic     [          PTR_W-1:0] mantissa_read_q;
+  beat_t                          exponent_q                                        [DEPTH];
+  logic     [          PTR_W-1:0] exponent_write_q;
+  logic     [          PTR_W-1:0] exponent_read_q;
+  logic     [         SLOT_W-1:0] take_slot_q;
+  logic     [   LIST_INDEX_W-1:0] next_detection_q;
+
+  request_t                       oldest;
+  logic                           request_take;
+  logic                           request_done;
+  logic                           keep;
+  beat_t                          arriving;
+
+  assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready;
+  assign oldest = request_q[request_read_q];
+  assign request_done = cube_aoa_rd_beat_valid && beat_count_q == oldest.beats - 1'b1;
+  assign keep = cube_aoa_rd_beat_valid && !stop;
+  assign arriving = '{
+          index: oldest.index,
+          slot: oldest.slot + SLOT_W'(beat_count_q),
+          data: beat_data
+      };
+
+  always_ff @(posedge clk) begin
+    if (request_issue) presented_index_q <= issue_index;
+    if (request_take) begin
+      request_q[request_write_q] <= '{
+          index: presented_index_q,
+          slot: aoa_cube_rd_req.slot,
+          exponent: aoa_cube_rd_req.exponent_plane,
+          beats: aoa_cube_rd_req.beats
+      };
+    end
+    if (keep && !oldest.exponent) mantissa_q[mantissa_write_q] <= arriving;
+    if (keep && oldest.exponent) exponent_q[exponent_write_q] <= arriving;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_write_q  <= '0;
+      request_read_q   <= '0;
+      beat_count_q     <= '0;
+      mantissa_write_q <= '0;
+      mantissa_read_q  <= '0;
+      exponent_write_q <= '0;
+      exponent_read_q  <= '0;
+      take_slot_q      <= '0;
+      next_detection_q <= '0;
+    end else begin
+      if (request_take) request_write_q <= request_write_q + 1'b1;
+      if (request_done) begin
+        request_read_q <= request_read_q + 1'b1;
+        beat_count_q   <= '0;
+      end else if (cube_aoa_rd_beat_valid) begin
+        beat_count_q <= beat_count_q + 1'b1;
+      end
+      if (start || stop) begin
+        mantissa_write_q <= '0;
+        mantissa_read_q  <= '0;
+        exponent_write_q <= '0;
+        exponent_read_q  <= '0;
+        take_slot_q      <= '0;
+        next_detection_q <= '0;
+      end else begin
+        if (keep && !oldest.exponent) mantissa_write_q <= mantissa_write_q + 1'b1;
+        if (keep && oldest.exponent) exponent_write_q <= exponent_write_q + 1'b1;
+        if (correct_slot_take) begin
+          mantissa_read_q <= mantissa_read_q + 1'b1;
+          exponent_read_q <= exponent_read_q + 1'b1;
+          take_slot_q     <= correct_pending_take ? '0 : take_slot_q + 1'b1;
+        end
+        if (correct_pending_take) next_detection_q <= next_detection_q + 1'b1;
+      end
+    end
+  end
+
+  // LIST ENTRIES AND REQUEST ORDER
+  // ctg_cfar answers a list read two cycles later, as the fetch expects. The entries read are
+  // kept by index, and every request taken in a phase must be the next of the sequence
+  // below: per detection in list order, the mantissa then the exponent of each slot, or at
+  // Nc = 32 the mantissa of slot 0, one exponent burst of S beats and the other mantissas.
+  localparam int unsigned LIST_ENTRIES = 1 << LIST_INDEX_W;
+
+  logic [             1:0] list_pipe_q;
+  logic [LIST_INDEX_W-1:0] list_index_q       [           2];
+  logic [   MAP_ROW_W-1:0] entry_row_q        [LIST_ENTRIES];
+  logic [      DBIN_W-1:0] entry_dbin_q       [LIST_ENTRIES];
+  logic                    checking_q;
+  logic [LIST_COUNT_W-1:0] expect_detection_q;
+  logic [      SLOT_W-1:0] expect_slot_q;
+  logic                    expect_exponent_q;
+  logic                    burst;
+  logic                    expect_last;
+  logic [   MAP_ROW_W-1:0] expect_row;
+  logic [      DBIN_W-1:0] expect_dbin;
+
+  assign burst = log2_chirps == 4'd5;
+  assign expect_last = expect_slot_q == num_slots - 1'b1
+      && (burst ? (num_slots == SLOT_W'(1) ? expect_exponent_q : !expect_exponent_q)
+                : expect_exponent_q);
+  assign expect_row = entry_row_q[expect_detection_q[LIST_INDEX_W-1:0]];
+  assign expect_dbin = entry_dbin_q[expect_detection_q[LIST_INDEX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    list_index_q[0] <= aoa_cfar_rd_index;
+    list_index_q[1] <= list_index_q[0];
+    if (list_pipe_q[1]) begin
+      entry_row_q[list_index_q[1]]  <= cfar_aoa_rd_entry.row;
+      entry_dbin_q[list_index_q[1]] <= cfar_aoa_rd_entry.dbin;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_pipe_q        <= '0;
+      checking_q         <= 1'b0;
+      expect_detection_q <= '0;
+      expect_slot_q      <= '0;
+      expect_exponent_q  <= 1'b0;
+    end else begin
+      list_pipe_q <= {list_pipe_q[0], aoa_cfar_rd_valid};
+      if (start) begin
+        checking_q         <= 1'b1;
+        expect_detection_q <= '0;
+        expect_slot_q      <= '0;
+        expect_exponent_q  <= 1'b0;
+      end else if (stop) begin
+        checking_q <= 1'b0;
+      end else if (request_take) begin
+        if (expect_last) begin
+          expect_detection_q <= expect_detection_q + 1'b1;
+          expect_slot_q      <= '0;
+          expect_exponent_q  <= 1'b0;
+        end else if (burst && expect_slot_q == '0 && !expect_exponent_q) begin
+          expect_exponent_q <= 1'b1;
+        end else if (burst) begin
+          expect_exponent_q <= 1'b0;
+          expect_slot_q     <= expect_slot_q + 1'b1;
+        end else begin
+          expect_exponent_q <= !expect_exponent_q;
+          if (expect_exponent_q) expect_slot_q <= expect_slot_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_request_of_detection :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_take && checking_q && !stop |-> expect_detection_q < count
+        && aoa_cube_rd_req.buffer == buffer
+        && aoa_cube_rd_req.pair == PAIR_W'(expect_row >> 1)
+        && aoa_cube_rd_req.loop == LOOP_W'(expect_dbin)
+        && aoa_cube_rd_req.slot == expect_slot_q
+        && aoa_cube_rd_req.exponent_plane == expect_exponent_q
+        && aoa_cube_rd_req.half == (!expect_exponent_q && expect_row[0])
+        && aoa_cube_rd_req.beats == ((burst && expect_exponent_q)
+            ? SEGMENT_BEATS_W'(num_slots) : SEGMENT_BEATS_W'(1)))
+  else $error("angle read of another detection, slot or plane than the one due");
+
+  a_beat_answers_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cube_aoa_rd_beat_valid |-> request_read_q != request_write_q)
+  else $error("angle beat without a request taken");
+
+  a_slot_of_detection :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    correct_slot_take |-> mantissa_read_q != mantissa_write_q
+        && exponent_read_q != exponent_write_q
+        && mantissa_q[mantissa_read_q].index == pending_index
+        && exponent_q[exponent_read_q].index == pending_index
+        && mantissa_q[mantissa_read_q].slot == take_slot_q
+        && exponent_q[exponent_read_q].slot == take_slot_q
+        && mantissa_q[mantissa_read_q].data == fetch_slot_mantissas)
+  else $error("the correction took a beat of another detection or slot");
+
+  a_detections_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    correct_slot_take |-> pending_index == next_detection_q)
+  else $error("detections reached the correction out of list order");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
