@@ -843,13 +843,14 @@ struct ListAbortRun {
 
 }  // namespace
 
-// Ten to sixteen records from the last beat of a 4 KB page, so the list
-// leaves as a one-beat burst and two longer ones, the second addressed with
-// the first record beat. ABORT is written at every cycle of a window across
-// the list's start, one sub-run per cycle, so that one sub-run lands it on
-// the writer's first record beat with the second burst addressed. Every
-// abort must end within kListAbortBound cycles with nothing outstanding,
-// and the next frame's list and header must equal the model.
+// Two records, the first on the last beat of a 4 KB page, so the list
+// leaves as two one-beat bursts, the second addressed with the first record
+// beat and no record read left behind it. ABORT is written at every cycle
+// of a window across the list's start, one sub-run per cycle, so that one
+// sub-run lands it on the writer's first record beat with the second burst
+// addressed. Every abort must end within kListAbortBound cycles with
+// nothing outstanding, and the next frame's list and header must equal the
+// model, so a burst length left over from the aborted list shows there.
 CTG_TEST(review_list_abort_second_burst_addressed) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -857,15 +858,12 @@ CTG_TEST(review_list_abort_second_burst_addressed) {
   Device& dut = bench.dut();
   Sim& sim = bench.sim;
   dut.adc.set_time_start(random() >> 4);
-  const model::Config config = backend_front(random, 2, 4, 7, 64);
-  model::BackendConfig backend = backend_of(config);
-  backend.doppler_shift = quiet_shift(config, random);
-  backend.nci_shift = unsigned(random() % 4);
-  busy_scales(backend, random);
-  backend.list_depth = 16;
-  const scene::Scene scene = busy_scene(random, config);
+  model::BackendConfig backend;
+  const model::Config config = reset_case_config(random, backend);
+  const scene::Scene scene = still_scene(random, config, 4);
+  backend.list_depth = 2;
 
-  // Record 0 on the last beat of a page, the others on the next one
+  // Record 0 on the last beat of a page, record 1 on the next one
   backend.list_base[0] = 0x0020000000ull + 4096 - 64;
   backend.list_base[1] = 0x0020100000ull + 4096 - 64;
 
@@ -887,9 +885,8 @@ CTG_TEST(review_list_abort_second_burst_addressed) {
       write_backend_tables(device, backend);
     });
     const BackendFrame expected = backend_frame(backend, run.expected, frame);
-    if (expected.result.list.size() < 10)
-      throw Failure(format("model: %zu records in the list, at least ten needed for three bursts",
-                           expected.result.list.size()));
+    if (expected.result.list.size() != 2)
+      throw Failure(format("model: %zu records in the list, two expected", expected.result.list.size()));
     dut.host.write(reg::kIrqStatus, reg::kIrqDetections);
 
     size_t seen = 0;
