@@ -49,9 +49,10 @@ Sample read_sample(Device& device, uint32_t address) {
 // from frame 0's second ramp, so chirps lose their first beat and wait for
 // a marker while their descriptors sit in the crossing. ABORT is written
 // 150 us into the stall or just after it releases, and RUN with APPLY in
-// the next access. In the owed-marker variant ABORT goes out with APPLY as
-// soon as ERR_COUNT[FIFO_OVERFLOW] shows kOwedChirps chirps cut under the
-// stall, and RUN follows the first STATUS read with ABORT_BUSY clear. The
+// the next access. In the owed-marker variant ABORT goes out with APPLY
+// inside the first window after ERR_COUNT[FIFO_OVERFLOW] shows kOwedChirps
+// chirps cut under the stall, and RUN follows the first STATUS read with
+// ABORT_BUSY clear. The
 // first run must end as the abort rules say, and the run after it must
 // deliver every chirp equal to the model, with no chirp of the new run
 // paired with a late marker of the old one.
@@ -140,11 +141,19 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
                     trigger.value, skipped_then, (long long)(trigger.last_cycle - stall_start),
                     overflow_reads.size()));
 
-    // A random part of a chirp period later, so the stop cuts the window at
-    // a different point from seed to seed
+    // On into the next chirp, so that the stop cuts its window at a random
+    // point. The watch, which must bracket every ramp with its reads, sees
+    // the ramp some ADC cycles late, and the stop follows the write within
+    // four, so the point is drawn from 48 cycles into the window to 16
+    // before its end.
     const model::Profile& profile = config.profile_of_slot(0);
     const int64_t spacing = int64_t(profile.idle + profile.ramp_len) * Sim::kAdcPeriod / Sim::kCorePeriod;
-    watch.run_for(int64_t(random() % uint64_t(spacing)));
+    const size_t ramps_then = dut.mmic.ramp_cycles().size();
+    watch.run([&] { return dut.mmic.ramp_cycles().size() > ramps_then; }, 2 * spacing);
+    const unsigned window = config.fft_size() * config.decimation();
+    const int64_t cut = 48 + int64_t(random() % (window - 64));
+    const int64_t target = sim.adc_edge(dut.mmic.ramp_cycles().back() + profile.adc_start + cut);
+    if (sim.now() < target) sim.run_ticks(target - sim.now());
     abort = dut.host.post_write(reg::kCtrl, reg::kAbort | reg::kApply);
     dut.host.wait(abort);
     watch.run(
@@ -203,6 +212,7 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   if (!seen.empty() && seen.back().last_window >= 0)
     ctx.note(format("the stop cut the window of chirp %u of frame %u to %lld ADC cycles", seen.back().issued - 1,
                     seen.back().schedule.frame, (long long)seen.back().last_window));
+  ctx.check(!owed || (!seen.empty() && seen.back().last_window > 0), "the stop cut no sample window");
 
   // A run started after the abort behaves as on an engine never aborted,
   // and nothing of the first run is written once ABORT_BUSY reads 0
