@@ -372,7 +372,7 @@ The following nets were not changed, because they sit in the shared wrappers or 
 
 The unit was synthesized again through the ASAP7 flow on its own at commit c16f3a2 (``syn/run.sh synth`` with DESIGN_NAME=ctg_aoa, OpenSTA before placement). The only failing paths then left were those of the power RAM's write vector, whose bit 0 drove the folded write masks of the macros (128 failing endpoints, worst -274 ps, in the peak block alone). Rows of two whole vectors removed the masks, the beamformer registers a write enable, an 8-bit row and a pair flag per bank in ``(* keep *)`` flops, and the correction loads its stage-1 words every cycle instead of on the take, which moved about 330 loads off it. The unit then has 624,652 cells, 219,851 um\ :sup:`2` and 435 macros, no failing endpoint, worst setup slack +334 ps at WC (the BEAM_SHIFT setting through the rounding adder, entering with the port budget) and hold +5.4 ps at BC. The cycle counts of the unit cases and ``make target4`` (4,730,913 cycles) did not change. Placement was not run.
 
-A unit run drives its inputs ideally, so the loads of the input ports were counted on the netlist of the unit alone (see :doc:`../synthesis`). ``seq_be_abort`` reached about 14,700 flops in the same cycle, ``cube_aoa_rd_beat_valid`` about 4,800, and ``seq_aoa_start``, ENABLE and ``cfar_out_count`` about 6,000 each through the start of the parts. The abort is now registered once for the phase control and once per part (see Abort), each read beat is registered in the fetch, and the fetch, the correction and the beamformer start from their own registered copy of the start, a cycle after the phase control. The settings and COUNT hold through that cycle. The phase takes one cycle more for the start and a cycle more per read round trip in the credit loop.
+A unit run drives its inputs ideally, so the loads of the input ports were counted on the netlist of the unit alone (see :doc:`../synthesis`). ``seq_be_abort`` reached about 14,700 flops in the same cycle, ``cube_aoa_rd_beat_valid`` about 4,800, and ``seq_aoa_start``, ENABLE and ``cfar_out_count`` about 6,000 each through the start of the parts. The abort is now registered once for the phase control and once per part (see Abort), each read beat is registered in the fetch, and the fetch, the correction and the beamformer start from their own registered copy of the start, a cycle after the phase control. The settings and COUNT hold through that cycle. NUM_SLOTS and LOG2_CHIRPS, which reached about 1,000 flops, are registered once for each part that uses them, since they hold from the back end's start. The phase takes one cycle more for the start and a cycle more per read round trip in the credit loop.
 
 Verification
 ------------

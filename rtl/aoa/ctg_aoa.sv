@@ -162,6 +162,34 @@ module ctg_aoa
   // With ENABLE clear or an empty list the start is answered in the next cycle.
   assign begin_work = seq_aoa_start && aoa_cfg.enable && (cfar_out_count != '0);
 
+  // SIZE COPIES
+  // The sizes hold from the back end's start, long before AOA, so each part that forms
+  // segment places takes its own registered copy.
+  logic [PART_BEAM:0][SLOT_W-1:0] part_num_slots_q;
+  logic [PART_CORRECT:0][3:0] part_log2_chirps_q;
+
+  for (genvar k = 0; k <= PART_BEAM; k++) begin : g_part_slots
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_num_slots_q[k] <= '0;
+      end else begin
+        part_num_slots_q[k] <= seq_be_cfg.num_slots;
+      end
+    end
+  end
+
+  for (genvar k = 0; k <= PART_CORRECT; k++) begin : g_part_chirps
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_log2_chirps_q[k] <= '0;
+      end else begin
+        part_log2_chirps_q[k] <= seq_be_cfg.log2_chirps;
+      end
+    end
+  end
+
   // START COPIES
   // The fetch, the correction and the beamformer start from their own registered copy of the
   // start, a cycle after the phase control, so the start port, ENABLE and the list count do
@@ -235,8 +263,8 @@ module ctg_aoa
       .start                 (part_start_q[PART_FETCH]),
       .stop                  (part_stop[PART_FETCH]),
       .buffer                (seq_be_frame.buffer),
-      .num_slots             (seq_be_cfg.num_slots),
-      .log2_chirps           (seq_be_cfg.log2_chirps),
+      .num_slots             (part_num_slots_q[PART_FETCH]),
+      .log2_chirps           (part_log2_chirps_q[PART_FETCH]),
       .count                 (count_q),
       .aoa_cfar_rd_valid     (aoa_cfar_rd_valid),
       .aoa_cfar_rd_index     (aoa_cfar_rd_index),
@@ -286,8 +314,8 @@ module ctg_aoa
       .rst_n               (rst_n),
       .start               (part_start_q[PART_CORRECT]),
       .stop                (part_stop[PART_CORRECT]),
-      .num_slots           (seq_be_cfg.num_slots),
-      .log2_chirps         (seq_be_cfg.log2_chirps),
+      .num_slots           (part_num_slots_q[PART_CORRECT]),
+      .log2_chirps         (part_log2_chirps_q[PART_CORRECT]),
       .table_cal_req       (table_cal_req),
       .table_cal_write     (table_cal_write),
       .table_cal_rx        (table_cal_rx),
@@ -318,7 +346,7 @@ module ctg_aoa
       .rst_n               (rst_n),
       .start               (part_start_q[PART_BEAM]),
       .stop                (part_stop[PART_BEAM]),
-      .num_slots           (seq_be_cfg.num_slots),
+      .num_slots           (part_num_slots_q[PART_BEAM]),
       .az_count            (aoa_cfg.az_count),
       .el_count            (aoa_cfg.el_count),
       .beam_shift          (aoa_cfg.beam_shift),
