@@ -387,7 +387,7 @@ A unit run drives its inputs ideally, so it cannot show an input that loads many
 
 The registered copies of settings rely on the settings holding from the back end's start (``cfg_q`` of ctg_seq_backend loads only then), long before the angle phase and the list writer use them. ctg_cfar must find itself idle at a start, which its checker asserts. ctg_cfar synthesized alone after the change (commit 431f47d, ``make synth-unit SYNTH_UNIT=ctg_cfar``, 1,610 s on a shared machine) has 156,847 cells, 36,020 um\ :sup:`2` and 57 macros, worst setup slack +265 ps at WC with no failing endpoint, and hold +1.3 ps at BC, the same worst slack as before. ctg_aoa and ctg_dfft were not synthesized again.
 
-Inputs of these units still above 32 are left as they are. ``seq_be_abort`` and the handshakes that stall or drain a unit reach thousands of flops in the same cycle through two or fewer direct loads: ``seq_be_abort`` 11,593 flops in ctg_aoa, 7,837 in ctg_dfft and 1,739 in ctg_cfar, ``dfft_cube_wb_ready`` 7,083, ``out_cube_list_w_ready`` 2,440, ``cfar_out_rd_valid`` 2,130 in ctg_out_list, ``cube_aoa_rd_beat_valid`` 2,462, ``bfp_out_record_ready`` 1,587 and ``dfft_cfar_cell_valid`` 1,323. Registering them would move the cycle of a handshake or of the abort, which needs a skid stage or a registered abort with its own rules, and none of them was in the failing groups of the whole build at 5871d11. The LOG2_CHIRPS bits of ``seq_be_cfg`` drive 49 gates across the parts of ctg_dfft, ``out_aoa_rd_valid`` 53 (the read picks and tile enables of the result RAM) and ``dfft_cfar_cell`` 33.
+Inputs of these units still above 32 were left as they were at that step. ``seq_be_abort`` and the handshakes that stall or drain a unit reach thousands of flops in the same cycle through two or fewer direct loads: ``seq_be_abort`` 11,593 flops in ctg_aoa, 7,837 in ctg_dfft and 1,739 in ctg_cfar, ``dfft_cube_wb_ready`` 7,083, ``out_cube_list_w_ready`` 2,440, ``cfar_out_rd_valid`` 2,130 in ctg_out_list, ``cube_aoa_rd_beat_valid`` 2,462, ``bfp_out_record_ready`` 1,587 and ``dfft_cfar_cell_valid`` 1,323. Registering them moves the cycle of a handshake or of the abort, which needs an output buffer or a registered abort with its own rules. Most of them are registered now (see Abort, handshakes and settings below). The LOG2_CHIRPS bits of ``seq_be_cfg`` drive 49 gates across the parts of ctg_dfft, ``out_aoa_rd_valid`` 53 (the read picks and tile enables of the result RAM) and ``dfft_cfar_cell`` 33.
 
 .. list-table:: Inputs of the other units with more than 32 direct loads or a large same-cycle reach, on a639d21
    :header-rows: 1
@@ -446,6 +446,152 @@ Inputs of these units still above 32 are left as they are. ``seq_be_abort`` and 
      - a skid stage
 
 The whole build was not synthesized again, so these counts are not timing results.
+
+Abort, handshakes and settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The abort, the stall handshakes of the back end and the remaining wide settings are now registered inside the receiving unit. We counted the loads again with a Yosys script on each unit alone, with the same reading and mapping as above (flattened, memories mapped to flops, macros as black boxes). "Reach" counts the flops and macro pins that an input bit reaches through logic in the same cycle, and the tables give the largest bit of each port. The counts differ from the earlier table by a few loads where the script maps differently.
+
+.. list-table:: Inputs changed for the abort, the handshakes and the settings
+   :header-rows: 1
+
+   * - Unit and input
+     - Direct loads before
+     - Direct loads after
+     - Same-cycle reach before
+     - Same-cycle reach after
+     - Change
+   * - ctg_cube ``seq_be_abort``
+     - 15
+     - 3
+     - 2,054
+     - 3
+     - registered once per block it clears (write-back intake and issue, read path)
+   * - ctg_cube ``seq_fe_flush``, ``seq_fe_abort``
+     - 1
+     - 1
+     - 1,885
+     - 3
+     - their AND registered once per block (record intake, write buffer, burst issue)
+   * - ctg_cube ``seq_cube_buffer``
+     - 3
+     - 3
+     - 105
+     - 3
+     - sizes registered for each of the three index blocks, plane bases once
+   * - ctg_cube ``bfp_cube_chirp_valid``, ``bfp_cube_chirp``
+     - 1 and 16
+     - 1
+     - 260 and 111
+     - 1
+     - one-entry chirp slot
+   * - ctg_dfft ``seq_be_abort``
+     - 3
+     - 5
+     - 8,123
+     - 5
+     - registered for the phase control and each stopping part
+   * - ctg_dfft ``dfft_cube_wb_ready``
+     - 2
+     - 1
+     - 7,188
+     - 6
+     - two-entry record buffer
+   * - ctg_dfft ``dfft_cfar_cell_ready``
+     - 2
+     - 1
+     - 524
+     - 6
+     - two-entry cell buffer
+   * - ctg_dfft ``seq_be_cfg`` (LOG2_CHIRPS)
+     - 49
+     - 6
+     - 802
+     - 6
+     - a registered copy per part
+   * - ctg_cfar ``seq_be_abort``
+     - 20
+     - 3
+     - 1,770
+     - 3
+     - three registered copies
+   * - ctg_cfar ``dfft_cfar_cell_valid``, ``dfft_cfar_cell``
+     - 1 and 33
+     - 1
+     - 1,352 and 33
+     - 1
+     - cell registered at the port
+   * - ctg_aoa ``seq_be_abort``
+     - 3
+     - 5
+     - 14,664
+     - 5
+     - registered for the phase control and once per part
+   * - ctg_aoa ``cube_aoa_rd_beat_valid``
+     - 1
+     - 1
+     - 4,834
+     - 1
+     - beat and valid registered in the fetch
+   * - ctg_aoa ``seq_aoa_start``, ENABLE of ``seq_be_cfg``, ``cfar_out_count``
+     - 22, 6 and 2
+     - 22, 6 and 2
+     - 5,960, 5,946 and 5,942
+     - 24, 10 and 6
+     - a registered start copy for the fetch, the correction and the beamformer
+   * - ctg_aoa ``seq_be_cfg`` (NUM_SLOTS, LOG2_CHIRPS)
+     - 7 and 12
+     - 3 and 2
+     - 1,064 and 902
+     - 3 and 2
+     - a registered copy per part that uses them
+   * - ctg_bfp ``bfp_out_record_ready``
+     - 1
+     - 1
+     - 1,588
+     - 6
+     - two-entry record buffer
+
+Every abort copy is a ``(* keep *)`` flop of its own, because Yosys merges equal flops otherwise, and the counts above were taken on the netlist with the copies in place. The units act on the registered abort a cycle after ``seq_be_abort`` rises and stop acting on it a cycle after it falls, ctg_cube included, so the units and the cube port still meet the abort in the same cycle. Their idle levels are formed from their own state, so ctg_seq_backend, which abandons a phase only after all units have been idle for three cycles in a row, sees no unit idle while work taken in the first cycle of the abort is still in flight. A start must not meet the registered abort. ctg_seq_backend starts a phase two cycles after the abort falls at the earliest, and the checkers of ctg_dfft, ctg_cfar and ctg_aoa assert it, as the checker of ctg_cube asserts that no request or write-back record is first offered in the cycle after the abort falls.
+
+The two-entry output buffers of ctg_dfft (write-back records and map cells) and ctg_bfp (records) stall the producer only when the entry to be written is full, which the entry flags show a cycle ahead, so no record or cell is lost or sent twice and records still leave back to back. ctg_cfar registers each cell at its port and takes it into the scan a cycle later, which adds one cycle to CFAR. ctg_aoa registers each read beat before the receive state, which adds a cycle to the credit loop of the angle fetch, and its parts start a cycle after the phase control, as those of ctg_dfft already did. ctg_cube registers the chirp status in a one-entry slot, and the buffer settings once per block that uses them. The full-build latency cases were run before and after:
+
+.. list-table:: Latency from the last ADC sample to the interrupt, before and after
+   :header-rows: 1
+
+   * - Case
+     - Before (core cycles)
+     - After (core cycles)
+     - AOA_CYCLES before, after
+     - Bound
+   * - angle_target4_reduced
+     - 100,308 (81.3 %)
+     - 100,306 (81.3 %)
+     - 28,534, 28,536
+     - 123,347
+   * - angle_ar1_fetch_s12_one_vector (Nc = 32)
+     - 456,902 (99.5 %)
+     - 457,310 (99.6 %)
+     - 56,123, 56,535
+     - 459,296
+   * - angle_ar1_fetch_s12_nc16_one_vector (Nc = 16, a known failure)
+     - 494,435 (107.7 %)
+     - 494,433 (107.7 %)
+     - 92,236, 92,238
+     - 459,296
+
+The "before" column is the tree at bbf25f0 and the "after" column the tree with every change above. The beat register costs the Nc = 32 case 411 AOA cycles, 0.4 cycles a detection, and leaves it 0.4 % under the bound. ``angle_ar1_fetch_s12_vector_sweep`` was not run again.
+
+Still above 32 after these changes, and not changed here:
+
+* ctg_aoa ``out_aoa_rd_valid`` (53 direct loads, 69 reached) and its index. The read enable and the output stage of the result RAM follow it, and ctg_out_list expects the angle fields two cycles after its read, so registering it needs a change on both sides of that port.
+* ctg_seq ``tmg_seq_event`` (105). ``frame_start`` enables the registers of the frame number, generation and time in ctg_seq itself. The event word is registered there already and the frame registers could load from it a cycle later, with the start given to the frame records a cycle later too.
+* ctg_out_list ``out_cube_list_w_ready`` and ``cfar_out_rd_valid``, which are outside these units.
+* The valids of the intakes of ctg_cube: ``out_cube_list_w_valid`` (1,035), ``bfp_cube_record_valid`` (875), ``dfft_cube_wb_valid`` (548) and ``dfft_cube_rd_req_valid`` (80). Each would need an input register with a skid entry, because the intake's ready is formed in the same cycle.
+* ctg_bfp ``bfp_out_chirp_ready`` (526), ``rfft_bfp_bin_valid`` (520) and ``rfft_bfp_chirp_valid`` (393) in the front-end record path, and the AXI handshakes of ctg_cube, which carry the SoC budgets.
+* ctg_dfft ``dfft_cube_rd_req_ready`` (94) and the NUM_SLOTS bits of ``seq_be_cfg`` (172), the grid counts of ``seq_be_cfg`` in ctg_aoa (182), and ctg_cfar ``seq_cfar_start`` (200 reached, 40 direct) and ``out_cfar_rd_index`` (152).
+
+ctg_cube was synthesized alone after these changes (``make synth-unit SYNTH_UNIT=ctg_cube``, 1,021 s on a shared machine, OpenSTA before placement): 46,705 cells, 26,431 um\ :sup:`2` and 72 macros, worst setup slack +624 ps at WC with no failing endpoint, and worst hold slack +9.8 ps at BC. The worst path runs from ``m_axi_rvalid`` through the burst issue to ``aoa_cube_rd_req_ready``, a port-to-port path that these changes did not touch. The other units were not synthesized again, so their counts are not timing results, and the whole build was not synthesized on this tree.
 
 Units after placement
 ---------------------

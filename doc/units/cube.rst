@@ -224,7 +224,7 @@ A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_
 Timing
 ~~~~~~
 
-No port input reaches more than a few flops in the same cycle, except the AXI handshakes and the write-back, list and record valids, which feed the queues and the burst issue. The abort levels are registered once per block they clear (three copies each). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once.
+The abort levels are registered once per block they clear (three copies each). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The AXI handshakes, the record, write-back and list valids, the read request valids and the drop notice still reach between 41 and 1,035 flops in the same cycle through the queues, the intakes and the burst issue (counted in :doc:`../synthesis`).
 
 No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue takes ARREADY and, at the read limit, RVALID and RLAST from the ports, so a port input reaches the load enables of the splitter and the ARVALID register and, through the request pipeline, the fetch readies in the same cycle. RVALID and RLAST join ARREADY on that path through one more gate.
 
