@@ -826,31 +826,33 @@ namespace {
 constexpr int64_t kListAbortBound = 1000;
 
 // ABORT write cycles swept, counted from the last write-back response. The
-// list's first address leaves about 135 cycles after that response, so the
-// window runs from the end of the DOPPLER phase to past the list's last
-// burst.
-constexpr int64_t kListAbortFirst = 115;
-constexpr int64_t kListAbortLast = 155;
+// list's first address leaves about 135 cycles after that response and its
+// last burst about 30 cycles later with W paced, so the window runs from
+// just before the list to past its end.
+constexpr int64_t kListAbortFirst = 130;
+constexpr int64_t kListAbortLast = 170;
+
+// W paced to one beat every three cycles, so that the one-beat burst's beat
+// is taken in the cycle after the next burst's address
+constexpr double kListAbortPace = 32.0 * 384.0 / 3.0 * 1.0e6;
 
 struct ListAbortRun {
   int64_t abort_cycle = -1;  // write handshake of CTRL.ABORT
   int64_t done_cycle = -1;   // ABORT_BUSY seen clear, -1 if not within the bound
-  int64_t first_address = -1;
-  int64_t second_address = -1;
-  int64_t first_beat = -1;  // last beat of the first list burst
-  size_t list_bursts = 0;   // list bursts whose data was taken
+  std::string addresses;     // list addresses taken, cycles from the ABORT write
+  std::string bursts;        // list bursts complete, beats and last beat cycle
 };
 
 }  // namespace
 
-// Two records, the first on the last beat of a 4 KB page, so the list
-// leaves as two one-beat bursts, the second addressed with the first record
-// beat and no record read left behind it. ABORT is written at every cycle
-// of a window across the list's start, one sub-run per cycle, so that one
-// sub-run lands it on the writer's first record beat with the second burst
-// addressed. Every abort must end within kListAbortBound cycles with
-// nothing outstanding, and the next frame's list and header must equal the
-// model, so a burst length left over from the aborted list shows there.
+// Eleven records from nine beats before the end of a 4 KB page, so the list
+// leaves as bursts of eight, one and two beats, and every record is read
+// before the one-beat burst is sent. W is paced from the end of the
+// write-back and ABORT is written at every cycle of a window across the
+// list, one sub-run per cycle, so that one sub-run lands it on the one-beat
+// burst's beat with the last burst addressed. Every abort must end within
+// kListAbortBound cycles with nothing outstanding, and the next frame's
+// list and header must equal the model.
 CTG_TEST(review_list_abort_second_burst_addressed) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -858,14 +860,17 @@ CTG_TEST(review_list_abort_second_burst_addressed) {
   Device& dut = bench.dut();
   Sim& sim = bench.sim;
   dut.adc.set_time_start(random() >> 4);
-  model::BackendConfig backend;
-  const model::Config config = reset_case_config(random, backend);
-  const scene::Scene scene = still_scene(random, config, 4);
-  backend.list_depth = 2;
+  const model::Config config = backend_front(random, 2, 4, 7, 64);
+  model::BackendConfig backend = backend_of(config);
+  backend.doppler_shift = quiet_shift(config, random);
+  backend.nci_shift = unsigned(random() % 4);
+  busy_scales(backend, random);
+  backend.list_depth = 11;
+  const scene::Scene scene = busy_scene(random, config);
 
-  // Record 0 on the last beat of a page, record 1 on the next one
-  backend.list_base[0] = 0x0020000000ull + 4096 - 64;
-  backend.list_base[1] = 0x0020100000ull + 4096 - 64;
+  // Record 8 on the last beat of a page, records 9 and 10 on the next one
+  backend.list_base[0] = 0x0020000000ull + 4096 - 320;
+  backend.list_base[1] = 0x0020100000ull + 4096 - 320;
 
   std::vector<int64_t> list_addresses;
   dut.memory.on_write_address([&](unsigned id, uint64_t, int64_t cycle) {
@@ -885,8 +890,8 @@ CTG_TEST(review_list_abort_second_burst_addressed) {
       write_backend_tables(device, backend);
     });
     const BackendFrame expected = backend_frame(backend, run.expected, frame);
-    if (expected.result.list.size() != 2)
-      throw Failure(format("model: %zu records in the list, two expected", expected.result.list.size()));
+    if (expected.result.list.size() != 11)
+      throw Failure(format("model: %zu records in the list, eleven expected", expected.result.list.size()));
     dut.host.write(reg::kIrqStatus, reg::kIrqDetections);
 
     size_t seen = 0;
@@ -898,6 +903,7 @@ CTG_TEST(review_list_abort_second_burst_addressed) {
           return write_back_bursts == write_backs && dut.memory.outstanding_writes() == 0;
         },
         frame_budget(config), "every write-back response");
+    dut.memory.set_bandwidth(kListAbortPace);
     harness::AxilHandle abort = dut.host.post_write(reg::kCtrl, reg::kAbort, 0xf, sim.core_cycle() + offset, true);
     dut.host.wait(abort);
     result.abort_cycle = std::max(abort->address_cycle, abort->data_cycle);
@@ -907,26 +913,21 @@ CTG_TEST(review_list_abort_second_burst_addressed) {
         result.done_cycle = sim.core_cycle();
         break;
       }
-    if (list_addresses.size() > 0) result.first_address = list_addresses[0];
-    if (list_addresses.size() > 1) result.second_address = list_addresses[1];
-    for (const harness::WriteBurst& burst : dut.memory.bursts()) {
-      if (burst.id != reg::kClientList) continue;
-      if (result.list_bursts++ == 0) result.first_beat = burst.last_data_cycle;
-    }
+    dut.memory.set_bandwidth(8.0e9);
+    for (int64_t cycle : list_addresses) result.addresses += format(" %+lld", (long long)(cycle - result.abort_cycle));
+    for (const harness::WriteBurst& burst : dut.memory.bursts())
+      if (burst.id == reg::kClientList)
+        result.bursts +=
+            format(" %u at %+lld", burst.length, (long long)(burst.last_data_cycle - result.abort_cycle));
     return result;
   };
 
-  auto relative = [](int64_t cycle, int64_t base) {
-    return cycle < 0 ? std::string("none") : format("%+lld", (long long)(cycle - base));
-  };
   size_t hung = 0;
   for (int64_t offset = kListAbortFirst; offset <= kListAbortLast; ++offset) {
     const ListAbortRun result = abort_in_list(offset);
-    const std::string where =
-        format("offset %lld: list addresses %s and %s, first beat %s, from the ABORT write; %zu list bursts written",
-               (long long)offset, relative(result.first_address, result.abort_cycle).c_str(),
-               relative(result.second_address, result.abort_cycle).c_str(),
-               relative(result.first_beat, result.abort_cycle).c_str(), result.list_bursts);
+    const std::string where = format("offset %lld: list addresses%s, bursts%s, cycles from the ABORT write",
+                                     (long long)offset, result.addresses.empty() ? " none" : result.addresses.c_str(),
+                                     result.bursts.empty() ? " none" : result.bursts.c_str());
     if (result.done_cycle >= 0) {
       ctx.note(format("%s; ABORT_BUSY clear after %lld cycles", where.c_str(),
                       (long long)(result.done_cycle - result.abort_cycle)));
