@@ -13,7 +13,8 @@ module ctg_aoa_order_checker
     input logic             [LIST_COUNT_W-1:0] count,
     input logic                                aoa_cfar_rd_valid,
     input logic             [LIST_INDEX_W-1:0] aoa_cfar_rd_index,
-    input ctg_detection_t                      cfar_aoa_rd_entry,
+    input logic             [   MAP_ROW_W-1:0] entry_row,
+    input logic             [      DBIN_W-1:0] entry_dbin,
     input logic                                request_issue,
     input logic             [LIST_INDEX_W-1:0] issue_index,
     input logic                                aoa_cube_rd_req_valid,
@@ -164,8 +165,8 @@ module ctg_aoa_order_checker
     list_index_q[0] <= aoa_cfar_rd_index;
     list_index_q[1] <= list_index_q[0];
     if (list_pipe_q[1]) begin
-      entry_row_q[list_index_q[1]]  <= cfar_aoa_rd_entry.row;
-      entry_dbin_q[list_index_q[1]] <= cfar_aoa_rd_entry.dbin;
+      entry_row_q[list_index_q[1]]  <= entry_row;
+      entry_dbin_q[list_index_q[1]] <= entry_dbin;
     end
   end
 
