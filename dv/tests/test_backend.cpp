@@ -828,8 +828,8 @@ constexpr int64_t kListAbortBound = 1000;
 // ABORT write cycles swept, counted from the last write-back response. The
 // list's first address leaves about 135 cycles after that response and its
 // last burst about 30 cycles later with W paced, so the window runs from
-// just before the list to past its end.
-constexpr int64_t kListAbortFirst = 130;
+// the end of the DOPPLER phase to past the list's end.
+constexpr int64_t kListAbortFirst = 120;
 constexpr int64_t kListAbortLast = 170;
 
 // W paced to one beat every three cycles, so that the one-beat burst's beat
