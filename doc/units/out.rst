@@ -265,6 +265,6 @@ Assertions of the writer
 
 ``ctg_list_order_checker`` is bound to the full top and follows the list client against the write responses on ``m_axi``. It checks that the header is addressed only after every record beat is written and every record burst answered, that no record burst follows the header, that no beat is offered without a burst address taken for it, that ``out_seq_done`` comes once, only after the header's response and never after an abort, that DETECTIONS follows the done, and that the writer is idle only with every addressed burst sent. The same rules, except the DETECTIONS one, are proved on the writer by ``dv/formal/ctg_out_list.sby`` (k-induction) against a model of the list client of ctg_cube, with the FIFO model in place of ``ctg_fifo_sync``.
 
-The top-level case ``review_list_abort_second_burst_addressed`` writes ABORT at every cycle of a window across the start of a two-record list whose records leave as two one-beat bursts, so that in one sub-run the abort reaches the writer in the cycle of the first record beat with the second burst addressed. Each abort must end within 1,000 cycles with nothing outstanding, and the next frame's list and header must match the model. With two records the second burst's beat still leaves after the writer has gone idle, so a drain that ends early shows only through the idle assertions (``a_idle_with_bursts_closed`` and ``a_idle_bursts_sent``), and the case relies on the checkers being bound.
+The top-level case ``review_list_abort_second_burst_addressed`` runs a list of eleven records placed so that they leave as bursts of eight, one and two beats, the one-beat burst on the last beat of a page, while the memory takes one W beat every three cycles. It writes ABORT at every cycle of a window across the list, so that in some sub-runs the abort reaches the writer in the cycle of the one-beat burst's beat with the two-beat burst just addressed and every record already read. Each abort must end within 1,000 cycles with nothing outstanding, and the next frame's list and header must match the model.
 
 The unit testbench of ctg_cfar (``dv/unit/cfar``) runs the writer against a write sink with random address and data readiness and random response latency. It compares every record and the header with ``Backend::list_writes`` of the back-end model, checks that the header address comes only after every record response, and in one case answers a record burst with SLVERR, sets BAD two cycles later as ctg_seq would and expects BAD in the header. A stand-in for ctg_aoa answers every angle read two cycles on with bytes drawn from the position, which must appear at bytes 12 to 31, or zeros with AOA_CTRL.ENABLE clear.
