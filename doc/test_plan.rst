@@ -98,6 +98,66 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - M = 1, two frames. Frame 1's header response held for 30,000 cycles and ABORT written while it is outstanding.
      - No DETECTIONS. LIST_FRAME, LIST_COUNT, LIST_OVERWRITES and the cycle registers keep frame 0's values, and LIST_OVERFLOW is neither raised nor counted for frame 1.
 
+Crossing rules under ABORT and commit
+-------------------------------------
+
+These cases force the hazards of the crossing rules (see :doc:`interface`, Abort, Configuration generations and Crossing backlog) rather than waiting for them. They run in both builds, take every expected chirp from the model and are in the CI set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Expected
+   * - ``stream_abort_owed_marker_then_run``, ``review_abort_owed_marker_then_run``
+     - N = 128, S = 1, Nc = 16, short chirps, interference mitigation and the DC estimate on, one 300 us output stall (``m_axis_tready`` or AW and W). ABORT and APPLY are written once FIFO_OVERFLOW has counted three chirps under the stall, at a random point inside the next chirp's window, and RUN as soon as a STATUS read shows ABORT_BUSY clear.
+     - The stop cuts a window (the case fails otherwise). The abort adds no FIFO_OVERFLOW, nothing of the old run is sent or written once ABORT_BUSY reads 0, the new run starts within 8 ADC cycles of RUN, and every chirp of it equals the model with the DC estimate that the cut window left.
+   * - ``stream_commit_over_descriptor_backlog``, ``review_commit_over_descriptor_backlog``
+     - The same stall over a run of three generations with different range-bin selections. Frame 1 of generation 1 is refused part way, its descriptors wait across the adoption of generation 2, and generation 3 is queued behind it.
+     - Every chirp runs with the generation its descriptor carries and equals the model. GENERATION.ENGINE and COMMITTED do not move while chirps of generation 1 are unread.
+   * - ``review_list_abort_second_burst_addressed``
+     - Full build, S = 2, Nc = 16, N = 128, 64 bins, M = 11, a list base that splits the list into bursts of 8, 1 and 2 beats across a 4 KB boundary, list write data paced to one beat in three cycles. ABORT is written at every offset from 120 to 170 cycles after the last write-back response, one frame per offset, and the next frame runs whole.
+     - Every abort ends within 1,000 core cycles with nothing outstanding and no traffic after it, no DETECTIONS, and the next frame's write-back, map, list and header equal to the model. On the writer before its drain fix the offsets 142 and 143 hang with a two-beat burst addressed and never sent.
+
+Formal properties
+-----------------
+
+Each property below is proved by SymbiYosys at small sizes and checked in simulation by a concurrent assertion in a bound checker of the full build. The proofs, their sizes and their assumptions are described in :doc:`verification` (Formal proofs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Concurrent assertions
+     - Cases that run it
+   * - A frame takes its buffer exactly when the buffer is free and the frame is not skipped, and the front end never writes a buffer that the back end holds.
+     - ``ctg_seq_cube``, full proof
+     - ``a_start_on_free``, ``a_free_taken``, ``a_writer_not_backend``
+     - ``full_held_buffer_drop``, ``review_br3_release_during_doppler``, and every full-build case
+   * - A buffer goes to the back end only in the cycle after its frame's last front-end write response, with BACKEND.ENABLE latched and no abort, and leaves it only with its frame's DETECTIONS or in an abort.
+     - ``ctg_seq_cube``, full proof
+     - ``a_writing_ends_by_rule``, ``a_backend_after_last_response``, ``a_backend_ends_by_rule``
+     - ``review_br8_done_during_abort``, ``review_br11_abort_after_header``, ``backend_abort_mid_doppler``
+   * - A buffer is kept for software only under CUBE_HOLD after a done frame or a back end, and leaves that hold only by CUBE_RELEASE or CUBE_HOLD cleared. An aborted frame frees its buffer and a core reset frees both.
+     - ``ctg_seq_cube``, full proof
+     - ``a_kept_by_hold``, ``a_kept_ends_by_rule``, ``a_aborted_frame_frees``, ``a_free_after_reset``
+     - ``review_br3_early_release_kept_hold``, ``full_adc_reset_mid_frame``, ``review_abort_marker_backlog_*``
+   * - No corner-turn ring slot is written again before the feed has made all 16 Nc reads of its segment, no slot is read before its 2 Nc words are written, both banks read the same slot, and a Doppler phase that ends without an abort leaves no segment unread, so every fetched segment is read exactly once.
+     - ``ctg_dfft_ring``, full proof
+     - ``a_refill_after_reads``, ``a_read_after_fill``, ``a_all_read_at_end``
+     - ``backend_size_s1_nc256``, ``backend_size_s12_nc16``, ``backend_abort_mid_doppler``, and every back-end case
+   * - Every angle read is the one due (the detection at the head of the list order, its slot, plane, half and beat count), detections reach the correction in list order, and each slot the correction takes carries the mantissa and exponent that answer that detection's own reads.
+     - ``ctg_aoa_fetch``, full proof
+     - ``a_request_of_detection``, ``a_detections_in_order``, ``a_slot_of_detection``, ``a_beat_answers_request``
+     - ``angle_random_s3_nc64_5x3``, ``angle_point_targets_s12``, ``angle_dr5_fetch_queue``, and every angle case
+   * - The list header is written only after every record's write response and no record burst follows it, no beat is offered without its burst address, the done pulse (and so DETECTIONS) comes once, only after the header's response and never after an abort, and the writer is idle only with every addressed burst sent.
+     - ``ctg_out_list``, full proof
+     - ``a_header_after_records``, ``a_no_record_after_header``, ``a_beat_addressed``, ``a_done_after_header_answer``, ``a_no_done_after_abort``, ``a_idle_bursts_sent``, ``a_detections_after_done``
+     - ``review_br2_list_queued_last_record_slverr``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
+
+The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof.
+
 Sign-off
 --------
 

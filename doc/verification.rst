@@ -683,7 +683,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The whole target took 57 s on two cores (``taskset -c 0,1``), most of it in the bounded check of the asynchronous FIFO.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 23 tasks passed in 212 s of wall time with two jobs on two otherwise lightly loaded cores (``taskset -c 6,7``), the longest being the cover task of the ring at 111 s. Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
@@ -720,8 +720,30 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - write addresses in grant order, write data in address order and never interleaved, at most four granted bursts awaiting data, one client granted at a time, a grant only to an eligible client, ``w_ready`` only to the client whose burst is due
      - abc pdr, full proof
      - ``ctg_cube_write_arb_checker`` (new), bound in the full build
+   * - ``ctg_seq_cube``
+     - ``ctg_seq_frames``, ``ctg_seq_cube``, ``ctg_seq_backend`` and ``ctg_seq_abort`` together, frame numbers of three bits, every other input free
+     - a frame takes its buffer exactly when the buffer is free and the frame is not skipped, the front end never writes a buffer that the back end holds, a buffer goes to the back end only in the cycle after its frame's last write response with BACKEND.ENABLE latched and no abort, the back end lets it go only with DETECTIONS of its frame or in an abort, a buffer is kept for software only under CUBE_HOLD after a done frame or a back end and leaves that hold only by CUBE_RELEASE or CUBE_HOLD cleared, an aborted frame frees its buffer, a core reset frees both
+     - abc pdr, full proof (8 s)
+     - ``ctg_seq_cube_checker``, bound to ``ctg_seq`` in the full build
+   * - ``ctg_dfft_ring``
+     - ``ctg_dfft_fetch`` and ``ctg_dfft_feed`` at Nc = 256 (12 ring slots) with S = 1, 3 and 12, any R, one ring slot picked freely
+     - a slot is written again only after the feed has made all 16 Nc reads of its segment, a slot is read only once all 2 Nc words of its segment are written, both banks read the same slot, and a phase that ends without an abort leaves no segment unread
+     - smtbmc bitwuzla, k-induction of depth 3, full proof (19 to 25 s a task)
+     - ``ctg_dfft_ring_checker``, with a word and a read count per slot
+   * - ``ctg_aoa_fetch``
+     - ``ctg_aoa_fetch`` with the FIFO model, Nc = 32 with S = 2 and 3 (exponent bursts) and Nc = 64 with S = 1, up to 64 detections, beat data free
+     - every read names the detection at the head of the list order and the slot, plane, half and beat count due next, detections reach the correction in list order, and a tracked mantissa beat and exponent beat each reach the correction with the detection and slot that asked for them
+     - smtbmc, 1-step induction with helpers, full proof (15 to 76 s a task)
+     - ``ctg_aoa_order_checker``, which follows every beat to its read
+   * - ``ctg_out_list``
+     - ``ctg_out_list`` with the FIFO model, against a model of its client in ``ctg_cube``, up to 1,024 records at any base
+     - the header is addressed only once every record beat is written and every record burst answered, no record burst follows the header, no beat without its address, the done pulse comes once, only after the header's response and never after an abort, and the writer is idle only with every addressed burst sent
+     - smtbmc yices, k-induction of depth 8, full proof (3 s)
+     - ``ctg_list_order_checker``, bound to the full top against the responses of ``m_axi``
 
-Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding or a page-end burst, so the assumptions leave the interesting states reachable.
+Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, the first read of a ring slot (at Nc = 32, step 72), the second detection taken by the correction (step 20), or an abort during the list header, so the assumptions leave the interesting states reachable.
+
+The proofs of the angle fetch and the list writer read ``dv/formal/ctg_fifo_sync_model.sv`` in place of ``ctg_fifo_sync``: a model with the FIFO's order, level and ready that offers the head word at once or one cycle late and holds it until it is taken. Every behaviour of ``ctg_fifo_sync`` is one of the model's, by the properties of its own proof and of ``ctg_fifo_sync_checker``, so a rule proved with the model holds with the FIFO. Blocks whose counters run over thousands of cycles (the ring, the list writer, the fetch) are proved by induction with helper assertions that tie the reference to the block's own counters. The helpers are checked like every other assertion and are not rules of the interface.
 
 The harnesses assume the following:
 
@@ -729,11 +751,37 @@ The harnesses assume the following:
 - The toggle synchronizer gets an event only once the previous one has come out, which keeps the spacing the block requires. The bound of three destination edges holds for ideal flops, and a synchronizer flop that goes metastable can add one edge.
 - The read slave answers only bursts whose address it has taken, and read requests ask for 1 to 512 beats as the interface specifies.
 - In the write arbiter each client's data beats carry the client number, so the beat on the channel names its burst.
+- The cube buffer proof drives frame starts, chirp reports, the done reports of ``ctg_cube``, the back-end units' levels and the register bits freely, with a core reset at any cycle. It leaves out that ``ctg_cube`` reports a frame done only after its last front-end write response, which is a rule of ``ctg_cube``.
+- The ring proof returns beats in request order and only for requests taken. A phase starts with both parts idle and every beat back, its settings hold, and an abort holds until the next start.
+- The fetch proof answers a list read two cycles later, returns beats in request order, and takes slots as ``ctg_aoa_correct`` does. Every nibble of an exponent beat is equal, so the choice of byte and nibble within the beat is not checked by the proof.
+- The list proof models the list client of ``ctg_cube``: a burst counts from its address to its response, a response comes only for a burst whose last beat was taken, and the idle level follows from these counts one cycle after each change.
 
-As a check of the harnesses, we applied two faults to copies of the tree (bypass data corrupted at level 1 in ``ctg_fifo_sync``, and the order queue of the write arbiter popped on every beat instead of the last), and the proofs failed on ``a_order_kept`` and ``a_w_in_aw_order``.
+As a check of the harnesses, we applied faults to copies of the tree, and each proof failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof fails on
+   * - ``ctg_fifo_sync``: bypass data corrupted at level 1
+     - ``a_order_kept``
+   * - ``ctg_cube_write_arb``: order queue popped on every beat instead of the last
+     - ``a_w_in_aw_order``
+   * - ``ctg_seq_cube``: an aborted frame kept under CUBE_HOLD, the drop test reading the wrong buffer, a drop whenever either buffer is held, the held level leaving out the back end's hold
+     - ``a_kept_by_hold``, ``a_writer_not_backend``, ``a_free_taken``, ``a_writer_not_backend`` (the last also stops ``review_br3_release_during_doppler``)
+   * - ``ctg_aoa_fetch``: pending index off by one, mantissa queue fed from the unregistered port
+     - ``a_pending_in_order``, ``a_mantissa_of_slot`` at step 10
+   * - ``ctg_out_list``: the drain tests the burst queue's output register instead of its level (the writer before its fix)
+     - ``a_idle_bursts_sent`` at step 6
+
+The list writer's fault was a real one. After an abort in LIST the writer left LIST_DRAIN when its burst queue showed no valid head, while a length could still sit in the queue's read stage, so it went idle with a burst addressed and not sent. With no more records the burst was never sent and the abort never ended. The drain now waits for the queue's level, and the queue is cleared in idle. ``review_list_abort_second_burst_addressed`` hangs at ABORT offsets 142 and 143 on the writer before the fix, and passes every offset after it.
+
+The cube buffer checker was reported to fire in the abort-over-backlog cases and in CFAR cases on the tree of commit 614cbe3, and was withdrawn then with the proofs. We could not make it fire again: the four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases pass with it at seed 1 on that commit and on the current tree (several at seeds 2 to 4 too), and so does the whole CI set. The checker's rules match the owner table of :doc:`interface` (Cube writes) one for one, so the report stays unexplained.
 
 What is not proved:
 
+- Nc = 16, where two segments share an exponent beat, in the ring and the fetch proofs. It is left to simulation.
+- The crossing rules under ABORT and commit, which are asserted in simulation only (see :doc:`test_plan`, Formal properties).
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
 - The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. The simulations check them with ``a_response_expected`` and the idle assertions of the cube checker.
 
