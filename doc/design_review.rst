@@ -243,3 +243,33 @@ The angle-estimation plan was reviewed after its specification was written and w
      - The 16-bit saturation after calibration and phase correction clips a near-full-scale sample differently in each slot and moves the angle.
      - :doc:`backend` states the headroom that DOPPLER_SHIFT must give. No hardware change.
      - Specification only.
+
+Faults found after the reviews
+------------------------------
+
+These were found by a proof or by reading the specification against a case, not by a review, and were fixed in the specification and the RTL in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - LF1
+     - high
+     - ABORT in LIST in the cycle the first record burst's beat is taken, with a second burst addressed and its length still in the burst queue's read stage. The writer went idle with that burst unsent, and with no more records the abort never ended (found by the k-induction proof of ctg_out_list).
+     - The drain waits for the burst queue's level, and the queue is cleared in idle. :doc:`interface` (Back end) states that an abort completes every write burst already addressed.
+     - Proof ``ctg_out_list``, ``review_list_abort_second_burst_addressed`` (CI), which hangs at two ABORT offsets on the writer before the fix.
+   * - XF1
+     - high
+     - ABORT while markers and a closing beat are owed at the beat FIFO, then RUN at once. The specification did not say whether the abort forgets them, so a marker written after the abort's flush could pair with the first descriptor of the next run.
+     - ABORT forgets every owed closing descriptor, closing beat and marker, writes no beat of a window opened before the stop, and completes only once both crossing FIFOs are empty (:doc:`interface`, Abort and Crossing backlog).
+     - ``stream_abort_owed_marker_then_run``, ``review_abort_owed_marker_then_run`` (CI), checker properties of ctg_tmg, ctg_adc and ctg_ifm.
+   * - XF2
+     - medium
+     - APPLY while descriptors of the older generation wait in the descriptor FIFO under a stall. The commit completed without counting them, so the older bank could be given to a new APPLY while its chirps were still to run.
+     - A chirp runs with the generation its descriptor carries, the adoption is reported to the core only once every older descriptor has been read, and the commit counts those chirps (:doc:`interface`, Configuration generations).
+     - ``stream_commit_over_descriptor_backlog``, ``review_commit_over_descriptor_backlog`` (CI), ``a_adopt_after_older_descriptors``.
