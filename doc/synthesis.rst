@@ -698,7 +698,7 @@ The flow version on this machine offers the following settings for the clock tre
 * ``HOLD_SLACK_MARGIN`` is 10 ps, so repair after clock tree synthesis and after global routing leaves room for the extracted parasitics of the routed design.
 * ``syn/run.sh`` skips the flow's repair after clock tree synthesis and makes it in the flow's post-CTS hook with ``-max_buffer_percent 40``, then legalizes the placement again as the flow does. The repair after global routing keeps the flow's budget.
 
-No clock period, latency or exception was changed. ctg_bfp and ctg_out_list were routed before the change and were not run again with it.
+No clock period, latency or exception was changed. ctg_bfp and ctg_out_list were routed before the change and were not run again with it. The second layout of ctg_out with these settings has not been run, because the whole-build synthesis held most of the machine's memory until the time set aside for it had passed. Whether the settings close hold at the packet buffer is therefore not known.
 
 Gate-level checks
 -----------------
@@ -750,7 +750,7 @@ What was not run
 ----------------
 
 * The full build was synthesized once, on commit 5871d11, and the head build last on commit a639d21, so neither build has a timing report on its current RTL. The table-write and input changes above were checked by load counts and by the unit run of ctg_cfar only.
-* Clock tree synthesis and routing passed for ctg_bfp and ctg_out_list only, and stopped in clock tree synthesis for ctg_out. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
+* Clock tree synthesis and routing passed for ctg_bfp and ctg_out_list only, and stopped in clock tree synthesis for ctg_out. The clock tree and hold repair settings made after that run have not been through a layout. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
 * ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.
 * The head build was synthesized once, at the halfband change. The synthesis time is not comparable with the earlier 65 minutes, because the machine was shared with other jobs.
