@@ -93,7 +93,9 @@ The head build was synthesized again on commit a639d21, the tree with every unit
 Full build
 ----------
 
-``make synth SYNTH_BUILD=full`` ran twice. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other jobs on the same 23 GiB machine took the rest of the memory. The second run, on commit 5871d11, finished in 8,209 s on a shared machine (``syn/reports/synth_full.txt``). That tree has the CFAR change below but predates the other timing changes.
+``make synth SYNTH_BUILD=full`` ran three times. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other jobs on the same 23 GiB machine took the rest of the memory. The second run, on commit 5871d11, finished in 8,209 s on a shared machine. That tree has the CFAR change below but predates the other timing changes. The table below is from that run.
+
+A third run, on commit 7f5c1ca, took 11,630 s of synthesis and 3 h 22 min in all with a peak of 7.6 GB, on a machine shared with the test runs of the abort and proof changes (``syn/reports/synth_full.txt``). That tree has the registered table writes and the registered inputs of ctg_ifm, but not the abort, handshake and setting registers of the section below. It has 1,951,950 cells, 609,526 um\ :sup:`2` and 1,190 macros. adc_clk keeps +11,885 ps, core_clk to adc_clk +2,415 ps and adc_clk to core_clk +2,314 ps. The table-write paths of ctg_seq_table no longer appear. core_clk fails at 980 endpoints only, worst -13,590 ps, all on two nets that enable the read registers of the crossing FIFOs: 151 endpoints from ``desc_valid_q`` of ctg_ifm through the read advance of the descriptor FIFO in ctg_tmg, and 829 from ctg_ifm_blank through the read advance of the beat FIFO. Each path has five cells, and one NAND2x1 in it has an output slew of 120 ns, because that one gate drives the enables of every read-register bit across the FIFO's hierarchy and nothing buffers it before placement (the fanout column counts one hierarchical segment only). The fix is to bring the ready into each FIFO's read side in registered copies per group of read-register bits, as the output valid already is. It is not made on this tree. Hold misses by 2.0 ps at BC on core_clk, as in the head build.
 
 .. list-table::
    :header-rows: 1

@@ -98,8 +98,8 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.3% of lines), 98.5% of lines and 98.7% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 5e6e701, 102 top-level cases and 7 unit suites | `make test coverage` (in CI) |
 | Head build synthesis, ASAP7, WC corner | | 849,421 cells, 206,119 um2, 338 macros (commit a639d21); per unit in `doc/synthesis.rst` | `make synth` |
 | Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -6.8 ns at 962 endpoints, all on the descriptor valid through ctg_ifm's admission, which ctg_ifm registers since (not re-timed, see known issues); hold -2.0 ps at BC | `make synth` |
-| Full build synthesis, ASAP7, WC corner | | 1,977,940 cells, 608,771 um2, 1,190 macros (commit 5871d11); per unit in `doc/synthesis.rst` | `make synth SYNTH_BUILD=full` |
-| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -13.9 ns at 26,823 endpoints on that commit, from the table writes of ctg_seq into every unit's table RAMs and from the descriptor valid through ctg_ifm into the beat FIFO's output register, plus unit paths; all registered in the RTL since and not re-timed (see known issues) | `make synth SYNTH_BUILD=full` |
+| Full build synthesis, ASAP7, WC corner | | 1,951,950 cells, 609,526 um2, 1,190 macros (commit 7f5c1ca); per unit in `doc/synthesis.rst` and `syn/reports/synth_full.txt` | `make synth SYNTH_BUILD=full` |
+| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +11.9 ns, crossings +2.3 ns; core_clk -13.6 ns at 980 endpoints, all on the read advance of the descriptor and beat FIFOs from the ready of ctg_ifm (commit 7f5c1ca, see known issues); at 5871d11 it was -13.9 ns at 26,823 endpoints; hold -2.0 ps at BC | `make synth SYNTH_BUILD=full` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 | Timing of each unit of the full build synthesized alone, before placement, WC corner, ideal clocks, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar); 1,968,242 cells, 608,777 um2 and 1,190 macros over the eleven units; before the timing changes of this tree 2,078 + 195 + 192 + 107 + 7 endpoints failed in ctg_dfft, ctg_cfar, ctg_rfft, ctg_ifm and ctg_cube (per unit and commit in `doc/synthesis.rst`) | `make synth-unit SYNTH_UNIT=...` |
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
@@ -111,7 +111,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 
 Work may land with these. Each has its reason.
 
-- **core_clk of the whole builds is not known on the current tree.** The cross-unit paths that failed the full build at 5871d11 (table writes of ctg_seq, the descriptor path through ctg_ifm) are registered in the RTL, and so are now the back-end abort in each unit, the wide stall handshakes of ctg_dfft, ctg_cfar, ctg_aoa and ctg_bfp, and the static settings in ctg_cube, ctg_dfft and ctg_aoa (loads before and after in `doc/synthesis.rst`, Abort, handshakes and settings; for example the back-end abort reached 14,664 flops of ctg_aoa in one cycle and now 5). `make synth SYNTH_BUILD=full` ran again on commit 7f5c1ca, which has the table-write and descriptor changes but not the input registers above, and took 11,630 s to its netlist; its timing report had not finished when this tree landed, so no whole-build figure is given for it. Inputs that still reach more than 32 flops in one cycle, counted per unit with Yosys (not timed): `tmg_seq_event` (105 loads, the enables of the frame registers) in ctg_seq, which met setup after placement and repair at an earlier commit (+0.76 ns); `out_aoa_rd_valid` (53), whose two-cycle answer ctg_out_list relies on; the intake valids of ctg_cube (80 to 1,035); `out_cube_list_w_ready` and `cfar_out_rd_valid` in ctg_out_list; the chirp ready and the front-end bin and chirp valids of ctg_bfp (393 to 526); `dfft_cube_rd_req_ready` (94) and the slot count (172) in ctg_dfft; the angle grid counts (182), `seq_cfar_start` (200) and `out_cfar_rd_index` (152). `tmg_adc_cfg` and `tmg_adc_window` of ctg_adc are on adc_clk, which has +12 ns of slack.
+- **core_clk of the whole builds is not known on the current tree.** The cross-unit paths that failed the full build at 5871d11 (table writes of ctg_seq, the descriptor path through ctg_ifm) are registered in the RTL, and so are now the back-end abort in each unit, the wide stall handshakes of ctg_dfft, ctg_cfar, ctg_aoa and ctg_bfp, and the static settings in ctg_cube, ctg_dfft and ctg_aoa (loads before and after in `doc/synthesis.rst`, Abort, handshakes and settings; for example the back-end abort reached 14,664 flops of ctg_aoa in one cycle and now 5). `make synth SYNTH_BUILD=full` ran again on commit 7f5c1ca, which has the table-write and descriptor changes but not the input registers above (11,630 s, peak 7.6 GB): the table-write paths are gone, and core_clk fails at 980 endpoints only, worst -13,590 ps, all on the read advance of the two crossing FIFOs, where the ready of ctg_ifm reaches every read-register enable of the FIFO through one gate (120 ns slew in the unbuffered netlist). The fix, ready copies per group of read-register bits, is not made. Inputs that still reach more than 32 flops in one cycle, counted per unit with Yosys (not timed): `tmg_seq_event` (105 loads, the enables of the frame registers) in ctg_seq, which met setup after placement and repair at an earlier commit (+0.76 ns); `out_aoa_rd_valid` (53), whose two-cycle answer ctg_out_list relies on; the intake valids of ctg_cube (80 to 1,035); `out_cube_list_w_ready` and `cfar_out_rd_valid` in ctg_out_list; the chirp ready and the front-end bin and chirp valids of ctg_bfp (393 to 526); `dfft_cube_rd_req_ready` (94) and the slot count (172) in ctg_dfft; the angle grid counts (182), `seq_cfar_start` (200) and `out_cfar_rd_index` (152). `tmg_adc_cfg` and `tmg_adc_window` of ctg_adc are on adc_clk, which has +12 ns of slack.
 - **Only two units are routed.** ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass `make pnr` with no negative slack at WC and BC and no routing violation. The first `make pnr PNR_UNIT=ctg_out` (commit d6bd583) stopped in clock tree synthesis: 1,552 hold endpoints at the write-data pins of the packet buffer's fakeregfile_128x64 macros, worst -82 ps, and the flow's hold repair stopped at its buffer limit after 4,416 buffers. The units above about 40,000 cells have no reduced-size parameters yet, so none of them has been placed or routed. The second attempt at ctg_out has its fix committed but was not run: the macros are now sinks of the one balanced clock tree with no insertion-delay buffers (`CTS_ARGS` with `-no_insertion_delay`), hold is repaired after clock tree synthesis to a 10 ps margin with a budget of 40% buffers, because the register files ask 50 ps of hold and a flop's clock-to-output at BC is 48 ps (`doc/synthesis.rst`, Clock tree and hold repair). The run did not start because the whole-build synthesis held the machine past the time set aside for it. ctg_bfp and ctg_out_list were routed with the earlier clock tree settings and not rerun.
 - **Target 4 is missed on small steering grids at Nc = 16 (design review AR1).** At Nc = 32 the angle fetch reads the exponents of a detection as one burst and the CI case meets the bound (457,310 against 459,296 cycles, 99.6%, `angle_ar1_fetch_s12_one_vector`, a thin margin). At Nc = 16 the exponents are still read as 2 S single beats, 90.1 cycles a detection against 6 MAC cycles, and R = N = 256, S = 12, one vector and 1,024 detections give 494,433 cycles against 459,296 (107.7%, `angle_ar1_fetch_s12_nc16_one_vector`, CI set, listed as failing). With 24 single-beat reads, 16 outstanding and 150 ns the latency floor is 86.4 cycles a detection and the bandwidth floor 36.9, while the bound allows 6.6 cycles a vector. Nc = 64 at R = 128 is estimated near 99.6% and was not measured.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
