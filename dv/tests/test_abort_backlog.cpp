@@ -25,6 +25,18 @@ constexpr model::Build kBuild = model::Build::kHead;
 void stall_port(Device& device, int64_t core_cycles) { device.stream.stall(core_cycles); }
 #endif
 
+// Stalls the output port from the second ramp start on and notes the core
+// cycle it began in stall_start, which stays -1 until then
+void stall_from_second_ramp(Device& device, int64_t stall, int64_t& stall_start) {
+  stall_start = -1;
+  Device* target = &device;
+  device.mmic.on_cycle([target, ramps = 0, &stall_start, stall](int64_t, const model::MmicOutputs& value) mutable {
+    if (!value.ramp_start || ++ramps != 2) return;
+    stall_port(*target, stall);
+    stall_start = target->sim().core_cycle();
+  });
+}
+
 // Chirps that must have lost beats under the stall before ABORT is written
 // in the owed-marker case. Every chirp after the first one that lost beats
 // finds the beat FIFO still full and is owed a marker.
@@ -73,14 +85,8 @@ void abort_marker_backlog(TestContext& ctx, AbortPoint point, bool mitigation) {
   const int64_t stall = 300 * kMicrosecond;
   const int64_t period = int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
 
-  Device* target = &dut;
-  int ramps = 0;
   int64_t stall_start = -1;
-  dut.mmic.on_cycle([target, &ramps, &stall_start, stall](int64_t, const model::MmicOutputs& value) {
-    if (!value.ramp_start || ++ramps != 2) return;
-    stall_port(*target, stall);
-    stall_start = target->sim().core_cycle();
-  });
+  stall_from_second_ramp(dut, stall, stall_start);
 
   scene::Scene scene = random_scene(random, config, true);
   spread_interferer(scene, 2, 5, 400);
@@ -414,14 +420,8 @@ void commit_over_backlog(TestContext& ctx) {
   const int64_t stall = 300 * kMicrosecond;
   const int64_t period = int64_t(first.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
 
-  Device* target = &dut;
-  int ramps = 0;
   int64_t stall_start = -1;
-  dut.mmic.on_cycle([target, &ramps, &stall_start, stall](int64_t, const model::MmicOutputs& value) {
-    if (!value.ramp_start || ++ramps != 2) return;
-    stall_port(*target, stall);
-    stall_start = target->sim().core_cycle();
-  });
+  stall_from_second_ramp(dut, stall, stall_start);
 
   scene::Scene scene = random_scene(random, first, true);
   spread_interferer(scene, 2, 5, 400);
