@@ -1,4 +1,10 @@
 // Asynchronous FIFO with gray pointers and a registered read port.
+//
+// The output register loads only while it is empty, so the read side gives at most one word
+// every two read cycles. Every user writes at the ADC clock, at most one word in 7.68 core
+// cycles, so the rate costs no throughput there. In return no load, pointer or copy of the
+// read side depends on rd_ready in the cycle it changes: rd_ready reaches only the output
+// valid flag and its copies, one flop per group of COPY_BITS bits.
 module ctg_fifo_async #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned LOG2_DEPTH = 3,
@@ -67,8 +73,8 @@ module ctg_fifo_async #(
 
   // READ COPIES
   // Every group of up to COPY_BITS bits of the output register loads from its own copies of
-  // the read-side state, so the load enable of the wide register is formed from flops and
-  // the read port in each group instead of from one net across the whole width.
+  // the read-side state, so the load enable of the wide register is formed from flops of its
+  // group only instead of from one net across the whole width.
   localparam int unsigned COPY_BITS = 32;
   localparam int unsigned COPIES = (WIDTH + COPY_BITS - 1) / COPY_BITS;
 
@@ -179,7 +185,7 @@ module ctg_fifo_async #(
   // result. A clear happens only in a closed state that never opens in the next cycle.
   assign rd_valid = rd_out_valid_q && rd_open && rd_rst_n;
   assign rd_pop = rd_valid && rd_ready;
-  assign rd_load = rd_avail_q && (!rd_out_valid_q || rd_pop);
+  assign rd_load = rd_avail_q && !rd_out_valid_q;
   assign rd_bin_next = rd_clear ? '0 : rd_bin_q + 1'b1;
   assign rd_addr_step = rd_bin_q[LOG2_DEPTH-1:0] + 1'b1;
   assign rd_addr_next = rd_clear ? '0 : (rd_load ? rd_addr_step : rd_bin_q[LOG2_DEPTH-1:0]);
@@ -210,8 +216,10 @@ module ctg_fifo_async #(
     rd_out_valid_next = rd_out_valid_q;
     if (!rd_open) begin
       rd_out_valid_next = 1'b0;
-    end else if (rd_load || rd_pop) begin
-      rd_out_valid_next = rd_load;
+    end else if (rd_load) begin
+      rd_out_valid_next = 1'b1;
+    end else if (rd_pop) begin
+      rd_out_valid_next = 1'b0;
     end
   end
 
@@ -247,8 +255,8 @@ module ctg_fifo_async #(
       end
     end
 
-    // Equal to rd_load, because rd_avail_q holds only while the side is open.
-    assign group_load = rd_avail_copy_q[c] && (!rd_out_valid_copy_q[c] || (rd_ready && rd_rst_n));
+    // Equal to rd_load, from this group's copies.
+    assign group_load = rd_avail_copy_q[c] && !rd_out_valid_copy_q[c];
 
     always_comb begin
       picked = '0;
