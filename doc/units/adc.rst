@@ -135,7 +135,7 @@ Crossing and events
 
 The FIFO is ``ctg_fifo_async`` with 16 entries of ``ctg_beat_t``. At D = 1 a beat is written every ADC cycle, and a slot is seen free on the write side about four ADC cycles after it was written, so five entries are in use even with a reader that never waits. The other eleven cover about 80 core cycles in which ctg_ifm holds its input, which is more than its wait at a chirp boundary.
 
-The 514-bit output register of the FIFO loads in groups of at most 32 bits. Each group has its own flop copies of the read availability, the output valid and the one-hot read slot, and forms its load enable from them and ``adc_ifm_ready``, so no single net drives all the load enables.
+The 514-bit output register of the FIFO loads only while it is empty, in groups of at most 32 bits. Each group has its own flop copies of the read availability, the output valid and the one-hot read slot, and forms its load enable from them alone. ``adc_ifm_ready`` therefore reaches only the output valid flag and its copies, one per group, and no load enable, pointer or slot copy of the read side. The cost is a read rate of one beat every two core cycles. At D = 1 a beat is written once in about 7.7 core cycles, so the FIFO still drains after a hold of ctg_ifm at about one beat every 2.7 core cycles. The checker asserts that the register never loads while it holds a beat and that no two beats are taken in consecutive cycles.
 
 ctg_ifm holds its input only at a chirp boundary, and only when the next chirp arrives before the previous one has drained from its line, unless the core behind it is stalled. When the FIFO does refuse a beat, the beat is lost and FIFO_OVERFLOW is raised once for that chirp, on the first refused beat. One event per chirp keeps the events far enough apart for ``ctg_sync_toggle``, which cannot carry one event per ADC cycle.
 

@@ -229,7 +229,7 @@ A held report delays GENERATION.ENGINE, STATUS.CONFIGURED after a reset, and the
 
 ``tmg_adc_skip`` is a flop loaded at every ramp start. ctg_adc takes it at the first window cycle of the chirp, and writes no beat of a skipped chirp. fifo_overflow is raised at the first skipped chirp of a frame and chirp_skipped at every skipped chirp, both from the ramp start cycle. Ramp starts are at least 128 cycles apart, so both pulses are far enough apart for the toggle crossing.
 
-The FIFO holds four descriptors. The first beat of a chirp reaches ctg_ifm at most a few cycles after its ramp start plus ADC_START, and ctg_ifm takes a descriptor as soon as the previous one has left its input register, so a full FIFO means that the core has fallen four chirps behind or is in reset.
+The FIFO holds four descriptors. Its output register loads only while it is empty, so ``tmg_ifm_desc_ready`` reaches only the output valid flag and its copies, and ctg_ifm can take at most one descriptor every two core cycles, far more than one per chirp. The first beat of a chirp reaches ctg_ifm at most a few cycles after its ramp start plus ADC_START, and ctg_ifm takes a descriptor as soon as the previous one has left its input register, so a full FIFO means that the core has fallen four chirps behind or is in reset.
 
 The frame report registers (number, generation, ``time_ns`` of R\ :sub:`0` and the skipped flag) load at the edge after R\ :sub:`0`, and the frame_start pulse follows one ADC cycle later. The core samples the registers when the pulse arrives. frame_overrun is raised with frame_start of the delayed frame. frame_aborted is raised two cycles after the abort is seen, and abort_done one cycle after that, so the core always receives frame_start, frame_aborted and abort_done of one frame in that order. An adoption report still held back at that point delays abort_done until it has gone out, because ctg_seq renumbers its generations from ``tmg_seq_engine_gen`` when the abort ends. The FIFO is emptied by the flush during the abort, so the wait is short.
 

@@ -36,6 +36,8 @@ module ctg_fifo_async_formal #(
   logic [COUNT_W-1:0] track_index_q;
   logic [  WIDTH-1:0] track_data_q;
   logic               track_held;
+  logic               pop_q;
+  logic               pop_before_q;
 
   always_ff @(posedge wr_clk) begin
     rst_n_q <= rst_n_q || release_reset;
@@ -108,6 +110,17 @@ module ctg_fifo_async_formal #(
 
   assign track_held = track_set_q && !track_done_q;
 
+  // TAKES OF THE LAST TWO READ CYCLES
+  always_ff @(posedge rd_clk or negedge rst_n_q) begin
+    if (!rst_n_q) begin
+      pop_q        <= 1'b0;
+      pop_before_q <= 1'b0;
+    end else begin
+      pop_q        <= pop;
+      pop_before_q <= pop_q;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n_q) begin
@@ -118,6 +131,8 @@ module ctg_fifo_async_formal #(
       a_no_underflow : assert (!rd_valid || (words != '0));
       a_overflow_flag : assert (wr_overflow == (wr_valid && !wr_ready));
       a_write_pointer : assert (u_dut.wr_bin_q == wr_count_q[LOG2_DEPTH:0]);
+      a_load_only_empty : assert (!(u_dut.rd_load && u_dut.rd_out_valid_q));
+      a_take_gap : assert (!(pop_q && rd_valid));
       a_read_pointer : assert (u_dut.rd_bin_q == rd_count_q[LOG2_DEPTH:0] + (LOG2_DEPTH + 1)'(u_dut.rd_out_valid_q));
     end
   end
@@ -126,6 +141,7 @@ module ctg_fifo_async_formal #(
   always_comb begin
     if (rst_n_q) begin
       c_full : cover (words == COUNT_W'(DEPTH + 1) && !wr_ready);
+      c_full_rate : cover (pop && pop_before_q && words > COUNT_W'(1));
       c_tracked_out : cover (track_done_q && (wr_count_q > COUNT_W'(DEPTH)));
     end
   end

@@ -107,6 +107,21 @@ module ctg_fifo_async_checker #(
   )) || !rd_open)
   else $error("read word changed while not taken");
 
+  // The output register loads only while empty, so a word taken is never followed by another
+  // in the next cycle and rd_ready reaches no load, pointer or copy of the read side.
+  a_rd_load_empty :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n) rd_load |-> !rd_out_valid_q)
+  else $error("output register loaded while holding a word");
+
+  a_rd_pop_gap :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid && rd_ready |=> !rd_valid)
+  else $error("two words taken in consecutive cycles");
+
+  a_rd_valid_kept :
+  assert property (@(posedge rd_clk) disable iff (!rst_both_n)
+    rd_out_valid_q && !(rd_valid && rd_ready) && rd_open |=> rd_out_valid_q || !rd_open)
+  else $error("output word dropped without a take");
+
   a_rd_gray_step :
   assert property (@(posedge rd_clk) disable iff (!rst_both_n) !rd_clear |=> $countones(
       rd_gray_q ^ $past(rd_gray_q)
