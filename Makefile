@@ -148,8 +148,9 @@ pnr:
 	  syn/run.sh pnr $(BUILD)/pnr/$(PNR_UNIT)
 
 # GATE-LEVEL CHECKS
-# The head build's netlist from make synth in the C++ harness (one short frame against the
-# model) and from X in Icarus Verilog, outside CI. Another netlist: make gate GATE_NETLIST=...
+# A synthesized netlist in the C++ harness (one short frame against the model) and from X in
+# Icarus Verilog, outside CI. The head build's netlist from make synth is the default, and the
+# top in the netlist picks the case. Another netlist: make gate GATE_NETLIST=...
 GATE_NETLIST ?= $(BUILD)/syn/head/results/asap7/ctg_rsp_head/base/1_2_yosys.v
 
 .PHONY: gate

@@ -1,4 +1,4 @@
-// Head build netlist reset from X, with X and Z checks on its control outputs.
+// Head or full build netlist reset from X, with X and Z checks on its control outputs.
 `timescale 1ns / 1ps
 
 module ctg_gate_x_tb;
@@ -13,8 +13,15 @@ module ctg_gate_x_tb;
   localparam int TIME_W = 64;
   localparam int AXIL_ADDR_W = 12;
   localparam int AXIL_DATA_W = 32;
+`ifdef CTG_GATE_FULL
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_ADDR_W = 40;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+`else
   localparam int AXIS_DATA_W = 128;
   localparam int AXIS_KEEP_W = AXIS_DATA_W / 8;
+`endif
 
   localparam real CORE_HALF_PERIOD = 1.302;  // 384 MHz
   localparam real ADC_HALF_PERIOD = 10.0;  // 50 MHz
@@ -42,10 +49,39 @@ module ctg_gate_x_tb;
   wire  [   AXIL_DATA_W-1:0] s_axil_rdata;
   wire  [               1:0] s_axil_rresp;
   wire                       irq;
-  wire                       m_axis_tvalid;
-  wire  [   AXIS_DATA_W-1:0] m_axis_tdata;
-  wire  [   AXIS_KEEP_W-1:0] m_axis_tkeep;
-  wire                       m_axis_tlast;
+`ifdef CTG_GATE_FULL
+  wire [  AXI_ID_W-1:0] m_axi_awid;
+  wire [AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire [           7:0] m_axi_awlen;
+  wire [           2:0] m_axi_awsize;
+  wire [           1:0] m_axi_awburst;
+  wire                  m_axi_awlock;
+  wire [           3:0] m_axi_awcache;
+  wire [           2:0] m_axi_awprot;
+  wire [           3:0] m_axi_awqos;
+  wire                  m_axi_awvalid;
+  wire [AXI_DATA_W-1:0] m_axi_wdata;
+  wire [AXI_STRB_W-1:0] m_axi_wstrb;
+  wire                  m_axi_wlast;
+  wire                  m_axi_wvalid;
+  wire                  m_axi_bready;
+  wire [  AXI_ID_W-1:0] m_axi_arid;
+  wire [AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [           7:0] m_axi_arlen;
+  wire [           2:0] m_axi_arsize;
+  wire [           1:0] m_axi_arburst;
+  wire                  m_axi_arlock;
+  wire [           3:0] m_axi_arcache;
+  wire [           2:0] m_axi_arprot;
+  wire [           3:0] m_axi_arqos;
+  wire                  m_axi_arvalid;
+  wire                  m_axi_rready;
+`else
+  wire                   m_axis_tvalid;
+  wire [AXIS_DATA_W-1:0] m_axis_tdata;
+  wire [AXIS_KEEP_W-1:0] m_axis_tkeep;
+  wire                   m_axis_tlast;
+`endif
 
   always #(CORE_HALF_PERIOD) core_clk = ~core_clk;
   always #(ADC_HALF_PERIOD) adc_clk = ~adc_clk;
@@ -53,6 +89,81 @@ module ctg_gate_x_tb;
   // Time bus in nanoseconds, one step per ADC cycle
   always @(posedge adc_clk) time_ns <= time_ns + TIME_W'(20);
 
+`ifdef CTG_GATE_FULL
+  // Memory with every channel ready and no response or read data
+  ctg_rsp_full u_dut (
+      .adc_clk        (adc_clk),
+      .adc_rst_n      (adc_rst_n),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .adc_lane_i     (adc_lane_i),
+      .adc_lane_q     (adc_lane_q),
+      .time_ns        (time_ns),
+      .sync_in        (sync_in),
+      .sync_out       (sync_out),
+      .mmic_ramp_start(mmic_ramp_start),
+      .mmic_tx_enable (mmic_tx_enable),
+      .mmic_tx_phase  (mmic_tx_phase),
+      .mmic_adc_window(mmic_adc_window),
+      .s_axil_awvalid (1'b0),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (AXIL_ADDR_W'(0)),
+      .s_axil_awprot  (3'b000),
+      .s_axil_wvalid  (1'b0),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   ('0),
+      .s_axil_wstrb   ('0),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (1'b1),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (1'b0),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (AXIL_ADDR_W'(0)),
+      .s_axil_arprot  (3'b000),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (1'b1),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .irq            (irq),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awqos    (m_axi_awqos),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (1'b1),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (1'b1),
+      .m_axi_bid      (AXI_ID_W'(0)),
+      .m_axi_bresp    (2'b00),
+      .m_axi_bvalid   (1'b0),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arqos    (m_axi_arqos),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (1'b1),
+      .m_axi_rid      (AXI_ID_W'(0)),
+      .m_axi_rdata    (AXI_DATA_W'(0)),
+      .m_axi_rresp    (2'b00),
+      .m_axi_rlast    (1'b0),
+      .m_axi_rvalid   (1'b0),
+      .m_axi_rready   (m_axi_rready)
+  );
+`else
   ctg_rsp_head u_dut (
       .adc_clk        (adc_clk),
       .adc_rst_n      (adc_rst_n),
@@ -93,9 +204,14 @@ module ctg_gate_x_tb;
       .m_axis_tkeep   (m_axis_tkeep),
       .m_axis_tlast   (m_axis_tlast)
   );
+`endif
 
   // CONTROL OUTPUTS
+`ifdef CTG_GATE_FULL
+  localparam int CONTROLS = 18;
+`else
   localparam int CONTROLS = 14;
+`endif
 
   function automatic logic control_known(input int index);
     case (index)
@@ -111,8 +227,16 @@ module ctg_gate_x_tb;
       9: control_known = !$isunknown(s_axil_arready);
       10: control_known = !$isunknown(s_axil_rvalid);
       11: control_known = !$isunknown(s_axil_rresp);
-      12: control_known = !$isunknown(m_axis_tvalid);
-      default: control_known = !$isunknown(irq);
+      12: control_known = !$isunknown(irq);
+`ifdef CTG_GATE_FULL
+      13: control_known = !$isunknown(m_axi_awvalid);
+      14: control_known = !$isunknown(m_axi_wvalid);
+      15: control_known = !$isunknown(m_axi_bready);
+      16: control_known = !$isunknown(m_axi_arvalid);
+      default: control_known = !$isunknown(m_axi_rready);
+`else
+      default: control_known = !$isunknown(m_axis_tvalid);
+`endif
     endcase
   endfunction
 
@@ -130,17 +254,74 @@ module ctg_gate_x_tb;
       9: control_name = "s_axil_arready";
       10: control_name = "s_axil_rvalid";
       11: control_name = "s_axil_rresp";
-      12: control_name = "m_axis_tvalid";
-      default: control_name = "irq";
+      12: control_name = "irq";
+`ifdef CTG_GATE_FULL
+      13: control_name = "m_axi_awvalid";
+      14: control_name = "m_axi_wvalid";
+      15: control_name = "m_axi_bready";
+      16: control_name = "m_axi_arvalid";
+      default: control_name = "m_axi_rready";
+`else
+      default: control_name = "m_axis_tvalid";
+`endif
     endcase
   endfunction
 
-  function automatic int unknown_bits(input logic [AXIS_DATA_W-1:0] value, input int width);
+  // DATA OUTPUTS
+  localparam int DATA_W = 256;
+
+`ifdef CTG_GATE_FULL
+  localparam int ADDRESS_FIELDS_W = AXI_ID_W + AXI_ADDR_W + 25;  // and len to qos
+  wire [ADDRESS_FIELDS_W-1:0] write_address = {
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awqos
+  };
+  wire [ADDRESS_FIELDS_W-1:0] read_address = {
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arqos
+  };
+`endif
+
+  function automatic int unknown_bits(input logic [DATA_W-1:0] value, input int width);
     unknown_bits = 0;
     for (int bit_index = 0; bit_index < width; bit_index++) begin
       if ($isunknown(value[bit_index])) unknown_bits++;
     end
   endfunction
+
+  task automatic report_data(input string name, input logic [DATA_W-1:0] value, input int width);
+    $display("unknown data bits at the end: %s %0d of %0d", name, unknown_bits(value, width),
+             width);
+  endtask
+
+  task automatic report_all_data;
+    report_data("s_axil_rdata", DATA_W'(s_axil_rdata), AXIL_DATA_W);
+`ifdef CTG_GATE_FULL
+    report_data("m_axi_aw fields", DATA_W'(write_address), ADDRESS_FIELDS_W);
+    report_data("m_axi_wdata", m_axi_wdata, AXI_DATA_W);
+    report_data("m_axi_wstrb", DATA_W'(m_axi_wstrb), AXI_STRB_W);
+    report_data("m_axi_wlast", DATA_W'(m_axi_wlast), 1);
+    report_data("m_axi_ar fields", DATA_W'(read_address), ADDRESS_FIELDS_W);
+`else
+    report_data("m_axis_tdata", DATA_W'(m_axis_tdata), AXIS_DATA_W);
+    report_data("m_axis_tkeep", DATA_W'(m_axis_tkeep), AXIS_KEEP_W);
+    report_data("m_axis_tlast", DATA_W'(m_axis_tlast), 1);
+`endif
+  endtask
 
   // SEQUENCE
   // Both resets are asserted from time zero and released at different points of their
@@ -149,10 +330,6 @@ module ctg_gate_x_tb;
   int errors = 0;
   int first_error[CONTROLS];
   int failing[CONTROLS];
-  int tdata_unknown;
-  int tkeep_unknown;
-  int tlast_unknown;
-  int rdata_unknown;
 
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 4096;
@@ -189,13 +366,7 @@ module ctg_gate_x_tb;
                  control_name(index), failing[index], cycles, first_error[index]);
       end
     end
-    tdata_unknown = unknown_bits(m_axis_tdata, AXIS_DATA_W);
-    tkeep_unknown = unknown_bits(AXIS_DATA_W'(m_axis_tkeep), AXIS_KEEP_W);
-    tlast_unknown = unknown_bits(AXIS_DATA_W'(m_axis_tlast), 1);
-    rdata_unknown = unknown_bits(AXIS_DATA_W'(s_axil_rdata), AXIL_DATA_W);
-    $display("unknown data bits at the end: m_axis_tdata %0d, m_axis_tkeep %0d, m_axis_tlast %0d",
-             tdata_unknown, tkeep_unknown, tlast_unknown);
-    $display("unknown data bits at the end: s_axil_rdata %0d", rdata_unknown);
+    report_all_data();
     if (errors == 0) begin
       $display("PASS x_check: %0d control outputs known in each of %0d core cycles after reset",
                CONTROLS, cycles);
