@@ -705,12 +705,80 @@ No clock period, latency or exception was changed. ctg_bfp and ctg_out_list were
 Gate-level checks
 -----------------
 
-``make gate`` runs two simulations of the head build's synthesized netlist, outside CI. It takes ``1_2_yosys.v`` from the results of ``make synth`` (``GATE_NETLIST`` names another file) and fails when either check fails, when the netlist is missing, or when Yosys, Verilator, Icarus Verilog, g++ or GNU time is missing.
+``make gate`` runs two simulations of a synthesized netlist, outside CI. It takes ``1_2_yosys.v`` of the head build from the results of ``make synth``, and ``GATE_NETLIST`` names another file. The top that the netlist holds, ``ctg_rsp_head`` or ``ctg_rsp_full``, selects the harness case and the list of control outputs. The target fails when either check fails, when the netlist is missing or holds neither top, when Yosys, Verilator, Icarus Verilog, g++ or GNU time is missing, or when a full-build step would need more memory than the machine has free (see below).
 
-* The C++ harness runs ``gate_stream_short`` with the netlist in place of the RTL. The case is one frame of ``stream_random_scenes`` cut to one slot: 16 chirps at N = 128 and D = 1, with dither, DC removal, interference mitigation, the Hann window and a random bin range. The MMIC schedule, the stream's packets and the frame report must equal the model, as in the RTL runs. Verilator reads no UDP table, so Yosys gives every ASAP7 cell the function of its WC Liberty view and flattens the cells into the netlist, and the RAM macros take their models from ``syn/models``. The bound checkers are left out because they bind to RTL modules. The initial state is random, as in the RTL runs.
-* Icarus Verilog runs the same netlist from X with the platform's Verilog cell models (the ``*RVT*.v`` files and ``empty.v``) and the macro models, so no flop and no macro word has a value at time zero. Both resets are asserted from time zero. The ADC reset is released after eight ADC cycles and the core reset 53 ns later, with every input held at a known value. For 4,096 core cycles after the release, every control output must be 0 or 1 at each falling edge of ``core_clk``: ``mmic_ramp_start``, ``mmic_tx_enable``, ``mmic_tx_phase``, ``mmic_adc_window``, ``sync_out``, the ready, valid and response outputs of the AXI4-Lite port, ``m_axis_tvalid`` and ``irq``. Unknown bits of the data outputs are counted and reported but do not fail the check.
+* The C++ harness runs one short frame with the netlist in place of the RTL and compares it with the model as the RTL runs do. Verilator reads no UDP table, so Yosys gives every ASAP7 cell the function of its WC Liberty view and flattens the cells into the netlist, and the RAM macros take their models from ``syn/models``. The bound checkers are left out because they bind to RTL modules. The initial state is random, as in the RTL runs.
+* Icarus Verilog runs the same netlist from X with the platform's Verilog cell models (the ``*RVT*.v`` files and ``empty.v``) and the macro models, so no flop and no macro word has a value at time zero. Both resets are asserted from time zero. The ADC reset is released after eight ADC cycles and the core reset 53 ns later, with every input held at a known value, every ready input high and no write response or read data offered. For 4,096 core cycles after the release, every control output in the table below must be 0 or 1 at each falling edge of ``core_clk``. Unknown bits of the data and address outputs are counted and reported but do not fail the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Harness case
+     - Control outputs of the X check
+   * - head
+     - ``gate_stream_short``: one frame of ``stream_random_scenes`` cut to one slot, 16 chirps at N = 128 and D = 1, with dither, DC removal, interference mitigation, the Hann window and a random bin range. The MMIC schedule, the stream's packets and the frame report must equal the model.
+     - ``mmic_ramp_start``, ``mmic_tx_enable``, ``mmic_tx_phase``, ``mmic_adc_window``, ``sync_out``, the ready, valid and response outputs of the AXI4-Lite port, ``irq``, ``m_axis_tvalid`` (14 in all)
+   * - full
+     - ``gate_full_short``: one frame of one slot, 16 chirps at N = 128 and D = 1 with the same front-end settings and a random window of 64 bins, through the Doppler transform, both CFAR arms and angle estimation on a random grid of up to 16 x 4 vectors with random tables, and a list depth from 1 to 64. The memory has a read latency of 58 core cycles and is ready in 80% of cycles. The MMIC schedule, every write-back byte, the detection list and its registers, the frame report and ERR_STATUS must equal the model, the memory order of the back end must hold, and ``irq`` must follow IRQ_STATUS.DETECTIONS.
+     - the same common outputs and ``irq``, with ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready`` (18 in all)
+
+The full case does not compare the RD map at the CFAR input, because its monitor binds into ``ctg_cfar``, and it runs no float check of the model. Its own memory-order check counts the reads after the last write-back response as the angle fetch, which reads the Doppler cube in place.
 
 Both simulations have zero delays, and the netlist has no clock tree yet. No path delay or timing check is simulated.
+
+``dv/gate/run.sh --rtl head|full DIR`` builds the same case into the RTL harness with the bound checkers and runs it, which gives the reference for a netlist run.
+
+The full path on the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the full path on the RTL of a clone of commit db2812b with these gate-level files, because the full netlist does not fit the machine (see below). ``gate_full_short`` passes on the RTL harness with the bound checkers for seeds 1 to 12. Seed 1 takes 63,599 core cycles and 3.2 s, with 37 detections of which 32 are listed and 5 overwritten, a grid of 11 x 3 vectors, 2,053 write and 224 read bursts and 32 angle-fetch bursts. The twelve seeds list from 2 to 42 records, and four of them overflow the list.
+
+The X-check testbench was compiled by Icarus Verilog against the port declarations of the full netlist of commit 7f5c1ca, whose ports equal those of ``ctg_rsp_full`` on this tree, with no port warning. With those ports undriven, the check fails as it must, with all 18 control outputs unknown in every cycle. Verilator's lint of the testbench against the RTL of both tops gives no warning on the testbench's connections.
+
+Memory of the full netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full build's netlist of commit 7f5c1ca has 1,951,950 cells (1,950,760 standard cells and 1,190 macros), 2.30 times the 849,421 of the head netlist of commit a639d21. We estimate each step's peak memory from the head run, scaled by the number of cells. The machine has 24,104 MiB, and a layout and other builds run on it at all times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Head netlist, measured (MiB)
+     - Per million cells (MiB)
+     - Full netlist, estimated (MiB)
+     - Full netlist, estimated wall time (s)
+   * - Yosys flattening
+     - 9,924
+     - 11,683
+     - 22,804
+     - 860
+   * - Verilator translation
+     - 12,620
+     - 14,857
+     - 29,000
+     - 2,060
+   * - C++ build, one job
+     - 947
+     - 1,115
+     - 2,174
+     - 3,030
+   * - Icarus compile
+     - 9,574
+     - 11,271
+     - 22,000
+     - 300
+   * - Icarus run, 4,096 cycles
+     - 3,542
+     - 4,170
+     - 8,137
+     - 3,840
+
+The Verilator translation alone needs more than the whole machine, and the flattening and the Icarus compile need nearly all of it, so the full netlist was not simulated. ``run.sh`` computes the same estimates from the cells of the netlist it is given and, for the full top, refuses every step whose estimate is above MemAvailable, before any step runs and again at the start of each step. On the netlist of commit 7f5c1ca it refused the flattening, the Verilator translation and the Icarus compile (MemAvailable 15,683 MiB) and failed without simulating. The head build's steps were measured on this machine and run without that check. The C++ build's estimate is taken per job, times the number of jobs.
+
+Head netlist of commit a639d21
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We ran ``make gate`` on the netlist of commit a639d21 (``make synth``, 2,634 s of synthesis): 849,083 standard cells and 338 register-file macros, 849,421 cells in the synthesis report. The tree was a clone of that commit with the gate-level files of commit 3c6c0e7, so the harness and the model were those of the netlist. It ran on the shared machine with three build jobs and passed in 4,460 s. The peak memory of a step is that of its largest process.
 
@@ -746,7 +814,10 @@ Both checks pass. ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the sam
 
 An earlier run from a clone of commit f8084d3, with the same harness and model, gave the same results under a heavier load (417 s for the Icarus compile and 2,767 s for the Icarus run). Its Verilator step translated and compiled in one process, which kept its 12.6 GiB through the C++ build and was stopped there, so translation and C++ build are now separate steps.
 
-The full build has no netlist on this tree, because its synthesis needs more than two hours and most of the memory of the machine, so ``make gate`` runs the head build only. Both runs used seed 1 only. The Icarus run covers reset and an idle device, with no register access and no frame. The harness run uses the Liberty functions of the cells rather than their Verilog models, so it does not check the two against each other.
+Limits
+~~~~~~
+
+Only the head build's netlist has been simulated, and each run used seed 1 only. The Icarus run covers reset and an idle device, with no register access and no frame. The harness run uses the Liberty functions of the cells rather than their Verilog models, so it does not check the two against each other.
 
 What was not run
 ----------------
