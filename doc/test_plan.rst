@@ -119,6 +119,90 @@ These cases force the hazards of the crossing rules (see :doc:`interface`, Abort
      - Full build, S = 2, Nc = 16, N = 128, 64 bins, M = 11, a list base that splits the list into bursts of 8, 1 and 2 beats across a 4 KB boundary, list write data paced to one beat in three cycles. ABORT is written at every offset from 120 to 170 cycles after the last write-back response, one frame per offset, and the next frame runs whole.
      - Every abort ends within 1,000 core cycles with nothing outstanding and no traffic after it, no DETECTIONS, and the next frame's write-back, map, list and header equal to the model. On the writer before its drain fix the offsets 142 and 143 hang with a two-beat burst addressed and never sent.
 
+Peak rate, frame reports and full lists
+---------------------------------------
+
+Several units now register their inputs, which moves internal cycles at the crossing FIFOs, the frame registers of ctg_seq, the range-FFT input, the cube intakes and the angle result read. These cases pin the affected behaviour at the ports. They are in the CI set, take every expected chirp, cube byte and list from the model, and take the rest from :doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Expected
+   * - ``stream_peak_beat_rate``, ``full_peak_beat_rate``
+     - The highest beat rate the settings allow: N = 1,024, D = 1, IDLE 16, ADC_START 0, RAMP_LEN 1,024, no dither, one slot of 16 loops, three frames back to back (FRAME_PERIOD equal to the frame), all 16 lanes driven by a random scene. No output stall.
+     - No beat lost at the crossing: FIFO_OVERFLOW and SKIPPED_CHIRPS stay 0 and no chirp is flagged SAMPLES_LOST. The range FFT needs 8 N + 2 cycles a chirp against 7,987 between chirps, so by the timing in :doc:`units/rfft` chirps 3, 7, 11 and so on of the run find no buffer half. The head build requires exactly those chirps flagged NO_BUFFER, the full build four such chirps a frame in FRAME_CHIRPS. Every other chirp equals the model, and every frame ends done.
+   * - ``stream_peak_beat_rate_stall``, ``full_peak_beat_rate_write_stall``
+     - As above with interference mitigation on and an interfering chirp on every third chirp, and one 300 us stall of ``m_axis_tready`` (head) or of AW and W (full) from frame 0's second ramp.
+     - Only the shedding of the crossing rules: every chirp that crossed equals the model for the way it crossed (whole, without a buffer half, after losing beats from K, or as a closing chirp, which can also find no buffer half), frames skipped whole end as dropped, every frame ends, the counts and SKIPPED_CHIRPS match, and the full build leaves both buffers free.
+   * - ``stream_frame_reports_across_generations``, ``full_frame_reports_across_generations``
+     - One run of six frames in three generations, two frames each. Each APPLY is written during the second frame of the generation before, at least 96 core cycles ahead of the boundary. The generations differ in slots, loops, decimation, range selection, profiles, dither and FRAME_PERIOD, and in the full build in the cube and list bases. The last generation has FRAME_LIMIT 2. The full build runs the back end on every frame. Every rise of ``irq`` reads IRQ_STATUS, START_NUMBER, START_GEN, FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and ACQ_CYCLES (and LIST_FRAME in the full build) at once, then clears the bits it read.
+     - At each FRAME_START the frame's own number and generation, at each FRAME_DONE the frame's number, generation, buffer and timestamp with no error flag, at each DETECTIONS the frame's LIST_FRAME, all in frame order. ACQ_CYCLES covers at least the frame's first ramp to its last sample. The MMIC schedule follows each generation from its boundary, and no frame starts after the sixth. Packets (head) or the write-back and list header and records of every frame (full) equal the model, the header carrying the frame's number, timestamp and generation. GENERATION reads 0x030303 at the end.
+   * - ``stream_irq_clears_meet_events``, ``full_irq_clears_meet_events``
+     - 32 small frames. W1C writes of FRAME_START and FRAME_DONE go out back to back with no valid delay, one every 6 core cycles on average, over the whole run.
+     - A clear that meets an event in its own cycle leaves the bit set, so every event shows as a rise of ``irq``: exactly one rise within 400 core cycles after each first ramp and 64 rises in all.
+   * - ``full_list_1024_angles_grid``
+     - N = R = 1,024, two slots of 16 loops, noise at -35 dBFS with both CFAR arms off, so about 1,800 cells are local maxima and the list of M = 1,024 is full. AOA on with an 8 by 4 grid of steering vectors for the array geometry, random calibration near unity and the nominal TDM steps.
+     - The write-back, the 1,024 records with their angle fields and the header (LIST_OVERFLOW and the overwrite count) equal the model byte for byte, each written once by the list client. LIST_COUNT, LIST_OVERWRITES and LIST_FRAME match, and LIST_OVERFLOW is the only error.
+
+Where requests meet
+-------------------
+
+Each place where :doc:`interface` orders two requests on one register, table, buffer or port has the CI case below for its stated outcome. Three same-cycle rules cannot be pinned at the ports, because the core cycle of the event is not visible there and a clear one cycle before the event gives the same reads as a correct same-cycle merge. They are marked as not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Stated outcome
+     - CI case
+   * - Shadow writes and APPLY while a frame runs
+     - Writes before the APPLY is taken belong to the generation, an APPLY answered 96 or more core cycles before a boundary is adopted there, and each frame uses one generation
+     - ``apply_at_boundary_sweep``, ``commit_waits_for_adoption``, ``*_frame_reports_across_generations``
+   * - APPLY while a commit is pending, and further APPLY writes
+     - Queued with COMMIT_PENDING and APPLY_QUEUED, merged, and taken when the commit completes
+     - ``*_commit_over_descriptor_backlog``, ``size_switch_large_small_large``
+   * - ABORT against a pending commit, and ABORT with APPLY in one write
+     - The commit and a queued APPLY are cancelled, LAST_TAKEN and COMMITTED return to ENGINE, and the APPLY of the same write is taken when the abort completes
+     - ``dr2_abort_then_apply``, ``*_abort_owed_marker_then_run``
+   * - A reset of either domain against a commit
+     - The commit is cancelled, an APPLY written during an ADC reset is taken at the release, and a configuration that crossed within three ADC cycles of a core reset is never adopted
+     - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``dr3_core_reset_before_boundary``
+   * - A W1C write to IRQ_STATUS and an event in the same cycle
+     - The bit stays set
+     - ``*_irq_clears_meet_events``. ERR_STATUS follows the same rule and is not checked in the same cycle.
+   * - A write to ERR_COUNT or SKIPPED_CHIRPS and an event in the same cycle, two events in one cycle
+     - The count reads 1, and two events count two
+     - Two events in one cycle: ``review_br4_write_and_read_error_same_cycle``. The write against an event is not checked.
+   * - A read and a write in the same cycle
+     - The write is performed first
+     - Not checked, because the harness master presents one access at a time.
+   * - Table access against a running owner
+     - SLVERR with CONFIG_REFUSED and INDEX unmoved while the owner is busy, accepted otherwise
+     - Table 0 ``frontend_range_window_table``, table 1 ``frontend_ifm_blanking``, tables 2 and 3 ``backend_registers_and_tables``, tables 4 to 7 ``angle_registers_and_tables`` and ``angle_tables_written_during_doppler``
+   * - A frame start against a held buffer
+     - The frame is dropped, takes no buffer and writes nothing
+     - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
+   * - CUBE_RELEASE and CUBE_HOLD against buffers that the front end writes or the back end holds
+     - Only the software hold is released
+     - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``. A release in the cycle a frame ends is not checked.
+   * - ABORT or an ADC reset against a frame that is writing, done or queued
+     - An aborted frame frees its buffer whatever CUBE_HOLD, a frame done during an abort is not queued, and an ADC reset leaves the back end alone
+     - ``full_adc_reset_mid_frame``, ``full_drop_pending_frame_restart``, ``review_br8_done_during_abort``, ``backend_adc_reset_mid_list``
+   * - Front-end writes against back-end writes and reads on the AXI master
+     - The front end has priority, and Doppler and angle reads wait while more than 64 records are buffered
+     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``, ``review_br6_stall_each_chirp_overlap_s2_nc32``
+   * - List records against the header, and ABORT against the list writer
+     - The header follows every record response, every addressed burst completes, and no DETECTIONS or LIST_* update follows an abort
+     - ``backend_list_record_slverr``, ``review_br2_list_queued_last_record_slverr``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
+   * - A write error and a read error in the same cycle
+     - Both counted, AXI_ERR_INFO names the write
+     - ``review_br4_write_and_read_error_same_cycle``
+   * - APPLY or ABORT against descriptors and beats waiting at the crossing
+     - Each chirp runs with its descriptor's generation, and nothing of an aborted run crosses after it
+     - ``*_commit_over_descriptor_backlog``, ``*_abort_owed_marker_then_run``, ``*_abort_marker_backlog_*``
+
 Formal properties
 -----------------
 

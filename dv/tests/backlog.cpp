@@ -874,6 +874,10 @@ BacklogResult solve_backlog(TestContext& ctx, model::Build build, const std::vec
             model::ChirpStatus closing = status;
             closing.samples_lost = true;
             if (zero && hit_flag != 1 && packets_agree(closing)) add(branch.lanes, false, true, true, "closing");
+
+            // A closing chirp that finds no buffer half carries NO_BUFFER as well
+            closing.no_buffer = true;
+            if (zero && hit_flag != 1 && packets_agree(closing)) add(branch.lanes, true, true, true, "closing+NB");
             continue;
           }
 

@@ -45,6 +45,21 @@ REVIEW_HEAD_TESTS += \
 	stream_abort_owed_marker_then_run \
 	stream_commit_over_descriptor_backlog
 
+# Peak beat rate with and without an output stall, frame reports over three
+# generations of one run, interrupt clears against events, and a full list
+# with angle fields
+REVIEW_FULL_TESTS += \
+	full_peak_beat_rate \
+	full_peak_beat_rate_write_stall \
+	full_frame_reports_across_generations \
+	full_irq_clears_meet_events \
+	full_list_1024_angles_grid
+REVIEW_HEAD_TESTS += \
+	stream_peak_beat_rate \
+	stream_peak_beat_rate_stall \
+	stream_frame_reports_across_generations \
+	stream_irq_clears_meet_events
+
 FULL_TESTS += $(REVIEW_FULL_TESTS)
 HEAD_TESTS += $(REVIEW_HEAD_TESTS)
 LONG_FULL += $(REVIEW_LONG_TESTS)
