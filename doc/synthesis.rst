@@ -736,6 +736,8 @@ We ran the full path on the RTL of a clone of commit db2812b with these gate-lev
 
 The X-check testbench was compiled by Icarus Verilog against the port declarations of the full netlist of commit 7f5c1ca, whose ports equal those of ``ctg_rsp_full`` on this tree, with no port warning. With those ports undriven, the check fails as it must, with all 18 control outputs unknown in every cycle. Verilator's lint of the testbench against the RTL of both tops gives no warning on the testbench's connections.
 
+The netlist path of ``run.sh`` was run end to end for both tops on stand-in netlists of two cells with the tops' ports, whose ``irq`` comes from a flop that no reset sets. Every step ran, and both checks failed as they must: the harness case timed out on its first register write and the X check found ``irq`` unknown in every cycle.
+
 Memory of the full netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
