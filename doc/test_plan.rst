@@ -142,6 +142,9 @@ Several units now register their inputs, which moves internal cycles at the cros
    * - ``stream_irq_clears_meet_events``, ``full_irq_clears_meet_events``
      - 32 small frames. W1C writes of FRAME_START and FRAME_DONE go out back to back with no valid delay, one every 6 core cycles on average, over the whole run.
      - A clear that meets an event in its own cycle leaves the bit set, so every event shows as a rise of ``irq``: exactly one rise within 400 core cycles after each first ramp and 64 rises in all.
+   * - ``full_cube_releases_meet_ends``
+     - Full build, two slots of 16 loops at N = 128 with 64 bins, six frames through the back end with CTRL.CUBE_HOLD set. CUBE_RELEASE of both buffers goes out back to back over the whole run, about 68,000 writes, so releases meet the cycles in which frames and back ends end.
+     - A release acts only on a buffer kept for software. No frame is dropped, no error is raised, each frame's RD map at the CFAR input and its list read at its DETECTIONS equal the model, and CUBE_STATUS reads 0 once the back end is idle.
    * - ``full_list_1024_angles_grid``
      - N = R = 1,024, two slots of 16 loops, noise at -35 dBFS with both CFAR arms off, so about 1,800 cells are local maxima and the list of M = 1,024 is full. AOA on with an 8 by 4 grid of steering vectors for the array geometry, random calibration near unity and the nominal TDM steps.
      - The write-back, the 1,024 records with their angle fields and the header (LIST_OVERFLOW and the overwrite count) equal the model byte for byte, each written once by the list client. LIST_COUNT, LIST_OVERWRITES and LIST_FRAME match, and LIST_OVERFLOW is the only error.
@@ -186,7 +189,7 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
    * - CUBE_RELEASE and CUBE_HOLD against buffers that the front end writes or the back end holds
      - Only the software hold is released
-     - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``. A release in the cycle a frame ends is not checked.
+     - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``, and ``full_cube_releases_meet_ends`` for releases in every cycle of a run, which the ports cannot place against the cycle a frame ends
    * - ABORT or an ADC reset against a frame that is writing, done or queued
      - An aborted frame frees its buffer whatever CUBE_HOLD, a frame done during an abort is not queued, and an ADC reset leaves the back end alone
      - ``full_adc_reset_mid_frame``, ``full_drop_pending_frame_restart``, ``review_br8_done_during_abort``, ``backend_adc_reset_mid_list``

@@ -6,6 +6,7 @@
 #include "common.h"
 #if defined(CTG_BUILD_FULL)
 #include "backend_check.h"
+#include "rd_monitor.h"
 #endif
 
 namespace ctg::tests {
@@ -692,11 +693,89 @@ void full_list_angles(TestContext& ctx) {
             format("ERR_STATUS 0x%03x, LIST_OVERFLOW alone expected", errors));
 }
 
+// RELEASES AGAINST OWNERSHIP CHANGES
+
+// CUBE_HOLD set and CUBE_RELEASE of both buffers written back to back over
+// six frames through the back end. A release acts only on a buffer kept for
+// software, also in the cycle a frame or its back end ends, so no buffer is
+// freed under the front end or the back end. Every frame is done and none
+// dropped, and each frame's map and list equal the model. The cube is
+// written again by later frames, so the map stands for its contents.
+void releases_meet_ends(TestContext& ctx) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 4);
+  model::Config config = backend_front(random, 2, 4, 7, 64);
+  const unsigned frames = 6;
+  const model::BackendConfig backend = backend_of(config);
+  const scene::Scene scene = random_scene(random, config, false);
+  harness::RdMonitor::instance().clear();
+
+  bool releasing = true;
+  int64_t releases = 0;
+  sim.on_core_rise([&] {
+    if (!releasing || !dut.host.idle() || dut.core_in_reset()) return;
+    dut.host.post_write(reg::kCubeRelease, 3);
+    ++releases;
+  });
+  dut.adc.set_source(std::make_shared<harness::SceneSource>(scene, config));
+  model::Config run = config;
+  run.frame_limit = frames;
+  program(dut, run);
+  program_backend(dut, backend);
+  write_backend_tables(dut, backend);
+  harness::AxilHandle start = dut.host.post_write(reg::kCtrl, reg::kRun | reg::kApply | reg::kCubeHold);
+  dut.host.wait(start);
+  wait_frame_starts(dut, 1, 1000);
+  const auto schedule = master_frames(run, frame_starts(dut)[0], 0, frames, 1, time_bus(dut));
+
+  // Each list as its DETECTIONS comes, before a later frame on the same
+  // buffer writes its list again
+  model::FrameModel frame_model(model::Build::kFull);
+  size_t cell = 0;
+  const int64_t frame_core = int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
+  for (unsigned k = 0; k < frames; ++k) {
+    wait_list(dut, k, 4 * frame_core + 400000);
+    const Expected front = model_frames(frame_model, run, {schedule[k]}, dut);
+    const BackendFrame expected = backend_frame(backend, front, k);
+    cell = compare_rd_map(ctx, expected, cell);
+    size_t wrong = 0;
+    for (const model::CubeWrite& write : expected.list)
+      for (size_t b = 0; b < write.data.size(); ++b)
+        wrong += dut.memory.storage().byte(write.address + b) != write.data[b];
+    const harness::DetectionList seen =
+        harness::read_list(dut.memory.storage(), expected.list_base, unsigned(expected.result.list.size()));
+    ctx.check(wrong == 0, format("frame %u: %zu list bytes differ from the model; header seen: %s", k, wrong,
+                                 seen.header.describe().c_str()));
+  }
+  wait_backend_idle(dut, 400000);
+  releasing = false;
+  sim.run_until([&] { return dut.host.idle(); }, 1000, "the last release");
+
+  const uint32_t dropped = read_err_count(dut, reg::err::kFrameDropped);
+  const uint32_t errors = dut.host.read(reg::kErrStatus);
+  const uint32_t cubes = dut.host.read(reg::kCubeStatus);
+  const FrameReport report = read_frame_report(dut);
+  ctx.note(format("%lld releases written, FRAME_DROPPED %u, ERR_STATUS 0x%03x, CUBE_STATUS 0x%x", (long long)releases,
+                  dropped, errors, cubes));
+  ctx.check(dropped == 0 && errors == 0, "a frame dropped or an error raised under releases");
+  ctx.check(cubes == 0, format("CUBE_STATUS 0x%x once the back end is idle, the last releases after it", cubes));
+  ctx.check(report.number == frames - 1 && (report.status & 0xff00) == reg::kFrameValid + reg::kFrameBufferB,
+            format("last frame %u, FRAME_STATUS 0x%04x", report.number, report.status));
+}
+
 #endif
 
 }  // namespace
 
 #if defined(CTG_BUILD_FULL)
+
+// CUBE_RELEASE back to back under CUBE_HOLD over six frames and their back
+// ends
+CTG_TEST(full_cube_releases_meet_ends) { releases_meet_ends(ctx); }
 
 // Interrupt clears against FRAME_START and FRAME_DONE
 CTG_TEST(full_irq_clears_meet_events) { clears_meet_events(ctx); }
