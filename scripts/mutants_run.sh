@@ -122,12 +122,31 @@ run_one() {
 }
 export -f run_one
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit class file line operator old new test; do
+# TWO PASSES
+# The first row of each harness runs in the first pass, so that its cold build fills the cache
+# before the other rows of that harness build side by side and find it warm. Copies that start
+# together on one harness would each compile the whole model.
+first_pass=$out/first_pass.rows
+second_pass=$out/second_pass.rows
+: > "$first_pass"
+: > "$second_pass"
+declare -A harness_seen
+while IFS=$'\t' read -r id unit class file line operator old new test; do
   if [ "$selection" != "  " ] && [[ "$selection" != *" $unit "* ]] && [[ "$selection" != *" $id "* ]]; then
     continue
   fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ >> "$results"
+  harness=${test%%:*}
+  pass=$first_pass
+  if [ "$harness" != formal ] && [ -n "${harness_seen[$harness]:-}" ]; then
+    pass=$second_pass
+  fi
+  harness_seen[$harness]=1
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >> "$pass"
+done < <(tail -n +2 "$table")
+for pass in "$first_pass" "$second_pass"; do
+  xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _ < "$pass" >> "$results"
+done
+rm -f "$first_pass" "$second_pass"
 
 # SUMMARY
 sort "$results" -o "$results"
