@@ -9,6 +9,7 @@ group=${2:-all}
 coverage=${COVERAGE:-0}
 root=$PWD
 known_file=dv/tests/known_issues.txt
+seconds_file=scripts/test_seconds.tsv
 
 # Every folder under dv/unit with a Makefile is a suite, so new units join without a change here.
 unit_suites=$(for makefile in dv/unit/*/Makefile; do dirname "$makefile"; done | grep -vx dv/unit/model)
@@ -60,8 +61,9 @@ mkdir -p "$logs/cases"
 
 # JOBS
 # Each job is a command with the job it waits for. They start in list order as slots free up,
-# one slot per core: the model library and the two top-level builds first, the unit suites next,
-# and the short top-level cases last, so that no long suite starts at the end.
+# one slot per core: the model library and the two top-level builds first, then the suites and
+# cases longest first by the seconds of scripts/test_seconds.tsv, so that no long job starts at
+# the end while the other cores idle.
 names=()
 declare -A command_of after_of data_of started_at state exit_code name_of_pid
 
@@ -119,6 +121,22 @@ for entry in "${top_cases[@]}"; do
   add_job "case_${harness}_$case_name" "CTG_COVERAGE_DIR=$counters make --no-print-directory -s -C dv/tests \
     run-case CASE=$entry BUILD=$folder/dv_tests" "build_$harness" "$counters"
 done
+
+# LONGEST FIRST
+declare -A seconds_of
+if [ -f "$seconds_file" ]; then
+  while IFS=$'\t' read -r name seconds; do
+    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && seconds_of[$name]=$seconds
+  done < "$seconds_file"
+fi
+builds=()
+for name in "${names[@]}"; do
+  case $name in model_library | build_*) builds+=("$name") ;; esac
+done
+mapfile -t others < <(for name in "${names[@]}"; do
+  case $name in model_library | build_*) ;; *) printf '%s\t%s\n' "${seconds_of[$name]:-60}" "$name" ;; esac
+done | sort -s -t$'\t' -k1,1nr | cut -f2)
+names=("${builds[@]}" "${others[@]}")
 
 finish() {
   local pid=$1 rc=$2 name=${name_of_pid[$1]}
