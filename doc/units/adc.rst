@@ -75,7 +75,7 @@ Both resets are the synchronized resets of their own domain.
 DC removal
 ----------
 
-We correct the pins in their own cycle, together with ``tmg_adc_window`` and ``tmg_adc_cfg`` of that cycle, and register the result. The timing engine may adopt new settings in the cycle right after a window closes, so a correction one cycle later could use the next frame's settings for the last sample. At 50 MHz the subtract, shift and saturate fit comfortably behind the pins.
+The pins enter an input register together with ``tmg_adc_window``, DC_MODE, DC_SHIFT and the lane's offsets of the same cycle, and we correct them from that register and register the result. The timing engine may adopt new settings in the cycle right after a window closes, so the settings must travel with their samples. A correction that read the port one cycle later could use the next frame's settings for the last sample. Each lane registers its own copy of the window, DC_MODE and DC_SHIFT, so an input bit of these loads 16 flops and one more for the window's copy in the framing, instead of the enables and shifters of all 32 channels. ``tmg_adc_decim`` is registered beside the framing's window copy. At 50 MHz the subtract, shift and saturate fit comfortably behind the register.
 
 The estimate accumulator A (34 bits per lane and component) is updated only in window cycles while DC_MODE is 2, and is cleared by ``adc_rst_n`` alone. DC_MODE 3 is reserved and behaves as 0.
 
@@ -114,7 +114,7 @@ A window of N D cycles gives exactly N beats. A window cut short (ABORT) can hav
 Latency
 -------
 
-Latency is counted in the RTL from the ``adc_clk`` edge that samples the pins to the FIFO write. It was not measured in a testbench.
+Latency is counted in the RTL from the ``adc_clk`` edge that samples the pins into the input register to the FIFO write. It was not measured in a testbench.
 
 .. list-table::
    :header-rows: 1
@@ -122,11 +122,11 @@ Latency is counted in the RTL from the ``adc_clk`` edge that samples the pins to
    * - D
      - ADC cycles to the FIFO write
    * - 1
-     - 2
+     - 3
    * - 2
-     - 6
+     - 7
    * - 4
-     - 10, or 11 when the stage 2 read waits for stage 1
+     - 11, or 12 when the stage 2 read waits for stage 1
 
 A window cut short adds the zero sample of each stage, at most three more cycles. Windows are at least 16 idle cycles apart (IDLE >= 16 and the window ends before the chirp does), so a chirp at D = 1 after one at D = 4 still leaves the beat register after it. The checker asserts that the direct path and the filter never deliver in the same cycle.
 
@@ -153,7 +153,12 @@ Resets follow the FIFO's rules:
 * ``adc_rst_n`` clears the whole ADC side including the DC estimate. The FIFO is flushed, so the core holds at most a partial chirp without a last beat, which ctg_ifm discards on ``seq_fe_flush``.
 * ``core_rst_n`` is seen on the ADC side through a two-flop synchronizer. From then on the rest of the interrupted chirp is not written, owed closing beats and markers are forgotten, and writing resumes with the next first beat. The reopened FIFO therefore starts on a chirp boundary, and the tail of the interrupted chirp raises no overflow event.
 
-An abort empties the crossing of the aborted run. From the cycle after ``tmg_adc_abort`` the owed closing beat and markers are forgotten, and a cut flag stops every write until a window opens again. Beats of a chirp whose window opened before the stop, including those still in the filters, are therefore never written, and they raise no overflow event. The next window opens only after the core has finished the abort and RUN has crossed again, which is far longer than the 18 cycles the filters take to empty at D = 4, so no beat of the cut chirp is left when the cut flag clears. ctg_seq ends the abort only when both FIFOs are empty, so the next run's first descriptor meets only its own beats.
+An abort empties the crossing of the aborted run. From the cycle after ``tmg_adc_abort`` the owed closing beat and markers are forgotten, and a cut flag stops every write until a window opens again. Beats of a chirp whose window opened before the stop, including those still in the filters, are therefore never written, and they raise no overflow event. The next window opens only after the core has finished the abort and RUN has crossed again, which is far longer than the 19 cycles the input register and the filters take to empty at D = 4, so no beat of the cut chirp is left when the cut flag clears. ctg_seq ends the abort only when both FIFOs are empty, so the next run's first descriptor meets only its own beats.
+
+Reduced size
+------------
+
+The parameter LANES of ``ctg_adc`` (16 by default, which the builds use) builds only the first LANES lanes, so that a synthesis or layout run of the unit alone stays small. Every submodule is kept. The DC removal, both halfband stages, the filter and the FIFO carry only the lanes built, and the other lanes of ``adc_ifm_beat`` read zero.
 
 Checker
 -------

@@ -1,7 +1,9 @@
 // ADC receiver: DC removal, halfband decimation, chirp tagging and the crossing to core_clk.
 module ctg_adc
   import ctg_pkg::*;
-(
+#(
+    parameter int unsigned LANES = NUM_RX  // fewer only for a reduced synthesis run
+) (
     input  logic                                 adc_clk,
     /* verilator lint_off SYNCASYNCNET */
     // The crossing FIFO and the core reset synchronizer also sample both resets as data.
@@ -29,8 +31,7 @@ module ctg_adc
   // 80 core cycles, which covers its drain of up to 36 cycles at a chirp boundary when a
   // decimation change brings the next chirp early.
   localparam int unsigned FIFO_LOG2_DEPTH = 4;
-  localparam int unsigned BEAT_W = $bits(ctg_beat_t);
-  localparam int unsigned CHANNELS = 2 * NUM_RX;
+  localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned ODD_TAPS = 16;
   // A chirp owed a marker has a descriptor that no chirp has opened with yet: in the four
   // entries of the descriptor FIFO, in its output register or in ctg_ifm's input register.
@@ -39,13 +40,27 @@ module ctg_adc
   localparam int unsigned LOST_MAX = 6;
   localparam int unsigned LOST_W = $clog2(LOST_MAX + 1);
 
+  // A beat of the lanes built, the whole beat in a full-size build
+  typedef struct packed {
+    logic                           first;
+    logic                           last;
+    logic [LANES-1:0][SAMPLE_W-1:0] i;
+    logic [LANES-1:0][SAMPLE_W-1:0] q;
+  } lane_beat_t;
+
+  localparam int unsigned BEAT_W = $bits(lane_beat_t);
+
+  // INPUT REGISTER
+  logic window_s0;
+  ctg_decim_e decim_s0;
+
   // AFTER DC REMOVAL
   logic window_s1;
   logic first_s1;
   logic last_s1;
   ctg_decim_e decim_s1;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] dc_i_s1;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] dc_q_s1;
+  logic [LANES-1:0][SAMPLE_W-1:0] dc_i_s1;
+  logic [LANES-1:0][SAMPLE_W-1:0] dc_q_s1;
 
   // DECIMATION PATHS
   logic direct_valid;
@@ -73,24 +88,24 @@ module ctg_adc
   logic filter_first;
   logic filter_last;
   logic filter_tag;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] filter_i;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] filter_q;
+  logic [LANES-1:0][SAMPLE_W-1:0] filter_i;
+  logic [LANES-1:0][SAMPLE_W-1:0] filter_q;
   logic stage1_out_valid;
   logic stage2_valid;
   logic decimated_valid;
 
   // BEAT REGISTER AND WRITE SIDE
   logic beat_valid_s2;
-  ctg_beat_t beat_s2;
+  lane_beat_t beat_s2;
   logic beat_load;
-  ctg_beat_t beat_next;
+  lane_beat_t beat_next;
   logic core_up_sync;
   logic skip_q;
   logic chirp_skip_q;  // descriptor refused, nothing written
   logic cut_q;  // chirp cut by an abort, nothing written
   logic fifo_wr_valid;
   logic fifo_wr_ready;
-  ctg_beat_t fifo_wr_beat;
+  lane_beat_t fifo_wr_beat;
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_wr_overflow;  // writes wait for wr_ready
   /* verilator lint_on UNUSEDSIGNAL */
@@ -105,6 +120,20 @@ module ctg_adc
   logic overflow_seen_q;
   logic overflow_event;
   logic [BEAT_W-1:0] fifo_rd_data;
+  lane_beat_t fifo_rd_beat;
+
+  // INPUT REGISTER
+  // The window and the decimation are registered with the pins in ctg_adc_dc, so the
+  // window reaches only this copy and one per lane there.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      window_s0 <= 1'b0;
+      decim_s0  <= DECIM_1;
+    end else begin
+      window_s0 <= tmg_adc_window;
+      decim_s0  <= tmg_adc_decim;
+    end
+  end
 
   // WINDOW AND FLAGS
   // The last flag needs the window of the following cycle, so it is formed as the sample
@@ -114,14 +143,14 @@ module ctg_adc
       window_s1 <= 1'b0;
       first_s1  <= 1'b0;
     end else begin
-      window_s1 <= tmg_adc_window;
-      first_s1  <= tmg_adc_window && !window_s1;
+      window_s1 <= window_s0;
+      first_s1  <= window_s0 && !window_s1;
     end
   end
 
   always_ff @(posedge adc_clk) begin
-    if (tmg_adc_window) begin
-      decim_s1 <= tmg_adc_decim;
+    if (window_s0) begin
+      decim_s1 <= decim_s0;
     end
   end
 
@@ -136,7 +165,7 @@ module ctg_adc
     end
   end
 
-  assign last_s1 = window_s1 && !tmg_adc_window;
+  assign last_s1 = window_s1 && !window_s0;
 
   // ABORT CUT
   // Beats of a chirp whose window opened before the engine stopped for an abort are not
@@ -148,18 +177,20 @@ module ctg_adc
       cut_q <= 1'b0;
     end else if (tmg_adc_abort) begin
       cut_q <= 1'b1;
-    end else if (tmg_adc_window && !window_s1) begin
+    end else if (window_s0 && !window_s1) begin
       cut_q <= 1'b0;
     end
   end
 
   // DC REMOVAL
-  ctg_adc_dc u_dc (
+  ctg_adc_dc #(
+      .LANES(LANES)
+  ) u_dc (
       .adc_clk(adc_clk),
       .adc_rst_n(adc_rst_n),
       .tmg_adc_window(tmg_adc_window),
-      .adc_lane_i(adc_lane_i),
-      .adc_lane_q(adc_lane_q),
+      .adc_lane_i(adc_lane_i[LANES-1:0]),
+      .adc_lane_q(adc_lane_q[LANES-1:0]),
       .tmg_adc_cfg(tmg_adc_cfg),
       .dc_i_s1(dc_i_s1),
       .dc_q_s1(dc_q_s1)
@@ -173,7 +204,8 @@ module ctg_adc
   // Stage 2 runs at half the rate of stage 1, so both share one filter. Results of stage 1
   // that carry the tag are the input samples of stage 2.
   ctg_adc_halfband #(
-      .SPACING(1)
+      .SPACING(1),
+      .LANES  (LANES)
   ) u_stage1 (
       .adc_clk(adc_clk),
       .adc_rst_n(adc_rst_n),
@@ -198,7 +230,8 @@ module ctg_adc
   assign decimated_valid  = stage1_out_valid || stage2_valid;
 
   ctg_adc_halfband #(
-      .SPACING(2)
+      .SPACING(2),
+      .LANES  (LANES)
   ) u_stage2 (
       .adc_clk(adc_clk),
       .adc_rst_n(adc_rst_n),
@@ -217,7 +250,9 @@ module ctg_adc
       .read_center(stage2_read_center)
   );
 
-  ctg_adc_halfband_filter u_filter (
+  ctg_adc_halfband_filter #(
+      .LANES(LANES)
+  ) u_filter (
       .adc_clk(adc_clk),
       .adc_rst_n(adc_rst_n),
       .stage1_valid(stage1_read_valid),
@@ -369,7 +404,15 @@ module ctg_adc
       .rd_data(fifo_rd_data)
   );
 
-  assign adc_ifm_beat   = ctg_beat_t'(fifo_rd_data);
+  assign fifo_rd_beat = lane_beat_t'(fifo_rd_data);
+
+  always_comb begin
+    adc_ifm_beat              = '0;
+    adc_ifm_beat.first        = fifo_rd_beat.first;
+    adc_ifm_beat.last         = fifo_rd_beat.last;
+    adc_ifm_beat.i[LANES-1:0] = fifo_rd_beat.i;
+    adc_ifm_beat.q[LANES-1:0] = fifo_rd_beat.q;
+  end
 
   // OVERFLOW EVENT
   // One event per chirp that loses beats. The toggle synchronizer needs its events more

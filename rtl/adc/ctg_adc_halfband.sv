@@ -3,7 +3,8 @@ module ctg_adc_halfband
   import ctg_pkg::*;
 #(
     parameter int unsigned SPACING = 1,  // ADC cycles between input samples
-    localparam int unsigned CHANNELS = 2 * NUM_RX,
+    parameter int unsigned LANES = NUM_RX,  // fewer only for a reduced synthesis run
+    localparam int unsigned CHANNELS = 2 * LANES,
     localparam int unsigned ODD_TAPS = 16,
     localparam int unsigned EVEN_TAPS = 8  // even samples back to the centre tap
 ) (
@@ -13,8 +14,8 @@ module ctg_adc_halfband
     input  logic                                            in_first,
     input  logic                                            in_last,
     input  logic                                            in_tag,
-    input  logic [  NUM_RX-1:0][SAMPLE_W-1:0]               in_i,
-    input  logic [  NUM_RX-1:0][SAMPLE_W-1:0]               in_q,
+    input  logic [   LANES-1:0][SAMPLE_W-1:0]               in_i,
+    input  logic [   LANES-1:0][SAMPLE_W-1:0]               in_q,
     output logic                                            read_valid,
     input  logic                                            read_grant,
     output logic                                            read_first,

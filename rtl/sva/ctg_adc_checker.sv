@@ -1,34 +1,42 @@
 // Checker bound to ctg_adc.
 module ctg_adc_checker
   import ctg_pkg::*;
-(
-    input logic             adc_clk,
-    input logic             adc_rst_n,
-    input logic             tmg_adc_window,
-    input ctg_decim_e       tmg_adc_decim,
-    input logic             direct_valid,
-    input logic             stage1_out_valid,
-    input logic             stage2_valid,
-    input logic             stage1_read_valid,
-    input logic             stage1_read_grant,
-    input logic             stage2_read_valid,
-    input logic             stage2_read_grant,
-    input logic             beat_valid_s2,
-    input logic             beat_first,
-    input logic             beat_last,
-    input logic             overflow_event,
-    input logic             core_up_sync,
-    input logic             fifo_wr_valid,
-    input logic             fifo_wr_ready,
-    input logic             fifo_wr_first,
-    input logic             fifo_wr_last,
-    input logic             beat_refused,
-    input logic             beat_offered,
-    input logic             chirp_skip,
-    input logic       [2:0] lost_count,
-    input logic             lost_full,
-    input logic             close_owed,
-    input logic             tmg_adc_abort
+#(
+    parameter int unsigned LANES = NUM_RX
+) (
+    input logic                          adc_clk,
+    input logic                          adc_rst_n,
+    input logic                          tmg_adc_window,
+    input ctg_decim_e                    tmg_adc_decim,
+    input ctg_dc_mode_e                  tmg_adc_dc_mode,
+    input logic         [      4:0]      tmg_adc_dc_shift,
+    input logic                          window_s0,
+    input logic         [LANES-1:0]      window_copy,
+    input ctg_dc_mode_e [LANES-1:0]      mode_copy,
+    input logic         [LANES-1:0][4:0] shift_copy,
+    input logic                          direct_valid,
+    input logic                          stage1_out_valid,
+    input logic                          stage2_valid,
+    input logic                          stage1_read_valid,
+    input logic                          stage1_read_grant,
+    input logic                          stage2_read_valid,
+    input logic                          stage2_read_grant,
+    input logic                          beat_valid_s2,
+    input logic                          beat_first,
+    input logic                          beat_last,
+    input logic                          overflow_event,
+    input logic                          core_up_sync,
+    input logic                          fifo_wr_valid,
+    input logic                          fifo_wr_ready,
+    input logic                          fifo_wr_first,
+    input logic                          fifo_wr_last,
+    input logic                          beat_refused,
+    input logic                          beat_offered,
+    input logic                          chirp_skip,
+    input logic         [      2:0]      lost_count,
+    input logic                          lost_full,
+    input logic                          close_owed,
+    input logic                          tmg_adc_abort
 );
 
   // The reset only disables the properties here and clears the reference counters.
@@ -171,6 +179,37 @@ module ctg_adc_checker
     abort_cut_q |-> !fifo_wr_valid && !overflow_event)
   else $error("beat of an aborted run written or lost after the stop");
 
+  // INPUT REGISTER
+  // Every lane's copy of the window and the shared settings holds the port value of the
+  // cycle before, as the framing copy does.
+  logic               window_port_q;
+  ctg_dc_mode_e       mode_port_q;
+  logic         [4:0] shift_port_q;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      window_port_q <= 1'b0;
+      mode_port_q   <= DC_OFF;
+      shift_port_q  <= '0;
+    end else begin
+      window_port_q <= tmg_adc_window;
+      mode_port_q   <= tmg_adc_dc_mode;
+      shift_port_q  <= tmg_adc_dc_shift;
+    end
+  end
+
+  a_window_register :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) window_s0 == window_port_q)
+  else $error("framing window copy differs from the port a cycle before");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_copy
+    a_lane_copies :
+    assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+      window_copy[lane] == window_port_q && mode_copy[lane] == mode_port_q
+      && shift_copy[lane] == shift_port_q)
+    else $error("lane copy of the window or the DC settings differs from the port a cycle before");
+  end
+
   a_overflow_spacing :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) overflow_event |=> !overflow_event)
   else $error("overflow events too close for the toggle synchronizer");
@@ -179,11 +218,19 @@ module ctg_adc_checker
 
 endmodule
 
-bind ctg_adc ctg_adc_checker u_adc_checker (
+bind ctg_adc ctg_adc_checker #(
+    .LANES(LANES)
+) u_adc_checker (
     .adc_clk(adc_clk),
     .adc_rst_n(adc_rst_n),
     .tmg_adc_window(tmg_adc_window),
     .tmg_adc_decim(tmg_adc_decim),
+    .tmg_adc_dc_mode(tmg_adc_cfg.dc_mode),
+    .tmg_adc_dc_shift(tmg_adc_cfg.dc_shift),
+    .window_s0(window_s0),
+    .window_copy(u_dc.window_copy),
+    .mode_copy(u_dc.mode_copy),
+    .shift_copy(u_dc.shift_copy),
     .direct_valid(direct_valid),
     .stage1_out_valid(stage1_out_valid),
     .stage2_valid(stage2_valid),
