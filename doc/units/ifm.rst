@@ -72,7 +72,7 @@ Ports
    * - ``ifm_seq_table_rvalid``, ``ifm_seq_table_rdata``
      - out
      - 1, 16
-     - read data, one cycle after a read request
+     - read data, two cycles after a read request
 
 Every other ``ifm_seq_*`` output is registered. The first two taps are formed from flops of this unit in the cycle of the event. ``ifm_seq_chirp`` of a dropped chirp carries its descriptor with every status flag clear.
 
@@ -95,14 +95,18 @@ Five more stages follow the tap:
 
 Results go into a 16-entry ``ctg_fifo_sync`` toward ctg_rfft. Nothing inside the unit is stalled by ``ifm_rfft_ready``. Instead, beats are accepted, and the line drains after a chirp, only while the FIFO holds three beats or fewer. That leaves room for everything in the ten stages between input and FIFO.
 
+The FIFO is read into a two-entry output buffer that drives ``ifm_rfft_valid`` and ``ifm_rfft_beat``. The FIFO is read whenever the entry to be written next is free, which the entry flags show, so ``ifm_rfft_ready`` reaches only the two flags and the read pick, and beats still leave in consecutive cycles. The buffer adds one cycle to the path and two beats of room that the FIFO level does not count, so the admission limit stays on the safe side.
+
 Chirps
 ------
 
 A chirp starts when its first beat and a descriptor are both held. The unit waits for the descriptor if it is late. A closing descriptor (``close`` set) has no beats. It starts a chirp on its own, ahead of any held beat, which always belongs to a later descriptor, and the unit feeds one zero sample flagged first and last into the detection in place of a beat. The descriptor selects bank ``generation[0]`` for the whole chirp, in every stage. The detection stages read ENABLE, AVG_SHIFT, FACTOR and MIN from registers that load the selected bank in every cycle, so the bank inputs are not on the running-average loop. The registers hold the chirp's bank from the cycle before its first beat reaches the average.
 
+Both banks enter the unit through registered copies, one for the detection and one for the blanking, so a bank input bit loads two flops. The copies follow the ports one cycle late. ctg_seq writes a bank only while no chirp in the front end uses it, and the first chirp of the new generation reaches this unit through both crossings many cycles later, so the delay is never seen.
+
 After a chirp's last sample the line keeps advancing on its own, one slot per cycle, until that sample reaches the tap. The next chirp's first beat is taken only once this drain is over, so the line never holds two chirps and needs no separation between them. The drain takes 35 cycles after the last beat is accepted. Chirps are at least 16 ADC cycles (123 core cycles) apart at the input, so the wait only appears when ctg_ifm has fallen behind.
 
-The chirp status (descriptor, ``ifm_hit``, ``chirp_overrun`` clear) is queued when the chirp's last sample has been judged, and offered to ctg_rfft from the cycle after the chirp's last beat has been taken. The status queue holds four chirps, and a new chirp is started only while there is room for its status.
+The chirp status (descriptor, ``ifm_hit``, ``chirp_overrun`` clear) is queued when the chirp's last sample has been judged. Once the chirp's last beat has been taken, the status moves into an output register that loads only while it is empty, and it is offered to ctg_rfft from the cycle after that, two cycles after the last beat was taken. ``ifm_rfft_chirp_ready`` therefore reaches only the register's valid flag. The status queue holds four chirps, and a new chirp is started only while there is room for its status.
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +118,7 @@ The chirp status (descriptor, ``ifm_hit``, ``chirp_overrun`` clear) is queued wh
    * - beat leaving the crossing FIFO to its acceptance, unit not waiting
      - 1 cycle
    * - last beat accepted to last beat at ``ifm_rfft_valid``
-     - 42 cycles (measured)
+     - 43 cycles (42 measured before the output buffer, which adds one)
    * - wait for the next first beat after a last beat
      - up to 36 cycles
 
@@ -125,7 +129,7 @@ A chirp of one sample, a marker from ctg_adc or a close, leaves the running aver
 
 Each lane counts its hits, saturating at 65535. The counts restart with the first sample of a chirp whose descriptor has FIRST_OF_FRAME set. The counts after the last sample of a chirp with LAST_OF_FRAME set are kept in the register that drives ``ifm_seq_hits``, and ``ifm_seq_hits_valid`` pulses one cycle later. A chirp whose last sample has been judged is always delivered, so the counts are published there and not when its status leaves, which can be after the last chirp of the next frame has been judged.
 
-The taper table is 16 flops of 16 bits, because all lanes read their own entry in every cycle. It reads 0 after a core reset. Each group of four entries registers its own copy of the write request (enable, entry and data), so a table port input reaches four copy flops and no entry flop, and a write lands one cycle after its request. ctg_seq performs one register access at a time, so a read never follows a write in the next cycle, and the checker asserts it. ``ifm_seq_busy`` is high from the second cycle after the first beat of a chirp with ENABLE set is taken until the last slot of that chirp has read the table. The first table read comes at least 35 cycles after the first beat, so a write that ctg_seq allows on a low ``ifm_seq_busy`` always lands before it.
+The taper table is 16 flops of 16 bits, because all lanes read their own entry in every cycle. It reads 0 after a core reset. Each group of four entries registers its own copy of the write request (enable, entry and data), so a table port input reaches four copy flops and no entry flop, and a write lands one cycle after its request. A read registers its request and entry first and picks the entry a cycle later, so the data returns two cycles after the request. ctg_seq performs one register access at a time, so a read never follows a write in the next cycle, and the checker asserts it. ``ifm_seq_busy`` is high from the second cycle after the first beat of a chirp with ENABLE set is taken until the last slot of that chirp has read the table. The first table read comes at least 35 cycles after the first beat, so a write that ctg_seq allows on a low ``ifm_seq_busy`` always lands before it.
 
 Flush and lost beats
 --------------------
@@ -140,7 +144,12 @@ The unit keeps descriptors and chirps paired through flushes and lost beats:
 
 ctg_adc closes a chirp that lost beats with a zero beat and sends a marker for one that lost its first beat, so the last two rules only act after a reset or a flush.
 
-A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open, no beat or status is held, both input registers are empty and neither crossing FIFO offers a beat or a descriptor. ctg_seq ends an abort only on it, after the ADC side has stopped writing, so nothing of the aborted run is left to pair with a descriptor of the next run.
+A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open, no beat or status is held (output buffer and status register included), both input registers are empty and neither crossing FIFO offers a beat or a descriptor. ctg_seq ends an abort only on it, after the ADC side has stopped writing, so nothing of the aborted run is left to pair with a descriptor of the next run.
+
+Reduced size
+------------
+
+The parameter LANES of ``ctg_ifm`` (16 by default, which the builds use) builds only the first LANES lanes, so that a synthesis or layout run of the unit alone stays small. Every submodule is kept. The input register, the detection, the delay line RAM, the blanking and the output FIFO and buffer carry only the lanes built, and the other lanes of ``ifm_rfft_beat`` and ``ifm_seq_hits`` read zero.
 
 Checker
 -------

@@ -2,6 +2,7 @@
 module ctg_ifm
   import ctg_pkg::*;
 #(
+    parameter int unsigned LANES = NUM_RX,  // fewer only for a reduced synthesis run
     localparam int unsigned TAPER_ENTRIES = 16,
     localparam int unsigned TAPER_ADDR_W = $clog2(TAPER_ENTRIES),
     localparam int unsigned WEIGHT_W = 16,
@@ -54,18 +55,27 @@ module ctg_ifm
   localparam int unsigned OUT_ROOM_LIMIT = 3;
   localparam int unsigned STATUS_DEPTH = 4;
   localparam int unsigned STATUS_LEVEL_W = $clog2(STATUS_DEPTH + 1);
-  localparam int unsigned BEAT_W = $bits(ctg_beat_t);
+
+  // A beat of the lanes built, the whole beat in a full-size build
+  typedef struct packed {
+    logic                           first;
+    logic                           last;
+    logic [LANES-1:0][SAMPLE_W-1:0] i;
+    logic [LANES-1:0][SAMPLE_W-1:0] q;
+  } lane_beat_t;
+
+  localparam int unsigned BEAT_W = $bits(lane_beat_t);
   localparam int unsigned CHIRP_W = $bits(ctg_chirp_t);
   localparam logic [HITS_W-1:0] HITS_MAX = '1;
 
   // INPUT REGISTERS
   logic                                          flush_q;
   logic                                          beat_valid_q;
-  ctg_beat_t                                     beat_q;
+  lane_beat_t                                    beat_q;
   logic                                          desc_valid_q;
   ctg_desc_t                                     desc_next_q;
   logic                                          close_next;
-  ctg_beat_t                                     detect_beat;
+  lane_beat_t                                    detect_beat;
 
   // INPUT FRAMING
   logic                                          beat_first;
@@ -100,13 +110,13 @@ module ctg_ifm
   logic                                          detect_valid;
   logic                                          detect_first;
   logic                                          detect_last;
-  logic       [        NUM_RX-1:0]               detect_hit;
-  logic       [        NUM_RX-1:0][SAMPLE_W-1:0] detect_i;
-  logic       [        NUM_RX-1:0][SAMPLE_W-1:0] detect_q;
+  logic       [         LANES-1:0]               detect_hit;
+  logic       [         LANES-1:0][SAMPLE_W-1:0] detect_i;
+  logic       [         LANES-1:0][SAMPLE_W-1:0] detect_q;
   logic                                          detect_busy;
   logic       [ TAPER_ENTRIES-1:0][WEIGHT_W-1:0] taper;
   logic                                          blank_valid;
-  ctg_beat_t                                     blank_beat;
+  lane_beat_t                                    blank_beat;
   logic                                          tail_busy;
   logic                                          pipe_busy;
   logic                                          table_busy;
@@ -131,12 +141,12 @@ module ctg_ifm
   logic       [       CHIRP_W-1:0]               status_out_data;
   logic       [STATUS_LEVEL_W-1:0]               status_level;
   logic       [STATUS_LEVEL_W-1:0]               released_q;
-  logic                                          chirp_sent;
+  logic                                          status_load;
 
   // HIT COUNTS
-  logic       [        NUM_RX-1:0][  HITS_W-1:0] count_q;
-  logic       [        NUM_RX-1:0][  HITS_W-1:0] count_next;
-  logic       [        NUM_RX-1:0][  HITS_W-1:0] frame_hits_q;
+  logic       [         LANES-1:0][  HITS_W-1:0] count_q;
+  logic       [         LANES-1:0][  HITS_W-1:0] count_next;
+  logic       [         LANES-1:0][  HITS_W-1:0] frame_hits_q;
   logic                                          chirp_hit_q;
   logic                                          chirp_hit_next;
 
@@ -164,7 +174,10 @@ module ctg_ifm
 
   always_ff @(posedge core_clk) begin
     if (adc_ifm_ready) begin
-      beat_q <= adc_ifm_beat;
+      beat_q.first <= adc_ifm_beat.first;
+      beat_q.last  <= adc_ifm_beat.last;
+      beat_q.i     <= adc_ifm_beat.i[LANES-1:0];
+      beat_q.q     <= adc_ifm_beat.q[LANES-1:0];
     end
   end
 
@@ -192,11 +205,67 @@ module ctg_ifm
   assign beat_last  = beat_q.last;
   assign close_next = desc_valid_q && desc_next_q.close;
 
+  // SETTINGS COPIES
+  // Each bank is registered once for the detection line and once for the blanking, so a
+  // bank input loads two flops. A bank is written only while no chirp in the front end uses
+  // it, and a chirp of its generation reaches this unit through both crossings later still,
+  // so the copies following a cycle late are never seen.
+  typedef struct packed {
+    logic        enable;
+    logic [3:0]  avg_shift;
+    logic [7:0]  factor;
+    logic [15:0] min_level;
+  } detect_cfg_t;
+
+  typedef struct packed {
+    logic       enable;
+    logic [3:0] guard;
+    logic [4:0] taper_len;
+  } blank_cfg_t;
+
+  detect_cfg_t  detect_cfg0_q;
+  detect_cfg_t  detect_cfg1_q;
+  blank_cfg_t   blank_cfg0_q;
+  blank_cfg_t   blank_cfg1_q;
+  ctg_ifm_cfg_t blank_cfg0;
+  ctg_ifm_cfg_t blank_cfg1;
+
+  (* keep *)
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      detect_cfg0_q <= '0;
+      detect_cfg1_q <= '0;
+      blank_cfg0_q  <= '0;
+      blank_cfg1_q  <= '0;
+    end else begin
+      detect_cfg0_q <= {
+        cfg_bank0.ifm.enable, cfg_bank0.ifm.avg_shift, cfg_bank0.ifm.factor, cfg_bank0.ifm.min_level
+      };
+      detect_cfg1_q <= {
+        cfg_bank1.ifm.enable, cfg_bank1.ifm.avg_shift, cfg_bank1.ifm.factor, cfg_bank1.ifm.min_level
+      };
+      blank_cfg0_q <= {cfg_bank0.ifm.enable, cfg_bank0.ifm.guard, cfg_bank0.ifm.taper_len};
+      blank_cfg1_q <= {cfg_bank1.ifm.enable, cfg_bank1.ifm.guard, cfg_bank1.ifm.taper_len};
+    end
+  end
+
+  // The blanking reads only ENABLE, GUARD and TAPER_LEN
+  always_comb begin
+    blank_cfg0           = '0;
+    blank_cfg0.enable    = blank_cfg0_q.enable;
+    blank_cfg0.guard     = blank_cfg0_q.guard;
+    blank_cfg0.taper_len = blank_cfg0_q.taper_len;
+    blank_cfg1           = '0;
+    blank_cfg1.enable    = blank_cfg1_q.enable;
+    blank_cfg1.guard     = blank_cfg1_q.guard;
+    blank_cfg1.taper_len = blank_cfg1_q.taper_len;
+  end
+
   // SETTINGS OF THE CHIRP IN DETECTION
-  assign chirp_enable    = bank_q ? cfg_bank1.ifm.enable : cfg_bank0.ifm.enable;
-  assign chirp_avg_shift = bank_q ? cfg_bank1.ifm.avg_shift : cfg_bank0.ifm.avg_shift;
-  assign chirp_factor    = bank_q ? cfg_bank1.ifm.factor : cfg_bank0.ifm.factor;
-  assign chirp_min_level = bank_q ? cfg_bank1.ifm.min_level : cfg_bank0.ifm.min_level;
+  assign chirp_enable    = bank_q ? detect_cfg1_q.enable : detect_cfg0_q.enable;
+  assign chirp_avg_shift = bank_q ? detect_cfg1_q.avg_shift : detect_cfg0_q.avg_shift;
+  assign chirp_factor    = bank_q ? detect_cfg1_q.factor : detect_cfg0_q.factor;
+  assign chirp_min_level = bank_q ? detect_cfg1_q.min_level : detect_cfg0_q.min_level;
 
   // The detection line takes its settings from registers, so the bank inputs and the bank
   // select are not on its average loop. A chirp starts only with the line drained, and its
@@ -341,11 +410,16 @@ module ctg_ifm
   end
 
   // DETECTION
-  ctg_ifm_detect u_detect (
+  ctg_ifm_detect #(
+      .LANES(LANES)
+  ) u_detect (
       .core_clk(core_clk),
       .core_rst_n(core_rst_n),
       .accept(accept),
-      .beat(detect_beat),
+      .beat_first(detect_beat.first),
+      .beat_last(detect_beat.last),
+      .beat_i(detect_beat.i),
+      .beat_q(detect_beat.q),
       .kill(drop_chirp),
       .average_save(start_chirp),
       .average_restore(drop_chirp),
@@ -365,7 +439,7 @@ module ctg_ifm
   // HITS PER CHIRP AND FRAME
   assign chirp_hit_next = (!detect_first && chirp_hit_q) || (|detect_hit);
 
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_count
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_count
     logic [HITS_W-1:0] base;
 
     assign base = (detect_first && desc_q.first_of_frame) ? '0 : count_q[lane];
@@ -405,17 +479,22 @@ module ctg_ifm
       .taper(taper)
   );
 
-  // Table read data follows the request by one cycle
+  // Table read data follows the request by two cycles
+  logic table_read_q;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      table_read_q         <= 1'b0;
       ifm_seq_table_rvalid <= 1'b0;
     end else begin
-      ifm_seq_table_rvalid <= seq_ifm_table_req && !seq_ifm_table_write;
+      table_read_q         <= seq_ifm_table_req && !seq_ifm_table_write;
+      ifm_seq_table_rvalid <= table_read_q;
     end
   end
 
   ctg_ifm_blank #(
-      .TAPER_ENTRIES(TAPER_ENTRIES)
+      .TAPER_ENTRIES(TAPER_ENTRIES),
+      .LANES(LANES)
   ) u_blank (
       .core_clk(core_clk),
       .core_rst_n(core_rst_n),
@@ -428,11 +507,14 @@ module ctg_ifm
       .in_q(detect_q),
       .kill(drop_chirp),
       .space_ok(space_ok_q),
-      .cfg_ifm0(cfg_bank0.ifm),
-      .cfg_ifm1(cfg_bank1.ifm),
+      .cfg_ifm0(blank_cfg0),
+      .cfg_ifm1(blank_cfg1),
       .taper(taper),
       .out_valid(blank_valid),
-      .out_beat(blank_beat),
+      .out_first(blank_beat.first),
+      .out_last(blank_beat.last),
+      .out_i(blank_beat.i),
+      .out_q(blank_beat.q),
       .tail_busy(tail_busy),
       .pipe_busy(pipe_busy),
       .table_busy(table_busy),
@@ -440,6 +522,15 @@ module ctg_ifm
   );
 
   // BEATS TO CTG_RFFT
+  logic             out_ready;
+  logic             out_valid;
+  logic             out_write_q;  // entry written next
+  logic             out_read_q;  // entry offered
+  logic       [1:0] out_full_q;
+  lane_beat_t [1:0] out_entry_q;
+  logic             out_fill;
+  logic             out_send;
+
   ctg_fifo_sync #(
       .WIDTH(BEAT_W),
       .DEPTH(OUT_DEPTH)
@@ -450,19 +541,64 @@ module ctg_ifm
       .in_valid(blank_valid),
       .in_ready(out_in_ready),
       .in_data(blank_beat),
-      .out_valid(ifm_rfft_valid),
-      .out_ready(ifm_rfft_ready),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
       .out_data(out_data),
       .level(out_level)
   );
 
-  assign ifm_rfft_beat = ctg_beat_t'(out_data);
-  assign out_last_sent = ifm_rfft_valid && ifm_rfft_ready && ifm_rfft_beat.last;
+  // OUTPUT BUFFER
+  // Two entries behind the output FIFO, read from flops, so ifm_rfft_ready reaches only the
+  // entry flags and the read pick, and beats still leave in consecutive cycles.
+  assign out_ready = !out_full_q[out_write_q];
+  assign out_fill  = out_valid && out_ready;
+  assign out_send  = ifm_rfft_valid && ifm_rfft_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      out_write_q <= 1'b0;
+      out_read_q  <= 1'b0;
+      out_full_q  <= '0;
+    end else begin
+      if (out_fill) begin
+        out_write_q <= !out_write_q;
+      end
+      if (out_send) begin
+        out_read_q <= !out_read_q;
+      end
+      for (int entry = 0; entry < 2; entry++) begin
+        if (out_fill && (out_write_q == 1'(entry))) begin
+          out_full_q[entry] <= 1'b1;
+        end else if (out_send && (out_read_q == 1'(entry))) begin
+          out_full_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_out_entry
+    always_ff @(posedge core_clk) begin
+      if (out_fill && (out_write_q == 1'(entry))) begin
+        out_entry_q[entry] <= lane_beat_t'(out_data);
+      end
+    end
+  end
+
+  assign ifm_rfft_valid = out_full_q[out_read_q];
+  assign out_last_sent  = out_send && out_entry_q[out_read_q].last;
+
+  always_comb begin
+    ifm_rfft_beat              = '0;
+    ifm_rfft_beat.first        = out_entry_q[out_read_q].first;
+    ifm_rfft_beat.last         = out_entry_q[out_read_q].last;
+    ifm_rfft_beat.i[LANES-1:0] = out_entry_q[out_read_q].i;
+    ifm_rfft_beat.q[LANES-1:0] = out_entry_q[out_read_q].q;
+  end
 
   // CHIRP STATUS
   // The status is queued when the chirp's last sample has been judged, and released to
   // ctg_rfft only after the chirp's last beat has gone out.
-  assign status_push   = detect_valid && detect_last;
+  assign status_push = detect_valid && detect_last;
   always_comb begin
     status_in         = '0;
     status_in.desc    = desc_q;
@@ -485,17 +621,39 @@ module ctg_ifm
       .level(status_level)
   );
 
-  assign ifm_rfft_chirp_valid = status_out_valid && (released_q != '0);
-  assign ifm_rfft_chirp       = ctg_chirp_t'(status_out_data);
-  assign status_out_ready     = ifm_rfft_chirp_ready && (released_q != '0);
-  assign chirp_sent           = ifm_rfft_chirp_valid && ifm_rfft_chirp_ready;
+  // A released status moves into a register that loads only while empty, so
+  // ifm_rfft_chirp_ready reaches only its valid flag. One status a chirp needs no more rate.
+  logic       status_valid_q;
+  ctg_chirp_t status_q;
+
+  assign status_out_ready = !status_valid_q && (released_q != '0);
+  assign status_load      = status_out_valid && status_out_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      status_valid_q <= 1'b0;
+    end else if (status_load) begin
+      status_valid_q <= 1'b1;
+    end else if (ifm_rfft_chirp_ready) begin
+      status_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (status_load) begin
+      status_q <= ctg_chirp_t'(status_out_data);
+    end
+  end
+
+  assign ifm_rfft_chirp_valid = status_valid_q;
+  assign ifm_rfft_chirp       = status_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       released_q <= '0;
-    end else if (out_last_sent && !chirp_sent) begin
+    end else if (out_last_sent && !status_load) begin
       released_q <= released_q + 1'b1;
-    end else if (chirp_sent && !out_last_sent) begin
+    end else if (status_load && !out_last_sent) begin
       released_q <= released_q - 1'b1;
     end
   end
@@ -512,7 +670,10 @@ module ctg_ifm
     end
   end
 
-  assign ifm_seq_hits = frame_hits_q;
+  always_comb begin
+    ifm_seq_hits            = '0;
+    ifm_seq_hits[LANES-1:0] = frame_hits_q;
+  end
 
   // IDLE AND TABLE OWNERSHIP
   // Idle also needs both crossing FIFOs and the input registers empty, so an abort ends only
@@ -523,7 +684,8 @@ module ctg_ifm
       ifm_seq_busy <= 1'b0;
     end else begin
       ifm_seq_idle <= !in_chirp_q && !detect_busy && !tail_busy && !pipe_busy
-                      && (out_level == '0) && (status_level == '0) && !beat_valid_q
+                      && (out_level == '0) && (out_full_q == '0) && (status_level == '0)
+                      && !status_valid_q && !beat_valid_q
                       && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid;
       ifm_seq_busy <= ((in_chirp_q || detect_busy) && chirp_enable) || table_busy;
     end

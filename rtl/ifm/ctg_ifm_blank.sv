@@ -3,6 +3,7 @@ module ctg_ifm_blank
   import ctg_pkg::*;
 #(
     parameter int unsigned TAPER_ENTRIES = 16,
+    parameter int unsigned LANES = LANES,  // fewer only for a reduced synthesis run
     localparam int unsigned WEIGHT_W = 16
 ) (
     input  logic                                           core_clk,
@@ -11,9 +12,9 @@ module ctg_ifm_blank
     input  logic                                           in_first,
     input  logic                                           in_last,
     input  logic                                           in_bank,
-    input  logic         [       NUM_RX-1:0]               in_hit,
-    input  logic         [       NUM_RX-1:0][SAMPLE_W-1:0] in_i,
-    input  logic         [       NUM_RX-1:0][SAMPLE_W-1:0] in_q,
+    input  logic         [        LANES-1:0]               in_hit,
+    input  logic         [        LANES-1:0][SAMPLE_W-1:0] in_i,
+    input  logic         [        LANES-1:0][SAMPLE_W-1:0] in_q,
     input  logic                                           kill,
     input  logic                                           space_ok,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -23,7 +24,10 @@ module ctg_ifm_blank
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [TAPER_ENTRIES-1:0][WEIGHT_W-1:0] taper,
     output logic                                           out_valid,
-    output ctg_beat_t                                      out_beat,
+    output logic                                           out_first,
+    output logic                                           out_last,
+    output logic         [        LANES-1:0][SAMPLE_W-1:0] out_i,
+    output logic         [        LANES-1:0][SAMPLE_W-1:0] out_q,
     output logic                                           tail_busy,
     output logic                                           pipe_busy,
     output logic                                           table_busy,
@@ -40,7 +44,7 @@ module ctg_ifm_blank
   localparam logic [DIST_W-1:0] DIST_NONE = DIST_W'(LINE_SLOTS);  // no hit within reach
   localparam int unsigned TREE_LEVELS = $clog2(LINE_SLOTS);
   localparam int unsigned TAPER_INDEX_W = $clog2(TAPER_ENTRIES);
-  localparam int unsigned CHANNELS = 2 * NUM_RX;
+  localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned DATA_W = CHANNELS * SAMPLE_W;
   localparam int unsigned PRODUCT_W = SAMPLE_W + WEIGHT_W + 1;
   localparam int unsigned WEIGHT_FRAC = 15;
@@ -82,7 +86,7 @@ module ctg_ifm_blank
   logic [LINE_SLOTS-1:0]               slot_first_q;
   logic [LINE_SLOTS-1:0]               slot_last_q;
   logic [LINE_SLOTS-1:0]               slot_bank_q;
-  logic [LINE_SLOTS-1:0][  NUM_RX-1:0] slot_hit_q;
+  logic [LINE_SLOTS-1:0][   LANES-1:0] slot_hit_q;
   logic [LINE_SLOTS-1:0]               slot_enabled;
   logic [     PTR_W-1:0]               head_q;
   logic [     PTR_W-1:0]               head_next;
@@ -97,18 +101,18 @@ module ctg_ifm_blank
   logic                                first_p1;
   logic                                last_p1;
   logic                                bank_p1;
-  logic [    NUM_RX-1:0]               hit_p1;
-  logic [    NUM_RX-1:0][  DIST_W-1:0] future_p1;
+  logic [     LANES-1:0]               hit_p1;
+  logic [     LANES-1:0][  DIST_W-1:0] future_p1;
   logic                                valid_p2;
   logic                                first_p2;
   logic                                last_p2;
   logic                                bank_p2;
-  logic [    NUM_RX-1:0][  DIST_W-1:0] dist_p2;
+  logic [     LANES-1:0][  DIST_W-1:0] dist_p2;
   logic [  CHANNELS-1:0][SAMPLE_W-1:0] data_p2;
   logic                                valid_p3;
   logic                                first_p3;
   logic                                last_p3;
-  logic [    NUM_RX-1:0][WEIGHT_W-1:0] weight_p3;
+  logic [     LANES-1:0][WEIGHT_W-1:0] weight_p3;
   logic [  CHANNELS-1:0][SAMPLE_W-1:0] data_p3;
   logic                                valid_p4;
   logic                                first_p4;
@@ -157,7 +161,7 @@ module ctg_ifm_blank
       slot_hit_q   <= '0;
     end else if (advance) begin
       slot_valid_q <= {slot_valid_q[LINE_SLOTS-2:0], in_valid};
-      slot_hit_q   <= {slot_hit_q[LINE_SLOTS-2:0], in_valid ? in_hit : NUM_RX'(0)};
+      slot_hit_q   <= {slot_hit_q[LINE_SLOTS-2:0], in_valid ? in_hit : LANES'(0)};
     end
   end
 
@@ -207,7 +211,7 @@ module ctg_ifm_blank
     end
   end
 
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_future
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_future
     logic [LINE_DELAY-1:0] newer;
 
     for (genvar d = 1; d <= LINE_DELAY; d++) begin : g_dist
@@ -222,7 +226,7 @@ module ctg_ifm_blank
   end
 
   // NEAREST HIT EITHER SIDE
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_dist
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_dist
     logic [DIST_W-1:0] past_q;  // distance of the last hit behind the next sample
     logic [DIST_W-1:0] past;
     logic [DIST_W-1:0] nearest_either;
@@ -292,7 +296,7 @@ module ctg_ifm_blank
   assign guard_p2     = bank_p2 ? cfg_ifm1.guard : cfg_ifm0.guard;
   assign taper_len_p2 = bank_p2 ? cfg_ifm1.taper_len : cfg_ifm0.taper_len;
 
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_weight
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_weight
     logic [       DIST_W-1:0] guard;
     logic [         DIST_W:0] reach;
     logic [TAPER_INDEX_W-1:0] taper_index;
@@ -325,7 +329,7 @@ module ctg_ifm_blank
     logic signed [PRODUCT_W-1:0] product_p4;
     logic signed [PRODUCT_W-1:0] rounded;
 
-    assign product = $signed(data_p3[ch]) * $signed({1'b0, weight_p3[ch%NUM_RX]});
+    assign product = $signed(data_p3[ch]) * $signed({1'b0, weight_p3[ch%LANES]});
 
     always_ff @(posedge core_clk) begin
       if (valid_p3) begin
@@ -343,11 +347,11 @@ module ctg_ifm_blank
   end
 
   // OUTPUT
-  assign out_valid      = valid_p5;
-  assign out_beat.first = first_p5;
-  assign out_beat.last  = last_p5;
-  assign out_beat.i     = data_p5[NUM_RX-1:0];
-  assign out_beat.q     = data_p5[CHANNELS-1:NUM_RX];
+  assign out_valid = valid_p5;
+  assign out_first = first_p5;
+  assign out_last  = last_p5;
+  assign out_i     = data_p5[LANES-1:0];
+  assign out_q     = data_p5[CHANNELS-1:LANES];
 
   // STATUS
   for (genvar slot = 0; slot < LINE_SLOTS; slot++) begin : g_slot_enabled

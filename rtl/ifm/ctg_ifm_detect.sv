@@ -1,25 +1,30 @@
 // Envelope, running average and hit decision of every lane.
 module ctg_ifm_detect
   import ctg_pkg::*;
-(
-    input  logic                                 core_clk,
-    input  logic                                 core_rst_n,
-    input  logic                                 accept,
-    input  ctg_beat_t                            beat,
-    input  logic                                 kill,
-    input  logic                                 average_save,
-    input  logic                                 average_restore,
-    input  logic                                 enable,
-    input  logic      [       3:0]               avg_shift,
-    input  logic      [       7:0]               factor,
-    input  logic      [      15:0]               min_level,
-    output logic                                 valid_r3,
-    output logic                                 first_r3,
-    output logic                                 last_r3,
-    output logic      [NUM_RX-1:0]               hit_r3,
-    output logic      [NUM_RX-1:0][SAMPLE_W-1:0] i_r3,
-    output logic      [NUM_RX-1:0][SAMPLE_W-1:0] q_r3,
-    output logic                                 busy
+#(
+    parameter int unsigned LANES = LANES  // fewer only for a reduced synthesis run
+) (
+    input  logic                           core_clk,
+    input  logic                           core_rst_n,
+    input  logic                           accept,
+    input  logic                           beat_first,
+    input  logic                           beat_last,
+    input  logic [LANES-1:0][SAMPLE_W-1:0] beat_i,
+    input  logic [LANES-1:0][SAMPLE_W-1:0] beat_q,
+    input  logic                           kill,
+    input  logic                           average_save,
+    input  logic                           average_restore,
+    input  logic                           enable,
+    input  logic [      3:0]               avg_shift,
+    input  logic [      7:0]               factor,
+    input  logic [     15:0]               min_level,
+    output logic                           valid_r3,
+    output logic                           first_r3,
+    output logic                           last_r3,
+    output logic [LANES-1:0]               hit_r3,
+    output logic [LANES-1:0][SAMPLE_W-1:0] i_r3,
+    output logic [LANES-1:0][SAMPLE_W-1:0] q_r3,
+    output logic                           busy
 );
 
   localparam int unsigned MAG_W = SAMPLE_W + 1;
@@ -37,22 +42,22 @@ module ctg_ifm_detect
     return wide[MAG_W-1] ? MAG_W'(-wide) : MAG_W'(wide);
   endfunction
 
-  logic                            valid_r0;
-  logic                            first_r0;
-  logic                            last_r0;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] i_r0;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] q_r0;
-  logic                            valid_r1;
-  logic                            first_r1;
-  logic                            last_r1;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] i_r1;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] q_r1;
-  logic                            valid_r2;
-  logic                            first_r2;
-  logic                            last_r2;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] i_r2;
-  logic [NUM_RX-1:0][SAMPLE_W-1:0] q_r2;
-  logic                            average_update;
+  logic                           valid_r0;
+  logic                           first_r0;
+  logic                           last_r0;
+  logic [LANES-1:0][SAMPLE_W-1:0] i_r0;
+  logic [LANES-1:0][SAMPLE_W-1:0] q_r0;
+  logic                           valid_r1;
+  logic                           first_r1;
+  logic                           last_r1;
+  logic [LANES-1:0][SAMPLE_W-1:0] i_r1;
+  logic [LANES-1:0][SAMPLE_W-1:0] q_r1;
+  logic                           valid_r2;
+  logic                           first_r2;
+  logic                           last_r2;
+  logic [LANES-1:0][SAMPLE_W-1:0] i_r2;
+  logic [LANES-1:0][SAMPLE_W-1:0] q_r2;
+  logic                           average_update;
 
   // VALID PIPELINE
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -77,10 +82,10 @@ module ctg_ifm_detect
   // SAMPLES AND FLAGS
   always_ff @(posedge core_clk) begin
     if (accept) begin
-      first_r0 <= beat.first;
-      last_r0  <= beat.last;
-      i_r0     <= beat.i;
-      q_r0     <= beat.q;
+      first_r0 <= beat_first;
+      last_r0  <= beat_last;
+      i_r0     <= beat_i;
+      q_r0     <= beat_q;
     end
     if (valid_r0) begin
       first_r1 <= first_r0;
@@ -107,7 +112,7 @@ module ctg_ifm_detect
   assign average_update = valid_r2 && enable && !(first_r2 && last_r2);
 
   // PER LANE
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [   MAG_W-1:0] mag_i_r1;
     logic [   MAG_W-1:0] mag_q_r1;
     logic [     MAG_W:0] mag_sum;

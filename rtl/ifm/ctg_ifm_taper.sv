@@ -70,10 +70,26 @@ module ctg_ifm_taper #(
   end
 
   // READ PORT
-  // A read in the cycle after a write would miss that write, and ctg_seq never issues one.
+  // The read request is registered before the entry pick, so the index reaches one flop per
+  // bit here, and the data returns two cycles after the request.
+  logic              rd_en_q;
+  logic [ADDR_W-1:0] rd_addr_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rd_en_q <= 1'b0;
+    end else begin
+      rd_en_q <= table_rd_en;
+    end
+  end
+
   always_ff @(posedge core_clk) begin
-    if (table_rd_en) begin
-      rd_data_q <= taper_q[table_rd_addr];
+    rd_addr_q <= table_rd_addr;
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (rd_en_q) begin
+      rd_data_q <= taper_q[rd_addr_q];
     end
   end
 

@@ -4,37 +4,43 @@ module ctg_ifm_checker
 #(
     parameter int unsigned STATUS_LEVEL_W = 3
 ) (
-    input logic                            core_clk,
-    input logic                            core_rst_n,
-    input logic                            flush_q,
-    input logic                            beat_valid_q,
-    input logic                            beat_first,
-    input logic                            beat_take,
-    input logic                            desc_valid_q,
-    input logic                            desc_take,
-    input logic                            start_close,
-    input logic                            ifm_rfft_valid,
-    input logic                            ifm_rfft_ready,
-    input ctg_beat_t                       ifm_rfft_beat,
-    input logic                            ifm_rfft_chirp_valid,
-    input logic                            ifm_rfft_chirp_ready,
-    input ctg_chirp_t                      ifm_rfft_chirp,
-    input logic                            table_req,
-    input logic                            table_write,
-    input logic                            table_wr_en,
-    input logic                            table_lookup,
-    input logic                            blank_valid,
-    input logic                            out_in_ready,
-    input logic                            status_push,
-    input logic                            status_in_ready,
-    input logic       [STATUS_LEVEL_W-1:0] status_level,
-    input logic       [STATUS_LEVEL_W-1:0] released_q,
-    input logic                            start_chirp,
-    input logic                            line_drained,
-    input logic                            drop_chirp,
-    input logic                            in_chirp_q,
-    input logic                            adc_ifm_valid,
-    input logic                            tmg_ifm_desc_valid
+    input logic                              core_clk,
+    input logic                              core_rst_n,
+    input ctg_ifm_cfg_t                      cfg_ifm0,
+    input ctg_ifm_cfg_t                      cfg_ifm1,
+    input logic         [              28:0] detect_cfg0_q,
+    input logic         [              28:0] detect_cfg1_q,
+    input logic         [               9:0] blank_cfg0_q,
+    input logic         [               9:0] blank_cfg1_q,
+    input logic                              flush_q,
+    input logic                              beat_valid_q,
+    input logic                              beat_first,
+    input logic                              beat_take,
+    input logic                              desc_valid_q,
+    input logic                              desc_take,
+    input logic                              start_close,
+    input logic                              ifm_rfft_valid,
+    input logic                              ifm_rfft_ready,
+    input ctg_beat_t                         ifm_rfft_beat,
+    input logic                              ifm_rfft_chirp_valid,
+    input logic                              ifm_rfft_chirp_ready,
+    input ctg_chirp_t                        ifm_rfft_chirp,
+    input logic                              table_req,
+    input logic                              table_write,
+    input logic                              table_wr_en,
+    input logic                              table_lookup,
+    input logic                              blank_valid,
+    input logic                              out_in_ready,
+    input logic                              status_push,
+    input logic                              status_in_ready,
+    input logic         [STATUS_LEVEL_W-1:0] status_level,
+    input logic         [STATUS_LEVEL_W-1:0] released_q,
+    input logic                              start_chirp,
+    input logic                              line_drained,
+    input logic                              drop_chirp,
+    input logic                              in_chirp_q,
+    input logic                              adc_ifm_valid,
+    input logic                              tmg_ifm_desc_valid
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -108,6 +114,29 @@ module ctg_ifm_checker
   ) |-> !beat_valid_q && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid)
   else $error("flush ended with a beat or descriptor of the flushed run waiting");
 
+  // SETTINGS COPIES
+  // Both copies of each bank hold the port value of the cycle before.
+  ctg_ifm_cfg_t cfg_ifm0_q;
+  ctg_ifm_cfg_t cfg_ifm1_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cfg_ifm0_q <= '0;
+      cfg_ifm1_q <= '0;
+    end else begin
+      cfg_ifm0_q <= cfg_ifm0;
+      cfg_ifm1_q <= cfg_ifm1;
+    end
+  end
+
+  a_bank_copies :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    detect_cfg0_q == {cfg_ifm0_q.enable, cfg_ifm0_q.avg_shift, cfg_ifm0_q.factor, cfg_ifm0_q.min_level}
+    && detect_cfg1_q == {cfg_ifm1_q.enable, cfg_ifm1_q.avg_shift, cfg_ifm1_q.factor, cfg_ifm1_q.min_level}
+    && blank_cfg0_q == {cfg_ifm0_q.enable, cfg_ifm0_q.guard, cfg_ifm0_q.taper_len}
+    && blank_cfg1_q == {cfg_ifm1_q.enable, cfg_ifm1_q.guard, cfg_ifm1_q.taper_len})
+  else $error("bank copy differs from the port a cycle before");
+
   // TAPER TABLE
   // A table write lands a cycle after its request, so a read right behind it would miss it.
   a_table_write_idle :
@@ -128,6 +157,12 @@ bind ctg_ifm ctg_ifm_checker #(
 ) u_ifm_checker (
     .core_clk(core_clk),
     .core_rst_n(core_rst_n),
+    .cfg_ifm0(cfg_bank0.ifm),
+    .cfg_ifm1(cfg_bank1.ifm),
+    .detect_cfg0_q(detect_cfg0_q),
+    .detect_cfg1_q(detect_cfg1_q),
+    .blank_cfg0_q(blank_cfg0_q),
+    .blank_cfg1_q(blank_cfg1_q),
     .flush_q(flush_q),
     .beat_valid_q(beat_valid_q),
     .beat_first(beat_first),
