@@ -145,6 +145,8 @@ Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps
 Timing
 ------
 
+Every beat, its valid and ``seq_fe_flush`` enter an input register together, and the register loads in every cycle, because the unit never holds a beat back. A status enters a one-entry slot, and ``ifm_rfft_chirp_ready`` is high while the slot is empty or the engine takes from it, so the port's valid and data load only the slot's flops. Both add one cycle, and the cycles below count from the beat and the status as the input register and the slot present them.
+
 The engine spends 8 N cycles on a chirp, plus 2 cycles to set it up, or 5 with the window. At N = 1,024 the chirp's status leaves about 8 N + 654 + R / 2 + 20 cycles after the chirp's last beat when the engine and the output are free. A chirp with a smaller N than the chirp before waits until the bit-reverse buffer has drained, because its shorter lanes would otherwise overwrite a lane before it is read.
 
 The engine handles one chirp at a time, in these steps:
@@ -177,7 +179,7 @@ As an example, take N = 1,024, D = 1, no window and a chirp every 1,040 ADC cycl
 * chirp 1 waits for the engine, and its half is released at 15,843 + 8,194 = 24,037, after chirp 3's first beat at 23,961, so chirp 3 overruns;
 * chirp 4 is given chirp 1's half and, like chirp 0, finds the engine idle at its last beat, so the pattern repeats every four chirps with overruns at chirps 3, 7, 11 and so on.
 
-The unit never holds back a beat. It holds back ``ifm_rfft_chirp`` while the engine is busy with an earlier chirp, and it holds its own transform while the transpose half it needs is still being read by ctg_bfp.
+The unit never holds back a beat. It holds back ``ifm_rfft_chirp`` while its slot holds a status that the engine, busy with an earlier chirp, has not taken, and it holds its own transform while the transpose half it needs is still being read by ctg_bfp.
 
 Storage
 -------
@@ -206,4 +208,4 @@ Storage
 
 Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a word holds that sample of two neighbouring lanes, so a beat writes whole words. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1] with the exponent of its pair. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity. The cube conversion then writes bins 2p and 2p + 1 of a lane as one transpose word, and the output reads that word twice, once per bin.
 
-No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
+No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. The four-bin output buffer of the transpose is read into a two-entry output stage that drives ``rfft_bfp_valid`` and ``rfft_bfp_bin``, so ``rfft_bfp_ready`` reaches only the stage's two entry flags and its read pick, not every lane's read slot. Bins still leave in consecutive cycles, one cycle later, and a status is offered only once the stage is empty too. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.

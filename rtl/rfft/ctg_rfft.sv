@@ -43,6 +43,64 @@ module ctg_rfft
 
   localparam int unsigned LANE_W = $clog2(NUM_RX);
 
+  // INPUT REGISTERS
+  // The beat, its valid and the flush are registered together, so the framing, the chirp
+  // buffer writes and the lane maxima see no port in its own cycle. The unit never holds a
+  // beat back, so the beat register loads every cycle and needs no skid entry. The chirp
+  // status waits in a one-entry slot whose ready is formed from flops.
+  logic       beat_valid_q;
+  ctg_beat_t  beat_q;
+  logic       flush_q;
+  logic       chirp_valid_q;
+  ctg_chirp_t chirp_q;
+  logic       chirp_take;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      beat_valid_q <= 1'b0;
+      flush_q      <= 1'b0;
+    end else begin
+      beat_valid_q <= ifm_rfft_valid && ifm_rfft_ready;
+      flush_q      <= seq_fe_flush;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    beat_q <= ifm_rfft_beat;
+  end
+
+  assign ifm_rfft_chirp_ready = !chirp_valid_q || chirp_take;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      chirp_valid_q <= 1'b0;
+    end else if (ifm_rfft_chirp_ready) begin
+      chirp_valid_q <= ifm_rfft_chirp_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (ifm_rfft_chirp_ready) begin
+      chirp_q <= ifm_rfft_chirp;
+    end
+  end
+
+  // The range settings of both banks are registered once, so a bank input loads one flop
+  // and not the buffer's row addresses at a take. A bank is written only while no chirp in
+  // the front end uses it, far ahead of the first chirp of its generation.
+  ctg_rfft_cfg_t cfg_rfft0_q;
+  ctg_rfft_cfg_t cfg_rfft1_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cfg_rfft0_q <= '0;
+      cfg_rfft1_q <= '0;
+    end else begin
+      cfg_rfft0_q <= cfg_bank0.rfft;
+      cfg_rfft1_q <= cfg_bank1.rfft;
+    end
+  end
+
   // INPUT SIDE
   logic                                       release_valid;
   logic                                       release_half;
@@ -58,10 +116,10 @@ module ctg_rfft
   ctg_rfft_write u_write (
       .core_clk                 (core_clk),
       .core_rst_n               (core_rst_n),
-      .seq_fe_flush             (seq_fe_flush),
-      .ifm_rfft_valid           (ifm_rfft_valid),
+      .seq_fe_flush             (flush_q),
+      .ifm_rfft_valid           (beat_valid_q),
       .ifm_rfft_ready           (ifm_rfft_ready),
-      .ifm_rfft_beat            (ifm_rfft_beat),
+      .ifm_rfft_beat            (beat_q),
       .engine_write_release     (release_valid),
       .engine_write_release_half(release_half),
       .write_buffer_request     (buffer_write_request),
@@ -147,15 +205,15 @@ module ctg_rfft
   ctg_rfft_engine u_engine (
       .core_clk                     (core_clk),
       .core_rst_n                   (core_rst_n),
-      .cfg_rfft0                    (cfg_bank0.rfft),
-      .cfg_rfft1                    (cfg_bank1.rfft),
+      .cfg_rfft0                    (cfg_rfft0_q),
+      .cfg_rfft1                    (cfg_rfft1_q),
       .write_engine_entry_valid     (entry_valid),
       .write_engine_entry_ready     (entry_ready),
       .write_engine_entry           (entry),
       .write_engine_hint            (hint),
-      .ifm_rfft_chirp_valid         (ifm_rfft_chirp_valid),
-      .ifm_rfft_chirp_ready         (ifm_rfft_chirp_ready),
-      .ifm_rfft_chirp               (ifm_rfft_chirp),
+      .ifm_rfft_chirp_valid         (chirp_valid_q),
+      .ifm_rfft_chirp_ready         (chirp_take),
+      .ifm_rfft_chirp               (chirp_q),
       .engine_write_release         (release_valid),
       .engine_write_release_half    (release_half),
       .engine_buffer_valid          (buffer_read_valid),
@@ -287,8 +345,8 @@ module ctg_rfft
     if (!core_rst_n) begin
       rfft_seq_idle <= 1'b0;
     end else begin
-      rfft_seq_idle <= !write_filling && !entry_valid && engine_idle && reorder_idle
-          && transpose_idle;
+      rfft_seq_idle <= !beat_valid_q && !chirp_valid_q && !write_filling && !entry_valid
+          && engine_idle && reorder_idle && transpose_idle;
     end
   end
 

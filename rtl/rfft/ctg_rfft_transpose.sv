@@ -90,6 +90,13 @@ module ctg_rfft_transpose
   group_read_t   [TRANSPOSE_GROUPS-1:0]                               read_q;
   logic          [          NUM_RX-1:0]                               read_enable_q;
   ctg_bin_t                                                           bin_in;
+  ctg_bin_t                                                           out_bin;
+  logic                                                               stage_ready;
+  logic                                                               stage_send;
+  logic                                                               stage_write_q;
+  logic                                                               stage_read_q;
+  logic          [                 1:0]                               stage_full_q;
+  ctg_bin_t      [                 1:0]                               stage_entry_q;
   logic                                                               unused_job_level;
 
   // HALF OWNERSHIP
@@ -217,7 +224,7 @@ module ctg_rfft_transpose
     end else begin
       case (state_q)
         READ_IDLE: begin
-          if (job_valid && (inflight_q == '0) && (out_level == '0)) begin
+          if (job_valid && (inflight_q == '0) && (out_level == '0) && (stage_full_q == '0)) begin
             state_q <= READ_STATUS;
           end
         end
@@ -301,10 +308,9 @@ module ctg_rfft_transpose
   // Room for OUT_DEPTH bins. Every lane keeps its own copy of the push and the one-hot write
   // and read slots, kept apart in synthesis, so no control flop drives more than one lane
   // word. The flags keep one copy.
-  assign out_push       = tag_q[READ_LATENCY-1].valid;
-  assign out_pop        = rfft_bfp_valid && rfft_bfp_ready;
-  assign rfft_bfp_valid = out_level != '0;
-  assign bin_overflow   = out_push && (out_level == OUT_LEVEL_W'(OUT_DEPTH));
+  assign out_push     = tag_q[READ_LATENCY-1].valid;
+  assign out_pop      = (out_level != '0) && stage_ready;
+  assign bin_overflow = out_push && (out_level == OUT_LEVEL_W'(OUT_DEPTH));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -337,13 +343,13 @@ module ctg_rfft_transpose
   end
 
   always_comb begin
-    rfft_bfp_bin = '0;
+    out_bin = '0;
     for (int unsigned slot = 0; slot < OUT_DEPTH; slot++) begin
-      {rfft_bfp_bin.first, rfft_bfp_bin.last} = {rfft_bfp_bin.first, rfft_bfp_bin.last}
+      {out_bin.first, out_bin.last} = {out_bin.first, out_bin.last}
           | (flags_q[slot] & {2{flag_read_slot_q[slot]}});
     end
     for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
-      {rfft_bfp_bin.i[lane], rfft_bfp_bin.q[lane]} = lane_out[lane];
+      {out_bin.i[lane], out_bin.q[lane]} = lane_out[lane];
     end
   end
 
@@ -390,8 +396,48 @@ module ctg_rfft_transpose
     end
   end
 
+  // OUTPUT STAGE
+  // Two entries behind the buffer, read from flops, so rfft_bfp_ready reaches only the entry
+  // flags and the read pick instead of every lane's read slot, and bins still leave in
+  // consecutive cycles.
+  assign stage_ready = !stage_full_q[stage_write_q];
+  assign stage_send  = rfft_bfp_valid && rfft_bfp_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stage_write_q <= 1'b0;
+      stage_read_q  <= 1'b0;
+      stage_full_q  <= '0;
+    end else begin
+      if (out_pop) begin
+        stage_write_q <= !stage_write_q;
+      end
+      if (stage_send) begin
+        stage_read_q <= !stage_read_q;
+      end
+      for (int entry = 0; entry < 2; entry++) begin
+        if (out_pop && (stage_write_q == 1'(entry))) begin
+          stage_full_q[entry] <= 1'b1;
+        end else if (stage_send && (stage_read_q == 1'(entry))) begin
+          stage_full_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_stage
+    always_ff @(posedge core_clk) begin
+      if (out_pop && (stage_write_q == 1'(entry))) begin
+        stage_entry_q[entry] <= out_bin;
+      end
+    end
+  end
+
+  assign rfft_bfp_valid = stage_full_q[stage_read_q];
+  assign rfft_bfp_bin = stage_entry_q[stage_read_q];
+
   assign transpose_idle = (state_q == READ_IDLE) && !job_valid && (owned_q == '0)
-      && (inflight_q == '0) && (out_level == '0);
+      && (inflight_q == '0) && (out_level == '0) && (stage_full_q == '0);
 
   // The bin parity of the read copies picks the half word later, from the tag
   logic [TRANSPOSE_GROUPS-1:0] unused_parity;

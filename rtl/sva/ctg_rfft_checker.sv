@@ -9,6 +9,9 @@ module ctg_rfft_checker
     input logic       ifm_rfft_chirp_valid,
     input logic       ifm_rfft_chirp_ready,
     input ctg_chirp_t ifm_rfft_chirp,
+    input logic       chirp_slot_valid,
+    input logic       chirp_slot_take,
+    input ctg_chirp_t chirp_slot,
     input logic       rfft_bfp_valid,
     input logic       rfft_bfp_ready,
     input ctg_bin_t   rfft_bfp_bin,
@@ -61,6 +64,23 @@ module ctg_rfft_checker
       .ready(ifm_rfft_chirp_ready),
       .data (ifm_rfft_chirp)
   );
+
+  // The status slot holds its status until the engine takes it
+  ctg_handshake_checker #(
+      .WIDTH($bits(ctg_chirp_t))
+  ) u_slot_handshake (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .valid(chirp_slot_valid),
+      .ready(chirp_slot_take),
+      .data (chirp_slot)
+  );
+
+  // A status leaves only after every bin of the chirp before it, the output stage included
+  a_status_after_bins :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    rfft_bfp_chirp_valid |-> !rfft_bfp_valid)
+  else $error("rfft: status offered while a bin of the chirp before waits");
 
   // Beats are never held back once out of reset
   logic out_of_reset_q;
@@ -176,6 +196,9 @@ bind ctg_rfft ctg_rfft_checker u_rfft_checker (
     .ifm_rfft_chirp_valid (ifm_rfft_chirp_valid),
     .ifm_rfft_chirp_ready (ifm_rfft_chirp_ready),
     .ifm_rfft_chirp       (ifm_rfft_chirp),
+    .chirp_slot_valid     (chirp_valid_q),
+    .chirp_slot_take      (chirp_take),
+    .chirp_slot           (chirp_q),
     .rfft_bfp_valid       (rfft_bfp_valid),
     .rfft_bfp_ready       (rfft_bfp_ready),
     .rfft_bfp_bin         (rfft_bfp_bin),
