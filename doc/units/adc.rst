@@ -172,6 +172,7 @@ Checker
 * at most six chirps are owed a marker, and the count never wraps;
 * an abort leaves no closing beat or marker owed, and nothing is written or lost from the stop until a window opens again;
 * each chirp closes after ceil(L / D) beats for its window of L cycles;
-* overflow events are at least two ADC cycles apart.
+* overflow events are at least two ADC cycles apart;
+* the framing copy and every lane's copy of the window, DC_MODE and DC_SHIFT hold the port value of the cycle before.
 
 The FIFO carries its own checker from the common library.

@@ -164,4 +164,5 @@ Checker
 * a drop happens only inside a chirp;
 * when a flush ends, both input registers are empty and neither crossing FIFO offers anything;
 * the taper table is never read in the cycle after a write;
-* the taper table is not written in a cycle where a lane reads it.
+* the taper table is not written in a cycle where a lane reads it;
+* both copies of each bank hold the port value of the cycle before.

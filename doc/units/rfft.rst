@@ -145,7 +145,7 @@ Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps
 Timing
 ------
 
-Every beat, its valid and ``seq_fe_flush`` enter an input register together, and the register loads in every cycle, because the unit never holds a beat back. A status enters a one-entry slot, and ``ifm_rfft_chirp_ready`` is high while the slot is empty or the engine takes from it, so the port's valid and data load only the slot's flops. Both add one cycle, and the cycles below count from the beat and the status as the input register and the slot present them.
+Every beat, its valid and ``seq_fe_flush`` enter an input register together, and the register loads in every cycle, because the unit never holds a beat back. A status enters a one-entry slot, and ``ifm_rfft_chirp_ready`` is high while the slot is empty or the engine takes from it, so the port's valid and data load only the slot's flops. Both add one cycle, and the cycles below count from the beat and the status as the input register and the slot present them. The range settings of both banks are registered once as they enter. They follow the ports a cycle late, which is never seen, because ctg_seq writes a bank only while no chirp in the front end uses it. The bound checker asserts that the slot holds its status until the engine takes it, and that a status is never offered while a bin of the chirp before it waits.
 
 The engine spends 8 N cycles on a chirp, plus 2 cycles to set it up, or 5 with the window. At N = 1,024 the chirp's status leaves about 8 N + 654 + R / 2 + 20 cycles after the chirp's last beat when the engine and the output are free. A chirp with a smaller N than the chirp before waits until the bit-reverse buffer has drained, because its shorter lanes would otherwise overwrite a lane before it is read.
 
