@@ -8,7 +8,7 @@ The parameter ``FULL`` selects the build (0 for the head build, 1 for the full b
 Ports
 -----
 
-No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way select of the bank flops by a flop, and the AXI ready and valid signals are decoded from flops. Pulses are one ``core_clk`` cycle wide. Every input except ``ifm_seq_hits`` and the table port's busy and read data is registered once before use, so an input pulse takes effect one cycle after it arrives.
+No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way select of the bank flops by a flop, and the AXI ready and valid signals are decoded from flops. Pulses are one ``core_clk`` cycle wide. Every input except ``ifm_seq_hits`` and the table port's busy levels is registered once before use, so an input pulse takes effect one cycle after it arrives. The frame fields of ``ctg_tmg`` are taken a cycle after frame_start, and the frame records see the start a cycle after that (see Inputs and loads).
 
 .. list-table:: Clocks, resets and register port
    :header-rows: 1
@@ -124,19 +124,19 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
    * - ``tmg_seq_frame``
      - in
      - 32
-     - number of the frame, valid with frame_start
+     - number of the frame, valid with frame_start and in the cycle after it
    * - ``tmg_seq_frame_gen``
      - in
      - 8
-     - generation of the frame, valid with frame_start
+     - generation of the frame, valid with frame_start and in the cycle after it
    * - ``tmg_seq_frame_time``
      - in
      - 64
-     - timestamp of the frame, valid with frame_start
+     - timestamp of the frame, valid with frame_start and in the cycle after it
    * - ``tmg_seq_frame_skipped``
      - in
      - 1
-     - the frame is skipped whole at the descriptor crossing, valid with frame_start
+     - the frame is skipped whole at the descriptor crossing, valid with frame_start and in the cycle after it
    * - ``tmg_seq_running``, ``tmg_seq_configured``
      - in
      - 1
@@ -254,7 +254,7 @@ No output depends combinationally on an input. ``seq_tmg_bank`` is a two-way sel
      - 1 pulse, 16
      - read data, as for table 0
 
-The request flop is set in the cycle after busy was seen low. An owner must therefore raise busy at least one cycle before its own use of the table begins, and serve a request that arrives in that cycle.
+The request flop is set in the cycle after busy was seen low. An owner must therefore raise busy at least one cycle before its own use of the table begins, and serve a request that arrives in that cycle. The direction, index and data registers of an owner load on every access aimed at its table, refused or not, and the owner reads them only with the request. Read data is registered at the port before it is picked, so a TABLE_DATA read answers a cycle after the owner does.
 
 .. list-table:: Cube memory port (full build, tied off in the head build)
    :header-rows: 1
@@ -358,7 +358,7 @@ The checker ``ctg_seq_checker`` in ``rtl/sva`` is bound to ``ctg_seq`` by the bi
 Register port
 -------------
 
-The slave holds one write address, one write data and one read address. AW and W are taken in either order, and a write is performed once both are held. A read is not taken while part of a write is held, so accesses are performed in arrival order and a read that arrives with a write is performed after it. Readies are low during ``core_rst_n`` and in the first cycle after its release. The response comes four cycles after the last handshake of the request, and a TABLE_DATA read adds the owner's read latency.
+The slave holds one write address, one write data and one read address. AW and W are taken in either order, and a write is performed once both are held. A read is not taken while part of a write is held, so accesses are performed in arrival order and a read that arrives with a write is performed after it. Readies are low during ``core_rst_n`` and in the first cycle after its release. The response comes four cycles after the last handshake of the request, and a TABLE_DATA read adds the owner's read latency and one cycle. INDEX steps in the cycle after an issued access, from its registered request, which is before the response.
 
 Reserved bits and registers absent from the build are constants, so they keep no flop. Byte strobes apply to every read-write register and to TABLE_ADDR. A write to ERR_COUNT or SKIPPED_CHIRPS clears the count when at least one strobe is set. SKIPPED_CHIRPS counts ``tmg_seq_event.chirp_skipped`` and saturates at 2^32 - 1. TABLE_DATA takes bits [15:0] of a write whatever the strobes.
 
@@ -444,11 +444,45 @@ Events
 
 AXI_ERR_INFO is written by an AXI error that finds AXI_ERROR clear or being cleared in the same cycle. A write error and a read error of one cycle record the write error.
 
+Inputs and loads
+----------------
+
+Every input that reached more than 32 flops in the same cycle is registered inside the unit or moved off the wide enables. The counts below are from the load counter of :doc:`../synthesis`, on the full build's sources, largest bit of each port.
+
+.. list-table:: Inputs of ctg_seq with more than 32 loads, before and after
+   :header-rows: 1
+
+   * - Input
+     - Loads before (direct, reach)
+     - Loads after (direct, reach)
+     - Change
+   * - ``tmg_seq_event``
+     - 106, 106
+     - 1, 1
+     - frame fields load a cycle after frame_start, from the registered event word
+   * - ``rfft_seq_busy``, ``ifm_seq_busy``, the busy levels in ``be_seq``
+     - 1, 139
+     - 1, 9
+     - the owner's direction, index and data registers load on any access aimed at it, and INDEX steps from the registered request
+   * - ``rfft_seq_table_rvalid``, ``ifm_seq_table_rvalid``, the read answers in ``be_seq``
+     - 1, 70
+     - 1, 1
+     - read answers registered at the port
+   * - ``out_seq_chirp_done``, ``out_seq_chirp_drop`` (head build)
+     - 2, 40
+     - 1, 1
+     - the chirp status register loads in every cycle, because it is read only with its registered pulse
+
+The frame number, generation, time and skip flag hold in ctg_tmg until the next frame start, so they are taken a cycle after frame_start, and the checker asserts that they do not change in that cycle. The frame records then see frame_start and frame_aborted a cycle later than before, in the same order as the events. The record counts the start from the cycle before, so ACQ_CYCLES is unchanged.
+
+``s_axil_wvalid`` still reaches 38 flops through the write holding registers of the slave. It comes from the SoC, whose port budget covers it, and was left as it is.
+
 What other units must do
 ------------------------
 
 * ctg_tmg answers every toggle of ``seq_tmg_abort_toggle`` with ``tmg_seq_abort_done``. It drops a received but not yet adopted configuration on an abort, and ``tmg_seq_engine_gen`` and ``tmg_seq_configured`` are settled when ``tmg_seq_abort_done`` arrives.
 * ctg_tmg sends ``tmg_seq_adopt`` and ``tmg_seq_abort_done`` through synchronizers of the same latency, so an adopt launched before an abort answer never arrives after it.
+* ctg_tmg holds the frame number, generation, time and skip flag in the cycle after frame_start.
 * The toggles from ctg_seq are reset by ``core_rst_n`` only. The receiver takes their value at its own reset release as the reference.
 * ``adc_rst_n`` at ctg_seq is the output of the ADC-domain reset synchronizer, so the core sees the release only once the ADC logic runs.
 * Every unit reports a chirp's drop or delivery no later than the cycle its idle level rises.

@@ -148,6 +148,8 @@ module ctg_seq
   logic                          tmg_adopt_q;
   logic                          tmg_abort_done_q;
   ctg_adc_events_t               tmg_event_q;
+  logic                          tmg_frame_start_q;
+  logic                          tmg_frame_aborted_q;
   logic            [FRAME_W-1:0] tmg_frame_q;
   logic            [  GEN_W-1:0] tmg_frame_gen_q;
   logic            [ TIME_W-1:0] tmg_frame_time_q;
@@ -221,13 +223,27 @@ module ctg_seq
     end
   end
 
+  // The frame number, generation and time hold in ctg_tmg until the next frame start, so they
+  // load here a cycle after the event, from its registered copy, and the port's start bit
+  // drives one flop. The frame records see the start and the abort of a frame a cycle later
+  // again, in the same order as the events.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tmg_frame_start_q   <= 1'b0;
+      tmg_frame_aborted_q <= 1'b0;
+    end else begin
+      tmg_frame_start_q   <= tmg_event_q.frame_start;
+      tmg_frame_aborted_q <= tmg_event_q.frame_aborted;
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       tmg_frame_q         <= '0;
       tmg_frame_gen_q     <= '0;
       tmg_frame_time_q    <= '0;
       tmg_frame_skipped_q <= 1'b0;
-    end else if (tmg_seq_event.frame_start) begin
+    end else if (tmg_event_q.frame_start) begin
       tmg_frame_q         <= tmg_seq_frame;
       tmg_frame_gen_q     <= tmg_seq_frame_gen;
       tmg_frame_time_q    <= tmg_seq_frame_time;
@@ -266,10 +282,12 @@ module ctg_seq
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_chirp_fields = ^{ifm_seq_start_gen, ifm_seq_chirp, rfft_seq_chirp};
 
+  // The chirp status is read only with its registered pulse, so it loads in every cycle and
+  // the pulses from the end of the front end load two flops.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       end_chirp_q <= '0;
-    end else if (delivered || end_drop) begin
+    end else begin
       end_chirp_q <= end_chirp;
     end
   end
@@ -651,12 +669,12 @@ module ctg_seq
   ) u_frames (
       .clk(core_clk),
       .rst_n(core_rst_n),
-      .tmg_frames_start(tmg_event_q.frame_start),
+      .tmg_frames_start(tmg_frame_start_q),
       .tmg_frames_number(tmg_frame_q),
       .tmg_frames_gen(tmg_frame_gen_q),
       .tmg_frames_time(tmg_frame_time_q),
       .tmg_frames_skipped(tmg_frame_skipped_q),
-      .tmg_frames_aborted(tmg_event_q.frame_aborted),
+      .tmg_frames_aborted(tmg_frame_aborted_q),
       .fe_frames_chirp_done(delivered_q),
       .fe_frames_chirp(end_chirp_q),
       .fe_frames_empty(fe_empty),

@@ -163,7 +163,9 @@ module ctg_seq_frames
     start_record.number      = tmg_frames_number;
     start_record.generation  = tmg_frames_gen;
     start_record.timestamp   = tmg_frames_time;
-    start_record.start_cycle = cycle_q;
+    // The start arrives a cycle behind the other events of ctg_seq, because the frame fields
+    // are registered first, so its cycle is counted from the one before.
+    start_record.start_cycle = cycle_q - CYCLE_COUNT_W'(1);
   end
 
   // FRAME END SELECTION

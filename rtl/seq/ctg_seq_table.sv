@@ -111,18 +111,23 @@ module ctg_seq_table
   logic                        wide_word;
   owner_e                      owner;
   logic                        owner_busy;
+  logic                        aim;
   logic                        issue;
+  logic   [        OWNERS-1:0] return_valid_q;
+  logic   [    AOA_WORD_W-1:0] return_data_q  [OWNERS];
   logic                        read_return;
   logic   [    AOA_WORD_W-1:0] read_data;
 
   // TABLE_ADDR
+  // INDEX steps a cycle after the access, from the registered request, and the next access
+  // or address write can only follow the response.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q <= '0;
     end else if (regs_table_addr_write && regs_table_addr_strb[1:0] != '0) begin
       index_q[7:0]  <= regs_table_addr_strb[0] ? regs_table_addr_data[7:0] : index_q[7:0];
       index_q[15:8] <= regs_table_addr_strb[1] ? regs_table_addr_data[15:8] : index_q[15:8];
-    end else if (issue) begin
+    end else if (owner_req_q != '0) begin
       index_q <= index_q + TABLE_INDEX_W'(1);
     end
   end
@@ -173,11 +178,14 @@ module ctg_seq_table
     endcase
   end
 
-  assign issue = regs_table_access && table_hit && !owner_busy;
+  assign aim   = regs_table_access && table_hit;
+  assign issue = aim && !owner_busy;
 
   // REQUEST TO THE OWNER
   // Every owner has its own request registers, so no flop drives the table ports of two
-  // units.
+  // units. Only the request flag and INDEX wait for the owner's busy level. The direction,
+  // index and data registers load on every access aimed at the owner, refused or not, so
+  // the busy inputs do not select them, and an owner reads them only with a request.
   for (genvar o = 0; o < OWNERS; o++) begin : g_owner
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -185,7 +193,7 @@ module ctg_seq_table
         owner_write_q[o] <= 1'b0;
       end else begin
         owner_req_q[o] <= issue && owner == owner_e'(o);
-        if (issue && owner == owner_e'(o)) begin
+        if (aim && owner == owner_e'(o)) begin
           owner_write_q[o] <= regs_table_write;
         end
       end
@@ -196,7 +204,7 @@ module ctg_seq_table
     if (!rst_n) begin
       rfft_index_q <= '0;
       rfft_wdata_q <= '0;
-    end else if (issue && owner == OWNER_RFFT) begin
+    end else if (aim && owner == OWNER_RFFT) begin
       rfft_index_q <= index_q[WINDOW_INDEX_W-1:0];
       rfft_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
     end
@@ -206,7 +214,7 @@ module ctg_seq_table
     if (!rst_n) begin
       ifm_index_q <= '0;
       ifm_wdata_q <= '0;
-    end else if (issue && owner == OWNER_IFM) begin
+    end else if (aim && owner == OWNER_IFM) begin
       ifm_index_q <= index_q[TAPER_INDEX_W-1:0];
       ifm_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
     end
@@ -216,7 +224,7 @@ module ctg_seq_table
     if (!rst_n) begin
       dfft_index_q <= '0;
       dfft_wdata_q <= '0;
-    end else if (issue && owner == OWNER_DFFT) begin
+    end else if (aim && owner == OWNER_DFFT) begin
       dfft_index_q <= index_q[DWIN_INDEX_W-1:0];
       dfft_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
     end
@@ -226,7 +234,7 @@ module ctg_seq_table
     if (!rst_n) begin
       cfar_index_q <= '0;
       cfar_wdata_q <= '0;
-    end else if (issue && owner == OWNER_CFAR) begin
+    end else if (aim && owner == OWNER_CFAR) begin
       cfar_index_q <= index_q[WEIGHT_INDEX_W-1:0];
       cfar_wdata_q <= regs_table_wdata[TABLE_WORD_W-1:0];
     end
@@ -237,7 +245,7 @@ module ctg_seq_table
       aoa_select_q <= '0;
       aoa_index_q  <= '0;
       aoa_wdata_q  <= '0;
-    end else if (issue && owner == OWNER_AOA) begin
+    end else if (aim && owner == OWNER_AOA) begin
       aoa_select_q <= select_q[AOA_SELECT_W-1:0];
       aoa_index_q <= index_q;
       aoa_wdata_q <= wide_word ? regs_table_wdata : AOA_WORD_W'(regs_table_wdata[TABLE_WORD_W-1:0]);
@@ -249,7 +257,7 @@ module ctg_seq_table
     if (!rst_n) begin
       read_owner_q <= OWNER_RFFT;
       read_wide_q  <= 1'b0;
-    end else if (issue) begin
+    end else if (aim) begin
       read_owner_q <= owner;
       read_wide_q  <= wide_word;
     end
@@ -278,31 +286,34 @@ module ctg_seq_table
   assign seq_aoa_table_wdata = aoa_wdata_q;
 
   // READ RETURN
+  // Each owner's answer is registered at the port before it is picked, so an owner's valid
+  // loads one flop instead of the response registers. A read answers a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= '0;
+    end else begin
+      return_valid_q[OWNER_RFFT] <= rfft_seq_table_rvalid;
+      return_valid_q[OWNER_IFM]  <= ifm_seq_table_rvalid;
+      return_valid_q[OWNER_DFFT] <= dfft_seq_table_rvalid;
+      return_valid_q[OWNER_CFAR] <= cfar_seq_table_rvalid;
+      return_valid_q[OWNER_AOA]  <= aoa_seq_table_rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_data_q[OWNER_RFFT] <= AOA_WORD_W'(rfft_seq_table_rdata);
+    return_data_q[OWNER_IFM]  <= AOA_WORD_W'(ifm_seq_table_rdata);
+    return_data_q[OWNER_DFFT] <= AOA_WORD_W'(dfft_seq_table_rdata);
+    return_data_q[OWNER_CFAR] <= AOA_WORD_W'(cfar_seq_table_rdata);
+    return_data_q[OWNER_AOA]  <= aoa_seq_table_rdata;
+  end
+
   always_comb begin
-    unique case (read_owner_q)
-      OWNER_RFFT: begin
-        read_return = rfft_seq_table_rvalid;
-        read_data   = AOA_WORD_W'(rfft_seq_table_rdata);
-      end
-      OWNER_IFM: begin
-        read_return = ifm_seq_table_rvalid;
-        read_data   = AOA_WORD_W'(ifm_seq_table_rdata);
-      end
-      OWNER_DFFT: begin
-        read_return = dfft_seq_table_rvalid;
-        read_data   = AOA_WORD_W'(dfft_seq_table_rdata);
-      end
-      OWNER_CFAR: begin
-        read_return = cfar_seq_table_rvalid;
-        read_data   = AOA_WORD_W'(cfar_seq_table_rdata);
-      end
-      default: begin
-        read_return = aoa_seq_table_rvalid;
-        read_data   = read_wide_q ? aoa_seq_table_rdata
-            : AOA_WORD_W'(aoa_seq_table_rdata[TABLE_WORD_W-1:0]);
-      end
-    endcase
-    read_return = waiting_q && read_return;
+    read_return = waiting_q && return_valid_q[read_owner_q];
+    read_data   = return_data_q[read_owner_q];
+    if (read_owner_q == OWNER_AOA && !read_wide_q) begin
+      read_data = AOA_WORD_W'(read_data[TABLE_WORD_W-1:0]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

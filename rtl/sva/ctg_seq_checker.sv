@@ -64,10 +64,12 @@ module ctg_seq_checker
     input logic ifm_seq_table_rvalid,
 
     // FRAMES AND CUBE BUFFERS
-    input logic frame_start,
-    input logic frame_skipped,
-    input logic frame_cube_start,
-    input logic seq_cube_drop,
+    input logic                          tmg_frame_event,
+    input logic [FRAME_W+GEN_W+TIME_W:0] tmg_frame_fields,
+    input logic                          frame_start,
+    input logic                          frame_skipped,
+    input logic                          frame_cube_start,
+    input logic                          seq_cube_drop,
 
     // BACK END
     // lint_off reason: each build checks a different part of these
@@ -242,6 +244,13 @@ module ctg_seq_checker
   else $error("ctg_ifm did not return table data");
 
   // FRAMES AND CUBE BUFFERS
+  // The frame fields are taken a cycle after the start event, so ctg_tmg must hold them.
+  a_frame_fields_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tmg_frame_event |=> $stable(
+      tmg_frame_fields
+  ))
+  else $error("frame fields changed in the cycle after the frame start event");
+
   // A frame skipped at the descriptor crossing has no chirp in the core, so it takes no
   // buffer and ctg_cube is not told to discard anything for it.
   a_skipped_frame_no_buffer :
@@ -415,7 +424,11 @@ bind ctg_seq ctg_seq_checker #(
     .seq_ifm_table_write(seq_ifm_table_write),
     .ifm_seq_busy(ifm_seq_busy),
     .ifm_seq_table_rvalid(ifm_seq_table_rvalid),
-    .frame_start(tmg_event_q.frame_start),
+    .tmg_frame_event(tmg_seq_event.frame_start),
+    .tmg_frame_fields({
+      tmg_seq_frame, tmg_seq_frame_gen, tmg_seq_frame_time, tmg_seq_frame_skipped
+    }),
+    .frame_start(tmg_frame_start_q),
     .frame_skipped(tmg_frame_skipped_q),
     .frame_cube_start(frames_cube_start),
     .seq_cube_drop(seq_cube_drop),
