@@ -727,6 +727,8 @@ The full case does not compare the RD map at the CFAR input, because its monitor
 
 Both simulations have zero delays, and the netlist has no clock tree yet. No path delay or timing check is simulated.
 
+The X check starts once the Verilator translation has ended and runs beside the C++ build and the harness run, so the three steps of about 10 GiB or more (flattening, translation and Icarus compile) never overlap. The check at the start of each step sees the memory that the steps already running leave free.
+
 ``dv/gate/run.sh --rtl head|full DIR`` builds the same case into the RTL harness with the bound checkers and runs it, which gives the reference for a netlist run.
 
 The full path on the RTL

@@ -174,7 +174,8 @@ check_memory() {
       tee -a "$summary"
     return 1
   fi
-  echo "memory for $step: estimate $need MiB, MemAvailable $free MiB" >> "$summary"
+  [ "${2:-}" = note ] && echo "memory for $step: estimate $need MiB, MemAvailable $free MiB" >> "$summary"
+  return 0
 }
 
 planned=()
@@ -182,7 +183,7 @@ planned=()
 [ "$steps" != harness ] && planned+=(icarus_compile icarus_run)
 refused=0
 for step in "${planned[@]}"; do
-  check_memory "$step" || refused=1
+  check_memory "$step" note || refused=1
 done
 if [ $refused -ne 0 ]; then
   echo "FAIL gate: the $top netlist does not fit in the memory of this machine, not run" | tee -a "$summary"
@@ -253,6 +254,10 @@ run_harness() {
     grep -m 20 -E "%Error" "$dir/verilator.log"
     return 1
   }
+
+  # The Icarus steps need about as much memory as the translation, so they start once it has
+  # ended and run beside the C++ build and the harness run
+  start_xcheck
   check_memory cxx_build || return 1
   measure cxx_build "$dir/cxx.log" make --no-print-directory -C "$dir/obj" -f V$top.mk \
     -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 || {
@@ -299,6 +304,23 @@ run_xcheck() {
   [ $status -eq 0 ] && grep -q "^PASS x_check" "$dir/run.log"
 }
 
+# X check in the background with its own summary, which joins the main one at the end
+xcheck_pid=
+start_xcheck() {
+  [ "$steps" != harness ] && [ -z "$xcheck_pid" ] || return 0
+  (
+    summary=$out/xcheck_summary.txt
+    : > "$summary"
+    if run_xcheck; then
+      echo "PASS xcheck: control outputs of $top known after reset from X" | tee -a "$summary"
+    else
+      echo "FAIL xcheck: logs in $out/xcheck" | tee -a "$summary"
+      exit 1
+    fi
+  ) &
+  xcheck_pid=$!
+}
+
 result=0
 if [ "$steps" != xcheck ]; then
   if run_harness; then
@@ -308,12 +330,10 @@ if [ "$steps" != xcheck ]; then
     result=1
   fi
 fi
-if [ "$steps" != harness ]; then
-  if run_xcheck; then
-    echo "PASS xcheck: control outputs of $top known after reset from X" | tee -a "$summary"
-  else
-    echo "FAIL xcheck: logs in $out/xcheck" | tee -a "$summary"
-    result=1
-  fi
+start_xcheck
+if [ -n "$xcheck_pid" ]; then
+  wait "$xcheck_pid" || result=1
+  cat "$out/xcheck_summary.txt" >> "$summary"
 fi
+echo "total wall time $SECONDS s" | tee -a "$summary"
 exit $result
