@@ -50,7 +50,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``seq_cfar_start``
      - in
      - 1, pulse
-     - start of DOPPLER. The list and its counts are cleared.
+     - start of DOPPLER. The unit registers it and starts the frame a cycle later, and the list and its counts are cleared a cycle after that.
    * - ``seq_be_abort``
      - in
      - 1
@@ -98,7 +98,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``cfar_out_rd_valid``, ``cfar_out_rd_entry``
      - out
      - 1, ``ctg_detection_t``
-     - answer two cycles after the read. Reads count only between ``cfar_seq_done`` and the next start.
+     - answer two cycles after the read, straight from the list RAM. Reads count only between ``cfar_seq_done`` and the next start.
 
 Steps and row periods
 ---------------------
@@ -119,7 +119,7 @@ Range arm
 
 Every slot has a tap of weight, lead flag and lag flag, and every column word is multiplied by its slot's weight in one stage. Each slot has its own copies of the ring fill and move controls and of the column valid. Slots on the lead side and on the lag side feed two 33-input adder trees of six stages. Every add of a tree has its own copy of the valid, which loads its sum and the copy of the add it feeds. The taps form a ring that moves one slot per row period with the row under test. The ring is loaded at each start through its shift path in 33 cycles, from table 3 and Gr and Tr, for offsets 1 to 16, -16 to -1 and 0, so the weights follow the table at the start of the frame. The edge rule, the >> 16 and the mode take one stage, the multiply by RANGE_SCALE the next, and the comparison with P x 256 the third.
 
-Table 3 is 32 words of flops behind a table port that the unit registers once. The request, its direction and the index are kept in two copies, one per half of the weight bits, and the write data once, so the port registers of ctg_seq_table drive only these flops. Reads take the same stage as writes, which keeps the accesses in port order. An access reaches the table at the latest in the cycle of a start, and the ring reads of that start begin three cycles later.
+Table 3 is 32 words of flops behind a table port that the unit registers once. The request, its direction and the index are kept in two copies, one per half of the weight bits, and the write data once, so the port registers of ctg_seq_table drive only these flops. Reads take the same stage as writes, which keeps the accesses in port order. An access reaches the table at the latest in the cycle of a start, and the ring reads of that start begin four cycles later.
 
 Doppler arm
 ~~~~~~~~~~~
@@ -196,16 +196,42 @@ Synthesis of the unit alone (Yosys, ``synth -flatten`` with the ASAP7 macro mode
 
 The count above 32 rose because each copy drives 25 to 50 loads.
 
-The frame settings and the scan counters load in every idle cycle, the start cycle among them, instead of on the start pulse, and the list clears in the cycle after the start, with M already registered. ``seq_cfar_start`` then drives 37 gate inputs instead of 248. The settings hold from the cycle before the start, and a start always finds the unit idle.
+The frame settings and the scan counters load in every idle cycle instead of on the start pulse. The frame starts from a registered copy of ``seq_cfar_start`` a cycle after the port, and M, the state, the write slot, the tap-ring load and the decision stage take that copy. The list clears a cycle later again, with M already registered. Only busy, the read window and the start register see the port itself, so busy still rises in the cycle after the start and the unit is never idle in between. The settings hold from the back end's start, and a start always finds the unit idle. The tap ring loads from a registered copy of Gr and Tr, and the Doppler offsets of the frame settings from a registered copy of Gd and Td, so neither reaches back to the setting port.
+
+.. list-table:: Inputs of ctg_cfar above 32 loads, before and after (load counter of :doc:`../synthesis`, largest bit of each port)
+   :header-rows: 1
+
+   * - Input
+     - Loads before (direct, reach)
+     - Loads after (direct, reach)
+   * - ``seq_cfar_start``
+     - 40, 200
+     - 4, 5
+   * - ``out_cfar_rd_index``
+     - 4, 152
+     - 1, 1
+   * - ``out_cfar_rd_valid``
+     - 1, 41
+     - 1, 1
+   * - ``seq_be_cfg`` (Gr before, Tr after)
+     - 3, 46
+     - 3, 29
 
 The abort and the cell port are registered as well. The abort is kept in three copies, one for the scan control, one for the pipeline and one for the decision and status flops. A cell, its valid and its power go into a register that loads in every cycle, and the scan takes the cell from there a cycle later. Ready depends only on the state and the registered abort. The state leaves RUN only on the registered last cell, so a cell taken at the port is never refused by the scan. The loads of these inputs before and after are given in :doc:`../synthesis`.
 
 The 29 x 16 threshold multiply of each arm and the 24 x 16 tap multiplies stay in one stage. A registered multiply alone, mapped to ASAP7 RVT cells at the slow corner without wires, had its output settle 1.80 ns (29 x 16) and 1.63 ns (24 x 16) after the clock edge, against 1.48 ns for 16 x 16, which leaves about 0.8 ns of the 2.6 ns period. No placed timing of the unit has been run.
 
+Reduced size
+~~~~~~~~~~~~
+
+The top parameter ``REACH`` (default 16, the largest Gr + Tr and Gd + Td) sets the line-buffer slots to 2 REACH + 1, the taps and ring steps of the range arm to match and the sorted window of OS mode to 2 REACH places. The side trees keep the inputs and the six stages of the full reach, with zero terms for the slots left out, so the pipeline stages are those of the full size. It exists only to run the unit through a layout at a size the machine can take, and every submodule stays in. At the default the unit is unchanged, and only the default is simulated.
+
+``make synth-unit SYNTH_UNIT=ctg_cfar SYNTH_PARAMS="REACH 2"`` with NUM_CORES=1 (1,524 s on a shared machine) gave 39,265 cells, 13,360 um\ :sup:`2` with 29 macros, worst setup slack +283 ps at WC with no failing endpoint and worst hold slack +1.3 ps at BC, before placement. The worst path runs from a line-buffer write copy through its own enable, a net of 25 loads.
+
 List
 ----
 
-Detections enter a ``ctg_ram_1r1w`` of 1,024 entries in scan order. The write slot wraps at M. While fewer than M are held the count rises, and after that every write replaces the oldest entry and the overwrite count rises. The oldest entry is slot 0 until the list wraps and then the next slot to be written. The read port forms slot = oldest + n and oldest + n - M side by side and takes the second when it is not negative, so position n is read in the cycle it is asked.
+Detections enter a ``ctg_ram_1r1w`` of 1,024 entries in scan order. The write slot wraps at M. While fewer than M are held the count rises, and after that every write replaces the oldest entry and the overwrite count rises. The oldest entry is slot 0 until the list wraps and then the next slot to be written. The read strobe and position are registered at the port. In the next cycle the read port forms slot = oldest + n and oldest + n - M side by side, takes the second when it is not negative and reads the RAM, whose output goes to the readers without a further register. An entry therefore still comes two cycles after its read, and the read strobe and position each load one flop.
 
 ctg_aoa reads the list during AOA and the list writer during LIST through the same port, which the full top shares between them.
 

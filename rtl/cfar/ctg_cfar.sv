@@ -2,7 +2,10 @@
 module ctg_cfar
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
-(
+#(
+    parameter int unsigned REACH = REACH_MAX,  // fewer only for a reduced synthesis run
+    localparam int unsigned SLOTS = 2 * REACH + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -71,7 +74,7 @@ module ctg_cfar
   ctg_cfar_step_t [STAGES-1:1] step_q;
   logic ring_ready;
 
-  logic [LINE_SLOTS-1:0][RD_W-1:0] slot_power;
+  logic [SLOTS-1:0][RD_W-1:0] slot_power;
   ctg_cfar_column_t column;
   logic peak;
   logic [CFAR_EST_W-1:0] range_estimate;
@@ -100,6 +103,11 @@ module ctg_cfar
 
   // Port registers
   logic [2:0] abort_q;  // scan control, pipeline, decision and status
+  logic start_q;
+  logic [CFAR_WIN_W-1:0] range_guard_q;  // for the weight ring
+  logic [CFAR_WIN_W-1:0] range_train_q;
+  logic [CFAR_WIN_W-1:0] doppler_guard_q;  // for the frame settings
+  logic [CFAR_WIN_W-1:0] doppler_train_q;
   logic cell_valid_q;
   ctg_rd_cell_t cell_q;
 
@@ -119,6 +127,16 @@ module ctg_cfar
     end
   end
 
+  // The frame starts from the registered start, a cycle after the port. Busy rises and the
+  // list reads close on the port's start itself, so the unit is never seen idle in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= seq_cfar_start;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cell_valid_q <= 1'b0;
@@ -133,7 +151,7 @@ module ctg_cfar
 
   // FRAME SETTINGS
   assign range_reach = 6'(seq_be_cfg.range_guard) + 6'(seq_be_cfg.range_train);
-  assign doppler_reach = 6'(seq_be_cfg.doppler_guard) + 6'(seq_be_cfg.doppler_train);
+  assign doppler_reach = 6'(doppler_guard_q) + 6'(doppler_train_q);
 
   // The test trails the input by max(Gr + Tr, 2) + 1 rows. Two rows is the least that
   // keeps rows i - 1 and i - 2 whole for the local maximum across the wrap.
@@ -148,13 +166,13 @@ module ctg_cfar
     frame.rows            = seq_be_cfg.bin_count;
     frame.last_bin        = DBIN_W'((9'd1 << seq_be_cfg.log2_chirps) - 1'b1);
     frame.lead_in_offset  = DBIN_W'(doppler_reach);
-    frame.lead_out_offset = DBIN_W'(seq_be_cfg.doppler_guard);
-    frame.lag_in_offset   = ~DBIN_W'(seq_be_cfg.doppler_guard);
+    frame.lead_out_offset = DBIN_W'(doppler_guard_q);
+    frame.lag_in_offset   = ~DBIN_W'(doppler_guard_q);
     frame.lag_out_offset  = ~DBIN_W'(doppler_reach);
-    frame.lead_first      = DBIN_W'(seq_be_cfg.doppler_guard) + 1'b1;
+    frame.lead_first      = DBIN_W'(doppler_guard_q) + 1'b1;
     frame.lead_last       = DBIN_W'(doppler_reach);
     frame.lag_first       = frame.last_bin - DBIN_W'(doppler_reach) + 1'b1;
-    frame.lag_last        = frame.last_bin - DBIN_W'(seq_be_cfg.doppler_guard);
+    frame.lag_last        = frame.last_bin - DBIN_W'(doppler_guard_q);
     frame.os_index        = OS_INDEX_W'(seq_be_cfg.os_rank - 1'b1);
     frame.range_scale     = seq_be_cfg.range_scale;
     frame.doppler_scale   = seq_be_cfg.doppler_scale;
@@ -173,10 +191,27 @@ module ctg_cfar
     end
   end
 
+  // The weight ring loads from its own copy of the range window, and the Doppler offsets of
+  // the frame settings come from a copy of the Doppler window. Both hold from the back
+  // end's start like every setting.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_guard_q   <= '0;
+      range_train_q   <= '0;
+      doppler_guard_q <= '0;
+      doppler_train_q <= '0;
+    end else begin
+      range_guard_q   <= seq_be_cfg.range_guard;
+      range_train_q   <= seq_be_cfg.range_train;
+      doppler_guard_q <= seq_be_cfg.doppler_guard;
+      doppler_train_q <= seq_be_cfg.doppler_train;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_depth_q <= LIST_COUNT_W'(1);
-    end else if (seq_cfar_start) begin
+    end else if (start_q) begin
       list_depth_q <= seq_be_cfg.list_depth;
     end
   end
@@ -197,7 +232,7 @@ module ctg_cfar
       state_q <= STATE_IDLE;
     end else if (abort_q[0]) begin
       state_q <= STATE_IDLE;
-    end else if (seq_cfar_start) begin
+    end else if (start_q) begin
       state_q <= STATE_LOAD;
     end else begin
       case (state_q)
@@ -249,7 +284,7 @@ module ctg_cfar
         bin_q         <= '0;
         parity_q      <= !parity_q;
         period_zero_q <= 1'b0;
-        cut_slot_q    <= (cut_slot_q == LINE_SLOT_W'(LINE_SLOTS - 1)) ? '0 : cut_slot_q + 1'b1;
+        cut_slot_q    <= (cut_slot_q == LINE_SLOT_W'(SLOTS - 1)) ? '0 : cut_slot_q + 1'b1;
         test_row_q    <= test_row_q - ROW_ONE;
       end else begin
         bin_q <= bin_q + 1'b1;
@@ -260,10 +295,10 @@ module ctg_cfar
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_slot_q <= '0;
-    end else if (seq_cfar_start) begin
+    end else if (start_q) begin
       write_slot_q <= LINE_SLOT_W'(lag_rows) + 1'b1;
     end else if (step_valid && row_end) begin
-      write_slot_q <= (write_slot_q == LINE_SLOT_W'(LINE_SLOTS - 1)) ? '0 : write_slot_q + 1'b1;
+      write_slot_q <= (write_slot_q == LINE_SLOT_W'(SLOTS - 1)) ? '0 : write_slot_q + 1'b1;
     end
   end
 
@@ -316,7 +351,9 @@ module ctg_cfar
   assign column_valid = step_q[STAGE_COLUMN].valid && !abort_q[1];
 
   // LINE BUFFERS
-  ctg_cfar_lines u_lines (
+  ctg_cfar_lines #(
+      .SLOTS(SLOTS)
+  ) u_lines (
       .clk            (clk),
       .rst_n          (rst_n),
       .step_valid     (step_valid),
@@ -332,7 +369,9 @@ module ctg_cfar
   );
 
   // RANGE ARM
-  ctg_cfar_range u_range (
+  ctg_cfar_range #(
+      .REACH(REACH)
+  ) u_range (
       .clk                  (clk),
       .rst_n                (rst_n),
       .seq_cfar_table_req   (seq_cfar_table_req),
@@ -341,9 +380,9 @@ module ctg_cfar
       .seq_cfar_table_wdata (seq_cfar_table_wdata),
       .cfar_seq_table_rvalid(cfar_seq_table_rvalid),
       .cfar_seq_table_rdata (cfar_seq_table_rdata),
-      .ring_load            (seq_cfar_start),
-      .range_guard          (seq_be_cfg.range_guard),
-      .range_train          (seq_be_cfg.range_train),
+      .ring_load            (start_q),
+      .range_guard          (range_guard_q),
+      .range_train          (range_train_q),
       .ring_ready           (ring_ready),
       .frame                (frame_q),
       .step_rotate          (step_valid && step.rotate),
@@ -356,7 +395,9 @@ module ctg_cfar
   );
 
   // DOPPLER ARM
-  ctg_cfar_doppler u_doppler (
+  ctg_cfar_doppler #(
+      .SORT_CELLS(2 * REACH)
+  ) u_doppler (
       .clk             (clk),
       .rst_n           (rst_n),
       .frame           (frame_q),
@@ -425,7 +466,7 @@ module ctg_cfar
       previous_entry_q <= '0;
       list_write_q     <= 1'b0;
       list_entry_q     <= '0;
-    end else if (seq_cfar_start || abort_q[2]) begin
+    end else if (start_q || abort_q[2]) begin
       previous_valid_q <= 1'b0;
       list_write_q     <= 1'b0;
     end else begin
@@ -441,16 +482,15 @@ module ctg_cfar
   end
 
   // LIST
-  // The list clears a cycle after the start, with M already registered, so the start port
-  // does not select the list's counters. Reads are closed from the start on, and the first
-  // write comes many cycles later.
+  // The list clears a cycle after the registered start, with M already registered. Reads
+  // are closed from the start on, and the first write comes many cycles later.
   logic list_clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_clear_q <= 1'b0;
     end else begin
-      list_clear_q <= seq_cfar_start;
+      list_clear_q <= start_q;
     end
   end
 

@@ -2,7 +2,9 @@
 module ctg_cfar_doppler
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
-(
+#(
+    parameter int unsigned SORT_CELLS = OS_CELLS  // fewer only for a reduced synthesis run
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  ctg_cfar_frame_t                  frame,
@@ -254,7 +256,8 @@ module ctg_cfar_doppler
 
   // The sorter registers its controls once per place, so they are formed from stage 5.
   ctg_cfar_sorter #(
-      .COPIES(SORT_COPIES)
+      .COPIES(SORT_COPIES),
+      .CELLS (SORT_CELLS)
   ) u_sorter (
       .clk(clk),
       .rst_n(rst_n),

@@ -2,7 +2,9 @@
 module ctg_cfar_lines
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = LINE_SLOTS  // fewer only for a reduced synthesis run
+) (
     input logic clk,
     input logic rst_n,
     input logic step_valid,  // stage 0
@@ -13,25 +15,25 @@ module ctg_cfar_lines
     input logic [RD_W-1:0] write_power,
     input logic rotate_valid,  // stage 1, dropped by an abort
     input logic [LINE_SLOT_W-1:0] rotate_cut_slot,  // stage 1
-    output logic [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
+    output logic [SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
     output ctg_cfar_column_t column  // stage 3
 );
 
   localparam int unsigned GROUP_SLOTS = 4;
-  localparam int unsigned GROUPS = (LINE_SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
+  localparam int unsigned GROUPS = (SLOTS + GROUP_SLOTS - 1) / GROUP_SLOTS;
   localparam int unsigned ROWS = 4;  // up, cut, down, down2
 
-  logic             [LINE_SLOTS-1:0][      RD_W-1:0] ram_rdata;
-  logic             [    GROUPS-1:0][    DBIN_W-1:0] read_bin_q;
-  logic             [LINE_SLOTS-1:0]                 write_enable_q;
-  logic             [LINE_SLOTS-1:0][    DBIN_W-1:0] write_bin_q;
-  logic             [LINE_SLOTS-1:0][      RD_W-1:0] write_power_q;
-  logic             [LINE_SLOTS-1:0]                 cut_hot;
-  logic             [      ROWS-1:0][LINE_SLOTS-1:0] row_hot;
-  logic             [      ROWS-1:0][LINE_SLOTS-1:0] pick_q;
-  logic             [      ROWS-1:0]                 column_valid_q;
-  logic             [      ROWS-1:0][      RD_W-1:0] picked;
-  ctg_cfar_column_t                                  column_q;
+  logic             [ SLOTS-1:0][  RD_W-1:0] ram_rdata;
+  logic             [GROUPS-1:0][DBIN_W-1:0] read_bin_q;
+  logic             [ SLOTS-1:0]             write_enable_q;
+  logic             [ SLOTS-1:0][DBIN_W-1:0] write_bin_q;
+  logic             [ SLOTS-1:0][  RD_W-1:0] write_power_q;
+  logic             [ SLOTS-1:0]             cut_hot;
+  logic             [  ROWS-1:0][ SLOTS-1:0] row_hot;
+  logic             [  ROWS-1:0][ SLOTS-1:0] pick_q;
+  logic             [  ROWS-1:0]             column_valid_q;
+  logic             [  ROWS-1:0][  RD_W-1:0] picked;
+  ctg_cfar_column_t                          column_q;
 
   // READ COPIES
   // Each group of four slots has its own registered copy of the step bin, which equals
@@ -51,7 +53,7 @@ module ctg_cfar_lines
   // WRITE COPIES
   // The write of a cell reaches its slot one cycle after the step. The column read of that
   // step has then taken the old word, and the next read of the address is a row period on.
-  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_write
+  for (genvar s = 0; s < SLOTS; s++) begin : g_write
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -69,7 +71,7 @@ module ctg_cfar_lines
   end
 
   // ROW SLOTS
-  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     ctg_ram_1r1w #(
         .WIDTH       (RD_W),
         .DEPTH       (LINE_DEPTH),
@@ -91,19 +93,19 @@ module ctg_cfar_lines
   // Row i + k sits in slot cut - k, modulo the slot count. The four picks are one-hot,
   // registered a stage early, and every pick bit has its own flop that gates one word.
   always_comb begin
-    for (int s = 0; s < LINE_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       cut_hot[s] = rotate_cut_slot == LINE_SLOT_W'(s);
     end
-    for (int s = 0; s < LINE_SLOTS; s++) begin
-      row_hot[0][s] = cut_hot[(s+1)%LINE_SLOTS];  // up, i + 1
+    for (int s = 0; s < SLOTS; s++) begin
+      row_hot[0][s] = cut_hot[(s+1)%SLOTS];  // up, i + 1
       row_hot[1][s] = cut_hot[s];  // cut, i
-      row_hot[2][s] = cut_hot[(s+LINE_SLOTS-1)%LINE_SLOTS];  // down, i - 1
-      row_hot[3][s] = cut_hot[(s+LINE_SLOTS-2)%LINE_SLOTS];  // down2, i - 2
+      row_hot[2][s] = cut_hot[(s+SLOTS-1)%SLOTS];  // down, i - 1
+      row_hot[3][s] = cut_hot[(s+SLOTS-2)%SLOTS];  // down2, i - 2
     end
   end
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_pick
+    for (genvar s = 0; s < SLOTS; s++) begin : g_pick
       (* keep *)
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -125,7 +127,7 @@ module ctg_cfar_lines
 
     always_comb begin
       picked[r] = '0;
-      for (int s = 0; s < LINE_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         picked[r] = picked[r] | (ram_rdata[s] & {RD_W{pick_q[r][s]}});
       end
     end

@@ -29,8 +29,9 @@ module ctg_cfar_list
   logic        [LIST_INDEX_W-1:0] plain_index;
   logic signed [  LIST_COUNT_W:0] wrapped_index;
   logic        [LIST_INDEX_W-1:0] read_address;
-  logic                           read;
-  logic        [             1:0] read_q;
+  logic                           read_q;
+  logic        [LIST_INDEX_W-1:0] read_index_q;
+  logic                           entry_valid_q;
 
   assign last_index = depth - 1'b1;
   assign full = count_q == depth;
@@ -72,36 +73,43 @@ module ctg_cfar_list
     end
   end
 
+  // READ PORT
+  // The read and its position are registered at the port, and the entry leaves straight
+  // from the RAM output, so an entry still comes two cycles after its read. Position n is
+  // slot oldest + n, less M past the end, and both sums are formed side by side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q        <= 1'b0;
+      entry_valid_q <= 1'b0;
+    end else begin
+      read_q        <= out_cfar_rd_valid && reads_open;
+      entry_valid_q <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_index_q <= out_cfar_rd_index;
+  end
+
+  assign plain_index   = oldest_q + read_index_q;
+  assign wrapped_index = oldest_less_depth_q + $signed({2'b00, read_index_q});
+  assign read_address  = wrapped_index < 0 ? plain_index : LIST_INDEX_W'(wrapped_index);
+
   ctg_ram_1r1w #(
       .WIDTH       ($bits(ctg_detection_t)),
       .DEPTH       (LIST_DEPTH_MAX),
-      .READ_LATENCY(2)
+      .READ_LATENCY(1)
   ) u_entries (
       .clk    (clk),
       .wr_en  (write_valid),
       .wr_addr(write_index_q),
       .wr_data(write_entry),
-      .rd_en  (read),
+      .rd_en  (read_q),
       .rd_addr(read_address),
       .rd_data(cfar_out_rd_entry)
   );
 
-  // READ PORT
-  // Position n is slot oldest + n, less M past the end; both sums are formed side by side.
-  assign read          = out_cfar_rd_valid && reads_open;
-  assign plain_index   = oldest_q + out_cfar_rd_index;
-  assign wrapped_index = oldest_less_depth_q + $signed({2'b00, out_cfar_rd_index});
-  assign read_address  = wrapped_index < 0 ? plain_index : LIST_INDEX_W'(wrapped_index);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= '0;
-    end else begin
-      read_q <= {read_q[0], read};
-    end
-  end
-
-  assign cfar_out_rd_valid   = read_q[1];
+  assign cfar_out_rd_valid   = entry_valid_q;
   assign cfar_out_count      = count_q;
   assign cfar_out_overwrites = overwrites_q;
 

@@ -2,7 +2,10 @@
 module ctg_cfar_range
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
-(
+#(
+    parameter int unsigned REACH = REACH_MAX,  // fewer only for a reduced synthesis run
+    localparam int unsigned SLOTS = 2 * REACH + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,16 +27,19 @@ module ctg_cfar_range
     input ctg_cfar_frame_t frame,
     input logic step_rotate,  // stage 0, valid step that moves the ring
     input logic rotate_valid,  // stage 1, dropped by an abort
-    input logic [LINE_SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
+    input logic [SLOTS-1:0][RD_W-1:0] slot_power,  // stage 2
     input ctg_cfar_step_t sum_step,  // stage 9
     input logic [RD_W-1:0] test_power,  // stage 11
     output logic [CFAR_EST_W-1:0] range_estimate,  // stage 10
     output logic range_pass  // stage 12
 );
 
-  localparam int unsigned RING_STEPS = LINE_SLOTS;
+  localparam int unsigned RING_STEPS = SLOTS;
   localparam int unsigned RING_COUNT_W = 6;
-  localparam int unsigned PAIRS = (LINE_SLOTS + 1) / 2;
+  // The side trees keep the inputs, and so the stages, of the full reach. Terms of absent
+  // slots are zero.
+  localparam int unsigned TREE_INPUTS = LINE_SLOTS;
+  localparam int unsigned PAIRS = (TREE_INPUTS + 1) / 2;
   localparam int unsigned WEIGHT_COPIES = 2;  // request copies, eight weight bits each
 
   typedef enum logic [1:0] {
@@ -64,18 +70,18 @@ module ctg_cfar_range
   logic          [ WEIGHT_COPIES-1:0]                     table_write_q;
   logic          [ WEIGHT_COPIES-1:0][WEIGHT_INDEX_W-1:0] table_index_q;
   logic          [ CFAR_WEIGHT_W-1:0]                     table_wdata_q;
-  ctg_cfar_tap_t [    LINE_SLOTS-1:0]                     ring_q;
+  ctg_cfar_tap_t [         SLOTS-1:0]                     ring_q;
   ctg_cfar_tap_t                                          ring_entry;
 
-  logic          [    LINE_SLOTS-1:0]                     fill_q;  // copies, one per slot
-  logic          [    LINE_SLOTS-1:0]                     rotate_q;
-  logic          [    LINE_SLOTS-1:0]                     tap_valid_q;
-  logic          [    LINE_SLOTS-1:0][ TAP_PRODUCT_W-1:0] product_q;
-  logic          [    LINE_SLOTS-1:0]                     product_lead_q;
-  logic          [    LINE_SLOTS-1:0]                     product_lag_q;
+  logic          [         SLOTS-1:0]                     fill_q;  // copies, one per slot
+  logic          [         SLOTS-1:0]                     rotate_q;
+  logic          [         SLOTS-1:0]                     tap_valid_q;
+  logic          [         SLOTS-1:0][ TAP_PRODUCT_W-1:0] product_q;
+  logic          [         SLOTS-1:0]                     product_lead_q;
+  logic          [         SLOTS-1:0]                     product_lag_q;
   logic          [               1:0][         PAIRS-1:0] product_valid_q;  // [lead, lag][pair]
-  logic          [    LINE_SLOTS-1:0][     ARM_SUM_W-1:0] lead_terms;
-  logic          [    LINE_SLOTS-1:0][     ARM_SUM_W-1:0] lag_terms;
+  logic          [   TREE_INPUTS-1:0][     ARM_SUM_W-1:0] lead_terms;
+  logic          [   TREE_INPUTS-1:0][     ARM_SUM_W-1:0] lag_terms;
   logic          [     ARM_SUM_W-1:0]                     lead_sum;
   logic          [     ARM_SUM_W-1:0]                     lag_sum;
   logic          [        SIDE_W-1:0]                     lead_side;
@@ -193,10 +199,10 @@ module ctg_cfar_range
   assign ring_ready = ring_state_q == RING_READY;
 
   // Offset 1 to 16 on the lead side, then 16 down to 0 on the lag side
-  assign ring_side[0] = ring_count_q < RING_COUNT_W'(REACH_MAX);
+  assign ring_side[0] = ring_count_q < RING_COUNT_W'(REACH);
   assign ring_side[1] = !ring_side[0] && ring_count_q < RING_COUNT_W'(RING_STEPS - 1);
   assign ring_distance = ring_side[0] ? CFAR_WIN_W'(ring_count_q + 1'b1)
-                                      : CFAR_WIN_W'(RING_COUNT_W'(2 * REACH_MAX) - ring_count_q);
+                                      : CFAR_WIN_W'(RING_COUNT_W'(2 * REACH) - ring_count_q);
   assign ring_position = ring_distance - range_guard - 1'b1;
   assign ring_in_arm = ring_distance > range_guard && ring_distance - range_guard <= range_train;
   assign ring_index = ring_side[0] ? WEIGHT_INDEX_W'(LEAD_WEIGHT_BASE) + WEIGHT_INDEX_W'(ring_position)
@@ -220,7 +226,7 @@ module ctg_cfar_range
   // Each row period moves every tap one slot on, following the row under test. Every slot
   // has its own copies of the fill and move controls and of the column valid, kept apart
   // in synthesis, because one copy would drive the enables of all 33 slots.
-  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -238,15 +244,15 @@ module ctg_cfar_range
       if (!rst_n) begin
         ring_q[s] <= '0;
       end else if (fill_q[s]) begin
-        ring_q[s] <= (s == 0) ? ring_entry : ring_q[(s+LINE_SLOTS-1)%LINE_SLOTS];
+        ring_q[s] <= (s == 0) ? ring_entry : ring_q[(s+SLOTS-1)%SLOTS];
       end else if (rotate_q[s]) begin
-        ring_q[s] <= ring_q[(s+LINE_SLOTS-1)%LINE_SLOTS];
+        ring_q[s] <= ring_q[(s+SLOTS-1)%SLOTS];
       end
     end
   end
 
   // TAP PRODUCTS
-  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_tap
+  for (genvar s = 0; s < SLOTS; s++) begin : g_tap
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         product_q[s]      <= '0;
@@ -263,6 +269,11 @@ module ctg_cfar_range
     assign lag_terms[s]  = product_lag_q[s] ? ARM_SUM_W'(product_q[s]) : '0;
   end
 
+  for (genvar s = SLOTS; s < TREE_INPUTS; s++) begin : g_absent
+    assign lead_terms[s] = '0;
+    assign lag_terms[s]  = '0;
+  end
+
   // One valid copy per first add of each tree
   for (genvar side = 0; side < 2; side++) begin : g_side_valid
     for (genvar k = 0; k < PAIRS; k++) begin : g_pair
@@ -271,7 +282,7 @@ module ctg_cfar_range
         if (!rst_n) begin
           product_valid_q[side][k] <= 1'b0;
         end else begin
-          product_valid_q[side][k] <= tap_valid_q[2*k];
+          product_valid_q[side][k] <= tap_valid_q[(2*k<SLOTS)?2*k : 0];
         end
       end
     end
@@ -279,7 +290,7 @@ module ctg_cfar_range
 
   // SIDE SUMS
   ctg_cfar_adder_tree #(
-      .INPUTS(LINE_SLOTS),
+      .INPUTS(TREE_INPUTS),
       .WIDTH (ARM_SUM_W)
   ) u_lead_tree (
       .clk     (clk),
@@ -290,7 +301,7 @@ module ctg_cfar_range
   );
 
   ctg_cfar_adder_tree #(
-      .INPUTS(LINE_SLOTS),
+      .INPUTS(TREE_INPUTS),
       .WIDTH (ARM_SUM_W)
   ) u_lag_tree (
       .clk     (clk),

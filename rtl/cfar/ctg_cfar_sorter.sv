@@ -3,7 +3,8 @@ module ctg_cfar_sorter
   import ctg_pkg::*;
   import ctg_cfar_pkg::*;
 #(
-    parameter int unsigned COPIES = 2  // operand copies, each for one part of the window
+    parameter int unsigned COPIES = 2,  // operand copies, each for one part of the window
+    parameter int unsigned CELLS = OS_CELLS  // fewer only for a reduced synthesis run
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,51 +21,51 @@ module ctg_cfar_sorter
 );
 
   localparam int unsigned PAD = 2;
-  localparam int unsigned PART = (OS_CELLS + PAD + COPIES - 1) / COPIES;  // places per copy
+  localparam int unsigned PART = (CELLS + PAD + COPIES - 1) / COPIES;  // places per copy
   localparam int unsigned RANK_BITS = 8;  // output bits per copy of the rank pick
   localparam int unsigned RANK_COPIES = (RD_W + RANK_BITS - 1) / RANK_BITS;
 
   typedef logic [OS_VALUE_W-1:0] value_t;
 
-  value_t [OS_CELLS-1:0] window_q;
-  value_t [OS_CELLS-1:0] next_q;
-  value_t [OS_CELLS+PAD-1:0] current;
-  value_t [OS_CELLS-1:0] updated;
-  logic [OS_CELLS-1:0] window_load_q;  // copies by place
-  logic [OS_CELLS-1:0] window_update_q;
-  logic [OS_CELLS-1:0] next_load_q;
-  logic [OS_CELLS-1:0] next_build_q;
-  value_t [OS_CELLS-1:0] built;
+  value_t [CELLS-1:0] window_q;
+  value_t [CELLS-1:0] next_q;
+  value_t [CELLS+PAD-1:0] current;
+  value_t [CELLS-1:0] updated;
+  logic [CELLS-1:0] window_load_q;  // copies by place
+  logic [CELLS-1:0] window_update_q;
+  logic [CELLS-1:0] next_load_q;
+  logic [CELLS-1:0] next_build_q;
+  value_t [CELLS-1:0] built;
   value_t [COPIES-1:0] remove_1;
   value_t [COPIES-1:0] remove_2;
   value_t [COPIES-1:0] insert_1;
   value_t [COPIES-1:0] insert_2;
   value_t [COPIES-1:0] build_cell;
-  logic [OS_CELLS-1:0] rank_hot;
-  logic [RANK_COPIES-1:0][OS_CELLS-1:0] rank_pick_q;
-  logic [OS_CELLS+PAD-1:0] at_or_above_1;  // current[j] >= remove_1
-  logic [OS_CELLS+PAD-1:0] at_or_above_1_2;  // current[j] >= remove_2
-  logic [OS_CELLS+PAD-1:0] at_or_above_2;  // position j at or past the second removal
-  logic [OS_CELLS+PAD-1:0] below_1;  // current[j] < insert_1
-  logic [OS_CELLS+PAD-1:0] below_2;  // current[j] < insert_2
-  logic [OS_CELLS-1:0][1:0] take;  // kept[j] = current[j + take[j]]
-  value_t [OS_CELLS-1:0] kept;
-  logic [OS_CELLS-1:0] kept_below_1;
-  logic [OS_CELLS-1:0] kept_below_2;
-  logic [OS_CELLS-1:0] build_below;
-  value_t [OS_CELLS-1:0] kept_after_1;  // kept[k - 1]
-  value_t [OS_CELLS-1:0] kept_after_2;  // kept[k - 2]
-  logic [OS_CELLS-1:0] after_below_1;  // k <= position of insert_1
-  logic [OS_CELLS-1:0] after_below_2;  // k <= position of insert_2 less one
-  logic [OS_CELLS-1:0] after2_below_2;  // k <= position of insert_2
-  value_t [OS_CELLS-1:0] next_after;
-  logic [OS_CELLS-1:0] build_after;
+  logic [CELLS-1:0] rank_hot;
+  logic [RANK_COPIES-1:0][CELLS-1:0] rank_pick_q;
+  logic [CELLS+PAD-1:0] at_or_above_1;  // current[j] >= remove_1
+  logic [CELLS+PAD-1:0] at_or_above_1_2;  // current[j] >= remove_2
+  logic [CELLS+PAD-1:0] at_or_above_2;  // position j at or past the second removal
+  logic [CELLS+PAD-1:0] below_1;  // current[j] < insert_1
+  logic [CELLS+PAD-1:0] below_2;  // current[j] < insert_2
+  logic [CELLS-1:0][1:0] take;  // kept[j] = current[j + take[j]]
+  value_t [CELLS-1:0] kept;
+  logic [CELLS-1:0] kept_below_1;
+  logic [CELLS-1:0] kept_below_2;
+  logic [CELLS-1:0] build_below;
+  value_t [CELLS-1:0] kept_after_1;  // kept[k - 1]
+  value_t [CELLS-1:0] kept_after_2;  // kept[k - 2]
+  logic [CELLS-1:0] after_below_1;  // k <= position of insert_1
+  logic [CELLS-1:0] after_below_2;  // k <= position of insert_2 less one
+  logic [CELLS-1:0] after2_below_2;  // k <= position of insert_2
+  value_t [CELLS-1:0] next_after;
+  logic [CELLS-1:0] build_after;
   logic [RD_W-1:0] rank_q;
   logic [RD_W-1:0] rank_picked;
   logic unused_kept_below;
 
   // The last place never moves down past an insertion of insert_2
-  assign unused_kept_below = kept_below_2[OS_CELLS-1];
+  assign unused_kept_below = kept_below_2[CELLS-1];
 
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     assign remove_1[c]   = {1'b0, remove_low[c]};
@@ -79,7 +80,7 @@ module ctg_cfar_sorter
   // The first copy of remove_1 sits where the values stop being smaller. An equal
   // remove_2 takes the place just after it.
   always_comb begin
-    for (int j = 0; j < OS_CELLS + PAD; j++) begin
+    for (int j = 0; j < CELLS + PAD; j++) begin
       at_or_above_1[j] = current[j] >= remove_1[j/PART];
       below_1[j]       = current[j] < insert_1[j/PART];
       below_2[j]       = current[j] < insert_2[j/PART];
@@ -87,17 +88,17 @@ module ctg_cfar_sorter
   end
 
   always_comb begin
-    for (int j = 0; j < OS_CELLS + PAD; j++) begin
+    for (int j = 0; j < CELLS + PAD; j++) begin
       at_or_above_1_2[j] = current[j] >= remove_2[j/PART];
     end
-    for (int j = 0; j < OS_CELLS + PAD; j++) begin
+    for (int j = 0; j < CELLS + PAD; j++) begin
       at_or_above_2[j] = (remove_1[j/PART] == remove_2[j/PART])
                        ? ((j == 0) ? 1'b0 : at_or_above_1[j-1]) : at_or_above_1_2[j];
     end
   end
 
   always_comb begin
-    for (int j = 0; j < OS_CELLS; j++) begin
+    for (int j = 0; j < CELLS; j++) begin
       if (!at_or_above_1[j]) begin
         take[j] = 2'd0;
       end else if (!at_or_above_2[j+1]) begin
@@ -113,14 +114,14 @@ module ctg_cfar_sorter
 
   // INSERTION
   // Merge of the kept values with insert_1 <= insert_2, by position thermometers.
-  assign kept_after_1   = {kept[OS_CELLS-2:0], OS_EMPTY};
-  assign kept_after_2   = {kept[OS_CELLS-3:0], OS_EMPTY, OS_EMPTY};
-  assign after_below_1  = {kept_below_1[OS_CELLS-2:0], 1'b1};
-  assign after_below_2  = {kept_below_2[OS_CELLS-2:0], 1'b1};
-  assign after2_below_2 = {kept_below_2[OS_CELLS-3:0], 2'b11};
+  assign kept_after_1   = {kept[CELLS-2:0], OS_EMPTY};
+  assign kept_after_2   = {kept[CELLS-3:0], OS_EMPTY, OS_EMPTY};
+  assign after_below_1  = {kept_below_1[CELLS-2:0], 1'b1};
+  assign after_below_2  = {kept_below_2[CELLS-2:0], 1'b1};
+  assign after2_below_2 = {kept_below_2[CELLS-3:0], 2'b11};
 
   always_comb begin
-    for (int k = 0; k < OS_CELLS; k++) begin
+    for (int k = 0; k < CELLS; k++) begin
       if (kept_below_1[k]) begin
         updated[k] = kept[k];
       end else if (after_below_1[k]) begin
@@ -137,16 +138,16 @@ module ctg_cfar_sorter
 
   // NEXT-ROW WINDOW
   always_comb begin
-    for (int k = 0; k < OS_CELLS; k++) begin
+    for (int k = 0; k < CELLS; k++) begin
       build_below[k] = next_q[k] < build_cell[k/PART];
     end
   end
 
-  assign build_after = {build_below[OS_CELLS-2:0], 1'b1};
-  assign next_after  = {next_q[OS_CELLS-2:0], OS_EMPTY};
+  assign build_after = {build_below[CELLS-2:0], 1'b1};
+  assign next_after  = {next_q[CELLS-2:0], OS_EMPTY};
 
   always_comb begin
-    for (int k = 0; k < OS_CELLS; k++) begin
+    for (int k = 0; k < CELLS; k++) begin
       if (build_below[k]) begin
         built[k] = next_q[k];
       end else if (build_after[k]) begin
@@ -160,7 +161,7 @@ module ctg_cfar_sorter
   // WINDOWS
   // Every place has its own registered copies of the load, update and build controls,
   // kept apart in synthesis, so no control drives the enables of all 64 places.
-  for (genvar k = 0; k < OS_CELLS; k++) begin : g_place
+  for (genvar k = 0; k < CELLS; k++) begin : g_place
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -208,7 +209,7 @@ module ctg_cfar_sorter
   // The rank is held through the frame, so its place is kept as a one-hot pick, one copy
   // per eight output bits, kept apart in synthesis.
   always_comb begin
-    for (int j = 0; j < OS_CELLS; j++) begin
+    for (int j = 0; j < CELLS; j++) begin
       rank_hot[j] = rank_index == OS_INDEX_W'(j);
     end
   end
@@ -228,7 +229,7 @@ module ctg_cfar_sorter
 
     always_comb begin
       rank_picked[LOW+:BITS] = '0;
-      for (int j = 0; j < OS_CELLS; j++) begin
+      for (int j = 0; j < CELLS; j++) begin
         rank_picked[LOW+:BITS] = rank_picked[LOW+:BITS]
             | (window_q[j][LOW+:BITS] & {BITS{rank_pick_q[c][j]}});
       end

@@ -109,7 +109,7 @@ module ctg_cfar_checker
   else $error("table request while the unit is busy");
 
   // The access reaches the weight RAM a cycle after the port, at the latest in the cycle of
-  // a start, and the ring reads of that start begin three cycles later.
+  // a start, and the ring reads of that start begin four cycles later.
   a_weight_port_free :
   assert property (@(posedge clk) disable iff (!rst_n) weight_table_access |-> !weight_ring_read)
   else $error("table access at the weight RAM during a ring read");
@@ -165,10 +165,12 @@ module ctg_cfar_checker
   else $error("line-buffer slot beyond the slot count");
 
   // LIST
-  // The list clears in the cycle after the start.
+  // The list clears two cycles after the start.
   a_count_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && !$past(
       seq_cfar_start
+  ) && !$past(
+      seq_cfar_start, 2
   ) |-> cfar_out_count <= list_depth_q)
   else $error("list count above M");
 
