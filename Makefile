@@ -16,7 +16,7 @@ YOSYS ?= yosys
 
 LINT_FLAGS := --lint-only -Wall --timing rtl/lint_waivers.vlt
 
-.PHONY: all lint lint-format format elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth synth-unit place pnr clean \
+.PHONY: all lint lint-format format elab test long target1 target2 target3 target4 sweep mutants mutants-draw synth synth-unit loads place pnr clean \
         formal coverage \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) unit-test top-test model-test
 
@@ -125,6 +125,10 @@ SYNTH_PARAMS ?=
 synth-unit:
 	DESIGN_NAME=$(SYNTH_UNIT) VERILOG_TOP_PARAMS="$(SYNTH_PARAMS)" CTG_FILE_LIST=$(CURDIR)/rtl/full.f \
 	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_UNIT)
+
+# Direct loads and same-cycle reach of every input of one unit: make loads LOADS_UNIT=ctg_cfar
+loads:
+	scripts/unit_loads.sh $(LOADS_UNIT) $(BUILD)/loads/$(LOADS_UNIT)
 
 # One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
 # A reduced run sets top parameters: PLACE_UNIT=ctg_adc_halfband_filter PLACE_PARAMS="LANES 1"
