@@ -73,7 +73,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``aoa_cube_rd_req_valid``, ``aoa_cube_rd_req_ready``
      - out, in
      - 1
-     - read request handshake, request from a flop
+     - read request handshake, request from a two-entry buffer
    * - ``aoa_cube_rd_req``
      - out
      - ``ctg_cube_rd_req_t``
@@ -85,11 +85,11 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``out_aoa_rd_valid``, ``out_aoa_rd_index``
      - in
      - 1, 10
-     - angle fields of list position n, during LIST
+     - angle fields of list position n, during LIST, registered at the port
    * - ``aoa_out_rd_valid``, ``aoa_out_rd_angle``
      - out
      - 1, ``ctg_angle_t``
-     - the fields two cycles after the read, zero for a frame with ENABLE clear
+     - the fields two cycles after the read, straight from the result RAM, zero for a frame with ENABLE clear
 
 .. list-table:: Tables 4 to 7
    :header-rows: 1
@@ -124,7 +124,7 @@ An access lands two cycles after ctg_seq_table let it through with the unit idle
 Fetch
 -----
 
-List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts or one more at a 4 KB boundary, instead of 2 S. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts or one more at a 4 KB boundary, instead of 2 S. Requests leave through a two-entry buffer. An entry is written only when it is empty at the start of the cycle, so ``aoa_cube_rd_req_ready`` moves only the buffer's read side and full flags, not the list queue, the credits or the issue state, and requests still leave back to back. A stop drops the entry not yet offered and holds the offered one until ctg_cube takes it. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
 
 A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent nibbles (EXPONENT_QUEUE_DEPTH) hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes S exponent credits at once, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the slot, about ten cycles after its beat arrives at the port. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
 
@@ -198,7 +198,7 @@ The peak register takes a vector's B when it is the first of the detection or st
 Abort
 -----
 
-The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the fetch, the correction, the beamformer and the peak search, and acts on it from the next cycle. While the registered level is high no list read or request is issued and every queue, bank and pipeline is cleared. Read beats are still taken and dropped. A request already presented stays until ctg_cube takes it. The unit stays stopped after the abort level falls, until the next start, and no done pulse is given for the aborted phase. ``aoa_seq_idle`` rises when no request is presented, no list read is in flight and no beat is in the beat register. A start must not come in the cycle after the abort falls, which the checker asserts.
+The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the fetch, the correction, the beamformer and the peak search, and acts on it from the next cycle. While the registered level is high no list read or request is issued and every queue, bank and pipeline is cleared. Read beats are still taken and dropped. A request already presented stays until ctg_cube takes it, and the request behind it in the buffer is dropped. The unit stays stopped after the abort level falls, until the next start, and no done pulse is given for the aborted phase. ``aoa_seq_idle`` rises when the request buffer is empty, no list read is in flight and no beat is in the beat register. A start must not come in the cycle after the abort falls, which the checker asserts.
 
 Throughput
 ----------
@@ -297,7 +297,7 @@ We then measured the fanout of every flop-driven net in a quick Yosys synthesis 
 * The correction has a copy of the stage valids per receiver and part (I or Q) for stages 1 to 10, with the odd-slot flag at stage 10, and per-receiver copies of the exponent and of the stage-6 twiddle. The cosine and sine lookups each have their own copy of the phase.
 * The power RAM is split into one RAM per power bank, and the beamformer registers a write enable and vector for each bank from the stage before the last.
 * The table read-backs pick the lane or receiver with a registered one-hot pick instead of an index.
-* Every 32-bit chunk of the angle fields has its own copy of the read and of the frame's ENABLE.
+* Every 32-bit chunk of the angle fields has its own copy of the frame's ENABLE, which gates the result RAM output.
 
 .. list-table:: Flop-driven nets of the unit by fanout
    :header-rows: 1
@@ -373,6 +373,8 @@ The following nets were not changed, because they sit in the shared wrappers or 
 The unit was synthesized again through the ASAP7 flow on its own at commit c16f3a2 (``syn/run.sh synth`` with DESIGN_NAME=ctg_aoa, OpenSTA before placement). The only failing paths then left were those of the power RAM's write vector, whose bit 0 drove the folded write masks of the macros (128 failing endpoints, worst -274 ps, in the peak block alone). Rows of two whole vectors removed the masks, the beamformer registers a write enable, an 8-bit row and a pair flag per bank in ``(* keep *)`` flops, and the correction loads its stage-1 words every cycle instead of on the take, which moved about 330 loads off it. The unit then has 624,652 cells, 219,851 um\ :sup:`2` and 435 macros, no failing endpoint, worst setup slack +334 ps at WC (the BEAM_SHIFT setting through the rounding adder, entering with the port budget) and hold +5.4 ps at BC. The cycle counts of the unit cases and ``make target4`` (4,730,913 cycles) did not change. Placement was not run.
 
 A unit run drives its inputs ideally, so the loads of the input ports were counted on the netlist of the unit alone (see :doc:`../synthesis`). ``seq_be_abort`` reached about 14,700 flops in the same cycle, ``cube_aoa_rd_beat_valid`` about 4,800, and ``seq_aoa_start``, ENABLE and ``cfar_out_count`` about 6,000 each through the start of the parts. The abort is now registered once for the phase control and once per part (see Abort), each read beat is registered in the fetch, and the fetch, the correction and the beamformer start from their own registered copy of the start, a cycle after the phase control. The settings and COUNT hold through that cycle. NUM_SLOTS and LOG2_CHIRPS, which reached about 1,000 flops, are registered once for each part that uses them, since they hold from the back end's start. The phase takes one cycle more for the start and a cycle more per read round trip in the credit loop.
+
+A second count found three more inputs above 32. AZ_COUNT and EL_COUNT reached 182 flops through the vector counters of the beamformer and the peak search, and each of those parts now takes its own registered copy. ``out_aoa_rd_valid`` loaded 53 pins (the read enable of the result RAM and the output stage) and its index reached 64, and the read and its index are now registered at the port, with the fields gated straight from the RAM output, so ctg_out_list still sees them two cycles after its read. ``aoa_cube_rd_req_ready`` reached 828 flops through the issue of the fetch, which the request buffer above removes without a cycle per detection. After these changes the largest reach of any input other than ``seq_aoa_start`` (22 direct loads, 24 reached, the start copies) is 21, ``out_aoa_rd_valid`` and its index load one flop each, ``aoa_cube_rd_req_ready`` reaches 5 flops and ``seq_be_cfg`` 10 (ENABLE).
 
 Verification
 ------------

@@ -398,6 +398,37 @@ module ctg_aoa_fetch_formal
   if (HELPERS) begin : g_helpers
     number_t list_pops_q;  // detections the fetch has finished asking for
 
+    // The request after the one offered, which the entry behind it must hold
+    number_t              next_detection;
+    number_t              next_slot;
+    logic                 next_exponent;
+    logic [MAP_ROW_W-1:0] next_row;
+    logic [ DBIN_W-1:0]   next_dbin;
+    ctg_cube_rd_req_t     queued_request;
+
+    always_comb begin
+      next_detection = request_detection_q;
+      next_slot      = request_slot_q;
+      next_exponent  = request_exponent_q;
+      if (request_last) begin
+        next_detection = request_detection_q + 1'b1;
+        next_slot      = '0;
+        next_exponent  = 1'b0;
+      end else if (BURST && request_slot_q == '0 && !request_exponent_q) begin
+        next_exponent = 1'b1;
+      end else if (BURST) begin
+        next_exponent = 1'b0;
+        next_slot     = request_slot_q + 1'b1;
+      end else begin
+        next_exponent = !request_exponent_q;
+        if (request_exponent_q) next_slot = request_slot_q + 1'b1;
+      end
+    end
+
+    assign next_row       = entry_row(next_detection);
+    assign next_dbin      = entry_dbin(next_detection);
+    assign queued_request = u_dut.request_q[!u_dut.request_read_q];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         list_pops_q <= '0;
@@ -479,7 +510,18 @@ module ctg_aoa_fetch_formal
         h_list_reads : assert ((!u_dut.read_pipe_q[1] || number_t'(read_index_q[1]) == entries)
             && (!u_dut.read_pipe_q[0]
                 || number_t'(read_index_q[0]) == entries + number_t'(u_dut.read_pipe_q[1])));
-        h_issue : assert (issue_requests == taken_requests + number_t'(u_dut.request_valid_q));
+        h_issue : assert (issue_requests == taken_requests + number_t'(u_dut.request_full_q[0])
+            + number_t'(u_dut.request_full_q[1]));
+        h_queued_request : assert (u_dut.request_full_q != 2'b11
+            || (next_detection < number_t'(count_q)
+                && queued_request.buffer == buffer_q
+                && queued_request.pair == PAIR_W'(next_row >> 1)
+                && queued_request.loop == LOOP_W'(next_dbin)
+                && queued_request.slot == SLOT_W'(next_slot)
+                && queued_request.exponent_plane == next_exponent
+                && queued_request.half == (!next_exponent && next_row[0])
+                && queued_request.beats == SEGMENT_BEATS_W'((BURST && next_exponent)
+                    ? RUN_SLOTS : 1)));
         h_owed : assert (received_beats + owed_q == requested_beats
             && received_beats <= requested_beats);
         h_receive : assert (receive_place == stage_place
@@ -515,11 +557,21 @@ module ctg_aoa_fetch_formal
       end
     end
 
+    // The request buffer's pointers agree with its full flags at all times.
+    always_comb begin
+      if (started_q && rst_n) begin
+        h_request_order : assert ((u_dut.request_full_q == 2'b00 || u_dut.request_full_q == 2'b11)
+            ? u_dut.request_read_q == u_dut.request_write_q
+            : (u_dut.request_full_q[u_dut.request_read_q]
+                && u_dut.request_write_q != u_dut.request_read_q));
+      end
+    end
+
     // Before the first phase and after a stop the fetch is empty and asks for nothing.
     always_comb begin
       if (started_q && rst_n && (!running_q || stopped_q)) begin
         h_quiet : assert (list_level == '0 && u_dut.read_pipe_q == '0 && u_dut.list_credit_q == '0
-            && (running_q || (owed_q == '0 && !u_dut.request_valid_q && !u_dut.beat_valid_q)));
+            && (running_q || (owed_q == '0 && u_dut.request_full_q == '0 && !u_dut.beat_valid_q)));
       end
     end
 

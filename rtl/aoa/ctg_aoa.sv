@@ -107,9 +107,7 @@ module ctg_aoa
   logic [AOA_WORD_W-1:0] beam_table_rdata;
 
   // Angle fields
-  logic [1:0] out_read_q;
   ctg_angle_t result_rdata;
-  ctg_angle_t angle_q;
   logic unused_settings;
 
   assign aoa_cfg = seq_be_cfg.aoa;
@@ -186,6 +184,23 @@ module ctg_aoa
         part_log2_chirps_q[k] <= '0;
       end else begin
         part_log2_chirps_q[k] <= seq_be_cfg.log2_chirps;
+      end
+    end
+  end
+
+  // The angle grid counts, once for the beamformer and once for the peak search
+  logic [PART_PEAK:PART_BEAM][GRID_W-1:0] part_az_count_q;
+  logic [PART_PEAK:PART_BEAM][GRID_W-1:0] part_el_count_q;
+
+  for (genvar k = PART_BEAM; k <= PART_PEAK; k++) begin : g_part_grid
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_az_count_q[k] <= '0;
+        part_el_count_q[k] <= '0;
+      end else begin
+        part_az_count_q[k] <= aoa_cfg.az_count;
+        part_el_count_q[k] <= aoa_cfg.el_count;
       end
     end
   end
@@ -347,8 +362,8 @@ module ctg_aoa
       .start               (part_start_q[PART_BEAM]),
       .stop                (part_stop[PART_BEAM]),
       .num_slots           (part_num_slots_q[PART_BEAM]),
-      .az_count            (aoa_cfg.az_count),
-      .el_count            (aoa_cfg.el_count),
+      .az_count            (part_az_count_q[PART_BEAM]),
+      .el_count            (part_el_count_q[PART_BEAM]),
       .beam_shift          (aoa_cfg.beam_shift),
       .table_req           (table_steer_req),
       .table_write         (table_steer_write),
@@ -376,8 +391,8 @@ module ctg_aoa
       .clk               (clk),
       .rst_n             (rst_n),
       .stop              (part_stop[PART_PEAK]),
-      .az_count          (aoa_cfg.az_count),
-      .el_count          (aoa_cfg.el_count),
+      .az_count          (part_az_count_q[PART_PEAK]),
+      .el_count          (part_el_count_q[PART_PEAK]),
       .beam_peak_valid   (beam_peak_valid),
       .beam_peak         (beam_peak),
       .beam_power_wr_en  (beam_power_wr_en),
@@ -390,6 +405,27 @@ module ctg_aoa
   );
 
   // ANGLE FIELDS BY LIST POSITION
+  // The read and its index are registered at the port and the fields leave straight from
+  // the RAM output, so ctg_out_list still sees them two cycles after its read while its read
+  // strobe loads two flops here.
+  logic                    out_read_q;
+  logic [LIST_INDEX_W-1:0] out_index_q;
+  logic                    out_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_read_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      out_read_q  <= out_aoa_rd_valid;
+      out_valid_q <= out_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_index_q <= out_aoa_rd_index;
+  end
+
   ctg_ram_1r1w #(
       .WIDTH($bits(ctg_angle_t)),
       .DEPTH(LIST_DEPTH_MAX),
@@ -399,22 +435,14 @@ module ctg_aoa
       .wr_en  (peak_result_valid && running_q && !part_stop[PART_PEAK]),
       .wr_addr(peak_result_index),
       .wr_data(peak_result_angle),
-      .rd_en  (out_aoa_rd_valid),
-      .rd_addr(out_aoa_rd_index),
+      .rd_en  (out_read_q),
+      .rd_addr(out_index_q),
       .rd_data(result_rdata)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_read_q <= '0;
-    end else begin
-      out_read_q <= {out_read_q[0], out_aoa_rd_valid};
-    end
-  end
-
   // A frame without angles reads zero, whatever an earlier frame left in the RAM.
-  // Every 32-bit chunk of the fields has its own kept copy of the read and of the frame's
-  // ENABLE, because one copy of each would drive all 176 bits.
+  // Every 32-bit chunk of the fields gates with its own kept copy of the frame's ENABLE,
+  // because one copy would drive all 176 gates.
   localparam int unsigned ANGLE_W = $bits(ctg_angle_t);
   localparam int unsigned CHUNK_W = 32;
   localparam int unsigned CHUNKS = (ANGLE_W + CHUNK_W - 1) / CHUNK_W;
@@ -423,30 +451,20 @@ module ctg_aoa
     localparam int unsigned LOW = c * CHUNK_W;
     localparam int unsigned BITS = (ANGLE_W - LOW < CHUNK_W) ? ANGLE_W - LOW : CHUNK_W;
 
-    logic read_q;
     logic angles_copy_q;
 
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_q        <= 1'b0;
         angles_copy_q <= 1'b0;
-      end else begin
-        read_q <= out_aoa_rd_valid;
-        if (seq_aoa_start) begin
-          angles_copy_q <= aoa_cfg.enable;
-        end
+      end else if (seq_aoa_start) begin
+        angles_copy_q <= aoa_cfg.enable;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        angle_q[LOW+:BITS] <= angles_copy_q ? result_rdata[LOW+:BITS] : '0;
-      end
-    end
+    assign aoa_out_rd_angle[LOW+:BITS] = angles_copy_q ? result_rdata[LOW+:BITS] : '0;
   end
 
-  assign aoa_out_rd_valid = out_read_q[1];
-  assign aoa_out_rd_angle = angle_q;
+  assign aoa_out_rd_valid = out_valid_q;
 
 endmodule

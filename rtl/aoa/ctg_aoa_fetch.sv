@@ -56,14 +56,17 @@ module ctg_aoa_fetch
   logic                                       list_pop;
 
   // Requests
-  logic                                       request_valid_q;
-  ctg_cube_rd_req_t                           request_q;
+  logic               [                  1:0] request_full_q;
+  ctg_cube_rd_req_t   [                  1:0] request_q;
+  logic                                       request_write_q;  // entry written next
+  logic                                       request_read_q;  // entry offered
+  logic                                       request_room;
+  logic                                       request_take;
   logic               [           SLOT_W-1:0] issue_slot_q;
   logic                                       issue_exponent_q;
   logic               [         CREDIT_W-1:0] mantissa_credit_q;
   logic               [EXPONENT_CREDIT_W-1:0] exponent_credit_q;
   logic                                       exponent_burst;
-  logic                                       request_load;
   logic                                       request_issue;
   logic                                       issue_first;
   logic                                       issue_last;
@@ -181,8 +184,7 @@ module ctg_aoa_fetch
   assign issue_exponents = exponent_burst ? EXPONENT_CREDIT_W'(num_slots) : EXPONENT_CREDIT_W'(1);
   assign credit_ok = issue_exponent_q ? (exponent_credit_q >= issue_exponents) : (mantissa_credit_q != '0);
   assign pending_room = pending_level != PENDING_LEVEL_W'(DETECTION_QUEUE_DEPTH);
-  assign request_load = !request_valid_q || aoa_cube_rd_req_ready;
-  assign request_issue = request_load && list_valid && !stop && credit_ok
+  assign request_issue = request_room && list_valid && !stop && credit_ok
       && (!issue_first || pending_room);
   assign list_pop = request_issue && issue_last;
 
@@ -206,22 +208,49 @@ module ctg_aoa_fetch
 
   assign tag_in = '{byte_index: tag_byte_index, high: list_head.row[0]};
 
+  // Requests leave through a two-entry buffer. An entry is written only when it is empty at
+  // the start of the cycle, so the ready of ctg_cube moves the read side and the full flags
+  // alone, and requests still leave back to back. A stop drops the entry not yet offered,
+  // while the one offered is held until ctg_cube takes it.
+  assign request_room = !request_full_q[request_write_q];
+  assign request_take = request_full_q[request_read_q] && aoa_cube_rd_req_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_valid_q <= 1'b0;
-    end else if (request_load) begin
-      request_valid_q <= request_issue;
+      request_full_q  <= '0;
+      request_write_q <= 1'b0;
+      request_read_q  <= 1'b0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (request_issue && request_write_q == 1'(e)) begin
+          request_full_q[e] <= 1'b1;
+        end else if (request_take && request_read_q == 1'(e)) begin
+          request_full_q[e] <= 1'b0;
+        end else if (stop && request_read_q != 1'(e)) begin
+          request_full_q[e] <= 1'b0;
+        end
+      end
+      if (stop) begin
+        request_write_q <= request_full_q[request_read_q] ? !request_read_q : request_read_q;
+      end else if (request_issue) begin
+        request_write_q <= !request_write_q;
+      end
+      if (request_take) begin
+        request_read_q <= !request_read_q;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (request_issue) begin
-      request_q <= request_next;
+  for (genvar e = 0; e < 2; e++) begin : g_request
+    always_ff @(posedge clk) begin
+      if (request_issue && request_write_q == 1'(e)) begin
+        request_q[e] <= request_next;
+      end
     end
   end
 
-  assign aoa_cube_rd_req_valid = request_valid_q;
-  assign aoa_cube_rd_req = request_q;
+  assign aoa_cube_rd_req_valid = request_full_q[request_read_q];
+  assign aoa_cube_rd_req = request_q[request_read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,7 +410,7 @@ module ctg_aoa_fetch
 
   // IDLE
   // A request already presented is held until ctg_cube takes it, also under a stop.
-  assign fetch_idle = !request_valid_q && (read_pipe_q == '0) && !beat_valid_q;
+  assign fetch_idle = (request_full_q == '0) && (read_pipe_q == '0) && !beat_valid_q;
 
   // The queue levels and input readiness are implied by the credits.
   assign unused_fifo = ^{list_level, list_in_ready, mantissa_level, mantissa_in_ready,

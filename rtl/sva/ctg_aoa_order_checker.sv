@@ -51,25 +51,28 @@ module ctg_aoa_order_checker
     logic [AXI_DATA_W-1:0]   data;
   } beat_t;
 
-  logic     [   LIST_INDEX_W-1:0] presented_index_q;
-  request_t                       request_q                                         [DEPTH];
-  logic     [          PTR_W-1:0] request_write_q;
-  logic     [          PTR_W-1:0] request_read_q;
-  logic     [SEGMENT_BEATS_W-1:0] beat_count_q;  // beats back of the oldest request
-  beat_t                          mantissa_q                                        [DEPTH];
-  logic     [          PTR_W-1:0] mantissa_write_q;
-  logic     [          PTR_W-1:0] mantissa_read_q;
-  beat_t                          exponent_q                                        [DEPTH];
-  logic     [          PTR_W-1:0] exponent_write_q;
-  logic     [          PTR_W-1:0] exponent_read_q;
-  logic     [         SLOT_W-1:0] take_slot_q;
-  logic     [   LIST_INDEX_W-1:0] next_detection_q;
+  logic [1:0][LIST_INDEX_W-1:0] issued_index_q;  // offered, then behind it
+  logic [1:0] issued_count_q;
+  logic [1:0][LIST_INDEX_W-1:0] issued_index;
+  logic [1:0] issued_count;
+  request_t request_q[DEPTH];
+  logic [PTR_W-1:0] request_write_q;
+  logic [PTR_W-1:0] request_read_q;
+  logic [SEGMENT_BEATS_W-1:0] beat_count_q;  // beats back of the oldest request
+  beat_t mantissa_q[DEPTH];
+  logic [PTR_W-1:0] mantissa_write_q;
+  logic [PTR_W-1:0] mantissa_read_q;
+  beat_t exponent_q[DEPTH];
+  logic [PTR_W-1:0] exponent_write_q;
+  logic [PTR_W-1:0] exponent_read_q;
+  logic [SLOT_W-1:0] take_slot_q;
+  logic [LIST_INDEX_W-1:0] next_detection_q;
 
-  request_t                       oldest;
-  logic                           request_take;
-  logic                           request_done;
-  logic                           keep;
-  beat_t                          arriving;
+  request_t oldest;
+  logic request_take;
+  logic request_done;
+  logic keep;
+  beat_t arriving;
 
   assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready;
   assign oldest = request_q[request_read_q];
@@ -81,11 +84,39 @@ module ctg_aoa_order_checker
           data: beat_data
       };
 
+  // The fetch offers its requests from a two-entry buffer, so the detection of each request
+  // issued waits here until the request is taken. A stop drops the request not yet offered.
+  always_comb begin
+    issued_index = issued_index_q;
+    issued_count = issued_count_q;
+    if (request_take) begin
+      issued_index[0] = issued_index_q[1];
+      issued_count    = issued_count_q - 1'b1;
+    end
+    if (stop) begin
+      issued_count = (issued_count_q != '0 && !request_take) ? 2'd1 : 2'd0;
+    end else if (request_issue) begin
+      issued_index[issued_count[0]] = issue_index;
+      issued_count = issued_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_count_q <= '0;
+    end else begin
+      issued_count_q <= issued_count;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (request_issue) presented_index_q <= issue_index;
+    issued_index_q <= issued_index;
+  end
+
+  always_ff @(posedge clk) begin
     if (request_take) begin
       request_q[request_write_q] <= '{
-          index: presented_index_q,
+          index: issued_index_q[0],
           slot: aoa_cube_rd_req.slot,
           exponent: aoa_cube_rd_req.exponent_plane,
           beats: aoa_cube_rd_req.beats
@@ -203,6 +234,10 @@ module ctg_aoa_order_checker
       end
     end
   end
+
+  a_offer_of_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) aoa_cube_rd_req_valid == (issued_count_q != '0))
+  else $error("request offered without one issued, or issued and not offered");
 
   a_request_of_detection :
   assert property (@(posedge clk) disable iff (!rst_n)
