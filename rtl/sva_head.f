@@ -1,5 +1,7 @@
 rtl/sva/ctg_handshake_checker.sv
 rtl/sva/ctg_fifo_sync_checker.sv
+rtl/sva/ctg_skid_buffer_checker.sv
+rtl/sva/ctg_skid_buffer_bind.sv
 rtl/sva/ctg_fifo_async_checker.sv
 rtl/sva/ctg_ram_sp_checker.sv
 rtl/sva/ctg_ram_1r1w_checker.sv

@@ -9,7 +9,7 @@ ctg_bfp turns the range bins of each chirp into block-floating-point records. It
    * - Module
      - Job
    * - ``ctg_bfp``
-     - unit top and record builder, with one encoder and a two-entry chirp status FIFO (``ctg_fifo_sync``)
+     - unit top and record builder, with one encoder and two-entry buffers (``ctg_skid_buffer``) for chirp statuses and records
    * - ``ctg_bfp_encoder``
      - one group (16 lanes of one bin) per cycle to 32 mantissa bytes and a 4-bit exponent, two pipeline stages
    * - ``ctg_bfp_decoder``
@@ -123,16 +123,16 @@ The decoder sign-extends each mantissa to 16 bits and shifts it left by E. The e
 Record builder
 --------------
 
-Bins are encoded one per cycle. The even group of each pair waits in its own register, and the odd group completes the record in one of two output entries, written and read in turn by two pointers. The encoder is stalled only while the entry to be written is still full and the next group is odd, which the entry flags tell a cycle ahead, so ``bfp_out_record_ready`` moves only the read pointer, the entry flags and the chirp state and never reaches the encoder. Records can leave back to back under back-pressure and one record per two cycles leaves at full input rate. A record is presented three cycles after its odd bin is accepted.
+Bins are encoded one per cycle. The encoder's input stage loads whenever it can take a group, so ``rfft_bfp_bin_valid`` reaches only its valid flop. The even group of each pair waits in its own register, and the odd group completes the record in one of two output entries of a ``ctg_skid_buffer``, written and read in turn by two pointers. The encoder is stalled only while the entry to be written is still full and the next group is odd, which the entry flags tell a cycle ahead, so ``bfp_out_record_ready`` moves only the read pointer, the entry flags and the chirp state and never reaches the encoder. Records can leave back to back under back-pressure and one record per two cycles leaves at full input rate. A record is presented three cycles after its odd bin is accepted.
 
 The pair index counts records from the first flag, so it runs 0 to R / 2 - 1 within a chirp. The record takes its first flag from the even bin and its last flag from the odd bin.
 
 Chirp statuses and records are kept in one order at both ends:
 
 * A chirp status is accepted only after the previous chirp's last bin, and the chirp's bins only after its status. ctg_rfft must therefore keep its bin channel independent of the status channel.
-* The status goes into a two-entry FIFO. It is offered downstream only after the previous chirp's last record has been taken, and the chirp's records are offered only after its status has been taken.
+* The status goes into a two-entry ``ctg_skid_buffer``, whose free entry loads in every cycle, so ``rfft_bfp_chirp_valid`` reaches only its flags and ``bfp_out_chirp_ready`` only its flags, its read pointer and the chirp state. It is offered downstream only after the previous chirp's last record has been taken, and the chirp's records are offered only after its status has been taken.
 
-``bfp_seq_idle`` is high when no status is waiting in the FIFO and no chirp is open at either end. No bin can then be in the encoder or the output entries.
+``bfp_seq_idle`` is high when no status is waiting in the buffer and no chirp is open at either end. No bin can then be in the encoder or the output entries.
 
 Flush and abort
 ---------------
@@ -150,6 +150,8 @@ Assertions
 * a status is taken only between chirps, bins only inside one, the first flag is on the first bin and every chirp has an even number of bins;
 * downstream, a status only after the previous chirp's last record, records only after their status, pair indices counting from 0 with the first flag on pair 0, and group exponents of at most 8;
 * ``bfp_seq_idle`` only with the encoder, the even register and the output entries empty.
+
+Both buffers carry ``ctg_skid_buffer_checker``, which compares the entries with a reference queue, asserts that an entry once presented stays until it is taken and that the producer is stalled only with both entries full.
 
 Unit test
 ---------

@@ -26,8 +26,7 @@ module ctg_bfp
   localparam int unsigned GROUP_BYTES = 2 * NUM_RX;
   localparam int unsigned GROUP_W = GROUP_BYTES * MANT_W;
   localparam int unsigned CHIRP_W = $bits(ctg_chirp_t);
-  localparam int unsigned CHIRP_DEPTH = 2;
-  localparam int unsigned CHIRP_LEVEL_W = $clog2(CHIRP_DEPTH + 1);
+  localparam int unsigned ENTRY_W = $bits(ctg_record_t);
 
   // Encoder tag
   typedef struct packed {
@@ -35,45 +34,49 @@ module ctg_bfp
     logic last;
   } bin_tag_t;
 
-  logic                                        bin_open_q;  // chirp status taken, bins still due
-  logic                                        chirp_open_q;  // status sent, records still due
+  logic                                      bin_open_q;  // chirp status taken, bins still due
+  logic                                      chirp_open_q;  // status sent, records still due
 
-  logic                                        chirp_push;
-  logic                                        chirp_fifo_ready;
-  logic                                        chirp_fifo_valid;
-  logic                                        chirp_fifo_pop_ready;
-  logic        [      CHIRP_W-1:0]             chirp_fifo_data;
-  logic        [CHIRP_LEVEL_W-1:0]             chirp_level;
-  logic                                        chirp_send;
+  logic                                      chirp_push;
+  logic                                      chirp_fifo_ready;
+  logic                                      chirp_fifo_valid;
+  logic                                      chirp_fifo_pop_ready;
+  logic        [    CHIRP_W-1:0]             chirp_fifo_data;
+  logic        [            1:0]             chirp_held;
+  logic                                      chirp_send;
 
-  logic                                        bin_take;
-  logic                                        encoder_in_ready;
-  bin_tag_t                                    encoder_in_tag;
-  logic                                        encoder_valid;
-  logic                                        encoder_ready;
-  logic        [  GROUP_BYTES-1:0][MANT_W-1:0] encoder_mantissa;
-  logic        [       GEXP_W-1:0]             encoder_exponent;
-  bin_tag_t                                    encoder_tag;
-  logic                                        group_take;
-  logic                                        group_even;
+  logic                                      bin_take;
+  logic                                      encoder_in_ready;
+  bin_tag_t                                  encoder_in_tag;
+  logic                                      encoder_valid;
+  logic                                      encoder_ready;
+  logic        [GROUP_BYTES-1:0][MANT_W-1:0] encoder_mantissa;
+  logic        [     GEXP_W-1:0]             encoder_exponent;
+  bin_tag_t                                  encoder_tag;
+  logic                                      group_take;
+  logic                                      group_even;
 
-  logic                                        even_valid_q;  // even group of the pair held
-  logic        [      GROUP_W-1:0]             even_mantissa_q;
-  logic        [       GEXP_W-1:0]             even_exponent_q;
-  logic                                        even_first_q;
-  logic        [       PAIR_W-1:0]             pair_count_q;
-  logic        [       PAIR_W-1:0]             pair_next;
-  logic        [              1:0]             entry_valid_q;
-  ctg_record_t [              1:0]             entry_q;
-  logic                                        write_entry_q;
-  logic                                        read_entry_q;
-  logic                                        record_room;
-  logic                                        record_push;
-  logic                                        record_last;
-  logic                                        record_send;
+  logic                                      even_valid_q;  // even group of the pair held
+  logic        [    GROUP_W-1:0]             even_mantissa_q;
+  logic        [     GEXP_W-1:0]             even_exponent_q;
+  logic                                      even_first_q;
+  logic        [     PAIR_W-1:0]             pair_count_q;
+  logic        [     PAIR_W-1:0]             pair_next;
+  // The entry flags are seen by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [            1:0]             record_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctg_record_t                               record_entry;
+  ctg_record_t                               record_head;
+  logic                                      record_head_valid;
+  logic                                      record_room;
+  logic                                      record_push;
+  logic                                      record_last;
+  logic                                      record_send;
 
   // CHIRP STATUS INTAKE
-  // A status is taken only between chirps, which keeps statuses and bins in one order.
+  // A status is taken only between chirps, which keeps statuses and bins in one order. Two
+  // statuses wait in a skid buffer, so the valid and ready of both ports reach only its flags.
   assign rfft_bfp_chirp_ready = !bin_open_q && chirp_fifo_ready;
   assign chirp_push           = rfft_bfp_chirp_valid && rfft_bfp_chirp_ready;
 
@@ -88,10 +91,9 @@ module ctg_bfp
     end
   end
 
-  ctg_fifo_sync #(
-      .WIDTH(CHIRP_W),
-      .DEPTH(CHIRP_DEPTH)
-  ) u_chirp_fifo (
+  ctg_skid_buffer #(
+      .WIDTH(CHIRP_W)
+  ) u_chirp_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
@@ -101,7 +103,7 @@ module ctg_bfp
       .out_valid(chirp_fifo_valid),
       .out_ready(chirp_fifo_pop_ready),
       .out_data(chirp_fifo_data),
-      .level(chirp_level)
+      .held(chirp_held)
   );
 
   // ENCODER
@@ -129,7 +131,6 @@ module ctg_bfp
   // records go out back to back under back-pressure. The output's ready moves only the read
   // pointer, the entry flags and the chirp state, and the encoder stalls on a full buffer,
   // which the flags tell a cycle ahead, so the ready never reaches the encoder.
-  assign record_room   = !entry_valid_q[write_entry_q];
   assign group_even    = !even_valid_q;
   assign encoder_ready = group_even || record_room;
   assign group_take    = encoder_valid && encoder_ready;
@@ -168,37 +169,28 @@ module ctg_bfp
   end
 
   // RECORD BUFFER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q <= '0;
-      write_entry_q <= 1'b0;
-      read_entry_q  <= 1'b0;
-    end else begin
-      for (int entry = 0; entry < 2; entry++) begin
-        if (record_push && write_entry_q == entry[0]) begin
-          entry_valid_q[entry] <= 1'b1;
-        end else if (record_send && read_entry_q == entry[0]) begin
-          entry_valid_q[entry] <= 1'b0;
-        end
-      end
-      if (record_push) write_entry_q <= !write_entry_q;
-      if (record_send) read_entry_q <= !read_entry_q;
-    end
-  end
+  assign record_entry = '{
+          first: even_first_q,
+          last: encoder_tag.last,
+          pair: pair_next,
+          exponents: {encoder_exponent, even_exponent_q},
+          data: {encoder_mantissa, even_mantissa_q}
+      };
 
-  for (genvar entry = 0; entry < 2; entry++) begin : g_entry
-    always_ff @(posedge clk) begin
-      if (record_push && write_entry_q == entry[0]) begin
-        entry_q[entry] <= '{
-            first: even_first_q,
-            last: encoder_tag.last,
-            pair: pair_next,
-            exponents: {encoder_exponent, even_exponent_q},
-            data: {encoder_mantissa, even_mantissa_q}
-        };
-      end
-    end
-  end
+  ctg_skid_buffer #(
+      .WIDTH(ENTRY_W)
+  ) u_record_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(encoder_valid && !group_even),
+      .in_ready(record_room),
+      .in_data(record_entry),
+      .out_valid(record_head_valid),
+      .out_ready(bfp_out_record_ready && chirp_open_q),
+      .out_data(record_head),
+      .held(record_held)
+  );
 
   // OUTPUT ORDER
   // A chirp status goes out after the previous chirp's last record and before the first
@@ -208,10 +200,10 @@ module ctg_bfp
   assign chirp_fifo_pop_ready = bfp_out_chirp_ready && !chirp_open_q;
   assign chirp_send = bfp_out_chirp_valid && bfp_out_chirp_ready;
 
-  assign record_last = entry_q[read_entry_q].last;
+  assign record_last = record_head.last;
   assign record_send = bfp_out_record_valid && bfp_out_record_ready;
-  assign bfp_out_record_valid = entry_valid_q[read_entry_q] && chirp_open_q;
-  assign bfp_out_record = entry_q[read_entry_q];
+  assign bfp_out_record_valid = record_head_valid && chirp_open_q;
+  assign bfp_out_record = record_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,6 +214,6 @@ module ctg_bfp
   end
 
   // IDLE
-  assign bfp_seq_idle = !bin_open_q && !chirp_open_q && (chirp_level == '0);
+  assign bfp_seq_idle = !bin_open_q && !chirp_open_q && (chirp_held == '0);
 
 endmodule

@@ -98,8 +98,10 @@ module ctg_bfp_encoder
     end
   end
 
+  // The input stage loads whenever it can take a group, so the input valid reaches only the
+  // valid flop and never the data enables.
   always_ff @(posedge clk) begin
-    if (load_s1 && in_valid) begin
+    if (load_s1) begin
       in_phase_s1   <= in_i;
       quadrature_s1 <= in_q;
       exponent_s1   <= group_exponent;

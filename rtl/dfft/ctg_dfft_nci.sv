@@ -82,12 +82,8 @@ module ctg_dfft_nci
   logic queue_out_valid;
   logic queue_out_ready;
   logic [CELL_W-1:0] queue_out_data;
-  logic [1:0] out_valid_q;
-  ctg_rd_cell_t [1:0] out_cell_q;
-  logic out_write_q;
-  logic out_read_q;
+  logic [1:0] out_held;
   logic out_room;
-  logic out_push;
   logic out_pop;
   logic [QUEUE_LEVEL_W-1:0] queue_level;
   logic done_q;
@@ -362,42 +358,27 @@ module ctg_dfft_nci
   // entry flags and the done flop, and the queue is popped while the entry to write is free,
   // so the ready never reaches the queue. During an abort queued cells are dropped, and only
   // the cells already presented stay until they are taken.
-  assign out_room        = !out_valid_q[out_write_q];
   assign queue_out_ready = out_room || abort;
-  assign out_push        = queue_out_valid && out_room && !abort;
-  assign out_pop         = out_valid_q[out_read_q] && dfft_cfar_cell_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= '0;
-      out_write_q <= 1'b0;
-      out_read_q  <= 1'b0;
-    end else begin
-      for (int entry = 0; entry < 2; entry++) begin
-        if (out_push && out_write_q == entry[0]) begin
-          out_valid_q[entry] <= 1'b1;
-        end else if (out_pop && out_read_q == entry[0]) begin
-          out_valid_q[entry] <= 1'b0;
-        end
-      end
-      if (out_push) out_write_q <= !out_write_q;
-      if (out_pop) out_read_q <= !out_read_q;
-    end
-  end
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_rd_cell_t))
+  ) u_out_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (queue_out_valid && !abort),
+      .in_ready (out_room),
+      .in_data  (queue_out_data),
+      .out_valid(dfft_cfar_cell_valid),
+      .out_ready(dfft_cfar_cell_ready),
+      .out_data (dfft_cfar_cell),
+      .held     (out_held)
+  );
 
-  for (genvar entry = 0; entry < 2; entry++) begin : g_out_entry
-    always_ff @(posedge clk) begin
-      if (out_push && out_write_q == entry[0]) begin
-        out_cell_q[entry] <= queue_out_data;
-      end
-    end
-  end
-
-  assign dfft_cfar_cell_valid = out_valid_q[out_read_q];
-  assign dfft_cfar_cell       = out_cell_q[out_read_q];
+  assign out_pop      = dfft_cfar_cell_valid && dfft_cfar_cell_ready;
 
   // Drain reads are issued only with room in the queue, which the checker asserts.
-  assign unused_flags         = ^{queue_in_ready, tag_n3.first};
+  assign unused_flags = ^{queue_in_ready, tag_n3.first};
 
   // COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,7 +391,7 @@ module ctg_dfft_nci
 
   assign nci_done = done_q;
   assign nci_idle = (drain_valid_q == '0) && !shift_valid_q && !cell_valid_q && (queue_level == '0) &&
-                    (out_valid_q == '0) &&
+                    (out_held == '0) &&
                     !valid_n1 && !valid_n2 && !valid_n3 && !pair_done_q;
 
 endmodule

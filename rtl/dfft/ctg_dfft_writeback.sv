@@ -29,62 +29,64 @@ module ctg_dfft_writeback
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned GROUP_BYTES = 2 * NUM_RX;
 
+  typedef struct packed {
+    logic         last;
+    ctg_cube_wb_t record;
+  } wb_entry_t;
+
   // Read side
-  logic         [      STAGE_SLOT_W-1:0]                           pending_q;
-  logic         [       STAGE_ROW_W-1:0]                           read_base_q;
-  logic         [    LOG2_LOOPS_MAX-1:0]                           read_loop_q;
-  logic                                                            read_bin_q;
-  logic         [                   2:0]                           read_valid_q;
-  logic         [                   1:0]                           read_bank_q;
-  logic         [    LOG2_LOOPS_MAX-1:0]                           last_loop;
-  logic         [       STAGE_ROW_W-1:0]                           read_row;
-  logic                                                            read_bank;
-  logic                                                            read_issue;
-  logic                                                            read_segment_end;
-  logic         [            NUM_RX-1:0][            1:0][Z_W-1:0] stage_data;  // [lane][bank]
-  logic         [           GROUP_W-1:0]                           group_data;
-  logic         [            NUM_RX-1:0]                           write_enable_q;
-  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]          write_row_q;
-  logic         [            NUM_RX-1:0][            1:0][Z_W-1:0] write_z_q;  // [lane][bank]
-  logic         [            NUM_RX-1:0]                           read_enable_q;
-  logic         [            NUM_RX-1:0][STAGE_ROW_W-1:0]          read_row_q;
-  logic         [            NUM_RX-1:0][            1:0]          bank_pick_q;  // [lane][bank]
+  logic      [      STAGE_SLOT_W-1:0]                           pending_q;
+  logic      [       STAGE_ROW_W-1:0]                           read_base_q;
+  logic      [    LOG2_LOOPS_MAX-1:0]                           read_loop_q;
+  logic                                                         read_bin_q;
+  logic      [                   2:0]                           read_valid_q;
+  logic      [                   1:0]                           read_bank_q;
+  logic      [    LOG2_LOOPS_MAX-1:0]                           last_loop;
+  logic      [       STAGE_ROW_W-1:0]                           read_row;
+  logic                                                         read_bank;
+  logic                                                         read_issue;
+  logic                                                         read_segment_end;
+  logic      [            NUM_RX-1:0][            1:0][Z_W-1:0] stage_data;  // [lane][bank]
+  logic      [           GROUP_W-1:0]                           group_data;
+  logic      [            NUM_RX-1:0]                           write_enable_q;
+  logic      [            NUM_RX-1:0][STAGE_ROW_W-1:0]          write_row_q;
+  logic      [            NUM_RX-1:0][            1:0][Z_W-1:0] write_z_q;  // [lane][bank]
+  logic      [            NUM_RX-1:0]                           read_enable_q;
+  logic      [            NUM_RX-1:0][STAGE_ROW_W-1:0]          read_row_q;
+  logic      [            NUM_RX-1:0][            1:0]          bank_pick_q;  // [lane][bank]
 
   // Queue and encoder
-  logic                                                            queue_in_ready;
-  logic                                                            queue_out_valid;
-  logic                                                            queue_out_ready;
-  logic         [           GROUP_W-1:0]                           queue_out_data;
-  logic         [     QUEUE_LEVEL_W-1:0]                           queue_level;
-  logic         [            NUM_RX-1:0][   SAMPLE_W-1:0]          encoder_in_phase;
-  logic         [            NUM_RX-1:0][   SAMPLE_W-1:0]          encoder_quadrature;
-  logic                                                            encoder_out_valid;
-  logic                                                            encoder_out_ready;
-  logic         [       GROUP_BYTES-1:0][     MANT_W-1:0]          encoder_mantissa;
-  logic         [            GEXP_W-1:0]                           encoder_exponent;
-  logic         [                   1:0]                           encoder_count_q;
-  logic                                                            encoder_take;
-  logic                                                            encoder_put;
-  logic                                                            encoder_out_tag;
-  logic                                                            unused_handshake;
+  logic                                                         queue_in_ready;
+  logic                                                         queue_out_valid;
+  logic                                                         queue_out_ready;
+  logic      [           GROUP_W-1:0]                           queue_out_data;
+  logic      [     QUEUE_LEVEL_W-1:0]                           queue_level;
+  logic      [            NUM_RX-1:0][   SAMPLE_W-1:0]          encoder_in_phase;
+  logic      [            NUM_RX-1:0][   SAMPLE_W-1:0]          encoder_quadrature;
+  logic                                                         encoder_out_valid;
+  logic                                                         encoder_out_ready;
+  logic      [       GROUP_BYTES-1:0][     MANT_W-1:0]          encoder_mantissa;
+  logic      [            GEXP_W-1:0]                           encoder_exponent;
+  logic      [                   1:0]                           encoder_count_q;
+  logic                                                         encoder_take;
+  logic                                                         encoder_put;
+  logic                                                         encoder_out_tag;
+  logic                                                         unused_handshake;
 
   // Records
-  logic                                                            odd_q;
-  logic         [GROUP_BYTES*MANT_W-1:0]                           even_mantissa_q;
-  logic         [            GEXP_W-1:0]                           even_exponent_q;
-  logic         [                   1:0]                           entry_valid_q;
-  ctg_cube_wb_t [                   1:0]                           entry_q;
-  logic         [                   1:0]                           entry_last_q;
-  logic                                                            write_entry_q;
-  logic                                                            read_entry_q;
-  logic                                                            record_room;
-  logic                                                            record_push;
-  logic                                                            record_pop;
-  logic                                                            record_last;
-  logic         [            PAIR_W-1:0]                           record_pair_q;
-  logic         [            SLOT_W-1:0]                           record_slot_q;
-  logic         [    LOG2_LOOPS_MAX-1:0]                           record_loop_q;
-  logic                                                            done_q;
+  logic                                                         odd_q;
+  logic      [GROUP_BYTES*MANT_W-1:0]                           even_mantissa_q;
+  logic      [            GEXP_W-1:0]                           even_exponent_q;
+  logic      [                   1:0]                           record_held;
+  wb_entry_t                                                    record_entry;
+  wb_entry_t                                                    record_head;
+  logic                                                         record_room;
+  logic                                                         record_pop;
+  logic                                                         record_last;
+  logic      [            PAIR_W-1:0]                           record_pair_q;
+  logic      [            SLOT_W-1:0]                           record_slot_q;
+  logic      [    LOG2_LOOPS_MAX-1:0]                           record_loop_q;
+  logic                                                         done_q;
 
   // STAGING
   // One RAM per lane holds both halves of the Doppler axis side by side, so a core pair
@@ -265,7 +267,6 @@ module ctg_dfft_writeback
   // The even group waits in a register for the odd one. During an abort groups are still
   // taken from the encoder but no new record is presented.
   assign encoder_out_ready = !odd_q || record_room || abort;
-  assign record_push = encoder_take && odd_q && !abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,42 +289,36 @@ module ctg_dfft_writeback
   // Two entries hold records for the cube port. The port's ready moves only the read pointer,
   // the entry flags and the done flop, and a record is written while its entry is free, so
   // the ready never reaches the record registers or the encoder.
-  assign record_room = !entry_valid_q[write_entry_q];
-  assign record_pop = entry_valid_q[read_entry_q] && dfft_cube_wb_ready;
   assign record_last = (record_pair_q == '0) && (record_slot_q == num_slots - 1'b1)
       && (record_loop_q == last_loop);
+  assign record_entry = '{
+          last: record_last,
+          record: '{
+              buffer: buffer,
+              pair: record_pair_q,
+              slot: record_slot_q,
+              loop: LOOP_W'(record_loop_q),
+              exponents: {encoder_exponent, even_exponent_q},
+              data: {encoder_mantissa, even_mantissa_q}
+          }
+      };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q <= '0;
-      write_entry_q <= 1'b0;
-      read_entry_q  <= 1'b0;
-    end else begin
-      for (int entry = 0; entry < 2; entry++) begin
-        if (record_push && write_entry_q == entry[0]) begin
-          entry_valid_q[entry] <= 1'b1;
-        end else if (record_pop && read_entry_q == entry[0]) begin
-          entry_valid_q[entry] <= 1'b0;
-        end
-      end
-      if (record_push) write_entry_q <= !write_entry_q;
-      if (record_pop) read_entry_q <= !read_entry_q;
-    end
-  end
+  ctg_skid_buffer #(
+      .WIDTH($bits(wb_entry_t))
+  ) u_record_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(encoder_out_valid && odd_q && !abort),
+      .in_ready(record_room),
+      .in_data(record_entry),
+      .out_valid(dfft_cube_wb_valid),
+      .out_ready(dfft_cube_wb_ready),
+      .out_data(record_head),
+      .held(record_held)
+  );
 
-  for (genvar entry = 0; entry < 2; entry++) begin : g_entry
-    always_ff @(posedge clk) begin
-      if (record_push && write_entry_q == entry[0]) begin
-        entry_q[entry].buffer    <= buffer;
-        entry_q[entry].pair      <= record_pair_q;
-        entry_q[entry].slot      <= record_slot_q;
-        entry_q[entry].loop      <= LOOP_W'(record_loop_q);
-        entry_q[entry].exponents <= {encoder_exponent, even_exponent_q};
-        entry_q[entry].data      <= {encoder_mantissa, even_mantissa_q};
-        entry_last_q[entry]      <= record_last;
-      end
-    end
-  end
+  assign record_pop = dfft_cube_wb_valid && dfft_cube_wb_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,20 +344,19 @@ module ctg_dfft_writeback
     end
   end
 
-  assign dfft_cube_wb_valid = entry_valid_q[read_entry_q];
-  assign dfft_cube_wb       = entry_q[read_entry_q];
+  assign dfft_cube_wb = record_head.record;
 
   // COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= record_pop && entry_last_q[read_entry_q];
+      done_q <= record_pop && record_head.last;
     end
   end
 
   assign writeback_done = done_q;
   assign writeback_idle = (read_valid_q == '0) && (queue_level == '0) && (encoder_count_q == '0) &&
-                          (entry_valid_q == '0);
+                          (record_held == '0);
 
 endmodule

@@ -181,6 +181,6 @@ bind ctg_bfp ctg_bfp_checker u_bfp_checker (
     .bfp_out_record(bfp_out_record),
     .bfp_seq_idle(bfp_seq_idle),
     .even_valid_q(even_valid_q),
-    .records_held(entry_valid_q != '0),
+    .records_held(record_held != '0),
     .encoder_busy(u_encoder.valid_s1 || u_encoder.valid_s2)
 );

@@ -13,7 +13,8 @@ RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/cube/ctg_cube_pkg.sv $(wildcard $(RTL)/co
 CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
 	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_cube_checker.sv \
-	$(RTL)/sva/ctg_common_bind.sv $(RTL)/sva/ctg_cube_bind.sv
+	$(RTL)/sva/ctg_common_bind.sv $(RTL)/sva/ctg_cube_bind.sv \
+	$(RTL)/sva/ctg_skid_buffer_checker.sv $(RTL)/sva/ctg_skid_buffer_bind.sv
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2

@@ -18,6 +18,7 @@ CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_check
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_common_bind.sv \
 	$(RTL)/sva/ctg_fft_normalize_checker.sv $(RTL)/sva/ctg_fft_core_checker.sv \
 	$(RTL)/sva/ctg_dfft_checker.sv $(RTL)/sva/ctg_dfft_bind.sv \
+	$(RTL)/sva/ctg_skid_buffer_checker.sv $(RTL)/sva/ctg_skid_buffer_bind.sv \
 	$(RTL)/sva/ctg_window_table_checker.sv $(RTL)/sva/ctg_window_table_bind.sv
 TB_CPP := $(abspath ctg_dfft_test.cpp) $(MODEL)/fft.cpp $(MODEL)/bfp.cpp
 
