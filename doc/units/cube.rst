@@ -6,7 +6,7 @@ ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit
 Ports
 -----
 
-Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that the back-end read request readies follow ``m_axi_arready``, ``m_axi_rvalid`` and ``m_axi_rlast`` through the burst issue in the same cycle. The abort levels, the buffer settings and the chirp status are registered at the port before any use. Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that the angle read request ready follows ``m_axi_arready``, ``m_axi_rvalid`` and ``m_axi_rlast`` through the burst issue in the same cycle. The abort levels, the buffer settings, the drop notice and the chirp status are registered at the port before any use, and the record, write-back and Doppler request ports each meet a two-entry input buffer. Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -189,26 +189,31 @@ Responses
 
 The front end writes with one ID, so its responses return in issue order. A tag queue of 64 entries keeps the buffer bit and the frame-last mark of each front-end burst, and a front-end burst is granted only while the tag queue has room. At most 64 front-end bursts are therefore outstanding. The frame-last mark sits on the exponent write of the frame's last record, which is the last front-end burst of the frame, so ``cube_seq_frame_done`` follows its response. An error response is reported with its client and response, and for the front end with the buffer from the tag. The write still counts as returned.
 
-Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back is granted while fewer than 54 of its bursts are open and the list while fewer than 60 are, so with what their queues and intake stages can hold neither client ever has more than 64 bursts taken and not answered. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
+Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back is granted while fewer than 50 of its bursts are open and the list while fewer than 60 are, so with what their queues, input buffer and intake stages can hold neither client ever has more than 64 bursts taken and not answered. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
 
 Write arbiter
 ~~~~~~~~~~~~~
 
 Three clients share the write channels: the front end (ID 0), the Doppler write-back (ID 1) and the detection list (ID 2). The arbiter grants one burst per cycle at most, with fixed priority front end, write-back, list, and only while the address register is free or being taken. A grant moves the burst into the AWVALID register and puts its client into a four-entry order queue, and the data beats are then taken from the head client's data queue until WLAST. Beats therefore follow address order and bursts never interleave. Because the order entry is made at the grant, the data of a burst is offered whether or not its address has been taken, so a slave that waits for WVALID before AWREADY cannot lock the port.
 
-Write-back records take the same shapes as front-end records. An intake of two stages forms the index ((p S + t) Nc + d), the product p S in the first stage and the shifts and adds in the second, and a second instance of the issue stage makes the record burst and the strobed exponent beat into the write-back queues. The list writer's address and data go into queues of their own, and its beats get every strobe. The writer must not hold an address back until its data is taken.
+Write-back records take the same shapes as front-end records. A record first enters a two-entry input buffer (see Input buffers), then an intake of two stages forms the index ((p S + t) Nc + d), the product p S in the first stage and the shifts and adds in the second, and a second instance of the issue stage makes the record burst and the strobed exponent beat into the write-back queues. The list writer's address and data go into queues of their own, and its beats get every strobe. Every flop queue of the unit loads the free entry at its write pointer in every cycle and moves only its pointer and level on a push, so a valid offered to a queue reaches a few flops. The writer must not hold an address back until its data is taken.
 
 Read path
 ~~~~~~~~~
 
-A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue into the ARVALID register to their last beat. A burst may issue at the limit in the cycle in which the last beat of another arrives, so a place is handed on without a lost cycle and a fetch that always has work keeps all 16 in use. A 17-entry queue marks the client and the last burst of each request, the extra entry taking the push of that cycle before the ended burst's entry leaves. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
+A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue into the ARVALID register to their last beat. A burst may issue at the limit in the cycle in which the last beat of another arrives, so a place is handed on without a lost cycle and a fetch that always has work keeps all 16 in use. A 17-entry queue marks the client and the last burst of each request, the extra entry taking the push of that cycle before the ended burst's entry leaves. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. A Doppler request taken before the backlog rose waits in the input buffer until it has cleared. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
+
+Input buffers
+~~~~~~~~~~~~~
+
+The intakes of front-end records, write-back records and Doppler read requests form their ready from the stages behind them. Each of these ports therefore meets a ``ctg_skid_buffer`` of two entries first, whose ready and valid come from its entry flags. The free entry at the write pointer loads the port's data in every cycle, so the port's valid reaches only the flags and the pointer. The producer is held back only while both entries are full, so a steady stream still passes at one transfer per cycle, one cycle later than before. The buffers count in the idle levels (the record buffer in ``cube_seq_idle``, the write-back buffer in bit 1 of ``cube_seq_write_idle``, the request buffer in ``cube_seq_read_idle``). The write-back and request buffers are emptied by the registered abort (see Abort and resets). The angle fetch's requests go straight to the read path, whose first stage loads whenever it can take a request.
 
 Dropped frames
 ~~~~~~~~~~~~~~
 
 We keep one dropped-frame entry per buffer parity, because the next frame can be dropped while records of the previous one are still arriving. A chirp whose frame number and generation match the entry of its parity is taken and its records are accepted and thrown away, and the chirp is still reported with ``cube_seq_chirp_done``. Nothing of a dropped frame is written and it gets no ``cube_seq_frame_done``.
 
-Frame numbers restart from 0 after an ADC-domain reset, but the engine then holds no configuration and needs an APPLY, so every frame of the new run carries a newer generation than a dropped frame of the old run. The generation alone could wrap after 256 commits, so an entry is also retired once GENERATION.COMMITTED is newer than its generation: that commit completed only after every chirp of older generations had left the front end, so no chirp can match the entry any more. An entry is also retired when a chirp of another frame of its parity arrives.
+Frame numbers restart from 0 after an ADC-domain reset, but the engine then holds no configuration and needs an APPLY, so every frame of the new run carries a newer generation than a dropped frame of the old run. The generation alone could wrap after 256 commits, so an entry is also retired once GENERATION.COMMITTED is newer than its generation: that commit completed only after every chirp of older generations had left the front end, so no chirp can match the entry any more. An entry is also retired when a chirp of another frame of its parity arrives. The drop notice is registered once at the port and reaches the entries a cycle later, long before the frame's first chirp.
 
 Abort and resets
 ~~~~~~~~~~~~~~~~
@@ -217,14 +222,14 @@ While ``seq_fe_flush`` and ``seq_fe_abort`` are both high, front-end records are
 
 Both abort levels are registered at the port, once for each block they clear, so every block acts in the cycle after the level rises or falls, the same cycle as the back-end units. A record or request taken in the cycle the level rises is therefore dropped a cycle later, and ``cube_seq_idle``, ``cube_seq_read_idle`` and ``cube_seq_write_idle`` are formed from the blocks' own state, so they stay low until the work taken in that cycle has been dropped or answered. For the same reason a request or write-back record first offered in the cycle after ``seq_be_abort`` falls would still be dropped. The back-end units are halted until their next start then, which comes two cycles later at the earliest, and the checker asserts that nothing new is offered in that cycle.
 
-While ``seq_be_abort`` is high the read pipeline and the splitter are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the ARVALID register stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
+While ``seq_be_abort`` is high the read pipeline, the splitter and the input buffers of write-back records and Doppler requests are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the ARVALID register stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
 
 A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_n`` is low and in the first cycle after release, and the chirp and record readies and ``bready`` stay low for that cycle too. Writes in flight are lost with the interconnect, which shares the reset.
 
 Timing
 ~~~~~~
 
-The abort levels are registered once per block they clear (three copies each). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The AXI handshakes, the record, write-back and list valids, the read request valids and the drop notice still reach between 41 and 1,035 flops in the same cycle through the queues, the intakes and the burst issue (counted in :doc:`../synthesis`).
+The abort levels are registered once per block they clear (three copies of the front-end level, five of ``seq_be_abort``). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The record, write-back and Doppler request valids reach only their input buffers, the list valids only their queue pointers and levels, and the angle request valid the first stage's valid flop, and the drop notice is registered. The AXI handshakes still reach several hundred flops in the same cycle through the queues, the tags and the burst issue, within the budgets of the SoC ports (counted in :doc:`../synthesis`).
 
 No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue takes ARREADY and, at the read limit, RVALID and RLAST from the ports, so a port input reaches the load enables of the splitter and the ARVALID register and, through the request pipeline, the fetch readies in the same cycle. RVALID and RLAST join ARREADY on that path through one more gate.
 

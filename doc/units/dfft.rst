@@ -121,7 +121,7 @@ The fetch asks for a chunk of 32 records as its exponent beat followed by its ma
 
 While the mantissa beats of a segment arrive, the fetch keeps, for each of its 32 channels, the largest len(mag) of the decoded samples. The length needs no decoded sample, because len(mag(m 2\ :sup:`e`)) is len(mag(m)) + e for mag(m) > 0, e for m = -1 and 0 for m = 0. The 32 lengths go into the hint RAM at the segment's slot when its last beat arrives, and the feed presents 2\ :sup:`len` - 1 to the core, which has the same length as the OR of the magnitudes and therefore gives the same input shift.
 
-A slot is given to a segment when its first request is issued and is returned when the feed has issued its last read of the segment. The fetch issues requests as long as a slot is free, so the look-ahead is every slot but the one being read, 11 segments at Nc = 256 and 191 at Nc = 16, and it runs across bin pairs. A request is issued only for a slot that is already held, so every beat has room before it is asked for.
+A slot is given to a segment when its first request is issued and is returned when the feed has issued its last read of the segment. The fetch issues requests as long as a slot is free, so the look-ahead is every slot but the one being read, 11 segments at Nc = 256 and 191 at Nc = 16, and it runs across bin pairs. A request is issued only for a slot that is already held, so every beat has room before it is asked for. A request is formed only while the request register is empty, not in the cycle it is taken, so ``dfft_cube_rd_req_ready`` reaches the register's valid flop and the outstanding count and never the issue position or the credit. Requests then leave at most every other cycle, far faster than their 1 to 64 beats return.
 
 Feed and core
 -------------
@@ -157,7 +157,7 @@ Output side
 
 Result pair i of a channel holds bins d = rev(2i) and d + Nc/2. The Doppler scale takes three cycles: the input register, s = e - DOPPLER_SHIFT with the shift, then the rounding and sat\ :sub:`16`. A left shift is clamped at 16 and a right shift at 18, which changes no result. The scaled pair is written into the staging and enters the integration in the same cycle.
 
-The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. Records leave through a buffer of two entries with a write and a read pointer, and the encoder is stalled only when the entry to be written is still full. ``dfft_cube_wb_ready`` therefore moves only the read pointer, the entry flags and the done flop, and the records still go out back to back. Map cells leave the integration queue through a buffer of the same kind. A staging slot is free again when its last group has been read.
+The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. Records leave through a ``ctg_skid_buffer`` of two entries with a write and a read pointer, and the encoder is stalled only when the entry to be written is still full. ``dfft_cube_wb_ready`` therefore moves only the read pointer, the entry flags and the done flop, and the records still go out back to back. Map cells leave the integration queue through a buffer of the same kind. A staging slot is free again when its last group has been read.
 
 The integration squares I and Q in one cycle, adds them in the next and adds the power to the row word in the third, A = 0 + power for the first channel of a row (t = 0, r = 0) and A + power otherwise. Each buffer holds the two rows of a pair in two banks by d[L-1], so a core pair updates both banks in one cycle. A bin of a row is updated again Nc/2 cycles later at the earliest (8 at Nc = 16), after the previous write, so the read-modify-write needs no bypass. There are three buffers. When the last channel of slot S - 1 has been added, the pair is handed to the drain, which reads row 2p + 1 and then row 2p, shifts each word by NCI_SHIFT, clamps it to 24 bits and queues the cell. The buffer is free again when its last word has been read. Accumulation and drain always use different buffers, so each RAM has one reader at a time.
 
@@ -286,7 +286,7 @@ The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets 
 
 The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
 
-A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. The loads of these inputs before and after are given in :doc:`../synthesis`.
+A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. The loads of these inputs before and after are given in :doc:`../synthesis`.
 
 Verification
 ------------

@@ -12,7 +12,7 @@ slots3: depth 3
 slots12: mode prove
 slots12: depth 3
 cover: mode cover
-cover: depth 72
+cover: depth 74
 
 [engines]
 slots1: smtbmc bitwuzla

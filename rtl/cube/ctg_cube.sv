@@ -161,9 +161,10 @@ module ctg_cube
 
   localparam int unsigned ARB_CLIENTS = 3;
   // Grants stop early enough that the bursts granted and those still queued inside ctg_cube
-  // never exceed BE_OUTSTANDING_MAX per client. A write-back record can sit in the two intake
-  // stages and the issue stage, two bursts each, besides the address queue.
-  localparam int unsigned WB_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH - 6;
+  // never exceed BE_OUTSTANDING_MAX per client. A write-back record can sit in the two entries
+  // of the input buffer, the two intake stages and the issue stage, two bursts each, besides
+  // the address queue.
+  localparam int unsigned WB_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH - 10;
   localparam int unsigned LIST_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH;
 
   logic            [    ARB_CLIENTS-1:0] arb_aw_valid;
@@ -220,7 +221,7 @@ module ctg_cube
   // sequencer flop drives the write buffer, the intakes and the read path together. The
   // blocks act a cycle after the sequencer, in the same cycle as the back-end units.
   logic [2:0] discard_q;  // record intake, write buffer, burst issue
-  logic [2:0] be_abort_q;  // write-back intake, write-back issue, read path
+  logic [4:0] be_abort_q;  // write-back intake, write-back issue, read path, their input buffers
 
   // An ADC-domain reset raises the flush too, but complete chirps are still written then,
   // so only an abort discards.
@@ -230,14 +231,97 @@ module ctg_cube
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        discard_q[copy]  <= 1'b0;
+        discard_q[copy] <= 1'b0;
+      end else begin
+        discard_q[copy] <= discard;
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < 5; copy++) begin : g_be_abort_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         be_abort_q[copy] <= 1'b0;
       end else begin
-        discard_q[copy]  <= discard;
         be_abort_q[copy] <= seq_be_abort;
       end
     end
   end
+
+  // INPUT BUFFERS
+  // The record, write-back and Doppler request intakes form their ready from the stages
+  // behind them, so each port first meets a two-entry buffer. Its ready and valid come from
+  // flops, and the port's valid reaches only the entry flags and pointer. The write-back and
+  // request buffers empty under the registered abort, which drops what the intakes behind
+  // them would have dropped.
+  logic                   record_in_valid;
+  logic                   record_in_ready;
+  ctg_record_t            record_in;
+  logic             [1:0] record_in_held;
+  logic                   wb_in_valid;
+  logic                   wb_in_ready;
+  ctg_cube_wb_t           wb_in;
+  logic             [1:0] wb_in_held;
+  logic                   rd_req_in_valid;
+  ctg_cube_rd_req_t       rd_req_in;
+  logic             [1:0] rd_req_in_held;
+  logic                   record_port_ready;
+  logic                   wb_port_ready;
+  logic                   rd_req_port_ready;
+
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_record_t))
+  ) u_record_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(bfp_cube_record_valid && active_q),
+      .in_ready(record_port_ready),
+      .in_data(bfp_cube_record),
+      .out_valid(record_in_valid),
+      .out_ready(record_in_ready),
+      .out_data(record_in),
+      .held(record_in_held)
+  );
+
+  assign bfp_cube_record_ready = record_port_ready && active_q;
+
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_cube_wb_t))
+  ) u_wb_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(be_abort_q[3]),
+      .in_valid(dfft_cube_wb_valid && active_q),
+      .in_ready(wb_port_ready),
+      .in_data(dfft_cube_wb),
+      .out_valid(wb_in_valid),
+      .out_ready(wb_in_ready),
+      .out_data(wb_in),
+      .held(wb_in_held)
+  );
+
+  assign dfft_cube_wb_ready = wb_port_ready && active_q;
+
+  // A request is not taken at the port over a front-end backlog, and one already taken waits
+  // in the buffer until the backlog clears.
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_cube_rd_req_t))
+  ) u_rd_req_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(be_abort_q[4]),
+      .in_valid(dfft_cube_rd_req_valid && active_q && !fe_backlog_q),
+      .in_ready(rd_req_port_ready),
+      .in_data(dfft_cube_rd_req),
+      .out_valid(rd_req_in_valid),
+      .out_ready(read_dfft_ready && !fe_backlog_q),
+      .out_data(rd_req_in),
+      .held(rd_req_in_held)
+  );
+
+  assign dfft_cube_rd_req_ready = rd_req_port_ready && active_q && !fe_backlog_q;
 
   // SETTING COPIES
   // A buffer's settings hold while a frame uses the buffer, so they are registered here: the
@@ -296,6 +380,25 @@ module ctg_cube
     end
   end
 
+  // DROP REQUEST
+  // The drop of a frame is registered once, so the request and its frame number load these
+  // flops only. The frame's first chirp reaches the intake long after its drop.
+  logic               drop_q;
+  logic [FRAME_W-1:0] drop_frame_q;
+  logic [  GEN_W-1:0] drop_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q       <= 1'b0;
+      drop_frame_q <= '0;
+      drop_gen_q   <= '0;
+    end else begin
+      drop_q       <= seq_cube_drop;
+      drop_frame_q <= seq_cube_drop_frame;
+      drop_gen_q   <= seq_cube_drop_gen;
+    end
+  end
+
   // RECORD INTAKE
   ctg_cube_fe_in u_fe_in (
       .clk(clk),
@@ -303,16 +406,16 @@ module ctg_cube
       .active(active_q),
       .discard(discard_q[0]),
       .seq_cube_buffer(size_cfg[0]),
-      .seq_cube_drop(seq_cube_drop),
-      .seq_cube_drop_frame(seq_cube_drop_frame),
-      .seq_cube_drop_gen(seq_cube_drop_gen),
+      .seq_cube_drop(drop_q),
+      .seq_cube_drop_frame(drop_frame_q),
+      .seq_cube_drop_gen(drop_gen_q),
       .seq_cube_committed(seq_cube_committed),
       .bfp_cube_chirp_valid(bfp_cube_chirp_valid),
       .bfp_cube_chirp_ready(bfp_cube_chirp_ready),
       .bfp_cube_chirp(bfp_cube_chirp),
-      .bfp_cube_record_valid(bfp_cube_record_valid),
-      .bfp_cube_record_ready(bfp_cube_record_ready),
-      .bfp_cube_record(bfp_cube_record),
+      .bfp_cube_record_valid(record_in_valid),
+      .bfp_cube_record_ready(record_in_ready),
+      .bfp_cube_record(record_in),
       .in_buffer_valid(in_buffer_valid),
       .in_buffer_ready(in_buffer_ready),
       .in_buffer_entry(in_buffer_entry),
@@ -399,9 +502,9 @@ module ctg_cube
       .active(active_q),
       .seq_be_abort(be_abort_q[0]),
       .seq_cube_buffer(size_cfg[1]),
-      .dfft_cube_wb_valid(dfft_cube_wb_valid),
-      .dfft_cube_wb_ready(dfft_cube_wb_ready),
-      .dfft_cube_wb(dfft_cube_wb),
+      .dfft_cube_wb_valid(wb_in_valid),
+      .dfft_cube_wb_ready(wb_in_ready),
+      .dfft_cube_wb(wb_in),
       .wb_issue_valid(wb_issue_valid),
       .wb_issue_ready(wb_issue_ready),
       .wb_issue_entry(wb_issue_entry),
@@ -641,9 +744,9 @@ module ctg_cube
   logic wb_path_empty;
   logic list_path_empty;
 
-  assign fe_path_empty = in_idle && (buffer_level == '0) && issue_idle && (aw_level == '0)
+  assign fe_path_empty = in_idle && (record_in_held == '0) && (buffer_level == '0) && issue_idle && (aw_level == '0)
       && (w_level == '0) && (tag_level == '0);
-  assign wb_path_empty = wb_in_idle && wb_issue_idle && (wb_aw_level == '0) && (wb_w_level == '0);
+  assign wb_path_empty = (wb_in_held == '0) && wb_in_idle && wb_issue_idle && (wb_aw_level == '0) && (wb_w_level == '0);
   assign list_path_empty = (list_aw_level == '0) && (list_w_level == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -683,9 +786,9 @@ module ctg_cube
       .active(active_q),
       .seq_be_abort(be_abort_q[2]),
       .seq_cube_buffer(read_cfg),
-      .dfft_cube_rd_req_valid(dfft_cube_rd_req_valid && !fe_backlog_q),
+      .dfft_cube_rd_req_valid(rd_req_in_valid && !fe_backlog_q),
       .dfft_cube_rd_req_ready(read_dfft_ready),
-      .dfft_cube_rd_req(dfft_cube_rd_req),
+      .dfft_cube_rd_req(rd_req_in),
       .cube_dfft_rd_beat_valid(cube_dfft_rd_beat_valid),
       .cube_dfft_rd_beat(cube_dfft_rd_beat),
       .aoa_cube_rd_req_valid(aoa_cube_rd_req_valid && !fe_backlog_q),
@@ -710,16 +813,15 @@ module ctg_cube
       .read_outstanding(read_outstanding)
   );
 
-  assign dfft_cube_rd_req_ready = read_dfft_ready && !fe_backlog_q;
-  assign aoa_cube_rd_req_ready  = read_aoa_ready && !fe_backlog_q;
-  assign cube_seq_read_idle     = read_idle;
-  assign m_axi_arid             = '0;
-  assign m_axi_arsize           = AXI_SIZE_BEAT;
-  assign m_axi_arburst          = AXI_BURST_INCR;
-  assign m_axi_arlock           = 1'b0;
-  assign m_axi_arcache          = AXI_CACHE_MODIFIABLE;
-  assign m_axi_arprot           = 3'b000;
-  assign m_axi_arqos            = 4'b0000;
+  assign aoa_cube_rd_req_ready = read_aoa_ready && !fe_backlog_q;
+  assign cube_seq_read_idle    = read_idle && (rd_req_in_held == '0);
+  assign m_axi_arid            = '0;
+  assign m_axi_arsize          = AXI_SIZE_BEAT;
+  assign m_axi_arburst         = AXI_BURST_INCR;
+  assign m_axi_arlock          = 1'b0;
+  assign m_axi_arcache         = AXI_CACHE_MODIFIABLE;
+  assign m_axi_arprot          = 3'b000;
+  assign m_axi_arqos           = 4'b0000;
 
   // lint_off reason: the arbiter idle and the read count are seen by the checker only
   /* verilator lint_off UNUSEDSIGNAL */

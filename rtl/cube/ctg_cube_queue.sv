@@ -41,8 +41,10 @@ module ctg_cube_queue #(
     end
   end
 
+  // The free entry at the write pointer loads in every cycle and the push moves only the
+  // pointer and the level, so the input valid never reaches the data enables.
   always_ff @(posedge clk) begin
-    if (push) entry_q[wr_ptr_q] <= in_data;
+    if (in_ready) entry_q[wr_ptr_q] <= in_data;
   end
 
   assign out_valid = level_q != '0;

@@ -133,8 +133,10 @@ module ctg_cube_read
     end
   end
 
+  // The first stage loads whenever it can take a request, so a request valid reaches the
+  // stage's valid flop only.
   always_ff @(posedge clk) begin
-    if (req_take) begin
+    if (req_ready) begin
       s1_req_q <= req;
       s1_angle_q <= req_angle;
       s1_product_q <= INDEX_PRODUCT_W'(req.pair)

@@ -35,7 +35,7 @@ module ctg_dfft
 );
 
   // Settings of the frame
-  logic [PAIR_W-1:0] last_pair;
+  logic [PAIR_W-1:0] last_pair;  // registered
 
   // Phase control
   logic running_q;
@@ -129,7 +129,42 @@ module ctg_dfft
   end
 
   assign log2_chirps = log2_chirps_q[0];
-  assign last_pair = PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
+
+  // The slot count holds from the same start and is copied for the four parts that count
+  // slots.
+  localparam int unsigned SLOT_COPIES = 4;  // fetch, feed, scale, write-back
+
+  logic [SLOT_COPIES-1:0][SLOT_W-1:0] num_slots_q;
+
+  for (genvar copy = 0; copy < SLOT_COPIES; copy++) begin : g_slot_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        num_slots_q[copy] <= '0;
+      end else begin
+        num_slots_q[copy] <= seq_be_cfg.num_slots;
+      end
+    end
+  end
+  // The last pair index and the shifts and window flag, which reach the datapath widths of
+  // their parts, are registered once from the same settings.
+  logic       window_en_q;
+  logic [3:0] doppler_shift_q;
+  logic [4:0] nci_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pair       <= '0;
+      window_en_q     <= 1'b0;
+      doppler_shift_q <= '0;
+      nci_shift_q     <= '0;
+    end else begin
+      last_pair       <= PAIR_W'(seq_be_cfg.bin_count[COUNT_W-1:1] - 1'b1);
+      window_en_q     <= seq_be_cfg.window_en;
+      doppler_shift_q <= seq_be_cfg.doppler_shift;
+      nci_shift_q     <= seq_be_cfg.nci_shift;
+    end
+  end
 
   // The CFAR and list settings and the frame facts belong to other units.
   assign unused_settings = ^{seq_be_cfg, seq_be_frame};
@@ -247,7 +282,7 @@ module ctg_dfft
       .start                   (part_start_q[PART_FETCH]),
       .abort                   (part_stop[PART_FETCH]),
       .buffer                  (seq_be_frame.buffer),
-      .num_slots               (seq_be_cfg.num_slots),
+      .num_slots               (num_slots_q[0]),
       .log2_chirps             (log2_chirps),
       .last_pair               (last_pair),
       .dfft_cube_rd_req_valid  (dfft_cube_rd_req_valid),
@@ -315,10 +350,10 @@ module ctg_dfft
       .rst_n                   (rst_n),
       .start                   (part_start_q[PART_FEED]),
       .abort                   (part_stop[PART_FEED]),
-      .num_slots               (seq_be_cfg.num_slots),
+      .num_slots               (num_slots_q[1]),
       .log2_chirps             (log2_chirps_q[1]),
       .last_pair               (last_pair),
-      .window_en               (seq_be_cfg.window_en),
+      .window_en               (window_en_q),
       .fetch_feed_segment_ready(fetch_feed_segment_ready),
       .feed_fetch_slot_free    (feed_fetch_slot_free),
       .writeback_feed_slot_free(writeback_feed_slot_free),
@@ -383,9 +418,9 @@ module ctg_dfft
       .clk                         (clk),
       .rst_n                       (rst_n),
       .start                       (part_start_q[PART_SCALE]),
-      .num_slots                   (seq_be_cfg.num_slots),
+      .num_slots                   (num_slots_q[2]),
       .log2_chirps                 (log2_chirps_q[3]),
-      .doppler_shift               (seq_be_cfg.doppler_shift),
+      .doppler_shift               (doppler_shift_q),
       .core_scale_valid            (core_scale_valid),
       .core_scale_data             (core_scale_data),
       .core_scale_exponent         (core_scale_exponent),
@@ -409,7 +444,7 @@ module ctg_dfft
       .start                       (part_start_q[PART_WRITEBACK]),
       .abort                       (part_stop[PART_WRITEBACK]),
       .buffer                      (seq_be_frame.buffer),
-      .num_slots                   (seq_be_cfg.num_slots),
+      .num_slots                   (num_slots_q[3]),
       .log2_chirps                 (log2_chirps_q[4]),
       .last_pair                   (last_pair),
       .scale_valid                 (scale_valid),
@@ -433,7 +468,7 @@ module ctg_dfft
       .abort               (part_stop[PART_NCI]),
       .log2_chirps         (log2_chirps_q[5]),
       .last_pair           (last_pair),
-      .nci_shift           (seq_be_cfg.nci_shift),
+      .nci_shift           (nci_shift_q),
       .scale_valid         (scale_valid),
       .scale_z             (scale_z),
       .scale_bin           (scale_bin),

@@ -107,9 +107,12 @@ module ctg_dfft_fetch
   assign need_slot = issue_exponent_q && (issue_chunk_q == '0);
   assign segment_last_chunk = (issue_chunk_q == last_chunk);
   assign run_last_segment = (issue_pair_q == '0) && (issue_slot_q == num_slots - 1'b1);
+  // A request is formed only while the request register is empty, never in the cycle it is
+  // taken, so the cube's ready reaches the valid flop and the count and not the issue state.
+  // A request then leaves at most every other cycle, far faster than its beats return.
   assign request_load = !request_valid_q || dfft_cube_rd_req_ready;
-  assign request_issue      = request_load && issue_active_q && !abort &&
-                              (!need_slot || (credit_q != '0));
+  assign request_issue = !request_valid_q && issue_active_q && !abort &&
+      (!need_slot || (credit_q != '0));
   assign request_take = request_valid_q && dfft_cube_rd_req_ready;
 
   // At Nc = 16 an odd segment's exponent bytes sit in the upper half of the beat that
@@ -147,7 +150,7 @@ module ctg_dfft_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (request_issue) begin
+    if (!request_valid_q) begin
       request_q <= request_next;
     end
   end
