@@ -195,11 +195,11 @@ In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept de
    * - ``seq_out_start``
      - in
      - 1, pulse
-     - start of LIST, only while ``out_seq_idle`` is high
+     - start of LIST, only while ``out_seq_idle`` is high. The writer starts from a registered copy a cycle later.
    * - ``seq_be_abort``
      - in
      - 1
-     - abort level
+     - abort level, registered before the writer acts on it
    * - ``out_seq_done``
      - out
      - 1, pulse
@@ -207,7 +207,7 @@ In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept de
    * - ``out_seq_idle``
      - out
      - 1
-     - no list in progress and no burst waiting for its beats
+     - no list in progress or starting, no burst waiting for its beats and the write buffer empty
    * - ``cfar_out_count``, ``cfar_out_overwrites``
      - in
      - 11, 19
@@ -215,7 +215,7 @@ In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept de
    * - ``out_cfar_rd_valid``, ``out_cfar_rd_index``, ``cfar_out_rd_valid``, ``cfar_out_rd_entry``
      - out, out, in, in
      - 1, 10, 1, ``ctg_detection_t``
-     - list read port of ctg_cfar, answered two cycles after the read
+     - list read port of ctg_cfar, answered two cycles after the read. The answer is registered before the record queue.
    * - ``out_aoa_rd_valid``, ``out_aoa_rd_index``, ``aoa_out_rd_valid``, ``aoa_out_rd_angle``
      - out, out, in, in
      - 1, 10, 1, ``ctg_angle_t``
@@ -236,9 +236,11 @@ In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept de
 Records
 ~~~~~~~
 
-At ``seq_out_start`` the writer latches COUNT, the overwrite count, the list base and FIRST_BIN. Record n goes to BASE + 32 + 32 n. Bursts take up to eight records and end at a 4 KB page boundary, so a burst has min(8, records left, beats left in the page) beats. An address runs at most two bursts ahead of the beats, and the beats of a burst are sent only after its address has been taken.
+A cycle after ``seq_out_start`` the writer latches COUNT, the overwrite count, the list base and FIRST_BIN, from the registered start and a registered copy of the base. Record n goes to BASE + 32 + 32 n. Bursts take up to eight records and end at a 4 KB page boundary, so a burst has min(8, records left, beats left in the page) beats. An address runs at most two bursts ahead of the beats, and the beats of a burst are sent only after its address has been taken. The address register loads only while it is empty, so ``out_cube_list_aw_ready`` reaches its valid and the burst-length queue alone. A burst of eight beats hides the cycle this costs between addresses.
 
-Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. A read is issued only while the FIFO and the reads in flight leave room for its answer, because an answer cannot be held. The angle fields of the same position come from ctg_aoa in the same cycle as the list entry and enter the FIFO with it. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags, the estimate and the angle fields, whose packed layout is that of bytes 12 to 31. With AOA_CTRL.ENABLE clear the writer puts zeros there whatever ctg_aoa returns.
+Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. The list entry and the angle fields of the same position arrive together two cycles after the read, and both are registered with the entry's valid before they enter the FIFO, so ``cfar_out_rd_valid`` loads one flop instead of the FIFO's write enables. A record therefore enters the FIFO three cycles after its read. A read is issued only while the FIFO and the three stages of reads in flight leave room for its answer, because an answer cannot be held. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags, the estimate and the angle fields, whose packed layout is that of bytes 12 to 31. With AOA_CTRL.ENABLE clear the writer puts zeros there whatever ctg_aoa returns.
+
+Beats leave through a two-entry write buffer. An entry is written only when it is empty at the start of the cycle, so ``out_cube_list_w_ready`` moves only the buffer's read side and full flags, not the record FIFO or the beat counters. With one entry offered and the other free, a beat can enter and another leave in the same cycle, so beats still go out back to back. The header beat takes the same path.
 
 Header
 ~~~~~~
@@ -248,15 +250,54 @@ ctg_cube counts a burst outstanding from the moment it takes the address until i
 Abort
 ~~~~~
 
-While ``seq_be_abort`` is high no new burst address is issued. A burst address already presented is held until it is taken, because the channel may not withdraw it, and every burst whose address was taken gets all its beats, so ctg_cube is never left waiting for data. ``out_seq_done`` is not raised after an abort. The exit depends on the state the abort finds:
+The writer registers ``seq_be_abort`` and acts on it a cycle later, as ctg_cube does, so a burst addressed in the first cycle of the abort is completed like any other. ``out_seq_done`` is also held back by the port's abort. While the registered abort is high no new burst address is issued. A burst address already presented is held until it is taken, because the channel may not withdraw it, and every burst whose address was taken gets all its beats, so ctg_cube is never left waiting for data. ``out_seq_done`` is not raised after an abort. The exit depends on the state the abort finds:
 
-* During the records, the writer drains. It keeps reading records up to the last one addressed and sends their beats, and it returns to idle once no address is presented, the burst-length queue is empty and no list read is in flight.
+* During the records, the writer drains. It keeps reading records up to the last one addressed and sends their beats, and it returns to idle once no address is presented, the burst-length queue and the write buffer are empty and no list read is in flight.
 * While it waits for the record responses, or in the header state before the header address is presented, every addressed burst has been sent, so the drain ends at once.
-* With the header address presented or taken, the header beat is sent, and the writer then returns to idle through the answer state without waiting for the header's response.
+* With the header address presented or taken, the header beat is sent, and the writer then returns to idle through the answer state without waiting for the header's response. The header beat may still wait in the write buffer then, and ``out_seq_idle`` stays low until it has left.
 
 The drain tests the level of the burst-length queue, not its output valid. A length written into the queue passes through its read stage before it reaches the output register, so the output can be empty for a cycle while a burst still waits for its beats. Both queues are cleared in idle, so the next list starts with no stale length or record.
 
 The writer does not wait for the write responses of an aborted list. ctg_seq ends the abort only once ``cube_seq_write_idle[2]`` shows every list response back, and it starts the next list only after that.
+
+Inputs and loads
+~~~~~~~~~~~~~~~~
+
+Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port.
+
+.. list-table:: Inputs of ctg_out_list, before and after
+   :header-rows: 1
+
+   * - Input
+     - Loads before (direct, reach)
+     - Loads after (direct, reach)
+     - Change
+   * - ``out_cube_list_w_ready``
+     - 2, 2,476
+     - 1, 5
+     - two-entry write buffer
+   * - ``cfar_out_rd_valid``
+     - 1, 2,138
+     - 1, 1
+     - list entry and angle fields registered before the record FIFO
+   * - ``seq_out_start``
+     - 2, 234
+     - 1, 1
+     - registered start
+   * - ``out_cube_list_aw_ready``
+     - 1, 221
+     - 1, 36
+     - the address register loads only while empty
+   * - ``seq_be_abort``
+     - 10, 194
+     - 2, 2
+     - registered abort, the port's abort only on DETECTIONS
+   * - ``seq_be_cfg`` (list base)
+     - 5, 36
+     - 1, 1
+     - registered copy of the base
+
+``out_cube_list_aw_ready`` still reaches 36 flops, the valid flop and the write side of the burst-length queue, which takes the length in the cycle its address is taken. Moving that write a cycle later would delay the first beat of every burst, and it was left as it is.
 
 Assertions of the writer
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -131,8 +131,8 @@ module ctg_out_list_formal
 
   // SEQUENCING
   // A list starts only on an idle writer whose previous writes are answered, with at most
-  // M = 1,024 records and a base on a 32-byte beat. The abort level stays up until the
-  // writer and its writes in ctg_cube are idle.
+  // M = 1,024 records and a base on a 32-byte beat, and never in the cycle after an abort.
+  // The abort level stays up until the writer and its writes in ctg_cube are idle.
   logic abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,9 +143,27 @@ module ctg_out_list_formal
     end
   end
 
+  // The writer takes the count and the base a cycle after the start, and both hold there.
+  logic                    start_q;
+  logic [LIST_COUNT_W-1:0] start_count_q;
+  logic [  AXI_ADDR_W-1:0] start_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q       <= 1'b0;
+      start_count_q <= '0;
+      start_base_q  <= '0;
+    end else begin
+      start_q       <= start;
+      start_count_q <= count;
+      start_base_q  <= list_base;
+    end
+  end
+
   always_comb begin
-    if (start) assume (out_seq_idle && list_idle && count <= LIST_COUNT_W'(COUNT_MAX)
+    if (start) assume (out_seq_idle && list_idle && !abort_q && count <= LIST_COUNT_W'(COUNT_MAX)
         && list_base[4:0] == '0);
+    if (start_q) assume (count == start_count_q && list_base == start_base_q);
     if (abort_q && !abort) assume (out_seq_idle && list_idle);
   end
 
@@ -227,6 +245,11 @@ module ctg_out_list_formal
   logic                    aw_record;
   logic                    header_beat_q;
   logic [LIST_COUNT_W-1:0] pending;
+  logic [1:0]              buffered;          // beats in the write buffer
+  logic [1:0]              buffered_lasts;    // last beats among them
+  logic                    header_buffered;
+  logic [1:0]              record_beats_buffered;
+  logic [1:0]              record_lasts_buffered;
 
   assign state            = 3'(u_dut.state_q);
   assign header_taken     = u_dut.aw_header_q && !u_dut.aw_valid_q;
@@ -234,6 +257,15 @@ module ctg_out_list_formal
       || state == STATE_ANSWER;
   assign queued           = 2'(u_dut.u_bursts.level_q);
   assign aw_record        = u_dut.aw_valid_q && !u_dut.aw_header_q;
+
+  // The write buffer holds record beats until the header address is loaded, and then the
+  // header beat alone.
+  assign buffered = 2'(u_dut.w_full_q[0]) + 2'(u_dut.w_full_q[1]);
+  assign buffered_lasts = 2'(u_dut.w_full_q[0] && u_dut.w_entry_q[0].last)
+      + 2'(u_dut.w_full_q[1] && u_dut.w_entry_q[1].last);
+  assign header_buffered = u_dut.aw_header_q && buffered != '0;
+  assign record_beats_buffered = u_dut.aw_header_q ? 2'd0 : buffered;
+  assign record_lasts_buffered = u_dut.aw_header_q ? 2'd0 : buffered_lasts;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,7 +285,23 @@ module ctg_out_list_formal
   always_comb begin
     if (started_q && rst_n) begin
       h_running : assert (state == STATE_IDLE || (running_q && u_dut.count_q == count_q));
-      h_record_beats : assert (state == STATE_IDLE || record_beats_q == u_dut.beats_sent_q);
+      h_record_beats : assert (state == STATE_IDLE
+          || 32'(record_beats_q) + 32'(record_beats_buffered) == 32'(u_dut.beats_sent_q));
+      h_sent_bounded : assert (state == STATE_IDLE
+          || (u_dut.beats_sent_q <= u_dut.count_q && record_beats_q <= count_q));
+      h_start : assert (u_dut.start_q == start_q
+          && (!start_q || (state == STATE_IDLE && u_dut.list_base_q == start_base_q)));
+      h_w_order : assert ((u_dut.w_full_q == 2'b00 || u_dut.w_full_q == 2'b11)
+          ? u_dut.w_read_q == u_dut.w_write_q
+          : (u_dut.w_full_q[u_dut.w_read_q] && u_dut.w_write_q != u_dut.w_read_q));
+      h_w_burst_open : assert (u_dut.aw_header_q || buffered == '0
+          || u_dut.w_entry_q[!u_dut.w_write_q].last || queued != '0);
+      h_w_header : assert (!u_dut.aw_header_q || (buffered <= 2'd1
+          && (!header_buffered || (u_dut.w_entry_q[u_dut.w_read_q].last && header_aw_q
+          && !header_beat_q))));
+      h_w_header_open : assert (!header_buffered
+          || (open_q == OPEN_W'(1) && answerable_q == '0 && !header_answered_q));
+      h_w_idle : assert (state != STATE_IDLE || u_dut.aw_header_q || buffered == '0);
       h_queued : assert (32'(u_dut.u_bursts.level_q) + 32'(aw_record) <= 2);
       h_beat : assert (queued != '0 ? u_dut.beat_q <= u_dut.u_bursts.entry_q[0]
           : u_dut.beat_q == '0);
@@ -261,20 +309,23 @@ module ctg_out_list_formal
           || u_dut.count_q - u_dut.address_left_q == u_dut.beats_sent_q + pending);
       h_left : assert (state == STATE_IDLE || u_dut.address_left_q <= u_dut.count_q);
       h_open : assert (32'(open_q) - 32'(answerable_q) == 32'(queued)
-          + 32'(header_aw_q && !header_beat_q) && answerable_q <= open_q);
+          + 32'(record_lasts_buffered) + 32'(header_aw_q && !header_beat_q)
+          && answerable_q <= open_q);
       h_records_finished : assert (!records_finished || (u_dut.beats_sent_q == count_q
           && u_dut.address_left_q == '0 && queued == '0));
       h_no_header_yet : assert (!(state == STATE_RECORDS || state == STATE_SETTLE
           || state == STATE_DRAIN) || (!header_aw_q && !u_dut.aw_header_q));
       h_header_taken : assert (!(state == STATE_HEADER || state == STATE_ANSWER)
           || header_aw_q == header_taken);
-      h_header_beat : assert (!(state == STATE_HEADER) || header_beat_q == u_dut.header_sent_q);
+      h_header_beat : assert (!(state == STATE_HEADER)
+          || (header_beat_q || header_buffered) == u_dut.header_sent_q);
       h_quiet_before_header : assert (!(state == STATE_HEADER && !header_taken)
           || (open_q == '0 && answerable_q == '0));
       h_header_open : assert (!(state == STATE_HEADER && header_taken && !header_answered_q)
           || open_q == OPEN_W'(1));
-      h_answer_open : assert (!(state == STATE_ANSWER) || (header_beat_q && (header_answered_q
-          ? open_q == '0 : (open_q == OPEN_W'(1) && answerable_q == OPEN_W'(1)))));
+      h_answer_open : assert (!(state == STATE_ANSWER) || ((header_beat_q || header_buffered)
+          && (header_answered_q ? open_q == '0 : (open_q == OPEN_W'(1)
+          && answerable_q == OPEN_W'(header_beat_q)))));
       h_abort_held : assert (!(aborted_q && state != STATE_IDLE) || abort);
       h_open_bounded : assert (open_q <= OPEN_W'(OPEN_MAX) && count_q <= LIST_COUNT_W'(COUNT_MAX));
       h_header_flags : assert ((!header_beat_q || header_aw_q)

@@ -61,9 +61,12 @@ module ctg_out_list
   } list_state_e;
 
   list_state_e                            state_q;
+  logic                                   start_q;
+  logic                                   abort_q;
   logic              [  LIST_COUNT_W-1:0] count_q;
   logic              [   OVERWRITE_W-1:0] overwrites_q;
   logic              [    AXI_ADDR_W-1:0] base_q;
+  logic              [    AXI_ADDR_W-1:0] list_base_q;
   logic              [         BIN_W-1:0] first_bin_q;
   logic              [    AXI_DATA_W-1:0] header;
   logic              [    AXI_DATA_W-1:0] header_q;
@@ -87,7 +90,7 @@ module ctg_out_list
   // Record reads
   logic              [  LIST_COUNT_W-1:0] read_index_q;
   logic              [  LIST_COUNT_W-1:0] read_limit;
-  logic              [               1:0] reads_flying_q;
+  logic              [               2:0] reads_flying_q;
   logic              [      CREDIT_W-1:0] records_held;
   logic                                   read_issue;
   logic                                   record_valid;
@@ -95,6 +98,9 @@ module ctg_out_list
   ctg_detection_t                         record;
   ctg_angle_t                             angle;
   ctg_angle_t                             angle_in;
+  logic                                   entry_valid_q;
+  ctg_detection_t                         entry_q;
+  ctg_angle_t                             angle_q;
   logic              [RECORD_LEVEL_W-1:0] record_level;
   logic                                   record_in_ready;
 
@@ -113,17 +119,58 @@ module ctg_out_list
   logic              [              15:0] range_bin;
   logic                                   drained;
 
+  // Write data buffer
+  logic              [               1:0] w_full_q;
+  ctg_cube_list_w_t  [               1:0] w_entry_q;
+  logic                                   w_write_q;  // entry written next
+  logic                                   w_read_q;  // entry offered
+  logic                                   w_room;
+  logic                                   w_load;
+  logic                                   w_take;
+  logic                                   w_empty;
+  ctg_cube_list_w_t                       beat;
+
   // FRAME
+  // The list starts from the registered start, a cycle after the port, so the start port
+  // loads one flop. The settings and the list count hold through that cycle, and the base
+  // comes from a registered copy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= seq_out_start;
+    end
+  end
+
+  // The writer acts on the registered abort, a cycle after ctg_seq raises it, as ctg_cube
+  // does, so the abort port does not select the address registers. A burst addressed in
+  // that cycle is completed like every other. DETECTIONS is held back by the port's abort.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= seq_be_abort;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_base_q <= '0;
+    end else begin
+      list_base_q <= seq_be_cfg.list_base;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q      <= '0;
       overwrites_q <= '0;
       base_q       <= '0;
       first_bin_q  <= '0;
-    end else if (state_q == LIST_IDLE && seq_out_start) begin
+    end else if (state_q == LIST_IDLE && start_q) begin
       count_q      <= cfar_out_count;
       overwrites_q <= cfar_out_overwrites;
-      base_q       <= seq_be_cfg.list_base;
+      base_q       <= list_base_q;
       first_bin_q  <= seq_be_cfg.first_bin;
     end
   end
@@ -136,7 +183,7 @@ module ctg_out_list
   // because a length can sit in the queue's read stage while the output is still empty.
   assign list_idle = cube_seq_write_idle[CLIENT_LIST];
   assign records_addressed = address_left_q == '0 && !aw_valid_q;
-  assign drained = !aw_valid_q && burst_level == '0 && reads_flying_q == '0;
+  assign drained = !aw_valid_q && burst_level == '0 && reads_flying_q == '0 && w_empty;
   assign answered = list_idle && (low_seen_q || count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,33 +192,33 @@ module ctg_out_list
     end else begin
       case (state_q)
         LIST_IDLE: begin
-          if (seq_out_start && !seq_be_abort) begin
+          if (start_q && !abort_q) begin
             state_q <= LIST_RECORDS;
           end
         end
         LIST_RECORDS: begin
-          if (seq_be_abort) begin
+          if (abort_q) begin
             state_q <= LIST_DRAIN;
           end else if (records_addressed && beats_sent_q == count_q) begin
             state_q <= LIST_SETTLE;
           end
         end
         LIST_SETTLE: begin
-          if (seq_be_abort) begin
+          if (abort_q) begin
             state_q <= LIST_DRAIN;
           end else if (answered && settle_q == 3'(SETTLE_CYCLES - 1)) begin
             state_q <= LIST_HEADER;
           end
         end
         LIST_HEADER: begin
-          if (seq_be_abort && !aw_valid_q && !aw_header_q) begin
+          if (abort_q && !aw_valid_q && !aw_header_q) begin
             state_q <= LIST_DRAIN;
           end else if (header_sent_q && aw_header_q && !aw_valid_q) begin
             state_q <= LIST_ANSWER;
           end
         end
         LIST_ANSWER: begin
-          if (seq_be_abort || (list_idle && low_seen_q)) begin
+          if (abort_q || (list_idle && low_seen_q)) begin
             state_q <= LIST_IDLE;
           end
         end
@@ -213,11 +260,12 @@ module ctg_out_list
     if (!rst_n) begin
       out_seq_done <= 1'b0;
     end else begin
-      out_seq_done <= state_q == LIST_ANSWER && !seq_be_abort && list_idle && low_seen_q;
+      out_seq_done <= state_q == LIST_ANSWER && !seq_be_abort && !abort_q && list_idle && low_seen_q;
     end
   end
 
-  assign out_seq_idle = state_q == LIST_IDLE;
+  // A beat of the last burst may still wait in the write buffer after an abort in ANSWER.
+  assign out_seq_idle = state_q == LIST_IDLE && !start_q && w_empty;
 
   // BURST ADDRESSES
   // A burst takes up to eight records and stops at the 4 KB page end.
@@ -234,7 +282,9 @@ module ctg_out_list
   end
 
   assign aw_take = aw_valid_q && out_cube_list_aw_ready;
-  assign aw_load = (!aw_valid_q || aw_take) && state_q == LIST_RECORDS && !seq_be_abort
+  // An address loads only into an empty register, so the ready of ctg_cube reaches the
+  // valid and the burst queue alone. A burst of up to eight beats hides the idle cycle.
+  assign aw_load = !aw_valid_q && state_q == LIST_RECORDS && !abort_q
       && address_left_q != '0 && 32'(burst_level) + 32'(aw_valid_q) < BURSTS_AHEAD;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,8 +294,8 @@ module ctg_out_list
       aw_header_q    <= 1'b0;
       next_addr_q    <= '0;
       address_left_q <= '0;
-    end else if (state_q == LIST_IDLE && seq_out_start) begin
-      next_addr_q    <= seq_be_cfg.list_base + AXI_ADDR_W'(DET_RECORD_BYTES);
+    end else if (state_q == LIST_IDLE && start_q) begin
+      next_addr_q    <= list_base_q + AXI_ADDR_W'(DET_RECORD_BYTES);
       address_left_q <= cfar_out_count;
       aw_header_q    <= 1'b0;
     end else if (aw_load) begin
@@ -254,7 +304,7 @@ module ctg_out_list
       aw_q.len       <= 3'(burst_beats - 1'b1);
       next_addr_q    <= next_addr_q + (AXI_ADDR_W'(burst_beats) << BEAT_SHIFT);
       address_left_q <= address_left_q - LIST_COUNT_W'(burst_beats);
-    end else if (state_q == LIST_HEADER && !aw_valid_q && !aw_header_q && !seq_be_abort) begin
+    end else if (state_q == LIST_HEADER && !aw_valid_q && !aw_header_q && !abort_q) begin
       aw_valid_q  <= 1'b1;
       aw_q.addr   <= base_q;
       aw_q.len    <= '0;
@@ -288,7 +338,7 @@ module ctg_out_list
   // A read is issued only with room for its answer, which cannot be held.
   assign read_limit = (state_q == LIST_DRAIN) ? count_q - address_left_q : count_q;
   assign records_held = CREDIT_W'(record_level) + CREDIT_W'(reads_flying_q[0])
-                      + CREDIT_W'(reads_flying_q[1]);
+                      + CREDIT_W'(reads_flying_q[1]) + CREDIT_W'(reads_flying_q[2]);
   assign read_issue   = (state_q == LIST_RECORDS || state_q == LIST_DRAIN)
       && read_index_q < read_limit && records_held < CREDIT_W'(RECORD_FIFO_DEPTH);
 
@@ -297,7 +347,7 @@ module ctg_out_list
       read_index_q   <= '0;
       reads_flying_q <= '0;
     end else begin
-      reads_flying_q <= {reads_flying_q[0], read_issue};
+      reads_flying_q <= {reads_flying_q[1:0], read_issue};
       if (state_q == LIST_IDLE) begin
         read_index_q <= '0;
       end else if (read_issue) begin
@@ -306,11 +356,26 @@ module ctg_out_list
     end
   end
 
-  // Both units answer position n two cycles after it is asked.
+  // Both units answer position n two cycles after it is asked, and the answers are
+  // registered here before the record queue, so a record is queued three cycles after its
+  // read. The valid from ctg_cfar then loads one flop instead of the queue's write enables.
   assign out_cfar_rd_valid = read_issue;
   assign out_cfar_rd_index = LIST_INDEX_W'(read_index_q);
   assign out_aoa_rd_valid  = read_issue;
   assign out_aoa_rd_index  = LIST_INDEX_W'(read_index_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= 1'b0;
+    end else begin
+      entry_valid_q <= cfar_out_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_q <= cfar_out_rd_entry;
+    angle_q <= aoa_out_rd_angle;
+  end
 
   // The angle fields are zero with AOA_CTRL.ENABLE clear, whatever ctg_aoa returns. Every
   // 32-bit group gates with its own registered copy of ENABLE, which holds from the back
@@ -334,7 +399,7 @@ module ctg_out_list
       end
     end
 
-    assign angle_in[LOW+:BITS] = angles_on_q ? aoa_out_rd_angle[LOW+:BITS] : '0;
+    assign angle_in[LOW+:BITS] = angles_on_q ? angle_q[LOW+:BITS] : '0;
   end
 
   ctg_fifo_sync #(
@@ -344,9 +409,9 @@ module ctg_out_list
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (state_q == LIST_IDLE),
-      .in_valid (cfar_out_rd_valid && state_q != LIST_IDLE),
+      .in_valid (entry_valid_q && state_q != LIST_IDLE),
       .in_ready (record_in_ready),
-      .in_data  ({angle_in, cfar_out_rd_entry}),
+      .in_data  ({angle_in, entry_q}),
       .out_valid(record_valid),
       .out_ready(record_take),
       .out_data ({angle, record}),
@@ -368,7 +433,7 @@ module ctg_out_list
   end
 
   assign record_beat_valid = burst_valid && record_valid;
-  assign record_take = record_beat_valid && out_cube_list_w_ready && !header_beat_valid;
+  assign record_take = record_beat_valid && w_room && !header_beat_valid;
   assign burst_take = record_take && beat_q == burst_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,15 +483,54 @@ module ctg_out_list
       header_sent_q <= 1'b0;
     end else if (state_q != LIST_HEADER) begin
       header_sent_q <= 1'b0;
-    end else if (header_beat_valid && out_cube_list_w_ready) begin
+    end else if (header_beat_valid && w_room) begin
       header_sent_q <= 1'b1;
     end
   end
 
   // WRITE DATA
-  assign out_cube_list_w_valid = header_beat_valid || record_beat_valid;
-  assign out_cube_list_w.data  = header_beat_valid ? header_q : record_beat;
-  assign out_cube_list_w.last  = header_beat_valid || beat_q == burst_len;
+  // Beats leave through a two-entry buffer. An entry is written only when it is empty at the
+  // start of the cycle, so the ready of ctg_cube moves the read side and the full flags
+  // alone, and beats still leave back to back.
+  assign beat.data = header_beat_valid ? header_q : record_beat;
+  assign beat.last = header_beat_valid || beat_q == burst_len;
+  assign w_room    = !w_full_q[w_write_q];
+  assign w_load    = w_room && (header_beat_valid || record_beat_valid);
+  assign w_take    = w_full_q[w_read_q] && out_cube_list_w_ready;
+  assign w_empty   = w_full_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_full_q  <= '0;
+      w_write_q <= 1'b0;
+      w_read_q  <= 1'b0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (w_load && w_write_q == 1'(e)) begin
+          w_full_q[e] <= 1'b1;
+        end else if (w_take && w_read_q == 1'(e)) begin
+          w_full_q[e] <= 1'b0;
+        end
+      end
+      if (w_load) begin
+        w_write_q <= !w_write_q;
+      end
+      if (w_take) begin
+        w_read_q <= !w_read_q;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_w_entry
+    always_ff @(posedge clk) begin
+      if (w_load && w_write_q == 1'(e)) begin
+        w_entry_q[e] <= beat;
+      end
+    end
+  end
+
+  assign out_cube_list_w_valid = w_full_q[w_read_q];
+  assign out_cube_list_w       = w_entry_q[w_read_q];
 
   // Fields and levels the writer does not use
   logic unused_list;
