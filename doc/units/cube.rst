@@ -233,6 +233,11 @@ The abort levels are registered once per block they clear (three copies of the f
 
 No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue takes ARREADY and, at the read limit, RVALID and RLAST from the ports, so a port input reaches the load enables of the splitter and the ARVALID register and, through the request pipeline, the fetch readies in the same cycle. RVALID and RLAST join ARREADY on that path through one more gate.
 
+Reduced size
+~~~~~~~~~~~~
+
+Three parameters let a layout run shrink the unit, and the full build keeps their defaults: ``BUFFER_DEPTH`` (entries of the write buffer, 1,024), ``CHANNEL_DEPTH`` (entries of each flop queue toward the arbiter, 4) and ``TAG_DEPTH`` (front-end bursts in flight, 64). Every block stays in. A smaller buffer rides out a shorter write stall, and with ``BUFFER_DEPTH`` at 64 or less the front-end backlog never holds reads back. Shallower queues slow the drain and fewer tags allow fewer front-end bursts in flight, so a reduced unit is meant for layout only. A typical run is ``make pnr PNR_UNIT=ctg_cube PNR_PARAMS="CHANNEL_DEPTH 1 TAG_DEPTH 8 BUFFER_DEPTH 64"``.
+
 Write stalls
 ~~~~~~~~~~~~
 

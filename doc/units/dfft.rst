@@ -288,6 +288,11 @@ The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run
 
 A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. The loads of these inputs before and after are given in :doc:`../synthesis`.
 
+Reduced size
+------------
+
+Three parameters let a layout run shrink the unit, and the full build keeps their defaults: ``CORE_LOG2_MAX`` (the largest Nc the core is built for, 8), ``WB_QUEUE_DEPTH`` (groups queued ahead of the write-back encoder, 8) and ``NCI_QUEUE_DEPTH`` (cells queued ahead of the map buffer, 8). A core built below 8 serves runs up to its own Nc only. The queues must be deeper than the reads issued ahead of them, at least 4 and 5 entries, which elaboration checks. The lanes, the ring and the staging keep their size, because their widths follow the record format of ``ctg_pkg``.
+
 Verification
 ------------
 

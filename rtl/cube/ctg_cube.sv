@@ -2,7 +2,12 @@
 module ctg_cube
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
-(
+#(
+    // A layout run may shrink the queues and buffers, and the shipped builds keep the defaults.
+    parameter int unsigned BUFFER_DEPTH  = BUFFER_RECORDS,  // write buffer, in records
+    parameter int unsigned CHANNEL_DEPTH = 4,               // each flop queue toward the arbiter
+    parameter int unsigned TAG_DEPTH     = OUTSTANDING_MAX  // front-end bursts in flight
+) (
     input  logic                                clk,
     input  logic                                rst_n,
     // SEQUENCER
@@ -103,10 +108,9 @@ module ctg_cube
   localparam int unsigned AW_W = $bits(ctg_cube_aw_t);
   localparam int unsigned W_W = $bits(ctg_cube_w_t);
   localparam int unsigned TAG_W = $bits(ctg_cube_tag_t);
-  localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_RECORDS + 1);
-  localparam int unsigned CHANNEL_DEPTH = 4;
+  localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_DEPTH + 1);
   localparam int unsigned CHANNEL_LEVEL_W = $clog2(CHANNEL_DEPTH + 1);
-  localparam int unsigned TAG_LEVEL_W = $clog2(OUTSTANDING_MAX + 1);
+  localparam int unsigned TAG_LEVEL_W = $clog2(TAG_DEPTH + 1);
 
   logic                                                     active_q;
   logic                                                     discard;
@@ -429,7 +433,7 @@ module ctg_cube
   // WRITE BUFFER
   ctg_fifo_sync #(
       .WIDTH(ENTRY_W),
-      .DEPTH(BUFFER_RECORDS)
+      .DEPTH(BUFFER_DEPTH)
   ) u_write_buffer (
       .clk(clk),
       .rst_n(rst_n),
@@ -662,7 +666,7 @@ module ctg_cube
   // The front end writes with one ID, so its responses return in issue order.
   ctg_fifo_sync #(
       .WIDTH(TAG_W),
-      .DEPTH(OUTSTANDING_MAX)
+      .DEPTH(TAG_DEPTH)
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),

@@ -2,7 +2,13 @@
 module ctg_dfft
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
-(
+#(
+    // A layout run may shrink the core and the queues, and the shipped builds keep the
+    // defaults. A core below LOG2_LOOPS_MAX serves runs up to its own size only.
+    parameter int unsigned CORE_LOG2_MAX   = LOG2_LOOPS_MAX,  // largest Nc of the core
+    parameter int unsigned WB_QUEUE_DEPTH  = 8,               // groups ahead of the encoder
+    parameter int unsigned NCI_QUEUE_DEPTH = 8                // cells ahead of the map buffer
+) (
     input  logic                                   clk,
     // verilator lint_off SYNCASYNCNET
     // The bound checkers read the reset in disable iff, which lint counts as a data use.
@@ -33,6 +39,12 @@ module ctg_dfft
     input  logic                                   dfft_cfar_cell_ready,
     output ctg_rd_cell_t                           dfft_cfar_cell
 );
+
+  // The write-back and map queues must be deeper than the three and four reads in flight.
+  if (WB_QUEUE_DEPTH < 4 || NCI_QUEUE_DEPTH < 5 || CORE_LOG2_MAX < LOG2_LOOPS_MIN ||
+      CORE_LOG2_MAX > LOG2_LOOPS_MAX) begin : g_bad_size
+    $error("ctg_dfft: a queue depth or the core size is out of range");
+  end
 
   // Settings of the frame
   logic [PAIR_W-1:0] last_pair;  // registered
@@ -379,7 +391,7 @@ module ctg_dfft
   // FFT CORE
   ctg_fft_core #(
       .LOG2_MIN(LOG2_LOOPS_MIN),
-      .LOG2_MAX(LOG2_LOOPS_MAX)
+      .LOG2_MAX(CORE_LOG2_MAX)
   ) u_core (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -438,7 +450,9 @@ module ctg_dfft
   );
 
   // WRITE-BACK
-  ctg_dfft_writeback u_writeback (
+  ctg_dfft_writeback #(
+      .QUEUE_DEPTH(WB_QUEUE_DEPTH)
+  ) u_writeback (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .start                       (part_start_q[PART_WRITEBACK]),
@@ -461,7 +475,9 @@ module ctg_dfft
   );
 
   // NONCOHERENT INTEGRATION
-  ctg_dfft_nci u_nci (
+  ctg_dfft_nci #(
+      .QUEUE_DEPTH(NCI_QUEUE_DEPTH)
+  ) u_nci (
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (part_start_q[PART_NCI]),

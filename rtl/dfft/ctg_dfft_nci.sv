@@ -2,7 +2,9 @@
 module ctg_dfft_nci
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic start,
@@ -26,7 +28,6 @@ module ctg_dfft_nci
 );
 
   localparam int unsigned SQUARE_W = 2 * SAMPLE_W;
-  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned CELL_W = $bits(ctg_rd_cell_t);
 

@@ -2,7 +2,9 @@
 module ctg_dfft_writeback
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic start,
@@ -25,7 +27,6 @@ module ctg_dfft_writeback
 );
 
   localparam int unsigned GROUP_W = NUM_RX * Z_W;
-  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned GROUP_BYTES = 2 * NUM_RX;
 
