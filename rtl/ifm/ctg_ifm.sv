@@ -522,14 +522,11 @@ module ctg_ifm
   );
 
   // BEATS TO CTG_RFFT
-  logic             out_ready;
-  logic             out_valid;
-  logic             out_write_q;  // entry written next
-  logic             out_read_q;  // entry offered
-  logic       [1:0] out_full_q;
-  lane_beat_t [1:0] out_entry_q;
-  logic             out_fill;
-  logic             out_send;
+  logic                    out_ready;
+  logic                    out_valid;
+  logic       [BEAT_W-1:0] out_buffer_data;
+  lane_beat_t              out_beat;
+  logic       [       1:0] out_held;
 
   ctg_fifo_sync #(
       .WIDTH(BEAT_W),
@@ -550,49 +547,30 @@ module ctg_ifm
   // OUTPUT BUFFER
   // Two entries behind the output FIFO, read from flops, so ifm_rfft_ready reaches only the
   // entry flags and the read pick, and beats still leave in consecutive cycles.
-  assign out_ready = !out_full_q[out_write_q];
-  assign out_fill  = out_valid && out_ready;
-  assign out_send  = ifm_rfft_valid && ifm_rfft_ready;
+  ctg_skid_buffer #(
+      .WIDTH(BEAT_W)
+  ) u_out_buffer (
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .clear(1'b0),
+      .in_valid(out_valid),
+      .in_ready(out_ready),
+      .in_data(out_data),
+      .out_valid(ifm_rfft_valid),
+      .out_ready(ifm_rfft_ready),
+      .out_data(out_buffer_data),
+      .held(out_held)
+  );
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      out_write_q <= 1'b0;
-      out_read_q  <= 1'b0;
-      out_full_q  <= '0;
-    end else begin
-      if (out_fill) begin
-        out_write_q <= !out_write_q;
-      end
-      if (out_send) begin
-        out_read_q <= !out_read_q;
-      end
-      for (int entry = 0; entry < 2; entry++) begin
-        if (out_fill && (out_write_q == 1'(entry))) begin
-          out_full_q[entry] <= 1'b1;
-        end else if (out_send && (out_read_q == 1'(entry))) begin
-          out_full_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar entry = 0; entry < 2; entry++) begin : g_out_entry
-    always_ff @(posedge core_clk) begin
-      if (out_fill && (out_write_q == 1'(entry))) begin
-        out_entry_q[entry] <= lane_beat_t'(out_data);
-      end
-    end
-  end
-
-  assign ifm_rfft_valid = out_full_q[out_read_q];
-  assign out_last_sent  = out_send && out_entry_q[out_read_q].last;
+  assign out_beat      = lane_beat_t'(out_buffer_data);
+  assign out_last_sent = ifm_rfft_valid && ifm_rfft_ready && out_beat.last;
 
   always_comb begin
     ifm_rfft_beat              = '0;
-    ifm_rfft_beat.first        = out_entry_q[out_read_q].first;
-    ifm_rfft_beat.last         = out_entry_q[out_read_q].last;
-    ifm_rfft_beat.i[LANES-1:0] = out_entry_q[out_read_q].i;
-    ifm_rfft_beat.q[LANES-1:0] = out_entry_q[out_read_q].q;
+    ifm_rfft_beat.first        = out_beat.first;
+    ifm_rfft_beat.last         = out_beat.last;
+    ifm_rfft_beat.i[LANES-1:0] = out_beat.i;
+    ifm_rfft_beat.q[LANES-1:0] = out_beat.q;
   end
 
   // CHIRP STATUS
@@ -684,7 +662,7 @@ module ctg_ifm
       ifm_seq_busy <= 1'b0;
     end else begin
       ifm_seq_idle <= !in_chirp_q && !detect_busy && !tail_busy && !pipe_busy
-                      && (out_level == '0) && (out_full_q == '0) && (status_level == '0)
+                      && (out_level == '0) && (out_held == '0) && (status_level == '0)
                       && !status_valid_q && !beat_valid_q
                       && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid;
       ifm_seq_busy <= ((in_chirp_q || detect_busy) && chirp_enable) || table_busy;

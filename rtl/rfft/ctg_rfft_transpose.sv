@@ -92,11 +92,7 @@ module ctg_rfft_transpose
   ctg_bin_t                                                           bin_in;
   ctg_bin_t                                                           out_bin;
   logic                                                               stage_ready;
-  logic                                                               stage_send;
-  logic                                                               stage_write_q;
-  logic                                                               stage_read_q;
-  logic          [                 1:0]                               stage_full_q;
-  ctg_bin_t      [                 1:0]                               stage_entry_q;
+  logic          [                 1:0]                               stage_held;
   logic                                                               unused_job_level;
 
   // HALF OWNERSHIP
@@ -224,7 +220,7 @@ module ctg_rfft_transpose
     end else begin
       case (state_q)
         READ_IDLE: begin
-          if (job_valid && (inflight_q == '0) && (out_level == '0) && (stage_full_q == '0)) begin
+          if (job_valid && (inflight_q == '0) && (out_level == '0) && (stage_held == '0)) begin
             state_q <= READ_STATUS;
           end
         end
@@ -400,44 +396,23 @@ module ctg_rfft_transpose
   // Two entries behind the buffer, read from flops, so rfft_bfp_ready reaches only the entry
   // flags and the read pick instead of every lane's read slot, and bins still leave in
   // consecutive cycles.
-  assign stage_ready = !stage_full_q[stage_write_q];
-  assign stage_send  = rfft_bfp_valid && rfft_bfp_ready;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      stage_write_q <= 1'b0;
-      stage_read_q  <= 1'b0;
-      stage_full_q  <= '0;
-    end else begin
-      if (out_pop) begin
-        stage_write_q <= !stage_write_q;
-      end
-      if (stage_send) begin
-        stage_read_q <= !stage_read_q;
-      end
-      for (int entry = 0; entry < 2; entry++) begin
-        if (out_pop && (stage_write_q == 1'(entry))) begin
-          stage_full_q[entry] <= 1'b1;
-        end else if (stage_send && (stage_read_q == 1'(entry))) begin
-          stage_full_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar entry = 0; entry < 2; entry++) begin : g_stage
-    always_ff @(posedge core_clk) begin
-      if (out_pop && (stage_write_q == 1'(entry))) begin
-        stage_entry_q[entry] <= out_bin;
-      end
-    end
-  end
-
-  assign rfft_bfp_valid = stage_full_q[stage_read_q];
-  assign rfft_bfp_bin = stage_entry_q[stage_read_q];
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_bin_t))
+  ) u_out_stage (
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .clear(1'b0),
+      .in_valid(out_level != '0),
+      .in_ready(stage_ready),
+      .in_data(out_bin),
+      .out_valid(rfft_bfp_valid),
+      .out_ready(rfft_bfp_ready),
+      .out_data(rfft_bfp_bin),
+      .held(stage_held)
+  );
 
   assign transpose_idle = (state_q == READ_IDLE) && !job_valid && (owned_q == '0)
-      && (inflight_q == '0) && (out_level == '0) && (stage_full_q == '0);
+      && (inflight_q == '0) && (out_level == '0) && (stage_held == '0);
 
   // The bin parity of the read copies picks the half word later, from the tag
   logic [TRANSPOSE_GROUPS-1:0] unused_parity;
