@@ -47,13 +47,15 @@ REVIEW_HEAD_TESTS += \
 
 # Peak beat rate with and without an output stall, frame reports over three
 # generations of one run, interrupt clears and buffer releases against the
-# events they meet, and a full list with angle fields
+# events they meet, ABORT with Doppler reads in flight, and a full list with
+# angle fields
 REVIEW_FULL_TESTS += \
 	full_peak_beat_rate \
 	full_peak_beat_rate_write_stall \
 	full_frame_reports_across_generations \
 	full_irq_clears_meet_events \
 	full_cube_releases_meet_ends \
+	full_abort_with_doppler_reads_in_flight \
 	full_list_1024_angles_grid
 REVIEW_HEAD_TESTS += \
 	stream_peak_beat_rate \

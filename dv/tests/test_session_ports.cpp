@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <iterator>
 #include <set>
 
 #include "backlog.h"
@@ -767,11 +768,98 @@ void releases_meet_ends(TestContext& ctx) {
             format("last frame %u, FRAME_STATUS 0x%04x", report.number, report.status));
 }
 
+// ABORT WITH DOPPLER READS IN FLIGHT
+
+// Reads answered 2,000 cycles late, so the Doppler fetch keeps 16 reads
+// outstanding and its next requests wait inside the core. ABORT is written
+// at eight offsets into DOPPLER, one frame each. Every abort must complete
+// with nothing outstanding and no traffic after it, and a last frame with
+// the usual read latency runs whole and equals the model.
+void abort_fetch_in_flight(TestContext& ctx) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 4);
+  model::Config config = backend_front(random, 2, 4, 7, 64);
+  const model::BackendConfig backend = backend_of(config);
+  const scene::Scene scene = random_scene(random, config, false);
+  const int64_t frame_core = int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
+  const int64_t offsets[] = {40, 300, 700, 1500, 2600, 4000, 6500, 9000};
+
+  dut.memory.set_read_latency(2000);
+  full_frames(bench, config, scene, 1, 0, 0, [&](Device& device) {
+    program_backend(device, backend);
+    write_backend_tables(device, backend);
+  });
+  for (size_t k = 0; k < std::size(offsets); ++k) {
+    if (k > 0) {
+      const size_t before = frame_starts(dut).size();
+      dut.host.write(reg::kCtrl, reg::kRun);
+      wait_frame_starts(dut, before + 1, 1000);
+    }
+    dut.host.poll(reg::kBeStatus, reg::kBePhaseMask, reg::kBePhaseDoppler, 4 * frame_core + 400000,
+                  "the DOPPLER phase", 8);
+    sim.run_core_cycles(offsets[k]);
+    const int64_t in_flight = dut.memory.outstanding_reads();
+    harness::AxilHandle abort = dut.host.post_write(reg::kCtrl, reg::kAbort);
+    dut.host.wait(abort);
+    const int64_t written = abort->response_cycle;
+    const int64_t limit = sim.core_cycle() + 200000;
+    while ((dut.host.read(reg::kCtrl) & reg::kAbort) && sim.core_cycle() < limit) sim.run_core_cycles(16);
+    const int64_t done = sim.core_cycle();
+    if (done >= limit) {
+      ctx.check(false, format("offset %lld: CTRL.ABORT still set 200,000 cycles after the write, %lld reads and %lld "
+                              "writes outstanding, %zu reads issued, STATUS 0x%x, BE_STATUS 0x%x",
+                              (long long)offsets[k], (long long)dut.memory.outstanding_reads(),
+                              (long long)dut.memory.outstanding_writes(), dut.memory.reads().size(),
+                              dut.host.read(reg::kStatus), dut.host.read(reg::kBeStatus)));
+      return;
+    }
+    const int64_t reads_left = dut.memory.outstanding_reads();
+    const int64_t writes_left = dut.memory.outstanding_writes();
+    const size_t reads = dut.memory.reads().size();
+    const size_t writes = dut.memory.bursts().size();
+    sim.run_core_cycles(20000);
+    const uint32_t phase = dut.host.read(reg::kBeStatus);
+    const uint32_t cubes = dut.host.read(reg::kCubeStatus);
+    const bool detections = dut.host.read(reg::kIrqStatus) & reg::kIrqDetections;
+    ctx.note(format("offset %5lld: %2lld reads outstanding at ABORT, ABORT_BUSY cleared %lld cycles after the write",
+                    (long long)offsets[k], (long long)in_flight, (long long)(done - written)));
+    ctx.check(in_flight > 0, format("offset %lld: no read outstanding at ABORT", (long long)offsets[k]));
+    ctx.check(reads_left == 0 && writes_left == 0 && dut.memory.reads().size() == reads &&
+                  dut.memory.bursts().size() == writes,
+              format("offset %lld: %lld reads and %lld writes outstanding at the end of the abort, or traffic after it",
+                     (long long)offsets[k], (long long)reads_left, (long long)writes_left));
+    ctx.check(phase == 0 && cubes == 0 && !detections,
+              format("offset %lld: BE_STATUS 0x%x, CUBE_STATUS 0x%x, DETECTIONS %d after the abort",
+                     (long long)offsets[k], phase, cubes, detections));
+  }
+
+  // A whole frame with the usual latency
+  dut.memory.set_read_latency(58);
+  dut.memory.storage().clear_counts();
+  dut.memory.clear_log();
+  harness::RdMonitor::instance().clear();
+  const uint32_t first = numbered_frames(dut);
+  const FullRun run = full_frames(bench, config, scene, 1, first, 0, {});
+  const BackendFrame expected = backend_frame(backend, run.expected, first);
+  wait_list(dut, first, 4 * frame_core + 400000);
+  compare_write_back(ctx, dut, expected);
+  compare_rd_map(ctx, expected, 0);
+  compare_list(ctx, dut, expected, true);
+}
+
 #endif
 
 }  // namespace
 
 #if defined(CTG_BUILD_FULL)
+
+// ABORT at eight offsets into DOPPLER with the fetch's reads outstanding and
+// its next requests waiting
+CTG_TEST(full_abort_with_doppler_reads_in_flight) { abort_fetch_in_flight(ctx); }
 
 // CUBE_RELEASE back to back under CUBE_HOLD over six frames and their back
 // ends
