@@ -772,9 +772,9 @@ void releases_meet_ends(TestContext& ctx) {
 
 // Reads answered 2,000 cycles late, so the Doppler fetch keeps 16 reads
 // outstanding and its next requests wait inside the core. ABORT is written
-// at eight offsets into DOPPLER, one frame each. Every abort must complete
-// with nothing outstanding and no traffic after it, and a last frame with
-// the usual read latency runs whole and equals the model.
+// at eight offsets into DOPPLER, one frame each, and each abort must
+// complete with nothing outstanding and no traffic after it. A clean frame
+// follows each abort and is compared in full.
 void abort_fetch_in_flight(TestContext& ctx) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -786,21 +786,32 @@ void abort_fetch_in_flight(TestContext& ctx) {
   const model::BackendConfig backend = backend_of(config);
   const scene::Scene scene = random_scene(random, config, false);
   const int64_t frame_core = int64_t(config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
+  const int64_t budget = 4 * frame_core + 400000;
   const int64_t offsets[] = {40, 300, 700, 1500, 2600, 4000, 6500, 9000};
 
   dut.memory.set_read_latency(2000);
-  full_frames(bench, config, scene, 1, 0, 0, [&](Device& device) {
+  model::Config run_config = config;
+  run_config.frame_limit = 1;
+  model::FrameModel frame_model(model::Build::kFull);
+  const FullRun first = full_frames(bench, config, scene, 1, 0, 0, [&](Device& device) {
     program_backend(device, backend);
     write_backend_tables(device, backend);
   });
+  model_frames(frame_model, run_config, first.frames, dut);
+  uint32_t number = 1;
+  auto next_frame = [&]() {
+    const size_t before = frame_starts(dut).size();
+    dut.host.write(reg::kCtrl, reg::kRun);
+    wait_frame_starts(dut, before + 1, 1000);
+    const auto schedule =
+        master_frames(run_config, frame_starts(dut)[before], number++, 1, first.generation, time_bus(dut));
+    wait_adc_cycle(sim, schedule.back().last_end + 8);
+    return model_frames(frame_model, run_config, schedule, dut);
+  };
+
   for (size_t k = 0; k < std::size(offsets); ++k) {
-    if (k > 0) {
-      const size_t before = frame_starts(dut).size();
-      dut.host.write(reg::kCtrl, reg::kRun);
-      wait_frame_starts(dut, before + 1, 1000);
-    }
-    dut.host.poll(reg::kBeStatus, reg::kBePhaseMask, reg::kBePhaseDoppler, 4 * frame_core + 400000,
-                  "the DOPPLER phase", 8);
+    if (k > 0) next_frame();
+    dut.host.poll(reg::kBeStatus, reg::kBePhaseMask, reg::kBePhaseDoppler, budget, "the DOPPLER phase", 8);
     sim.run_core_cycles(offsets[k]);
     const int64_t in_flight = dut.memory.outstanding_reads();
     harness::AxilHandle abort = dut.host.post_write(reg::kCtrl, reg::kAbort);
@@ -835,20 +846,18 @@ void abort_fetch_in_flight(TestContext& ctx) {
     ctx.check(phase == 0 && cubes == 0 && !detections,
               format("offset %lld: BE_STATUS 0x%x, CUBE_STATUS 0x%x, DETECTIONS %d after the abort",
                      (long long)offsets[k], phase, cubes, detections));
-  }
 
-  // A whole frame with the usual latency
-  dut.memory.set_read_latency(58);
-  dut.memory.storage().clear_counts();
-  dut.memory.clear_log();
-  harness::RdMonitor::instance().clear();
-  const uint32_t first = numbered_frames(dut);
-  const FullRun run = full_frames(bench, config, scene, 1, first, 0, {});
-  const BackendFrame expected = backend_frame(backend, run.expected, first);
-  wait_list(dut, first, 4 * frame_core + 400000);
-  compare_write_back(ctx, dut, expected);
-  compare_rd_map(ctx, expected, 0);
-  compare_list(ctx, dut, expected, true);
+    // A clean frame through the back end
+    dut.memory.storage().clear_counts();
+    dut.memory.clear_log();
+    harness::RdMonitor::instance().clear();
+    const Expected front = next_frame();
+    const BackendFrame expected = backend_frame(backend, front, number - 1);
+    wait_list(dut, number - 1, budget);
+    compare_write_back(ctx, dut, expected);
+    compare_rd_map(ctx, expected, 0);
+    compare_list(ctx, dut, expected, true);
+  }
 }
 
 #endif
