@@ -53,17 +53,56 @@ module ctg_skid_buffer #(
 
   // ENTRIES
   // A free entry at the write pointer loads in every cycle and the push only sets its flag,
-  // so the input valid reaches three flops and never the data enables.
-  for (genvar entry = 0; entry < 2; entry++) begin : g_entry
-    always_ff @(posedge clk) begin
-      if (!entry_valid_q[entry] && write_entry_q == entry[0]) begin
-        entry_q[entry] <= in_data;
+  // so the input valid reaches the flags, the pointer and their copies, never the data
+  // enables. Every group of up to COPY_BITS data bits takes its load enables and its read
+  // select from copies of the flags and pointers of its own, so no control flop drives the
+  // whole width.
+  localparam int unsigned COPY_BITS = 32;
+  localparam int unsigned COPIES = (WIDTH + COPY_BITS - 1) / COPY_BITS;
+
+  logic [COPIES-1:0][1:0] copy_valid_q;
+  logic [COPIES-1:0]      copy_write_q;
+  logic [COPIES-1:0]      copy_read_q;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    localparam int unsigned LOW = c * COPY_BITS;
+    localparam int unsigned BITS = (WIDTH - LOW < COPY_BITS) ? WIDTH - LOW : COPY_BITS;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        copy_valid_q[c] <= '0;
+        copy_write_q[c] <= 1'b0;
+        copy_read_q[c]  <= 1'b0;
+      end else if (clear) begin
+        copy_valid_q[c] <= '0;
+        copy_write_q[c] <= 1'b0;
+        copy_read_q[c]  <= 1'b0;
+      end else begin
+        for (int entry = 0; entry < 2; entry++) begin
+          if (push && write_entry_q == entry[0]) begin
+            copy_valid_q[c][entry] <= 1'b1;
+          end else if (pop && read_entry_q == entry[0]) begin
+            copy_valid_q[c][entry] <= 1'b0;
+          end
+        end
+        if (push) copy_write_q[c] <= !copy_write_q[c];
+        if (pop) copy_read_q[c] <= !copy_read_q[c];
       end
     end
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      always_ff @(posedge clk) begin
+        if (!copy_valid_q[c][entry] && copy_write_q[c] == entry[0]) begin
+          entry_q[entry][LOW+:BITS] <= in_data[LOW+:BITS];
+        end
+      end
+    end
+
+    assign out_data[LOW+:BITS] = entry_q[copy_read_q[c]][LOW+:BITS];
   end
 
   assign out_valid = entry_valid_q[read_entry_q];
-  assign out_data  = entry_q[read_entry_q];
   assign held      = entry_valid_q;
 
 endmodule

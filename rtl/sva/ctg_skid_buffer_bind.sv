@@ -12,5 +12,11 @@ bind ctg_skid_buffer ctg_skid_buffer_checker #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),
-    .held(held)
+    .held(held),
+    .entry_valid(entry_valid_q),
+    .write_entry(write_entry_q),
+    .read_entry(read_entry_q),
+    .copy_valid(copy_valid_q),
+    .copy_write(copy_write_q),
+    .copy_read(copy_read_q)
 );

@@ -1,17 +1,24 @@
 // Checker bound to ctg_skid_buffer.
 module ctg_skid_buffer_checker #(
-    parameter int unsigned WIDTH = 8
+    parameter  int unsigned WIDTH  = 8,
+    localparam int unsigned COPIES = (WIDTH + 31) / 32
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             clear,
-    input logic             in_valid,
-    input logic             in_ready,
-    input logic [WIDTH-1:0] in_data,
-    input logic             out_valid,
-    input logic             out_ready,
-    input logic [WIDTH-1:0] out_data,
-    input logic [      1:0] held
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
+    input logic                   in_valid,
+    input logic                   in_ready,
+    input logic [ WIDTH-1:0]      in_data,
+    input logic                   out_valid,
+    input logic                   out_ready,
+    input logic [ WIDTH-1:0]      out_data,
+    input logic [       1:0]      held,
+    input logic [       1:0]      entry_valid,
+    input logic                   write_entry,
+    input logic                   read_entry,
+    input logic [COPIES-1:0][1:0] copy_valid,
+    input logic [COPIES-1:0]      copy_write,
+    input logic [COPIES-1:0]      copy_read
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -74,6 +81,14 @@ module ctg_skid_buffer_checker #(
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) push && pop && count_q == 2'd1);
+
+  // COPIES
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    a_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid[c] == entry_valid && copy_write[c] == write_entry && copy_read[c] == read_entry)
+    else $error("entry flag or pointer copy differs from the original");
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
