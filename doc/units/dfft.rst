@@ -164,7 +164,7 @@ The integration squares I and Q in one cycle, adds them in the next and adds the
 Abort
 -----
 
-The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the five parts, and acts on it from the next cycle. While the registered level is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the two-entry output buffers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request is outstanding, no block is left in the core (a count of blocks in and out) and every queue is empty. Because the idle level is formed from the parts' own state, work started in the cycle the abort rises keeps it low until that work has been dropped. A start must not come in the cycle after the abort falls, which the checker asserts (ctg_seq_backend starts a phase at the earliest two cycles later).
+The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the five parts, and acts on it from the next cycle. While the registered level is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken, but from the cycle the registered level rises until the next start they are dropped and the count of outstanding requests is held at zero, because ctg_cube drops every request it has not yet issued and those requests never return their last beat. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the two-entry output buffers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request waits in the request register, no block is left in the core (a count of blocks in and out) and every queue is empty. Beats of bursts that ctg_cube issued before the abort may still arrive after the unit reports idle. ctg_seq_backend abandons the phase only once ``cube_seq_read_idle`` is high as well, so none of them reaches the next phase. Because the idle level is formed from the parts' own state, work started in the cycle the abort rises keeps it low until that work has been dropped. A start must not come in the cycle after the abort falls, which the checker asserts (ctg_seq_backend starts a phase at the earliest two cycles later).
 
 Throughput
 ----------

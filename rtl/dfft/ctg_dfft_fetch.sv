@@ -206,8 +206,14 @@ module ctg_dfft_fetch
   end
 
   // OUTSTANDING REQUESTS
+  // ctg_cube drops the requests it has not yet issued when the abort rises, so their last
+  // beats never come. The count is therefore cleared while stopped, and the beats of issued
+  // bursts are dropped as they come. The sequencer abandons the phase only once the cube's
+  // read side is idle too, so none of them reaches the next phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (abort) begin
       outstanding_q <= '0;
     end else if (request_take != (cube_dfft_rd_beat_valid && cube_dfft_rd_beat.last)) begin
       outstanding_q <= request_take ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
@@ -267,11 +273,12 @@ module ctg_dfft_fetch
   assign unused_beat = ^{cube_dfft_rd_beat.error, mantissa_beat[CHUNK_BEATS_W-1]};
 
   // BEAT STAGE
+  // Beats that arrive while stopped belong to dropped work and are not kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_r1 <= 1'b0;
     end else begin
-      beat_valid_r1 <= cube_dfft_rd_beat_valid;
+      beat_valid_r1 <= cube_dfft_rd_beat_valid && !abort;
     end
   end
 

@@ -21,6 +21,7 @@ bind ctg_dfft ctg_dfft_checker u_dfft_checker (
     .table_collision(table_collision),
     .fetch_idle(fetch_idle),
     .fetch_outstanding(u_fetch.outstanding_q),
+    .fetch_stop(u_fetch.abort),
     .fetch_credit(u_fetch.credit_q),
     .ring_slots(u_fetch.ring_slots),
     .writeback_queue_valid(u_writeback.read_valid_q[2]),

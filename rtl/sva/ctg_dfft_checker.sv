@@ -23,6 +23,7 @@ module ctg_dfft_checker
     input logic table_collision,
     input logic fetch_idle,
     input logic [9:0] fetch_outstanding,
+    input logic fetch_stop,
     input logic [RING_SLOT_W-1:0] fetch_credit,
     input logic [RING_SLOT_W-1:0] ring_slots,
     input logic writeback_queue_valid,
@@ -97,7 +98,8 @@ module ctg_dfft_checker
   else $error("exponent read not on a beat boundary");
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cube_dfft_rd_beat_valid |-> fetch_outstanding != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cube_dfft_rd_beat_valid && !fetch_stop |-> fetch_outstanding != '0)
   else $error("read beat with no request outstanding");
 
   // The fetch takes its credit in the cycle after the start.
