@@ -734,7 +734,7 @@ The X check starts once the Verilator translation has ended and runs beside the 
 The full path on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the full path on the RTL of a clone of commit db2812b with these gate-level files, because the full netlist does not fit the machine (see below). ``gate_full_short`` passes on the RTL harness with the bound checkers for seeds 1 to 12. Seed 1 takes 63,599 core cycles and 3.2 s, with 37 detections of which 32 are listed and 5 overwritten, a grid of 11 x 3 vectors, 2,053 write and 224 read bursts and 32 angle-fetch bursts. The twelve seeds list from 2 to 42 records, and four of them overflow the list.
+We ran the full path on the RTL of a clone of commit db2812b with these gate-level files, because the full netlist does not fit the machine (see below). ``gate_full_short`` passes on the RTL harness with the bound checkers for seeds 1 to 12. Seed 1 takes 63,599 core cycles and 3.2 s, with 37 detections of which 32 are listed and 5 overwritten, a grid of 11 x 3 vectors, 2,053 write and 224 read bursts and 32 angle-fetch bursts. The twelve seeds list from 2 to 42 records, and four of them overflow the list. Seed 1 of both gate cases passes again on a clone of commit a9c213f, with the same cycle counts (63,599 for ``gate_full_short`` and 44,129 for ``gate_stream_short``).
 
 The X-check testbench was compiled by Icarus Verilog against the port declarations of the full netlist of commit 7f5c1ca, whose ports equal those of ``ctg_rsp_full`` on this tree, with no port warning. With those ports undriven, the check fails as it must, with all 18 control outputs unknown in every cycle. Verilator's lint of the testbench against the RTL of both tops gives no warning on the testbench's connections.
 
