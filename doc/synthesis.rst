@@ -595,6 +595,154 @@ Still above 32 after these changes, and not changed here:
 
 ctg_cube was synthesized alone after these changes (``make synth-unit SYNTH_UNIT=ctg_cube``, 1,021 s on a shared machine, OpenSTA before placement): 46,705 cells, 26,431 um\ :sup:`2` and 72 macros, worst setup slack +624 ps at WC with no failing endpoint, and worst hold slack +9.8 ps at BC. The worst path runs from ``m_axi_rvalid`` through the burst issue to ``aoa_cube_rd_req_ready``, a port-to-port path that these changes did not touch. The other units were not synthesized again, so their counts are not timing results, and the whole build was not synthesized on this tree.
 
+Registered inputs of every unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inputs left above 32 in the list above, and the read advance of the crossing FIFOs that failed the full build at 7f5c1ca, are now registered inside the receiving unit. The counts come from ``make loads LOADS_UNIT=...`` (``scripts/unit_loads.sh``), which reads and maps a unit as above and prints, for the largest bit of each input port, the direct loads and the flops and macro pins reached in the same cycle. Each row was counted on the commit before the change and on the commit of the change.
+
+.. list-table:: Inputs registered after the abort and handshake changes
+   :header-rows: 1
+
+   * - Unit and input
+     - Before: direct, reach
+     - After: direct, reach
+     - Change and commit
+   * - ctg_tmg and ctg_adc, the ready of ctg_ifm at the descriptor and beat FIFOs
+     - every read-register enable (151 and 829 failing endpoints in the full build)
+     - 1, 13 (``tmg_ifm_desc_ready``)
+     - the output register of ``ctg_fifo_async`` loads only while empty, one word every two core cycles (ac1c780)
+   * - ctg_adc ``tmg_adc_cfg``
+     - 1,088, 1,664
+     - 16, 16
+     - pins, window and settings enter an input register with a copy per lane (d97fe04)
+   * - ctg_adc ``tmg_adc_window``
+     - 518, 1,613
+     - 16, 16
+     - as above
+   * - ctg_ifm ``cfg_bank0``, ``cfg_bank1``
+     - 35, 512
+     - 2, 2
+     - bank settings registered once for the detection and once for the blanking (19af5e9)
+   * - ctg_ifm ``ifm_rfft_chirp_ready``
+     - 2, 774
+     - 2, 2
+     - a status register that loads only while empty (19af5e9)
+   * - ctg_ifm ``ifm_rfft_ready``
+     - 2, 673
+     - 1, 11
+     - a two-entry output buffer (19af5e9, common skid buffer since 81a85ed)
+   * - ctg_rfft ``ifm_rfft_valid``, ``ifm_rfft_beat``
+     - 2, 4,836
+     - 1, 1
+     - an input register for the beat and its valid (57b59a0)
+   * - ctg_rfft ``seq_fe_flush``
+     - 1, 2,737
+     - 1, 1
+     - registered with the beat (57b59a0)
+   * - ctg_rfft ``ifm_rfft_chirp_valid``, ``ifm_rfft_chirp``
+     - 32, 605
+     - 1, 1
+     - a one-entry status slot and registered bank settings (57b59a0)
+   * - ctg_bfp ``bfp_out_chirp_ready``, ``rfft_bfp_bin_valid``, ``rfft_bfp_chirp_valid``
+     - reach 526, 520 and 393
+     - reach 7, 2 and 7
+     - chirp statuses through the record skid buffer, and the encoder's input stage loads whenever it can take a group (1ecac82)
+   * - ctg_seq ``tmg_seq_event``
+     - 106, 106
+     - 1, 1
+     - the frame fields load a cycle after the frame start event (47a5454)
+   * - ctg_cfar ``seq_cfar_start``
+     - 40, 200
+     - 4, 5
+     - the frame starts from a registered start a cycle after the port (ee0cc72)
+   * - ctg_cfar ``out_cfar_rd_index``
+     - 4, 152
+     - 1, 1
+     - the list read strobe and position are registered, the entry still leaving two cycles after the read (ee0cc72)
+   * - ctg_aoa ``out_aoa_rd_valid``
+     - 53, 69
+     - 1, 1
+     - the angle-field read registered at the port, the fields still two cycles after the read (d786d61)
+   * - ctg_aoa grid counts of ``seq_be_cfg``
+     - 182
+     - under 32
+     - a copy for the beamformer and one for the peak search (d786d61)
+   * - ctg_aoa ``aoa_cube_rd_req_ready``
+     - reach 828
+     - reach 5
+     - requests leave through a two-entry buffer written only into an empty entry (d786d61)
+   * - ctg_out_list ``out_cube_list_w_ready``
+     - reach 2,476
+     - reach 5
+     - beats leave through a two-entry write buffer (4ff1190)
+   * - ctg_out_list ``cfar_out_rd_valid``, ``seq_out_start``, ``seq_be_abort``
+     - reach 2,138, 234 and 194
+     - reach 1, 1 and 2
+     - the list entry and angle fields registered before the record FIFO, the start, the abort and the base registered (4ff1190)
+   * - ctg_cube ``out_cube_list_w_valid``, ``bfp_cube_record_valid``, ``dfft_cube_wb_valid``, ``dfft_cube_rd_req_valid``
+     - reach 1,035, 875, 548 and 80
+     - reach 7, 5, 6 and 6
+     - a two-entry skid buffer before each intake (b330a62)
+   * - ctg_dfft NUM_SLOTS of ``seq_be_cfg``, ``dfft_cube_rd_req_ready``
+     - 172 and 94
+     - 9 or fewer and 20
+     - NUM_SLOTS registered once per part, a request formed only while the request register is empty (b330a62)
+
+The wide data of a two-entry buffer loads and is read from flag and pointer copies per 32-bit group (103aeea), so no control flop of ``ctg_skid_buffer`` drives the whole width. Several changes add a cycle at a unit boundary: a chirp takes one ADC cycle more through ctg_adc and a few core cycles more through ctg_ifm and ctg_rfft, and the frame fields of ctg_seq and the CFAR start are a cycle later. The unit notes give each figure. The latency cases of target 4 moved by a few cycles (``angle_target4_reduced`` 100,315, ``angle_ar1_fetch_s12_one_vector`` 457,320 and the known failure at Nc 16 494,437 cycles on 4ff1190).
+
+Reduced sizes for layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit past about 40,000 cells runs through layout at a reduced size, set by top parameters whose defaults are the shipped size, so that every submodule and the paths between them are placed and routed. Only the defaults are simulated. The table gives ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` before placement at WC (setup) and BC (hold).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst setup, core_clk (ps)
+     - Worst hold, BC (ps)
+     - Commit
+   * - ctg_adc
+     - LANES 1
+     - 26,763
+     - 3,597
+     - +1,662 (adc_clk +13,883)
+     - +30.8
+     - d97fe04
+   * - ctg_ifm
+     - LANES 2
+     - 39,373
+     - 5,427
+     - +742
+     - +33.5
+     - 19af5e9
+   * - ctg_cfar
+     - REACH 2
+     - 39,265
+     - 13,360
+     - +283
+     - +1.3
+     - ee0cc72
+   * - ctg_cube
+     - CHANNEL_DEPTH 1, TAG_DEPTH 8, BUFFER_DEPTH 64
+     - 34,220
+     - 7,245
+     - +623
+     - +1.3
+     - a9c213f
+   * - ctg_dfft
+     - smallest CORE_LOG2_MAX, WB_QUEUE_DEPTH and NCI_QUEUE_DEPTH
+     - 146,812
+     - 
+     - 
+     - 
+     - a9c213f, still above 40,000
+
+ctg_cube at its shipped size has 56,293 cells with +612 ps on that commit.
+
 Units after placement
 ---------------------
 

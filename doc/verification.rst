@@ -741,7 +741,7 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - smtbmc yices, k-induction of depth 8, full proof (3 s)
      - ``ctg_list_order_checker``, bound to the full top against the responses of ``m_axi``
 
-Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, the first read of a ring slot (at Nc = 32, step 72), the second detection taken by the correction (step 20), or an abort during the list header, so the assumptions leave the interesting states reachable.
+Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, the first read of a ring slot (at Nc = 32, step 73), the second detection taken by the correction (step 20), or an abort during the list header, so the assumptions leave the interesting states reachable.
 
 The proofs of the angle fetch and the list writer read ``dv/formal/ctg_fifo_sync_model.sv`` in place of ``ctg_fifo_sync``: a model with the FIFO's order, level and ready that offers the head word at once or one cycle late and holds it until it is taken. Every behaviour of ``ctg_fifo_sync`` is one of the model's, by the properties of its own proof and of ``ctg_fifo_sync_checker``, so a rule proved with the model holds with the FIFO. Blocks whose counters run over thousands of cycles (the ring, the list writer, the fetch) are proved by induction with helper assertions that tie the reference to the block's own counters. The helpers are checked like every other assertion and are not rules of the interface.
 
