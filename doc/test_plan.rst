@@ -147,7 +147,7 @@ Several units now register their inputs, which moves internal cycles at the cros
      - A release acts only on a buffer kept for software. No frame is dropped, no error is raised, each frame's RD map at the CFAR input and its list read at its DETECTIONS equal the model, and CUBE_STATUS reads 0 once the back end is idle.
    * - ``full_abort_with_doppler_reads_in_flight``
      - Full build, two slots of 16 loops at N = 128 with 64 bins, the back end on, reads answered 2,000 core cycles late so that the Doppler fetch holds 16 reads outstanding and its next requests wait in the core. ABORT is written 40, 300, 700, 1,500, 2,600, 4,000, 6,500 and 9,000 cycles after BE_STATUS shows DOPPLER, one frame each, and a clean frame follows each abort.
-     - Every abort completes within 200,000 cycles with nothing outstanding, no traffic after it, BE_STATUS and CUBE_STATUS at 0 and no DETECTIONS, and each clean frame's write-back, map and list equal the model. On commits ac1c780 and a9c213f the first abort never completes: ABORT_BUSY stays set with every read answered and BE_STATUS at DOPPLER, also with the usual latency at 40 cycles.
+     - Every abort completes within 200,000 cycles with nothing outstanding, no traffic after it, BE_STATUS and CUBE_STATUS at 0 and no DETECTIONS, and each clean frame's write-back, map and list equal the model. On commits ac1c780 and a9c213f the first abort never completes, with ABORT_BUSY set, every read answered and BE_STATUS at DOPPLER, also with the usual latency at 40 cycles. From e9b7753 every abort completes, and the case passes at seeds 1 to 5 on the RTL of e9b7753, with ABORT_BUSY clear 647 to 2,129 cycles after the write at seed 1. The run after each clean frame now clears RUN and waits for STATUS.RUNNING to fall before setting RUN again, because a run that ended at FRAME_LIMIT keeps RUN set.
    * - ``full_list_1024_angles_grid``
      - N = R = 1,024, two slots of 16 loops, noise at -35 dBFS with both CFAR arms off, so about 1,800 cells are local maxima and the list of M = 1,024 is full. AOA on with an 8 by 4 grid of steering vectors for the array geometry, random calibration near unity and the nominal TDM steps.
      - The write-back, the 1,024 records with their angle fields and the header (LIST_OVERFLOW and the overwrite count) equal the model byte for byte, each written once by the list client. LIST_COUNT, LIST_OVERWRITES and LIST_FRAME match, and LIST_OVERFLOW is the only error.

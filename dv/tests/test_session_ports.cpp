@@ -799,8 +799,15 @@ void abort_fetch_in_flight(TestContext& ctx) {
   });
   model_frames(frame_model, run_config, first.frames, dut);
   uint32_t number = 1;
+  // A run that ended at FRAME_LIMIT keeps RUN set, and only RUN seen clear
+  // and then set again starts the next one
   auto next_frame = [&]() {
     const size_t before = frame_starts(dut).size();
+    if (dut.host.read(reg::kCtrl) & reg::kRun) {
+      dut.host.write(reg::kCtrl, 0);
+      dut.host.poll(reg::kStatus, reg::kRunning, 0, 4000, "STATUS.RUNNING to clear");
+      sim.run_adc_cycles(16);
+    }
     dut.host.write(reg::kCtrl, reg::kRun);
     wait_frame_starts(dut, before + 1, 1000);
     const auto schedule =
