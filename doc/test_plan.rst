@@ -212,6 +212,39 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - Each chirp runs with its descriptor's generation, and nothing of an aborted run crosses after it
      - ``*_commit_over_descriptor_backlog``, ``*_abort_owed_marker_then_run``, ``*_abort_marker_backlog_*``
 
+Memory port
+-----------
+
+These cases drive the handshakes of the AXI4 master to their limits and take the expected results from the model and from :doc:`interface` alone. Each memory-port case runs two frames of two slots of 16 loops at N = 128 with 64 bins through the back end (buffers A and B) and is compared as the back-end cases are: every write-back byte equal to the model and written once by each of the front end and the write-back, the RD map at the CFAR input, the list and its header written once by the list client, the order checks of the memory log, both buffers free and nothing outstanding at the end. The port checks of the harness memory run throughout, among them ``m_axi_rready`` high outside reset. They are in the CI set of the full build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Expected
+   * - ``ports_read_data_back_to_back``
+     - Read data held back for 2,000 core cycles in every 2,600 with the memory above one beat a cycle, so the fetch's outstanding bursts return in long runs of R beats in consecutive cycles.
+     - Both frames equal to the model, no error counted, and a run of at least 64 R beats (the stimulus check).
+   * - ``ports_write_responses_bunched``
+     - Every write response held back for 1,500 cycles in every 2,000 over the whole run, and 200 to 900 cycles of extra latency for the write-back and list clients.
+     - As above, and a run of at least 16 B handshakes in consecutive cycles.
+   * - ``ports_readies_toggle_every_cycle``
+     - ``m_axi_awready``, ``wready`` and ``arready`` high only in every other cycle over the whole run.
+     - As above.
+   * - ``ports_readies_low_long``
+     - AW and W held low together, and AR alone, for 2,000 to 7,680 cycles at a time with gaps of 500 to 4,000 cycles, each on its own random plan over the whole run.
+     - As above.
+   * - ``ports_doppler_fetch_read_errors``
+     - SLVERR on one random mantissa beat and DECERR on one random exponent-plane beat of frame 1's Doppler fetch.
+     - Frame 0 equal to the model. Frame 1 completes with BAD in its header and COUNT equal to LIST_COUNT, its write-back written once and equal to the model outside the segments whose input a failed beat carried (the data of a failed beat is not specified, so those segments, the map and the records of frame 1 are not compared). ERR_COUNT[AXI_ERROR] is 2, ERR_STATUS.AXI_ERROR and IRQ_STATUS.ERROR are set, and AXI_ERR_INFO names the Doppler client with the response of the first failed beat.
+   * - ``ports_write_back_write_errors``
+     - SLVERR on the write-back burst of one random record and DECERR on one random exponent write of frame 1's write-back.
+     - Both frames equal to the model, frame 1's header with BAD. The counts and status as above, AXI_ERR_INFO naming the Doppler client with the first response given.
+   * - ``ports_list_write_errors``
+     - SLVERR on the list burst that holds one random record of frame 1, and DECERR on its header.
+     - Both lists equal to the model, frame 1's header with BAD from the record, DETECTIONS raised for both frames, and AXI_ERR_INFO naming the list client with SLVERR.
+
 Formal properties
 -----------------
 

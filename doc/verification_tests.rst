@@ -28,7 +28,7 @@ Both resets are asserted at time zero as an edge, so asynchronous resets act bef
    * - ``StreamSink``
      - ``m_axis`` sink with random ``tready`` gaps, a stall of a chosen length when the first packet of each chirp is presented or at any chosen time (a stall that meets one in progress extends it), packet parsing and AXI4-Stream checks
    * - ``AxiMemory``
-     - ``m_axi`` slave of the full build: sparse 4 KB pages with a write count per byte in total and per write ID, 8 GB/s shared by reads and writes (20.8 bytes per core cycle), 150 ns read latency with data in request order, write stalls, write responses held per ID or address range, SLVERR and DECERR on write bursts and on read beats, a log of every burst with its address, data and response cycles, and everything in flight dropped on a core reset
+     - ``m_axi`` slave of the full build: sparse 4 KB pages with a write count per byte in total and per write ID, 8 GB/s shared by reads and writes (20.8 bytes per core cycle), 150 ns read latency with data in request order, write stalls, AR stalls, readies high only in every other cycle, write responses held per ID or address range, all write responses or all read data held for a time so that they leave in consecutive cycles, SLVERR and DECERR on write bursts (of one ID if chosen) and on read beats, a log of every burst with its address, data and response cycles, a log of every error response taken, and everything in flight dropped on a core reset
    * - AXI checks
      - INCR bursts, the fixed cache, protection, lock and QoS values, no 4 KB crossing, stable payloads until ready, ``wlast`` and strobes inside the transfer; reads with ID 0, ``arsize`` 5, at most eight beats and at most 16 outstanding (the memory accepts up to 32, so an excess shows), ``rready`` high outside reset
    * - ``RdMonitor``
@@ -305,6 +305,8 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s)
    * - ``apply_at_boundary_sweep_full``, seed 1
      - every frame one generation at every offset; commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
+   * - the seven memory-port cases of :doc:`test_plan` (Memory port), seeds 1, 2 and 3, on the RTL of e9b7753
+     - all pass, 7 to 29 s each with other jobs on the machine. At seed 1 the longest runs in consecutive cycles were 601 R beats and 162 B handshakes, AW and W were held low 25 times for 116,276 cycles and AR 24 times for 120,470 cycles, and each error case gave exactly its two planned error responses
    * - ``target3_sqnr``, seed 1
      - see below
 

@@ -85,8 +85,20 @@ void AxiMemory::stall_addresses(int64_t core_cycles) {
   address_stall_until_ = std::max(address_stall_until_, sim_.core_cycle() + core_cycles);
 }
 
-void AxiMemory::inject_error(uint64_t first, uint64_t last, unsigned response, int count) {
-  errors_.push_back(ErrorRule{first, last, response, count});
+void AxiMemory::stall_read_addresses(int64_t core_cycles) {
+  read_address_stall_until_ = std::max(read_address_stall_until_, sim_.core_cycle() + core_cycles);
+}
+
+void AxiMemory::hold_responses(int64_t core_cycles) {
+  response_hold_until_ = std::max(response_hold_until_, sim_.core_cycle() + core_cycles);
+}
+
+void AxiMemory::hold_read_data(int64_t core_cycles) {
+  read_hold_until_ = std::max(read_hold_until_, sim_.core_cycle() + core_cycles);
+}
+
+void AxiMemory::inject_error(uint64_t first, uint64_t last, unsigned response, int count, int id) {
+  errors_.push_back(ErrorRule{first, last, response, count, id});
 }
 
 void AxiMemory::inject_read_error(uint64_t first, uint64_t last, unsigned response, int count) {
@@ -273,6 +285,7 @@ void AxiMemory::commit_writes() {
     const uint64_t last_byte = address.address + (uint64_t(address.length) << address.size) - 1;
     for (ErrorRule& rule : errors_) {
       if (rule.remaining == 0 || last_byte < rule.first || address.address > rule.last) continue;
+      if (rule.id >= 0 && unsigned(rule.id) != address.id) continue;
       response = rule.response;
       --rule.remaining;
       ++error_responses_;
@@ -308,8 +321,16 @@ void AxiMemory::rise() {
     credit_ -= kBeatCost;
   }
   if (b_fire_) {
-    const size_t index = responses_.front().log_index;
-    if (index >= log_base_ && index - log_base_ < bursts_.size()) bursts_[index - log_base_].response_cycle = cycle - 1;
+    const Response& taken = responses_.front();
+    const size_t index = taken.log_index;
+    const bool logged = index >= log_base_ && index - log_base_ < bursts_.size();
+    if (logged) bursts_[index - log_base_].response_cycle = cycle - 1;
+    if (taken.response != 0)
+      given_errors_.push_back(
+          GivenError{cycle - 1, true, taken.id, taken.response, logged ? bursts_[index - log_base_].address : 0});
+    b_run_ = b_last_cycle_ == cycle - 2 ? b_run_ + 1 : 1;
+    b_last_cycle_ = cycle - 1;
+    b_run_longest_ = std::max(b_run_longest_, b_run_);
     responses_.pop_front();
     b_valid_ = false;
   }
@@ -330,6 +351,14 @@ void AxiMemory::rise() {
   if (r_fire_) {
     ReadBurst& burst = reads_.front();
     ++read_beats_;
+    if (rresp_ != 0) {
+      const uint64_t step = uint64_t(1) << burst.size;
+      const uint64_t beat_address = (burst.address & ~(step - 1)) + step * burst.sent;
+      given_errors_.push_back(GivenError{cycle - 1, false, burst.id, rresp_, beat_address & ~uint64_t(31)});
+    }
+    r_run_ = r_last_cycle_ == cycle - 2 ? r_run_ + 1 : 1;
+    r_last_cycle_ = cycle - 1;
+    r_run_longest_ = std::max(r_run_longest_, r_run_);
     const size_t index = burst.log_index;
     if (index >= read_base_ && index - read_base_ < read_log_.size()) {
       ReadBurstLog& entry = read_log_[index - read_base_];
@@ -342,9 +371,11 @@ void AxiMemory::rise() {
   commit_writes();
 
   // An error response and an error read beat wait for each other
-  bool b_due = !b_valid_ && !responses_.empty() && responses_.front().ready_cycle <= cycle;
+  bool b_due = !b_valid_ && !responses_.empty() && responses_.front().ready_cycle <= cycle &&
+               cycle >= response_hold_until_;
   const int64_t write_reserve = write_first_ && top_->m_axi_wvalid && cycle >= stall_until_ ? kBeatCost : 0;
-  bool r_due = !r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && credit_ >= kBeatCost + write_reserve;
+  bool r_due = !r_valid_ && !reads_.empty() && reads_.front().ready_cycle <= cycle && cycle >= read_hold_until_ &&
+               credit_ >= kBeatCost + write_reserve;
   if (meet_) {
     const bool b_error = b_due && responses_.front().response != 0;
     const bool r_error = r_due && read_error_ahead();
@@ -397,9 +428,11 @@ void AxiMemory::rise() {
   // Ready for the next cycle
   const bool stalled = cycle < stall_until_;
   const bool lucky = ready_percent_ >= 100 || unsigned(sim_.random()() % 100) < ready_percent_;
-  awready_ = !stalled && cycle >= address_stall_until_ && lucky && addresses_.size() < kAddressDepth;
-  wready_ = !stalled && lucky && beats_.size() < kBeatDepth && credit_ >= kBeatCost;
-  arready_ = reads_.size() < kReadDepth;
+  const bool odd = (cycle & 1) != 0;
+  awready_ = !stalled && cycle >= address_stall_until_ && lucky && addresses_.size() < kAddressDepth &&
+             !(toggle_aw_ && odd);
+  wready_ = !stalled && lucky && beats_.size() < kBeatDepth && credit_ >= kBeatCost && !(toggle_w_ && odd);
+  arready_ = reads_.size() < kReadDepth && cycle >= read_address_stall_until_ && !(toggle_ar_ && odd);
   top_->m_axi_awready = awready_;
   top_->m_axi_wready = wready_;
   top_->m_axi_arready = arready_;

@@ -74,6 +74,22 @@ class AxiMemory {
   int64_t stalls() const { return stalls_; }
   // Write address channel alone held off for a time
   void stall_addresses(int64_t core_cycles);
+  // Read address channel held off for a time
+  void stall_read_addresses(int64_t core_cycles);
+  // Readies of the chosen channels high only in even core cycles
+  void toggle_readies(bool address, bool data, bool read) {
+    toggle_aw_ = address;
+    toggle_w_ = data;
+    toggle_ar_ = read;
+  }
+
+  // Write responses and read data held back for a time, so that those
+  // coming due meanwhile leave in consecutive cycles once it ends
+  void hold_responses(int64_t core_cycles);
+  void hold_read_data(int64_t core_cycles);
+  // Longest runs of B and R handshakes in consecutive cycles
+  int64_t longest_response_run() const { return b_run_longest_; }
+  int64_t longest_read_run() const { return r_run_longest_; }
 
   // Called for every write address taken, with its ID, address and cycle
   using AddressHook = std::function<void(unsigned id, uint64_t address, int64_t cycle)>;
@@ -87,12 +103,23 @@ class AxiMemory {
   void meet_error_responses() { meet_ = true; }
   int64_t met_cycle() const { return met_cycle_; }
 
-  // The next count write bursts that touch [first, last] get this response
-  void inject_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
+  // The next count write bursts that touch [first, last] get this
+  // response, only bursts of one write ID when id is not negative
+  void inject_error(uint64_t first, uint64_t last, unsigned response, int count = 1, int id = -1);
   // The next count read beats whose 32 bytes touch [first, last] get this
   // response; a beat index of a burst can be chosen by its address
   void inject_read_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
   int64_t read_error_responses() const { return read_error_responses_; }
+
+  // Error responses as the master took them, in handshake order
+  struct GivenError {
+    int64_t cycle;
+    bool write;
+    unsigned id;
+    unsigned response;
+    uint64_t address;  // burst address of a write, beat address of a read
+  };
+  const std::vector<GivenError>& given_errors() const { return given_errors_; }
 
   // Extra write-response latency for bursts of one ID from now on
   void set_id_response_latency(unsigned id, int64_t core_cycles) { id_response_latency_[id & 15] = core_cycles; }
@@ -158,6 +185,7 @@ class AxiMemory {
     uint64_t last;
     unsigned response;
     int remaining;
+    int id = -1;
   };
 
   void sample();
@@ -177,6 +205,19 @@ class AxiMemory {
   unsigned ready_percent_ = 100;
   int64_t stall_until_ = -1;
   int64_t address_stall_until_ = -1;
+  int64_t read_address_stall_until_ = -1;
+  int64_t response_hold_until_ = -1;
+  int64_t read_hold_until_ = -1;
+  bool toggle_aw_ = false;
+  bool toggle_w_ = false;
+  bool toggle_ar_ = false;
+  int64_t b_last_cycle_ = -2;
+  int64_t b_run_ = 0;
+  int64_t b_run_longest_ = 0;
+  int64_t r_last_cycle_ = -2;
+  int64_t r_run_ = 0;
+  int64_t r_run_longest_ = 0;
+  std::vector<GivenError> given_errors_;
   int64_t stalls_ = 0;
   std::vector<AddressHook> address_hooks_;
   bool meet_ = false;

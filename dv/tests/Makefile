@@ -88,6 +88,10 @@ FULL_TESTS += $(BACKEND_FULL_TESTS)
 include $(ROOT)/dv/tests/review.mk
 LONG_FULL += $(BACKEND_LONG_TESTS)
 
+# Memory port cases
+include $(ROOT)/dv/tests/ports.mk
+FULL_TESTS += $(PORTS_FULL_TESTS)
+
 # Angle cases
 include $(ROOT)/dv/tests/angle.mk
 FULL_TESTS += $(ANGLE_FULL_TESTS)
