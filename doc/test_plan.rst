@@ -212,10 +212,10 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - Each chirp runs with its descriptor's generation, and nothing of an aborted run crosses after it
      - ``*_commit_over_descriptor_backlog``, ``*_abort_owed_marker_then_run``, ``*_abort_marker_backlog_*``
 
-Memory port
------------
+Memory and register ports
+-------------------------
 
-These cases drive the handshakes of the AXI4 master to their limits and take the expected results from the model and from :doc:`interface` alone. Each memory-port case runs two frames of two slots of 16 loops at N = 128 with 64 bins through the back end (buffers A and B) and is compared as the back-end cases are: every write-back byte equal to the model and written once by each of the front end and the write-back, the RD map at the CFAR input, the list and its header written once by the list client, the order checks of the memory log, both buffers free and nothing outstanding at the end. The port checks of the harness memory run throughout, among them ``m_axi_rready`` high outside reset. They are in the CI set of the full build.
+These cases drive the handshakes of the two bus ports to their limits and take the expected results from the model and from :doc:`interface` alone. Each memory-port case runs two frames of two slots of 16 loops at N = 128 with 64 bins through the back end (buffers A and B) and is compared as the back-end cases are: every write-back byte equal to the model and written once by each of the front end and the write-back, the RD map at the CFAR input, the list and its header written once by the list client, the order checks of the memory log, both buffers free and nothing outstanding at the end. The port checks of the harness memory run throughout, among them ``m_axi_rready`` high outside reset. They are in the CI set of the full build.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +244,30 @@ These cases drive the handshakes of the AXI4 master to their limits and take the
    * - ``ports_list_write_errors``
      - SLVERR on the list burst that holds one random record of frame 1, and DECERR on its header.
      - Both lists equal to the model, frame 1's header with BAD from the record, DETECTIONS raised for both frames, and AXI_ERR_INFO naming the list client with SLVERR.
+
+The register-port cases run on both builds with a script that times each of AW, W and AR to the core cycle, each transfer held valid until it is taken. They use FRAME_PERIOD, FRAME_LIMIT and SYNC_TIMEOUT, which are full-width read-write registers of both builds, and the unmapped address 0xFF0. Every write must be answered in order after both of its handshakes with its own response, and B and R must hold until taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Expected
+   * - ``registers_port_aw_before_w``, ``registers_port_w_before_aw``
+     - One write at a time to each register and to 0xFF0, with AW ahead of W (or W ahead of AW) by 1, 2, 7, 64, 500 and 3,000 cycles.
+     - OKAY (DECERR at 0xFF0), each register reading back its own data.
+   * - ``registers_port_aw_w_same_cycle``
+     - AW and W in one cycle, eight writes presented one after the other, then eight presented all at once so that later writes wait behind a response.
+     - Eight responses in order, and each register reading back the data written to it last.
+   * - ``registers_port_writes_bready_low``
+     - Eight writes presented at once, OKAY and DECERR interleaved, with ``bready`` low for 3,000 cycles, then eight more with ``bready`` high in every other cycle.
+     - The first response taken in the cycle ``bready`` rises, every response given to its own write in order, and the last data of each register read back.
+   * - ``registers_port_reads_meet_writes``
+     - A read of the register that a write changes, presented 3 and 1 cycles before the write, with it, and 1 and 3 cycles after it, then a read behind a write whose response waits 1,000 cycles for ``bready``.
+     - The write is performed first when the read and the write arrive in the same cycle, and otherwise in arrival order, so a read taken before the write returns the old value and any other the new one. The read behind the held response returns the new value.
+   * - ``registers_port_first_cycle_after_reset``
+     - A write and a read of one register presented together from the first core cycle after ``core_rst_n`` alone, ``adc_rst_n`` alone and both rise, three times each.
+     - After a core reset, alone or with the ADC reset, the first handshake is in the third cycle after the pin rises. After an ADC reset alone the port answers at once. The read returns the data of the write in every case.
 
 Formal properties
 -----------------

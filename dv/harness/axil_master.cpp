@@ -85,6 +85,13 @@ uint32_t AxiLiteMaster::poll(uint32_t address, uint32_t mask, uint32_t value, in
   }
 }
 
+void AxiLiteMaster::set_passive(bool passive) {
+  passive_ = passive;
+  last_bvalid_ = false;
+  last_rvalid_ = false;
+  if (!passive_) drive();
+}
+
 void AxiLiteMaster::set_reset(bool asserted) {
   in_reset_ = asserted;
   if (asserted) {
@@ -123,6 +130,7 @@ void AxiLiteMaster::sample() {
                                  name_.c_str(), (long long)sim_.core_cycle()));
     return;
   }
+  if (passive_) return;
 
   // Response channels hold until taken
   if (last_bvalid_ && !last_response_ready_ && (!bvalid || bresp != last_bresp_))
@@ -163,6 +171,7 @@ void AxiLiteMaster::sample() {
 }
 
 void AxiLiteMaster::rise() {
+  if (passive_) return;
   if (in_reset_) {
     drive();
     return;
@@ -225,6 +234,7 @@ void AxiLiteMaster::rise() {
 }
 
 void AxiLiteMaster::drive() {
+  if (passive_) return;
   const bool write = current_ && current_->write;
   const uint32_t address = current_ ? current_->address : 0;
   top_->s_axil_awaddr = address & 0xfff;

@@ -47,6 +47,8 @@ class AxiLiteMaster {
                         bool exact = false);
   void wait(const AxilHandle& access, int64_t max_core_cycles = 200000);
   bool idle() const { return current_ == nullptr && queue_.empty(); }
+  // A passive master drives nothing and leaves the port to a script
+  void set_passive(bool passive);
 
   // Blocking accesses that expect OKAY
   uint32_t read(uint32_t address);
@@ -72,6 +74,7 @@ class AxiLiteMaster {
   unsigned max_delay_ = 3;
   unsigned ready_percent_ = 70;
   bool in_reset_ = true;
+  bool passive_ = false;
 
   std::deque<AxilHandle> queue_;
   AxilHandle current_;

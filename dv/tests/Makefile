@@ -88,9 +88,10 @@ FULL_TESTS += $(BACKEND_FULL_TESTS)
 include $(ROOT)/dv/tests/review.mk
 LONG_FULL += $(BACKEND_LONG_TESTS)
 
-# Memory port cases
+# Memory and register port cases
 include $(ROOT)/dv/tests/ports.mk
-FULL_TESTS += $(PORTS_FULL_TESTS)
+HEAD_TESTS += $(PORTS_BOTH_TESTS)
+FULL_TESTS += $(PORTS_FULL_TESTS) $(PORTS_BOTH_TESTS)
 
 # Angle cases
 include $(ROOT)/dv/tests/angle.mk

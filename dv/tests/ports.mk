@@ -7,3 +7,12 @@ PORTS_FULL_TESTS := \
 	ports_doppler_fetch_read_errors \
 	ports_write_back_write_errors \
 	ports_list_write_errors
+
+# AXI4-Lite register port cases, both builds
+PORTS_BOTH_TESTS := \
+	registers_port_aw_before_w \
+	registers_port_w_before_aw \
+	registers_port_aw_w_same_cycle \
+	registers_port_writes_bready_low \
+	registers_port_reads_meet_writes \
+	registers_port_first_cycle_after_reset
