@@ -140,7 +140,7 @@ While ``seq_fe_flush`` is high, a chirp that has begun and not ended is dropped,
 Window table
 ------------
 
-Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps two copies, so the transform reads entries n and n + N/2 in one cycle, and a write goes to both. Each copy registers the write request, so a write lands one cycle after it is requested and no table port input reaches the write masks of the copies. ``rfft_seq_busy`` rises in the cycle after a transform with WINDOW_EN set is set up and falls in the cycle after its last window read. Because ctg_seq registers busy before it decides, it can issue a request in the cycle after busy rose. The transform therefore reads the window only from the third cycle after busy rises, so such a request is served first and the transform sees its result. A read request is answered exactly three cycles later. A request issued later than one cycle after busy rose would meet the transform on the same RAM port, and the bound checker flags it.
+Table 0 holds 1,024 unsigned 16-bit entries with 32768 for unity. The unit keeps two copies, so the transform reads entries n and n + N/2 in one cycle, and a write goes to both. Each copy registers the write request, its index and its data, so a write lands one cycle after it is requested. The index and data registers load in every cycle and only the enable register follows the request, so ``seq_rfft_table_req`` and ``seq_rfft_table_write`` reach the two enable registers and the read side of the low copy (12 flops and macro pins in ``make loads``, 38 before) and never the write masks. ``rfft_seq_busy`` rises in the cycle after a transform with WINDOW_EN set is set up and falls in the cycle after its last window read. Because ctg_seq registers busy before it decides, it can issue a request in the cycle after busy rose. The transform therefore reads the window only from the third cycle after busy rises, so such a request is served first and the transform sees its result. A read request is answered exactly three cycles later. A request issued later than one cycle after busy rose would meet the transform on the same RAM port, and the bound checker flags it.
 
 Timing
 ------

@@ -29,7 +29,8 @@ module ctg_window_table #(
   logic [  WIDTH-1:0]              table_rdata_q;
   logic [INDEX_W-1:0]              low_address;
 
-  // One write stage per copy, so no table port input reaches the write masks of both copies
+  // One write stage per copy. Index and data load in every cycle, so the request reaches
+  // only the two write enables.
   (* keep *)logic [        1:0]              write_q;
   (* keep *)logic [        1:0][INDEX_W-1:0] write_index_q;
   (* keep *)logic [        1:0][  WIDTH-1:0] write_data_q;
@@ -54,10 +55,8 @@ module ctg_window_table #(
     end
 
     always_ff @(posedge clk) begin
-      if (write_entry) begin
-        write_index_q[copy] <= table_index;
-        write_data_q[copy]  <= table_wdata;
-      end
+      write_index_q[copy] <= table_index;
+      write_data_q[copy]  <= table_wdata;
     end
   end
 
