@@ -208,4 +208,51 @@ Storage
 
 Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a word holds that sample of two neighbouring lanes, so a beat writes whole words. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1] with the exponent of its pair. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity. The cube conversion then writes bins 2p and 2p + 1 of a lane as one transpose word, and the output reads that word twice, once per bin.
 
-No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. The four-bin output buffer of the transpose is read into a two-entry output stage (``ctg_skid_buffer``) that drives ``rfft_bfp_valid`` and ``rfft_bfp_bin``, so ``rfft_bfp_ready`` reaches only the stage's two entry flags and its read pick, not every lane's read slot. Bins still leave in consecutive cycles, one cycle later, and a status is offered only once the stage is empty too. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
+No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. The four-bin output buffer of the transpose is read into a two-entry output stage (``ctg_skid_buffer``) that drives ``rfft_bfp_valid`` and ``rfft_bfp_bin``, so ``rfft_bfp_ready`` reaches the stage's entry flags and read pointer and their copies per 32 data bits (86 flops in ``make loads``) instead of every lane's read slot. Bins still leave in consecutive cycles, one cycle later, and a status is offered only once the stage is empty too. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
+
+Reduced size
+------------
+
+Two parameters let a layout run shrink the unit. Both builds keep their defaults, and the port types stay those of ``ctg_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Sizes
+   * - ``LANES``
+     - 16
+     - lanes transformed per chirp, a power of two from 2 to 16: the chirp buffer lane pairs, the lane maxima, the engine's lane count, the transpose lanes and its output buffer
+   * - ``LOG2_N_MAX``
+     - 10
+     - log2 of the largest N, 4 to 10: the depth of the chirp buffer, the bit-reverse buffer, the transpose buffer and the window table, the segments of the lane maxima and the stages of the FFT core
+
+Elaboration checks both ranges. A reduced unit transforms lanes 0 to LANES - 1 and delivers zero for the others, and it serves sizes up to 2^LOG2_N_MAX only. Below 7 it serves none of the run-time sizes, so such a unit is meant for layout only. No latency changes at the default sizes.
+
+The smallest unit is still far above 40,000 cells. ``make synth-unit SYNTH_UNIT=ctg_rfft SYNTH_PARAMS="LANES 2 LOG2_N_MAX 4"`` on the commit that added the parameters (parent e2fd548) gave the figures below, with the FFT core alone at the same size for comparison (``SYNTH_UNIT=ctg_fft_core SYNTH_PARAMS="LOG2_MIN 4 LOG2_MAX 4"``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+   * - ctg_rfft, LANES 2, LOG2_N_MAX 4
+     - 90,526
+     - 12,877
+     - 0
+     - +1,136
+     - +30.8
+   * - ctg_fft_core, 16 points
+     - 36,450
+     - 5,081
+     - 0
+     - +1,123
+     - +30.8
+
+The core keeps its rotator (eight 18 x 18 products) at every size, and at 16 points every RAM of the unit falls below the 4,096 bits at which ``ctg_ram_1r1w`` places a macro, so the buffers are built from flops. Timing is OpenSTA before placement with ideal clocks.
+

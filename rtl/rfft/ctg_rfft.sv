@@ -2,7 +2,10 @@
 module ctg_rfft
   import ctg_pkg::*;
   import ctg_rfft_pkg::*;
-(
+#(
+    parameter int unsigned LANES      = NUM_RX,         // fewer only for a reduced layout run
+    parameter int unsigned LOG2_N_MAX = LOG2_FFT_N_MAX  // smaller only for a reduced layout run
+) (
     input  logic                             core_clk,
     // verilator lint_off SYNCASYNCNET
     // The bound checkers read the reset in disable iff, which lint counts as a data use.
@@ -42,6 +45,17 @@ module ctg_rfft
   import ctg_fft_pkg::BLOCK_EXP_W;
 
   localparam int unsigned LANE_W = $clog2(NUM_RX);
+  localparam int unsigned GROUPS = LANES / 2;
+  localparam int unsigned SEGMENTS = hint_segments(LOG2_N_MAX);
+  localparam int unsigned CORE_LOG2_MIN = (LOG2_N_MAX < LOG2_FFT_MIN) ? LOG2_N_MAX : LOG2_FFT_MIN;
+
+  if (LANES < 2 || LANES > NUM_RX || (LANES & (LANES - 1)) != 0) begin : g_bad_lanes
+    $error("ctg_rfft: LANES must be a power of two from 2 to NUM_RX");
+  end
+
+  if (LOG2_N_MAX < 4 || LOG2_N_MAX > LOG2_FFT_N_MAX) begin : g_bad_size
+    $error("ctg_rfft: LOG2_N_MAX must lie within 4 to LOG2_FFT_N_MAX");
+  end
 
   // INPUT REGISTERS
   // The beat, its valid and the flush are registered together, so the framing, the chirp
@@ -102,18 +116,21 @@ module ctg_rfft
   end
 
   // INPUT SIDE
-  logic                                       release_valid;
-  logic                                       release_half;
-  ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] buffer_write_request;
-  ctg_beat_t                                  buffer_write_beat;
-  ctg_rfft_hint_t                             hint;
-  logic                                       entry_valid;
-  logic                                       entry_ready;
-  ctg_rfft_entry_t                            entry;
-  logic                                       write_filling;
-  logic                                       entry_overflow;
+  logic                                                                     release_valid;
+  logic                                                                     release_half;
+  ctg_rfft_buffer_write_t [GROUPS-1:0]                                      buffer_write_request;
+  ctg_beat_t                                                                buffer_write_beat;
+  logic                   [       1:0][LANES-1:0][SEGMENTS-1:0][HINT_W-1:0] hint;
+  logic                                                                     entry_valid;
+  logic                                                                     entry_ready;
+  ctg_rfft_entry_t                                                          entry;
+  logic                                                                     write_filling;
+  logic                                                                     entry_overflow;
 
-  ctg_rfft_write u_write (
+  ctg_rfft_write #(
+      .LANES     (LANES),
+      .LOG2_N_MAX(LOG2_N_MAX)
+  ) u_write (
       .core_clk                 (core_clk),
       .core_rst_n               (core_rst_n),
       .seq_fe_flush             (flush_q),
@@ -142,7 +159,10 @@ module ctg_rfft
   logic [SAMPLE_INDEX_W-1:0]                    buffer_next_high;
   logic [               1:0][1:0][SAMPLE_W-1:0] buffer_read_data;
 
-  ctg_rfft_buffer u_buffer (
+  ctg_rfft_buffer #(
+      .LANES     (LANES),
+      .LOG2_N_MAX(LOG2_N_MAX)
+  ) u_buffer (
       .core_clk            (core_clk),
       .core_rst_n          (core_rst_n),
       .write_request       (buffer_write_request),
@@ -161,22 +181,23 @@ module ctg_rfft
   logic [1:0][WINDOW_W-1:0] window_data;
   logic                     table_collision;
 
+  // A unit built for fewer points keeps the low entries of the table
   ctg_window_table #(
-      .DEPTH  (FFT_N_MAX),
+      .DEPTH  (1 << LOG2_N_MAX),
       .WIDTH  (WINDOW_W),
-      .INDEX_W(SAMPLE_INDEX_W)
+      .INDEX_W(LOG2_N_MAX)
   ) u_window (
       .clk            (core_clk),
       .rst_n          (core_rst_n),
       .table_req      (seq_rfft_table_req),
       .table_write    (seq_rfft_table_write),
-      .table_index    (seq_rfft_table_index),
+      .table_index    (seq_rfft_table_index[LOG2_N_MAX-1:0]),
       .table_wdata    (seq_rfft_table_wdata),
       .table_rvalid   (rfft_seq_table_rvalid),
       .table_rdata    (rfft_seq_table_rdata),
       .read_valid     (window_read_valid),
-      .read_index_low (buffer_read_low),
-      .read_index_high(buffer_read_high),
+      .read_index_low (buffer_read_low[LOG2_N_MAX-1:0]),
+      .read_index_high(buffer_read_high[LOG2_N_MAX-1:0]),
       .read_data      (window_data),
       .table_collision(table_collision)
   );
@@ -202,7 +223,10 @@ module ctg_rfft
   assign unused_cfg = ^{cfg_bank0.generation, cfg_bank0.ifm, cfg_bank0.out, cfg_bank0.cube,
                         cfg_bank1.generation, cfg_bank1.ifm, cfg_bank1.out, cfg_bank1.cube};
 
-  ctg_rfft_engine u_engine (
+  ctg_rfft_engine #(
+      .LANES     (LANES),
+      .LOG2_N_MAX(LOG2_N_MAX)
+  ) u_engine (
       .core_clk                     (core_clk),
       .core_rst_n                   (core_rst_n),
       .cfg_rfft0                    (cfg_rfft0_q),
@@ -255,8 +279,8 @@ module ctg_rfft
   logic signed   [BLOCK_EXP_W-1:0] core_out_block_exponent;
 
   ctg_fft_core #(
-      .LOG2_MIN(7),
-      .LOG2_MAX(LOG2_FFT_N_MAX)
+      .LOG2_MIN(CORE_LOG2_MIN),
+      .LOG2_MAX(LOG2_N_MAX)
   ) u_core (
       .clk               (core_clk),
       .rst_n             (core_rst_n),
@@ -285,7 +309,10 @@ module ctg_rfft
   logic                                       reorder_idle;
   logic                                       lane_overwrite;
 
-  ctg_rfft_reorder u_reorder (
+  ctg_rfft_reorder #(
+      .LANES     (LANES),
+      .LOG2_N_MAX(LOG2_N_MAX)
+  ) u_reorder (
       .core_clk               (core_clk),
       .core_rst_n             (core_rst_n),
       .core_reorder_valid     (core_out_valid),
@@ -314,7 +341,10 @@ module ctg_rfft
   logic done_in_ready;
   logic bin_overflow;
 
-  ctg_rfft_transpose u_transpose (
+  ctg_rfft_transpose #(
+      .LANES     (LANES),
+      .LOG2_N_MAX(LOG2_N_MAX)
+  ) u_transpose (
       .core_clk               (core_clk),
       .core_rst_n             (core_rst_n),
       .engine_transpose_claim (transpose_claim),

@@ -2,10 +2,14 @@
 module ctg_rfft_buffer
   import ctg_pkg::*;
   import ctg_rfft_pkg::*;
-(
+#(
+    parameter  int unsigned LANES      = NUM_RX,
+    parameter  int unsigned LOG2_N_MAX = LOG2_FFT_N_MAX,
+    localparam int unsigned GROUPS     = LANES / 2
+) (
     input logic core_clk,
     input logic core_rst_n,
-    input ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] write_request,
+    input ctg_rfft_buffer_write_t [GROUPS-1:0] write_request,
     input ctg_beat_t write_beat,
     input logic read_valid,
     input logic read_half,
@@ -19,19 +23,18 @@ module ctg_rfft_buffer
   // Sample n sits in bank parity(n) at row n / 2. Samples n and n + N/2 differ in one bit,
   // so they always sit in different banks and one cycle reads both. A RAM word holds one
   // sample of two lanes, so a beat writes whole words and needs no write mask.
-  localparam int unsigned ROW_W = SAMPLE_INDEX_W;  // half bit and n / 2
+  localparam int unsigned ROW_W = LOG2_N_MAX;  // half bit and n / 2
   localparam int unsigned LANE_BITS = 2 * SAMPLE_W;
   localparam int unsigned WORD_W = 2 * LANE_BITS;
   localparam int unsigned LANE_W = $clog2(NUM_RX);
-  localparam int unsigned GROUP_W = $clog2(BUFFER_GROUPS);
 
   logic read_parity;
   logic read_next_parity;
   logic [1:0][ROW_W-2:0] bank_next_row;
   logic parity_q;
   logic [LANE_W-1:0] lane_q;
-  logic [BUFFER_GROUPS-1:0][1:0][1:0][LANE_BITS-1:0] bank_data;  // [group][bank][lane]
-  logic [BUFFER_GROUPS-1:0][1:0][1:0][1:0] pick_q;  // [group][bank][lane][sample]
+  logic [GROUPS-1:0][1:0][1:0][LANE_BITS-1:0] bank_data;  // [group][bank][lane]
+  logic [GROUPS-1:0][1:0][1:0][1:0] pick_q;  // [group][bank][lane][sample]
   logic [1:0][LANE_BITS-1:0] picked;
   logic [1:0][LANE_BITS-1:0] read_data_q;
 
@@ -46,13 +49,13 @@ module ctg_rfft_buffer
   // addresses come from flops that drive one group each.
   assign read_parity = ^read_index_low;
   assign read_next_parity = ^read_next_index_low;
-  assign bank_next_row[0] = read_next_parity ? read_next_index_high[SAMPLE_INDEX_W-1:1]
-      : read_next_index_low[SAMPLE_INDEX_W-1:1];
-  assign bank_next_row[1] = read_next_parity ? read_next_index_low[SAMPLE_INDEX_W-1:1]
-      : read_next_index_high[SAMPLE_INDEX_W-1:1];
+  assign bank_next_row[0] = read_next_parity ? read_next_index_high[ROW_W-1:1]
+      : read_next_index_low[ROW_W-1:1];
+  assign bank_next_row[1] = read_next_parity ? read_next_index_low[ROW_W-1:1]
+      : read_next_index_high[ROW_W-1:1];
 
   // BANKS
-  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_group
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
     logic                        write_parity;
     logic [ROW_W-1:0]            write_row;
     logic                        group_read;
@@ -60,8 +63,8 @@ module ctg_rfft_buffer
     logic [      1:0][ROW_W-2:0] bank_row_q;
 
     assign write_parity = ^write_request[group].index;
-    assign write_row = {write_request[group].half, write_request[group].index[SAMPLE_INDEX_W-1:1]};
-    assign group_read = read_valid && (read_lane[LANE_W-1:1] == GROUP_W'(group));
+    assign write_row = {write_request[group].half, write_request[group].index[ROW_W-1:1]};
+    assign group_read = read_valid && (read_lane[LANE_W-1:1] == (LANE_W - 1)'(group));
 
     // The engine sets the half at the take, a cycle or more before its first read, so a
     // registered copy per group is in time. The copies are kept apart in synthesis.
@@ -79,7 +82,7 @@ module ctg_rfft_buffer
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       ctg_ram_1r1w #(
           .WIDTH       (WORD_W),
-          .DEPTH       (2 * FFT_N_MAX / 2),
+          .DEPTH       (1 << LOG2_N_MAX),
           .READ_LATENCY(2)
       ) u_ram (
           .clk(core_clk),
@@ -112,7 +115,7 @@ module ctg_rfft_buffer
     end
   end
 
-  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_pick_group
+  for (genvar group = 0; group < GROUPS; group++) begin : g_pick_group
     for (genvar bank = 0; bank < 2; bank++) begin : g_pick_bank
       for (genvar lane = 0; lane < 2; lane++) begin : g_pick_lane
         for (genvar sample = 0; sample < 2; sample ++) begin : g_pick_sample
@@ -132,7 +135,7 @@ module ctg_rfft_buffer
 
   always_comb begin
     picked = '0;
-    for (int unsigned group = 0; group < BUFFER_GROUPS; group++) begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
         for (int unsigned lane = 0; lane < 2; lane++) begin
           for (int unsigned sample = 0; sample < 2; sample ++) begin

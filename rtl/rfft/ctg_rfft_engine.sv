@@ -1,9 +1,13 @@
-// Transform sequencer: pairs chirps with statuses and feeds the 16 lanes to the core.
+// Transform sequencer: pairs chirps with statuses and feeds the lanes to the core.
 module ctg_rfft_engine
   import ctg_pkg::*;
   import ctg_fft_pkg::ctg_fft_sample_t;
   import ctg_rfft_pkg::*;
-(
+#(
+    parameter  int unsigned LANES      = NUM_RX,
+    parameter  int unsigned LOG2_N_MAX = LOG2_FFT_N_MAX,
+    localparam int unsigned SEGMENTS   = hint_segments(LOG2_N_MAX)
+) (
     input logic core_clk,
     input logic core_rst_n,
     input ctg_rfft_cfg_t cfg_rfft0,
@@ -11,7 +15,7 @@ module ctg_rfft_engine
     input logic write_engine_entry_valid,
     output logic write_engine_entry_ready,
     input ctg_rfft_entry_t write_engine_entry,
-    input ctg_rfft_hint_t write_engine_hint,
+    input logic [1:0][LANES-1:0][SEGMENTS-1:0][HINT_W-1:0] write_engine_hint,
     input logic ifm_rfft_chirp_valid,
     output logic ifm_rfft_chirp_ready,
     input ctg_chirp_t ifm_rfft_chirp,
@@ -106,9 +110,9 @@ module ctg_rfft_engine
   logic [1:0][WINDOW_W:0] weight_q;
   product_t [1:0][1:0] product_data_q;
   sample_t [1:0][1:0] core_data_q;  // [sample][I = 1, Q = 0]
-  logic [HINT_SEGMENTS-1:0][1:0][NUM_RX-1:0] hint_pick_q;  // [segment][half][lane]
-  logic [HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment;
-  logic [HINT_SEGMENTS-1:0][HINT_W-1:0] hint_segment_q;
+  logic [SEGMENTS-1:0][1:0][LANES-1:0] hint_pick_q;  // [segment][half][lane]
+  logic [SEGMENTS-1:0][HINT_W-1:0] hint_segment;
+  logic [SEGMENTS-1:0][HINT_W-1:0] hint_segment_q;
   logic [HINT_W-1:0] hint_magnitude_q;
 
   // CHIRP PAIRING
@@ -151,7 +155,7 @@ module ctg_rfft_engine
   end
   assign issue     = state_q == ENGINE_RUN;
   assign lane_end  = issue && (pair_q == pair_last);
-  assign chirp_end = lane_end && (lane_q == LANE_W'(NUM_RX - 1));
+  assign chirp_end = lane_end && (lane_q == LANE_W'(LANES - 1));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -316,14 +320,14 @@ module ctg_rfft_engine
   // The lane's hint reaches the pipeline three cycles after the read, in time for the mask
   // stage. A one-hot pick per segment, half and lane gates one hint word, which keeps the
   // select of 128 words off a single wide mux. The hint of a half holds until the half is
-  // released after lane 15, long after lane 15's first pair.
+  // released after the last lane, long after that lane's first pair.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       hint_pick_q <= '0;
     end else begin
-      for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
+      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
         for (int unsigned half = 0; half < 2; half++) begin
-          for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
             hint_pick_q[segment][half][lane] <= (entry_q.half == 1'(half))
                 && (lane_q == LANE_W'(lane))
                 && (cfg_q.log2_fft >= LOG2_SIZE_W'(LOG2_FFT_MIN + segment));
@@ -335,9 +339,9 @@ module ctg_rfft_engine
 
   always_comb begin
     hint_segment = '0;
-    for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
           hint_segment[segment] = hint_segment[segment] | (write_engine_hint[half][lane][segment]
               & {HINT_W{hint_pick_q[segment][half][lane]}});
         end
@@ -474,10 +478,10 @@ module ctg_rfft_engine
       && !issue_q[2].valid && !masked_q.valid && !product_q.valid && !core_q.valid;
 
   function automatic logic [HINT_W-1:0] or_segments(
-      input logic [HINT_SEGMENTS-1:0][HINT_W-1:0] segments);
+      input logic [SEGMENTS-1:0][HINT_W-1:0] segments);
     logic [HINT_W-1:0] result;
     result = '0;
-    for (int unsigned segment = 0; segment < HINT_SEGMENTS; segment++) begin
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
       result = result | segments[segment];
     end
     return result;

@@ -7,14 +7,11 @@ package ctg_rfft_pkg;
   localparam int unsigned BEAT_COUNT_W = LOG2_FFT_N_MAX + 1;  // saturates at 1,025
   localparam int unsigned HINT_W = SAMPLE_W - 1;
   localparam int unsigned LOG2_FFT_MIN = 7;
-  localparam int unsigned HINT_SEGMENTS = LOG2_FFT_N_MAX - LOG2_FFT_MIN + 1;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned WINDOW_UNITY = 32768;
   localparam int unsigned LOG2_SIZE_W = 4;
   localparam int unsigned ENTRY_DEPTH = 8;
   localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned BUFFER_GROUPS = NUM_RX / 2;  // chirp buffer RAMs, two lanes a word
-  localparam int unsigned TRANSPOSE_GROUPS = NUM_RX / 4;  // copies of the transpose controls
 
   // A sample write into the chirp buffer, one copy per lane pair
   typedef struct packed {
@@ -43,8 +40,15 @@ package ctg_rfft_pkg;
   } ctg_rfft_job_t;
 
   // Lane maxima are kept for samples below 128, 128 to 255, 256 to 511 and 512 to 1,023,
-  // so the hint of a chirp covers its first N samples whatever its length.
-  typedef logic [1:0][NUM_RX-1:0][HINT_SEGMENTS-1:0][HINT_W-1:0] ctg_rfft_hint_t;
+  // so the hint of a chirp covers its first N samples whatever its length. A unit built
+  // for fewer than 128 points keeps a single segment.
+  function automatic int unsigned hint_segments(input int unsigned log2_n_max);
+    return (log2_n_max > LOG2_FFT_MIN) ? log2_n_max - LOG2_FFT_MIN + 1 : 1;
+  endfunction
+
+  function automatic int unsigned width_of(input int unsigned count);
+    return (count > 1) ? $clog2(count) : 1;
+  endfunction
 
   function automatic logic [HINT_W-1:0] sample_magnitude(input logic [SAMPLE_W-1:0] value);
     return value[SAMPLE_W-1] ? ~value[HINT_W-1:0] : value[HINT_W-1:0];

@@ -5,7 +5,10 @@ module ctg_rfft_reorder
   import ctg_fft_pkg::SUB_EXP_W;
   import ctg_fft_pkg::ctg_fft_word_t;
   import ctg_rfft_pkg::*;
-(
+#(
+    parameter int unsigned LANES      = NUM_RX,
+    parameter int unsigned LOG2_N_MAX = LOG2_FFT_N_MAX
+) (
     input logic core_clk,
     input logic core_rst_n,
     input logic core_reorder_valid,
@@ -30,7 +33,7 @@ module ctg_rfft_reorder
 );
 
   localparam int unsigned LANE_W = $clog2(NUM_RX);
-  localparam int unsigned ROW_W = LOG2_FFT_N_MAX - 2;  // bits k[L-2:1]
+  localparam int unsigned ROW_W = LOG2_N_MAX - 2;  // bits k[L-2:1]
   localparam int unsigned ADDR_W = ROW_W + 1;  // lane half and row
   localparam int unsigned ENTRY_W = 2 * WORD_W + SUB_EXP_W;
   localparam int unsigned JOB_W = $bits(ctg_rfft_job_t);
@@ -48,14 +51,14 @@ module ctg_rfft_reorder
   } write_tag_t;
 
   // WRITE SIDE
-  logic [LOG2_FFT_N_MAX-2:0] pair_count_q;
-  logic [LOG2_FFT_N_MAX-2:0] pair_count;
-  logic [LOG2_FFT_N_MAX-1:0] full_reversed;
-  logic [LOG2_FFT_N_MAX-1:0] reversed;
-  logic [         ROW_W-1:0] write_row;
-  logic                      write_parity;
-  logic                      write_lane_q;
-  logic [               1:0] lane_full_q;
+  logic [LOG2_N_MAX-2:0] pair_count_q;
+  logic [LOG2_N_MAX-2:0] pair_count;
+  logic [LOG2_N_MAX-1:0] full_reversed;
+  logic [LOG2_N_MAX-1:0] reversed;
+  logic [     ROW_W-1:0] write_row;
+  logic                  write_parity;
+  logic                  write_lane_q;
+  logic [           1:0] lane_full_q;
 
   assign pair_count = core_reorder_first ? '0 : pair_count_q;
 
@@ -69,7 +72,7 @@ module ctg_rfft_reorder
 
   // Pair i holds bins rev(2i) and rev(2i) + N/2, same parity and row, opposite halves
   assign full_reversed = bit_reverse({pair_count, 1'b0});
-  assign reversed      = full_reversed >> (LOG2_SIZE_W'(LOG2_FFT_N_MAX) - core_reorder_log2_size);
+  assign reversed      = full_reversed >> (LOG2_SIZE_W'(LOG2_N_MAX) - core_reorder_log2_size);
   assign write_parity  = reversed[0];
   assign write_row     = ROW_W'(reversed >> 1);
 
@@ -129,7 +132,7 @@ module ctg_rfft_reorder
   assign reading    = job_valid && !job.zero && lane_full_q[read_lane_q];
   assign read_last  = read_pair_q == (BIN_W - 1)'((job.bin_count >> 1) - 1'b1);
   assign lane_done  = reading && read_last;
-  assign chirp_done = lane_done && (lane_q == LANE_W'(NUM_RX - 1));
+  assign chirp_done = lane_done && (lane_q == LANE_W'(LANES - 1));
   assign job_pop    = chirp_done || zero_pass;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -318,10 +321,10 @@ module ctg_rfft_reorder
 
   // FUNCTIONS
 
-  function automatic logic [LOG2_FFT_N_MAX-1:0] bit_reverse(input logic [LOG2_FFT_N_MAX-1:0] value);
-    logic [LOG2_FFT_N_MAX-1:0] result;
-    for (int unsigned i = 0; i < LOG2_FFT_N_MAX; i++) begin
-      result[i] = value[LOG2_FFT_N_MAX-1-i];
+  function automatic logic [LOG2_N_MAX-1:0] bit_reverse(input logic [LOG2_N_MAX-1:0] value);
+    logic [LOG2_N_MAX-1:0] result;
+    for (int unsigned i = 0; i < LOG2_N_MAX; i++) begin
+      result[i] = value[LOG2_N_MAX-1-i];
     end
     return result;
   endfunction

@@ -2,7 +2,10 @@
 module ctg_rfft_transpose
   import ctg_pkg::*;
   import ctg_rfft_pkg::*;
-(
+#(
+    parameter int unsigned LANES      = NUM_RX,
+    parameter int unsigned LOG2_N_MAX = LOG2_FFT_N_MAX
+) (
     input logic core_clk,
     input logic core_rst_n,
     input logic engine_transpose_claim,
@@ -29,9 +32,10 @@ module ctg_rfft_transpose
   localparam int unsigned LANE_W = $clog2(NUM_RX);
   localparam int unsigned LANE_BITS = 2 * SAMPLE_W;
   localparam int unsigned WORD_W = 2 * LANE_BITS;  // bins 2p and 2p + 1 of one lane
-  localparam int unsigned GROUP_LANES = NUM_RX / TRANSPOSE_GROUPS;
-  localparam int unsigned GROUP_W = $clog2(TRANSPOSE_GROUPS);
-  localparam int unsigned ADDR_W = BIN_W;  // half and pair
+  localparam int unsigned GROUPS = (LANES > 4) ? LANES / 4 : 1;  // copies of the controls
+  localparam int unsigned GROUP_LANES = LANES / GROUPS;
+  localparam int unsigned GROUP_SHIFT = $clog2(GROUP_LANES);
+  localparam int unsigned ADDR_W = LOG2_N_MAX;  // half and pair
   localparam int unsigned JOB_W = $bits(ctg_rfft_job_t);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
@@ -65,35 +69,35 @@ module ctg_rfft_transpose
     logic odd;
   } read_tag_t;
 
-  logic          [                 1:0]                               owned_q;
-  read_state_e                                                        state_q;
-  logic                                                               job_valid;
-  ctg_rfft_job_t                                                      job;
-  logic                                                               job_pop;
-  logic          [                 1:0]                               job_level;
-  logic          [         COUNT_W-1:0]                               bin_q;
-  logic                                                               issue;
-  logic                                                               issue_last;
-  read_tag_t                                                          tag_in;
-  read_tag_t     [    READ_LATENCY-1:0]                               tag_q;
-  logic          [                 1:0]                               inflight_q;
-  logic          [     OUT_LEVEL_W-1:0]                               out_level;
-  logic                                                               out_push;
-  logic                                                               out_pop;
-  logic          [       OUT_DEPTH-1:0]                               flag_write_slot_q;
-  logic          [       OUT_DEPTH-1:0]                               flag_read_slot_q;
-  logic          [       OUT_DEPTH-1:0][          1:0]                flags_q;  // first, last
-  logic          [          NUM_RX-1:0][LANE_BITS-1:0]                lane_out;
-  logic          [          NUM_RX-1:0][          1:0][LANE_BITS-1:0] bank_data;  // [lane][odd bin]
-  logic          [          NUM_RX-1:0][          1:0]                pick_q;  // [lane][odd bin]
-  group_write_t  [TRANSPOSE_GROUPS-1:0]                               write_q;
-  group_read_t   [TRANSPOSE_GROUPS-1:0]                               read_q;
-  logic          [          NUM_RX-1:0]                               read_enable_q;
-  ctg_bin_t                                                           bin_in;
-  ctg_bin_t                                                           out_bin;
-  logic                                                               stage_ready;
-  logic          [                 1:0]                               stage_held;
-  logic                                                               unused_job_level;
+  logic          [             1:0]                               owned_q;
+  read_state_e                                                    state_q;
+  logic                                                           job_valid;
+  ctg_rfft_job_t                                                  job;
+  logic                                                           job_pop;
+  logic          [             1:0]                               job_level;
+  logic          [     COUNT_W-1:0]                               bin_q;
+  logic                                                           issue;
+  logic                                                           issue_last;
+  read_tag_t                                                      tag_in;
+  read_tag_t     [READ_LATENCY-1:0]                               tag_q;
+  logic          [             1:0]                               inflight_q;
+  logic          [ OUT_LEVEL_W-1:0]                               out_level;
+  logic                                                           out_push;
+  logic                                                           out_pop;
+  logic          [   OUT_DEPTH-1:0]                               flag_write_slot_q;
+  logic          [   OUT_DEPTH-1:0]                               flag_read_slot_q;
+  logic          [   OUT_DEPTH-1:0][          1:0]                flags_q;  // first, last
+  logic          [       LANES-1:0][LANE_BITS-1:0]                lane_out;
+  logic          [       LANES-1:0][          1:0][LANE_BITS-1:0] bank_data;  // [lane][odd bin]
+  logic          [       LANES-1:0][          1:0]                pick_q;  // [lane][odd bin]
+  group_write_t  [      GROUPS-1:0]                               write_q;
+  group_read_t   [      GROUPS-1:0]                               read_q;
+  logic          [       LANES-1:0]                               read_enable_q;
+  ctg_bin_t                                                       bin_in;
+  ctg_bin_t                                                       out_bin;
+  logic                                                           stage_ready;
+  logic          [             1:0]                               stage_held;
+  logic                                                           unused_job_level;
 
   // HALF OWNERSHIP
   // Claimed by the engine when it begins a chirp, free again once every bin is read.
@@ -115,7 +119,7 @@ module ctg_rfft_transpose
   // WRITE COPIES
   // Each group of lanes has its own registered copy of the write, so no flop drives the
   // macros of more than one group. The keep stops synthesis from merging the copies.
-  for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_write
+  for (genvar group = 0; group < GROUPS; group++) begin : g_write
     (* keep *)
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -126,7 +130,7 @@ module ctg_rfft_transpose
               && (reorder_transpose_lane == LANE_W'(group * GROUP_LANES + lane));
         end
         if (reorder_transpose_valid
-            && (reorder_transpose_lane[LANE_W-1-:GROUP_W] == GROUP_W'(group))) begin
+            && ((reorder_transpose_lane >> GROUP_SHIFT) == LANE_W'(group))) begin
           write_q[group].half <= reorder_transpose_half;
           write_q[group].pair <= reorder_transpose_pair;
           write_q[group].data <= reorder_transpose_data;
@@ -138,7 +142,7 @@ module ctg_rfft_transpose
   // READ COPIES
   // The bin counter is kept once per group and the read enable once per lane, for the same
   // reason.
-  for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_read
+  for (genvar group = 0; group < GROUPS; group++) begin : g_read
     (* keep *)
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -152,7 +156,7 @@ module ctg_rfft_transpose
     end
   end
 
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_read_enable
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_read_enable
     (* keep *)
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -167,7 +171,7 @@ module ctg_rfft_transpose
 
   // BANKS
   // A word holds bins 2p and 2p + 1 of one lane, so every write fills a whole word.
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned GROUP = lane / GROUP_LANES;
 
     ctg_ram_1r1w #(
@@ -177,10 +181,10 @@ module ctg_rfft_transpose
     ) u_ram (
         .clk    (core_clk),
         .wr_en  (write_q[GROUP].enable[lane%GROUP_LANES]),
-        .wr_addr({write_q[GROUP].half, write_q[GROUP].pair}),
+        .wr_addr({write_q[GROUP].half, write_q[GROUP].pair[ADDR_W-2:0]}),
         .wr_data(write_q[GROUP].data),
         .rd_en  (read_enable_q[lane]),
-        .rd_addr({read_q[GROUP].half, read_q[GROUP].bin[BIN_W-1:1]}),
+        .rd_addr({read_q[GROUP].half, read_q[GROUP].bin[ADDR_W-1:1]}),
         .rd_data(bank_data[lane])
     );
   end
@@ -278,7 +282,7 @@ module ctg_rfft_transpose
 
   // OUTPUT
   // One pick per lane and half word, each gating one lane word. The copies are kept apart.
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_pick
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pick
     (* keep *)
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -294,7 +298,7 @@ module ctg_rfft_transpose
     bin_in       = '0;
     bin_in.first = tag_q[READ_LATENCY-1].first;
     bin_in.last  = tag_q[READ_LATENCY-1].last;
-    for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       {bin_in.i[lane], bin_in.q[lane]} = (bank_data[lane][1] & {LANE_BITS{pick_q[lane][1]}})
           | (bank_data[lane][0] & {LANE_BITS{pick_q[lane][0]}});
     end
@@ -344,12 +348,12 @@ module ctg_rfft_transpose
       {out_bin.first, out_bin.last} = {out_bin.first, out_bin.last}
           | (flags_q[slot] & {2{flag_read_slot_q[slot]}});
     end
-    for (int unsigned lane = 0; lane < NUM_RX; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       {out_bin.i[lane], out_bin.q[lane]} = lane_out[lane];
     end
   end
 
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_out
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_out
     logic                                push_q;
     logic [OUT_DEPTH-1:0]                write_slot_q;
     logic [OUT_DEPTH-1:0]                read_slot_q;
@@ -415,10 +419,10 @@ module ctg_rfft_transpose
       && (inflight_q == '0) && (out_level == '0) && (stage_held == '0);
 
   // The bin parity of the read copies picks the half word later, from the tag
-  logic [TRANSPOSE_GROUPS-1:0] unused_parity;
-  logic                        unused_read_parity;
+  logic [GROUPS-1:0] unused_parity;
+  logic              unused_read_parity;
 
-  for (genvar group = 0; group < TRANSPOSE_GROUPS; group++) begin : g_unused
+  for (genvar group = 0; group < GROUPS; group++) begin : g_unused
     assign unused_parity[group] = read_q[group].bin[0];
   end
 

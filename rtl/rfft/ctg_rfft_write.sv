@@ -2,7 +2,12 @@
 module ctg_rfft_write
   import ctg_pkg::*;
   import ctg_rfft_pkg::*;
-(
+#(
+    parameter  int unsigned LANES      = NUM_RX,
+    parameter  int unsigned LOG2_N_MAX = LOG2_FFT_N_MAX,
+    localparam int unsigned GROUPS     = LANES / 2,
+    localparam int unsigned SEGMENTS   = hint_segments(LOG2_N_MAX)
+) (
     input logic core_clk,
     input logic core_rst_n,
     input logic seq_fe_flush,
@@ -11,9 +16,9 @@ module ctg_rfft_write
     input ctg_beat_t ifm_rfft_beat,
     input logic engine_write_release,  // a half was read
     input logic engine_write_release_half,
-    output ctg_rfft_buffer_write_t [BUFFER_GROUPS-1:0] write_buffer_request,
+    output ctg_rfft_buffer_write_t [GROUPS-1:0] write_buffer_request,
     output ctg_beat_t write_buffer_beat,
-    output ctg_rfft_hint_t write_engine_hint,
+    output logic [1:0][LANES-1:0][SEGMENTS-1:0][HINT_W-1:0] write_engine_hint,
     output logic write_engine_entry_valid,
     input logic write_engine_entry_ready,
     output ctg_rfft_entry_t write_engine_entry,
@@ -23,6 +28,7 @@ module ctg_rfft_write
 
   localparam int unsigned ENTRY_W = $bits(ctg_rfft_entry_t);
   localparam logic [BEAT_COUNT_W-1:0] COUNT_MAX = BEAT_COUNT_W'(FFT_N_MAX + 1);
+  localparam int unsigned SEGMENT_W = width_of(SEGMENTS);
 
   typedef enum logic [1:0] {
     WRITE_IDLE    = 2'd0,
@@ -30,37 +36,37 @@ module ctg_rfft_write
     WRITE_DISCARD = 2'd2
   } write_state_e;
 
-  write_state_e                                state_q;
-  write_state_e                                state_next;
-  logic                                        ready_q;
-  logic            [                      1:0] owned_q;
-  logic            [                      1:0] owned_next;
-  logic            [                      1:0] free_halves;
-  logic            [                      1:0] freeing;
-  logic                                        abandon;
-  logic                                        has_half_q;
-  logic                                        half_q;
-  logic            [         BEAT_COUNT_W-1:0] count_q;
+  write_state_e state_q;
+  write_state_e state_next;
+  logic ready_q;
+  logic [1:0] owned_q;
+  logic [1:0] owned_next;
+  logic [1:0] free_halves;
+  logic [1:0] freeing;
+  logic abandon;
+  logic has_half_q;
+  logic half_q;
+  logic [BEAT_COUNT_W-1:0] count_q;
 
-  logic                                        beat_take;
-  logic                                        drop_now;
-  logic                                        start;
-  logic                                        start_half_free;
-  logic                                        start_half;
-  logic                                        fill_beat;
-  logic                                        write_beat;
-  logic                                        write_half;
-  logic            [       SAMPLE_INDEX_W-1:0] write_index;
-  logic                                        complete;
-  logic                                        dropped_end;
-  logic                                        entry_push;
-  logic                                        entry_in_ready;
-  ctg_rfft_entry_t                             entry_in;
-  logic            [$clog2(ENTRY_DEPTH+1)-1:0] entry_level;
-  logic                                        unused_entry_level;
+  logic beat_take;
+  logic drop_now;
+  logic start;
+  logic start_half_free;
+  logic start_half;
+  logic fill_beat;
+  logic write_beat;
+  logic write_half;
+  logic [SAMPLE_INDEX_W-1:0] write_index;
+  logic complete;
+  logic dropped_end;
+  logic entry_push;
+  logic entry_in_ready;
+  ctg_rfft_entry_t entry_in;
+  logic [$clog2(ENTRY_DEPTH+1)-1:0] entry_level;
+  logic unused_entry_level;
 
-  ctg_rfft_hint_t                              hint_q;
-  logic            [$clog2(HINT_SEGMENTS)-1:0] write_segment;
+  logic [1:0][LANES-1:0][SEGMENTS-1:0][HINT_W-1:0] hint_q;
+  logic [SEGMENT_W-1:0] write_segment;
 
   // INPUT
   // Beats are never held back, because the ADC cannot be. Ready rises one cycle after reset.
@@ -166,11 +172,11 @@ module ctg_rfft_write
   assign write_half = start ? start_half : half_q;
   assign write_index = start ? '0 : count_q[SAMPLE_INDEX_W-1:0];
   assign write_beat  = (start && start_half_free)
-      || (fill_beat && has_half_q && (count_q < BEAT_COUNT_W'(FFT_N_MAX)));
+      || (fill_beat && has_half_q && (count_q < BEAT_COUNT_W'(1 << LOG2_N_MAX)));
 
   // One copy of the address and enable per lane pair, each driving the macros of one RAM pair.
   // The keep stops synthesis from merging the copies back into one flop.
-  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_request
+  for (genvar group = 0; group < GROUPS; group++) begin : g_request
     (* keep *)
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -196,14 +202,14 @@ module ctg_rfft_write
   // LANE MAXIMA
   always_comb begin
     write_segment = '0;
-    for (int unsigned segment = 1; segment < HINT_SEGMENTS; segment++) begin
+    for (int unsigned segment = 1; segment < SEGMENTS; segment++) begin
       if (write_index >= SAMPLE_INDEX_W'(1 << (LOG2_FFT_MIN + segment - 1))) begin
-        write_segment = segment[$clog2(HINT_SEGMENTS)-1:0];
+        write_segment = segment[SEGMENT_W-1:0];
       end
     end
   end
 
-  for (genvar lane = 0; lane < NUM_RX; lane++) begin : g_hint
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_hint
     logic [HINT_W-1:0] beat_magnitude;
 
     logic [HINT_W-1:0] i_magnitude;
@@ -214,7 +220,7 @@ module ctg_rfft_write
     assign beat_magnitude = i_magnitude | q_magnitude;
 
     for (genvar half = 0; half < 2; half++) begin : g_half
-      for (genvar segment = 0; segment < HINT_SEGMENTS; segment++) begin : g_segment
+      for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment
         always_ff @(posedge core_clk or negedge core_rst_n) begin
           if (!core_rst_n) begin
             hint_q[half][lane][segment] <= '0;
