@@ -230,7 +230,7 @@ Two parameters let a layout run shrink the unit. Both builds keep their defaults
 
 Elaboration checks both ranges. A reduced unit transforms lanes 0 to LANES - 1 and delivers zero for the others, and it serves sizes up to 2^LOG2_N_MAX only. Below 7 it serves none of the run-time sizes, so such a unit is meant for layout only. No latency changes at the default sizes.
 
-The smallest unit is still far above 40,000 cells. ``make synth-unit SYNTH_UNIT=ctg_rfft SYNTH_PARAMS="LANES 2 LOG2_N_MAX 4"`` on the commit that added the parameters (parent e2fd548) gave the figures below, with the FFT core alone at the same size for comparison (``SYNTH_UNIT=ctg_fft_core SYNTH_PARAMS="LOG2_MIN 4 LOG2_MAX 4"``).
+The smallest unit is still far above 40,000 cells. ``make synth-unit SYNTH_UNIT=ctg_rfft SYNTH_PARAMS="LANES 2 LOG2_N_MAX 4"`` on the RTL of e50b864 gave the figures below, with the FFT core alone at the same size for comparison (``SYNTH_UNIT=ctg_fft_core SYNTH_PARAMS="LOG2_MIN 4 LOG2_MAX 4"``).
 
 .. list-table::
    :header-rows: 1
