@@ -2,7 +2,12 @@
 module ctg_aoa
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    // A layout run may build the unit smaller, and the shipped builds keep the defaults. A
+    // build of fewer MACs serves receivers 0 to MACS / 2 - 1 of every slot.
+    parameter int unsigned MACS = LANES,  // complex MACs, channels of one z row
+    parameter int unsigned MANTISSA_QUEUE_DEPTH = BEAT_QUEUE_DEPTH  // mantissa beats in flight
+) (
     input  logic                                 clk,
     // verilator lint_off SYNCASYNCNET
     // The bound checkers read the reset in disable iff, which lint counts as a data use.
@@ -42,6 +47,14 @@ module ctg_aoa
     output ctg_angle_t                           aoa_out_rd_angle
 );
 
+  localparam int unsigned RECEIVERS = MACS / 2;
+  localparam int unsigned MANTISSA_W = 2 * RECEIVERS * MANT_W;
+
+  if (MACS < 2 || MACS > LANES || (MACS & (MACS - 1)) != 0 || MANTISSA_QUEUE_DEPTH < 2
+      || MANTISSA_QUEUE_DEPTH > BEAT_QUEUE_DEPTH) begin : g_bad_size
+    $error("ctg_aoa: MACS or MANTISSA_QUEUE_DEPTH is out of range");
+  end
+
   localparam int unsigned PARTS = 4;
   localparam int unsigned PART_FETCH = 0;
   localparam int unsigned PART_CORRECT = 1;
@@ -66,7 +79,7 @@ module ctg_aoa
 
   // Between submodules
   logic fetch_slot_valid;
-  logic [AXI_DATA_W-1:0] fetch_slot_mantissas;
+  logic [MANTISSA_W-1:0] fetch_slot_mantissas;
   logic [GEXP_W-1:0] fetch_slot_exponent;
   logic correct_slot_take;
   logic fetch_pending_valid;
@@ -74,7 +87,7 @@ module ctg_aoa
   logic correct_pending_take;
   logic correct_z_wr_en;
   logic [Z_ROW_ADDR_W-1:0] correct_z_wr_addr;
-  ctg_aoa_complex_t [LANES-1:0] correct_z_wr_data;
+  ctg_aoa_complex_t [MACS-1:0] correct_z_wr_data;
   logic correct_beam_ready;
   logic [BANK_W-1:0] correct_beam_bank;
   logic [LIST_INDEX_W-1:0] correct_beam_index;
@@ -96,10 +109,10 @@ module ctg_aoa
   // Tables
   logic table_steer_req;
   logic table_steer_write;
-  ctg_aoa_steer_access_t [LANES-1:0] table_steer_lane;
+  ctg_aoa_steer_access_t [MACS-1:0] table_steer_lane;
   logic table_cal_req;
   logic table_cal_write;
-  ctg_aoa_cal_access_t [NUM_RX-1:0] table_cal_rx;
+  ctg_aoa_cal_access_t [RECEIVERS-1:0] table_cal_rx;
   ctg_aoa_step_access_t table_step;
   logic correct_table_rvalid;
   logic [AOA_WORD_W-1:0] correct_table_rdata;
@@ -272,7 +285,10 @@ module ctg_aoa
   assign aoa_seq_busy = running_q;
 
   // FETCH
-  ctg_aoa_fetch u_fetch (
+  ctg_aoa_fetch #(
+      .QUEUE_DEPTH(MANTISSA_QUEUE_DEPTH),
+      .MANTISSA_W (MANTISSA_W)
+  ) u_fetch (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .start                 (part_start_q[PART_FETCH]),
@@ -303,7 +319,9 @@ module ctg_aoa
   // TABLE PORT
   // Every access reaches its RAM two cycles after the port, reads and writes alike, so the
   // port order holds.
-  ctg_aoa_table u_table (
+  ctg_aoa_table #(
+      .MACS(MACS)
+  ) u_table (
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_aoa_table_req   (seq_aoa_table_req),
@@ -324,7 +342,9 @@ module ctg_aoa
   assign aoa_seq_table_rdata  = beam_table_rvalid ? beam_table_rdata : correct_table_rdata;
 
   // CORRECTION
-  ctg_aoa_correct u_correct (
+  ctg_aoa_correct #(
+      .RECEIVERS(RECEIVERS)
+  ) u_correct (
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (part_start_q[PART_CORRECT]),
@@ -356,7 +376,9 @@ module ctg_aoa
   );
 
   // BEAMFORMER
-  ctg_aoa_beam u_beam (
+  ctg_aoa_beam #(
+      .MACS(MACS)
+  ) u_beam (
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (part_start_q[PART_BEAM]),

@@ -2,7 +2,9 @@
 module ctg_aoa_beam
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned MACS = LANES  // lanes of a z row
+) (
     input logic               clk,
     input logic               rst_n,
     input logic               start,
@@ -15,14 +17,14 @@ module ctg_aoa_beam
     // TABLES 5 AND 6
     input  logic                                   table_req,     // any lane
     input  logic                                   table_write,
-    input  ctg_aoa_steer_access_t [     LANES-1:0] table_lane,
+    input  ctg_aoa_steer_access_t [      MACS-1:0] table_lane,
     output logic                                   table_rvalid,
     output logic                  [AOA_WORD_W-1:0] table_rdata,
 
     // Z ROWS
     input  logic                                correct_z_wr_en,
     input  logic             [Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
-    input  ctg_aoa_complex_t [       LANES-1:0] correct_z_wr_data,
+    input  ctg_aoa_complex_t [        MACS-1:0] correct_z_wr_data,
     input  logic                                correct_beam_ready,
     input  logic             [      BANK_W-1:0] correct_beam_bank,
     input  logic             [LIST_INDEX_W-1:0] correct_beam_index,
@@ -41,6 +43,15 @@ module ctg_aoa_beam
   localparam int unsigned READ_STAGES = 2;  // RAM read and its output register
   localparam int unsigned ACC_STAGE = READ_STAGES + 2 + TREE_LEVELS;  // tree sum registered
   localparam int unsigned STAGES = ACC_STAGE + 6;  // accumulate, round, shift, saturate, square, sum
+
+  if (MACS > (1 << TREE_LEVELS)) begin : g_bad_macs
+    $error("ctg_aoa_beam: MACS exceeds the adder tree");
+  end
+
+  // Nodes of a tree level, at least one
+  function automatic int unsigned tree_nodes(input int unsigned level);
+    return (MACS >> level) != 0 ? MACS >> level : 1;
+  endfunction
 
   typedef struct packed {
     logic                    valid;
@@ -85,15 +96,15 @@ module ctg_aoa_beam
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [TREE_W-1:0] tree_t;
 
-  ctg_aoa_complex_t [LANES-1:0] z_row;
-  ctg_aoa_complex_t [LANES-1:0] steer_row;
-  logic [LANES-1:0][AOA_WORD_W-1:0] steer_rdata;
-  product_t [LANES-1:0] product_ii_q;
-  product_t [LANES-1:0] product_qq_q;
-  product_t [LANES-1:0] product_iq_q;
-  product_t [LANES-1:0] product_qi_q;
-  tree_t [TREE_LEVELS:0][LANES-1:0] tree_i_q;
-  tree_t [TREE_LEVELS:0][LANES-1:0] tree_q_q;
+  ctg_aoa_complex_t [MACS-1:0] z_row;
+  ctg_aoa_complex_t [MACS-1:0] steer_row;
+  logic [MACS-1:0][AOA_WORD_W-1:0] steer_rdata;
+  product_t [MACS-1:0] product_ii_q;
+  product_t [MACS-1:0] product_qq_q;
+  product_t [MACS-1:0] product_iq_q;
+  product_t [MACS-1:0] product_qi_q;
+  tree_t [TREE_LEVELS:0][MACS-1:0] tree_i_q;
+  tree_t [TREE_LEVELS:0][MACS-1:0] tree_q_q;
   logic signed [ACC_W-1:0] acc_i_q;
   logic signed [ACC_W-1:0] acc_q_q;
   logic signed [ROUND_W-1:0] round_i_q;
@@ -108,7 +119,7 @@ module ctg_aoa_beam
 
   // Table access
   logic [2:0] table_pipe_q;
-  logic [LANES-1:0] table_pick_q;
+  logic [MACS-1:0] table_pick_q;
   logic [AOA_WORD_W-1:0] table_word_q;
 
   // READY BANKS
@@ -242,7 +253,7 @@ module ctg_aoa_beam
 
   // Z ROWS
   ctg_ram_1r1w #(
-      .WIDTH(LANES * 2 * Z_W),
+      .WIDTH(MACS * 2 * Z_W),
       .DEPTH(Z_ROWS),
       .READ_LATENCY(READ_STAGES)
   ) u_z (
@@ -258,7 +269,7 @@ module ctg_aoa_beam
   // STEERING VECTORS
   // Vector a occupies rows 6 a to 6 a + 5 of every lane. A table access comes with its own
   // registered copy per lane.
-  for (genvar l = 0; l < LANES; l++) begin : g_steer
+  for (genvar l = 0; l < MACS; l++) begin : g_steer
     ctg_ram_sp #(
         .WIDTH(AOA_WORD_W),
         .DEPTH(STEER_ROWS),
@@ -281,14 +292,15 @@ module ctg_aoa_beam
   // follows the data: a group copy per eight lanes, a copy per product word, one per Re and
   // Im part of each adder node, and one per part behind the tree. Each copy sits in its own
   // kept block, since synthesis merges equal flops otherwise.
-  localparam int unsigned LANE_GROUPS = 4;
+  localparam int unsigned GROUP_LANES = 8;
+  localparam int unsigned LANE_GROUPS = (MACS + GROUP_LANES - 1) / GROUP_LANES;
   localparam int unsigned PRODUCT_WORDS = 4;  // ii, qq, iq, qi
   localparam int unsigned PARTS = 2;  // Re and Im
   localparam int unsigned FINISH_STAGES = STAGES - ACC_STAGE - 1;  // round to power
 
   logic [LANE_GROUPS-1:0] group_load;
-  logic [LANES-1:0][PRODUCT_WORDS-1:0] product_load;
-  logic [TREE_LEVELS:0][LANES-1:0][PARTS-1:0] tree_load;
+  logic [MACS-1:0][PRODUCT_WORDS-1:0] product_load;
+  logic [TREE_LEVELS:0][MACS-1:0][PARTS-1:0] tree_load;
   logic [PARTS-1:0] acc_load;
   logic [PARTS-1:0] acc_first;
   logic [PARTS-1:0][FINISH_STAGES-1:0] finish_load;
@@ -308,7 +320,7 @@ module ctg_aoa_beam
     assign group_load[g] = load_q;
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_product_load
+  for (genvar l = 0; l < MACS; l++) begin : g_product_load
     for (genvar w = 0; w < PRODUCT_WORDS; w++) begin : g_word
       logic load_q;
 
@@ -317,7 +329,7 @@ module ctg_aoa_beam
         if (!rst_n) begin
           load_q <= 1'b0;
         end else begin
-          load_q <= group_load[l/(LANES/LANE_GROUPS)] && !stop;
+          load_q <= group_load[l/GROUP_LANES] && !stop;
         end
       end
 
@@ -326,8 +338,8 @@ module ctg_aoa_beam
   end
 
   for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_tree_load
-    for (genvar n = 0; n < LANES; n++) begin : g_node
-      if (n < (LANES >> level)) begin : g_used
+    for (genvar n = 0; n < MACS; n++) begin : g_node
+      if (n < tree_nodes(level)) begin : g_used
         for (genvar h = 0; h < PARTS; h++) begin : g_part
           logic source;
           logic load_q;
@@ -383,7 +395,7 @@ module ctg_aoa_beam
   end
 
   // PRODUCTS
-  for (genvar l = 0; l < LANES; l++) begin : g_product
+  for (genvar l = 0; l < MACS; l++) begin : g_product
     always_ff @(posedge clk) begin
       if (product_load[l][0]) begin
         product_ii_q[l] <= steer_row[l].i * z_row[l].i;
@@ -401,7 +413,7 @@ module ctg_aoa_beam
   end
 
   // LANE SUMS
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_sum
+  for (genvar l = 0; l < MACS; l++) begin : g_lane_sum
     always_ff @(posedge clk) begin
       if (tree_load[0][l][0]) begin
         tree_i_q[0][l] <= TREE_W'(product_ii_q[l]) - TREE_W'(product_qq_q[l]);
@@ -413,14 +425,27 @@ module ctg_aoa_beam
   end
 
   // ADDER TREE
+  // A build of fewer MACs keeps all five levels, and a node without a second child passes
+  // its first on, so the pipeline stages stay those of the full width.
   for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_tree
-    for (genvar n = 0; n < (LANES >> level); n++) begin : g_node
-      always_ff @(posedge clk) begin
-        if (tree_load[level][n][0]) begin
-          tree_i_q[level][n] <= tree_i_q[level-1][2*n] + tree_i_q[level-1][2*n+1];
+    for (genvar n = 0; n < tree_nodes(level); n++) begin : g_node
+      if (2 * n + 1 < tree_nodes(level - 1)) begin : g_pair
+        always_ff @(posedge clk) begin
+          if (tree_load[level][n][0]) begin
+            tree_i_q[level][n] <= tree_i_q[level-1][2*n] + tree_i_q[level-1][2*n+1];
+          end
+          if (tree_load[level][n][1]) begin
+            tree_q_q[level][n] <= tree_q_q[level-1][2*n] + tree_q_q[level-1][2*n+1];
+          end
         end
-        if (tree_load[level][n][1]) begin
-          tree_q_q[level][n] <= tree_q_q[level-1][2*n] + tree_q_q[level-1][2*n+1];
+      end else begin : g_single
+        always_ff @(posedge clk) begin
+          if (tree_load[level][n][0]) begin
+            tree_i_q[level][n] <= tree_i_q[level-1][2*n];
+          end
+          if (tree_load[level][n][1]) begin
+            tree_q_q[level][n] <= tree_q_q[level-1][2*n];
+          end
         end
       end
     end
@@ -576,7 +601,7 @@ module ctg_aoa_beam
 
   always_ff @(posedge clk) begin
     if (table_req) begin
-      for (int l = 0; l < LANES; l++) begin
+      for (int l = 0; l < MACS; l++) begin
         table_pick_q[l] <= table_lane[l].req;
       end
     end
@@ -587,7 +612,7 @@ module ctg_aoa_beam
 
   ctg_onehot_pick #(
       .WIDTH  (AOA_WORD_W),
-      .SOURCES(LANES)
+      .SOURCES(MACS)
   ) u_table_pick (
       .sources(steer_rdata),
       .pick   (table_pick_q),

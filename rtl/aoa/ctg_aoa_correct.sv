@@ -2,7 +2,10 @@
 module ctg_aoa_correct
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned RECEIVERS = NUM_RX,  // receivers 0 to RECEIVERS - 1 of a slot
+    localparam int unsigned MANTISSA_W = 2 * RECEIVERS * MANT_W
+) (
     input logic              clk,
     input logic              rst_n,
     input logic              start,
@@ -13,14 +16,14 @@ module ctg_aoa_correct
     // TABLES 4 AND 7
     input  logic                                  table_cal_req,    // any receiver
     input  logic                                  table_cal_write,
-    input  ctg_aoa_cal_access_t  [    NUM_RX-1:0] table_cal_rx,
+    input  ctg_aoa_cal_access_t  [ RECEIVERS-1:0] table_cal_rx,
     input  ctg_aoa_step_access_t                  table_step,
     output logic                                  table_rvalid,
     output logic                 [AOA_WORD_W-1:0] table_rdata,
 
     // FROM THE FETCH
     input  logic                              fetch_slot_valid,
-    input  logic             [AXI_DATA_W-1:0] fetch_slot_mantissas,
+    input  logic             [MANTISSA_W-1:0] fetch_slot_mantissas,
     input  logic             [    GEXP_W-1:0] fetch_slot_exponent,
     output logic                              correct_slot_take,
     input  logic                              fetch_pending_valid,
@@ -30,7 +33,7 @@ module ctg_aoa_correct
     // Z ROWS
     output logic                                correct_z_wr_en,
     output logic             [Z_ROW_ADDR_W-1:0] correct_z_wr_addr,
-    output ctg_aoa_complex_t [       LANES-1:0] correct_z_wr_data,
+    output ctg_aoa_complex_t [ 2*RECEIVERS-1:0] correct_z_wr_data,
     output logic                                correct_beam_ready,
     output logic             [      BANK_W-1:0] correct_beam_bank,
     output logic             [LIST_INDEX_W-1:0] correct_beam_index,
@@ -67,59 +70,59 @@ module ctg_aoa_correct
 
   // Stages
   slot_meta_t [STAGES:1] meta_q;
-  logic [AXI_DATA_W-1:0] mantissas_s1_q;
-  logic [NUM_RX-1:0][GEXP_W-1:0] exponent_s1_q;  // one copy per receiver
+  logic [MANTISSA_W-1:0] mantissas_s1_q;
+  logic [RECEIVERS-1:0][GEXP_W-1:0] exponent_s1_q;  // one copy per receiver
   logic signed [DS_W-1:0] doppler_s1_q;
   logic signed [DS_W-1:0] doppler_s0;
 
-  sample_t [NUM_RX-1:0] x_i_s2_q;
-  sample_t [NUM_RX-1:0] x_q_s2_q;
+  sample_t [RECEIVERS-1:0] x_i_s2_q;
+  sample_t [RECEIVERS-1:0] x_q_s2_q;
   logic [TURN_W-1:0] turn_s2_q;
   logic [7:0] turn_sine_s2_q;  // remainder within the quadrant
 
-  logic [NUM_RX-1:0][AOA_WORD_W-1:0] cal_rdata;
-  product_t [NUM_RX-1:0] cal_ii_s3_q;
-  product_t [NUM_RX-1:0] cal_qq_s3_q;
-  product_t [NUM_RX-1:0] cal_iq_s3_q;
-  product_t [NUM_RX-1:0] cal_qi_s3_q;
+  logic [RECEIVERS-1:0][AOA_WORD_W-1:0] cal_rdata;
+  product_t [RECEIVERS-1:0] cal_ii_s3_q;
+  product_t [RECEIVERS-1:0] cal_qq_s3_q;
+  product_t [RECEIVERS-1:0] cal_iq_s3_q;
+  product_t [RECEIVERS-1:0] cal_qi_s3_q;
   logic [1:0] quadrant_s3_q;
   logic [ctg_fft_twiddle_pkg::TWIDDLE_VALUE_W-1:0] cos_s3_q;
   logic [ctg_fft_twiddle_pkg::TWIDDLE_VALUE_W-1:0] sin_s3_q;
 
-  cal_sum_t [NUM_RX-1:0] cal_i_s4_q;
-  cal_sum_t [NUM_RX-1:0] cal_q_s4_q;
+  cal_sum_t [RECEIVERS-1:0] cal_i_s4_q;
+  cal_sum_t [RECEIVERS-1:0] cal_q_s4_q;
   logic signed [TWIDDLE_W-1:0] twiddle_i_s4_q;
   logic signed [TWIDDLE_W-1:0] twiddle_q_s4_q;
 
-  cal_sum_t [NUM_RX-1:0] cal_i_s5_q;
-  cal_sum_t [NUM_RX-1:0] cal_q_s5_q;
+  cal_sum_t [RECEIVERS-1:0] cal_i_s5_q;
+  cal_sum_t [RECEIVERS-1:0] cal_q_s5_q;
   logic signed [TWIDDLE_W-1:0] twiddle_i_s5_q;
   logic signed [TWIDDLE_W-1:0] twiddle_q_s5_q;
 
-  sample_t [NUM_RX-1:0] c_i_s6_q;
-  sample_t [NUM_RX-1:0] c_q_s6_q;
-  twiddle_t [NUM_RX-1:0] twiddle_i_s6_q;  // one copy per receiver
-  twiddle_t [NUM_RX-1:0] twiddle_q_s6_q;
+  sample_t [RECEIVERS-1:0] c_i_s6_q;
+  sample_t [RECEIVERS-1:0] c_q_s6_q;
+  twiddle_t [RECEIVERS-1:0] twiddle_i_s6_q;  // one copy per receiver
+  twiddle_t [RECEIVERS-1:0] twiddle_q_s6_q;
 
-  rotate_product_t [NUM_RX-1:0] rot_ii_s7_q;
-  rotate_product_t [NUM_RX-1:0] rot_qq_s7_q;
-  rotate_product_t [NUM_RX-1:0] rot_iq_s7_q;
-  rotate_product_t [NUM_RX-1:0] rot_qi_s7_q;
+  rotate_product_t [RECEIVERS-1:0] rot_ii_s7_q;
+  rotate_product_t [RECEIVERS-1:0] rot_qq_s7_q;
+  rotate_product_t [RECEIVERS-1:0] rot_iq_s7_q;
+  rotate_product_t [RECEIVERS-1:0] rot_qi_s7_q;
 
-  rotate_sum_t [NUM_RX-1:0] rot_i_s8_q;
-  rotate_sum_t [NUM_RX-1:0] rot_q_s8_q;
-  rotate_sum_t [NUM_RX-1:0] rot_i_s9_q;
-  rotate_sum_t [NUM_RX-1:0] rot_q_s9_q;
+  rotate_sum_t [RECEIVERS-1:0] rot_i_s8_q;
+  rotate_sum_t [RECEIVERS-1:0] rot_q_s8_q;
+  rotate_sum_t [RECEIVERS-1:0] rot_i_s9_q;
+  rotate_sum_t [RECEIVERS-1:0] rot_q_s9_q;
 
-  ctg_aoa_complex_t [NUM_RX-1:0] z_s10_q;
-  ctg_aoa_complex_t [NUM_RX-1:0] z_even_q;
+  ctg_aoa_complex_t [RECEIVERS-1:0] z_s10_q;
+  ctg_aoa_complex_t [RECEIVERS-1:0] z_even_q;
 
   // Phase steps
   logic [STEP_W-1:0] step_q[NUM_SLOTS];
 
   // Table reads
   logic [2:0] table_cal_pipe_q;
-  logic [NUM_RX-1:0] table_pick_q;  // one-hot receiver of a calibration read
+  logic [RECEIVERS-1:0] table_pick_q;  // one-hot receiver of a calibration read
   logic table_step_read_q;
   logic [STEP_W-1:0] table_step_q;
 
@@ -199,7 +202,7 @@ module ctg_aoa_correct
   end
 
   // Each receiver shifts by its own copy of the exponent, kept apart in synthesis.
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_exponent
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_exponent
     (* keep *)
     always_ff @(posedge clk) begin
       exponent_s1_q[r] <= (fetch_slot_exponent > GEXP_W'(8)) ? GEXP_W'(8) : fetch_slot_exponent;
@@ -213,10 +216,10 @@ module ctg_aoa_correct
   // synthesis merges equal flops otherwise.
   localparam int unsigned PARTS = 2;  // I and Q
 
-  logic [NUM_RX-1:0][PARTS-1:0][STAGES:1] load;
-  logic [NUM_RX-1:0][PARTS-1:0] odd;
+  logic [RECEIVERS-1:0][PARTS-1:0][STAGES:1] load;
+  logic [RECEIVERS-1:0][PARTS-1:0] odd;
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_load
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_load
     for (genvar h = 0; h < PARTS; h++) begin : g_part
       logic [STAGES:1] load_q;
       logic odd_q;
@@ -243,7 +246,7 @@ module ctg_aoa_correct
   // CALIBRATION TABLE
   // One RAM per receiver, row t for slot t, so a slot reads its 16 entries at once. A table
   // access comes with its own registered copy per receiver.
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_cal
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_cal
     ctg_ram_sp #(
         .WIDTH(AOA_WORD_W),
         .DEPTH(NUM_SLOTS),
@@ -282,7 +285,7 @@ module ctg_aoa_correct
     end
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_decode
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_decode
     always_ff @(posedge clk) begin
       if (load[r][0][1]) begin
         x_i_s2_q[r] <= sample_t'($signed(mantissas_s1_q[16*r+:8])) <<< exponent_s1_q[r];
@@ -302,7 +305,7 @@ module ctg_aoa_correct
     end
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_calibrate
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_calibrate
     logic signed [COEF_W-1:0] cal_i;
     logic signed [COEF_W-1:0] cal_q;
 
@@ -350,7 +353,7 @@ module ctg_aoa_correct
     end
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_cal_sum
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_cal_sum
     always_ff @(posedge clk) begin
       if (load[r][0][3]) begin
         cal_i_s4_q[r] <= CAL_SUM_W'(cal_ii_s3_q[r]) - CAL_SUM_W'(cal_qq_s3_q[r]);
@@ -369,7 +372,7 @@ module ctg_aoa_correct
     end
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_cal_round
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_cal_round
     always_ff @(posedge clk) begin
       if (load[r][0][4]) begin
         cal_i_s5_q[r] <= cal_i_s4_q[r] + CAL_SUM_W'(1 << 13);
@@ -383,7 +386,7 @@ module ctg_aoa_correct
   // STAGE 6: CALIBRATED SAMPLE
   // Each receiver takes its own copy of the twiddle, because one copy would feed 32
   // multipliers.
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_calibrated
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_calibrated
     (* keep *)
     always_ff @(posedge clk) begin
       if (load[r][0][5]) begin
@@ -398,7 +401,7 @@ module ctg_aoa_correct
   end
 
   // STAGE 7: ROTATION PRODUCTS
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_rotate
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_rotate
     always_ff @(posedge clk) begin
       if (load[r][0][6]) begin
         rot_ii_s7_q[r] <= c_i_s6_q[r] * twiddle_i_s6_q[r];
@@ -412,7 +415,7 @@ module ctg_aoa_correct
   end
 
   // STAGES 8 TO 10: ROTATION SUMS, ROUNDING AND CORRECTED SAMPLE
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_rotate_sum
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_rotate_sum
     always_ff @(posedge clk) begin
       if (load[r][0][7]) begin
         rot_i_s8_q[r] <= ROTATE_SUM_W'(rot_ii_s7_q[r]) - ROTATE_SUM_W'(rot_qq_s7_q[r]);
@@ -439,7 +442,7 @@ module ctg_aoa_correct
   // Slots 2c and 2c + 1 share row c. An odd slot count leaves the upper lanes of the last
   // row zero, so those MAC lanes add nothing. The even sample waits per part on the part's
   // own stage-10 copies.
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_z_row
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_z_row
     always_ff @(posedge clk) begin
       if (load[r][0][STAGES] && !odd[r][0]) begin
         z_even_q[r].i <= z_s10_q[r].i;
@@ -451,8 +454,8 @@ module ctg_aoa_correct
 
     assign correct_z_wr_data[r].i = odd[r][0] ? z_even_q[r].i : z_s10_q[r].i;
     assign correct_z_wr_data[r].q = odd[r][1] ? z_even_q[r].q : z_s10_q[r].q;
-    assign correct_z_wr_data[NUM_RX+r].i = odd[r][0] ? z_s10_q[r].i : '0;
-    assign correct_z_wr_data[NUM_RX+r].q = odd[r][1] ? z_s10_q[r].q : '0;
+    assign correct_z_wr_data[RECEIVERS+r].i = odd[r][0] ? z_s10_q[r].i : '0;
+    assign correct_z_wr_data[RECEIVERS+r].q = odd[r][1] ? z_s10_q[r].q : '0;
   end
 
   assign correct_z_wr_en = meta_q[STAGES].valid && (meta_q[STAGES].slot[0] || meta_q[STAGES].last);
@@ -484,7 +487,7 @@ module ctg_aoa_correct
 
   always_ff @(posedge clk) begin
     if (table_cal_req) begin
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < RECEIVERS; r++) begin
         table_pick_q[r] <= table_cal_rx[r].req;
       end
     end
@@ -500,7 +503,7 @@ module ctg_aoa_correct
 
   ctg_onehot_pick #(
       .WIDTH  (AOA_WORD_W),
-      .SOURCES(NUM_RX)
+      .SOURCES(RECEIVERS)
   ) u_table_pick (
       .sources(cal_rdata),
       .pick   (table_pick_q),

@@ -2,7 +2,10 @@
 module ctg_aoa_fetch
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = BEAT_QUEUE_DEPTH,  // mantissa beats
+    parameter int unsigned MANTISSA_W  = AXI_DATA_W         // low beat bits kept
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    start,
@@ -27,7 +30,7 @@ module ctg_aoa_fetch
 
     // TOWARD THE CORRECTION
     output logic                              fetch_slot_valid,
-    output logic             [AXI_DATA_W-1:0] fetch_slot_mantissas,
+    output logic             [MANTISSA_W-1:0] fetch_slot_mantissas,
     output logic             [    GEXP_W-1:0] fetch_slot_exponent,
     input  logic                              correct_slot_take,
     output logic                              fetch_pending_valid,
@@ -37,7 +40,7 @@ module ctg_aoa_fetch
 );
 
   localparam int unsigned LIST_LEVEL_W = $clog2(LIST_QUEUE_DEPTH + 1);
-  localparam int unsigned BEAT_LEVEL_W = $clog2(BEAT_QUEUE_DEPTH + 1);
+  localparam int unsigned BEAT_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned EXPONENT_LEVEL_W = $clog2(EXPONENT_QUEUE_DEPTH + 1);
   localparam int unsigned PENDING_LEVEL_W = $clog2(DETECTION_QUEUE_DEPTH + 1);
 
@@ -273,7 +276,7 @@ module ctg_aoa_fetch
       mantissa_credit_q <= '0;
       exponent_credit_q <= '0;
     end else if (clear) begin
-      mantissa_credit_q <= start ? CREDIT_W'(BEAT_QUEUE_DEPTH) : '0;
+      mantissa_credit_q <= start ? CREDIT_W'(QUEUE_DEPTH) : '0;
       exponent_credit_q <= start ? EXPONENT_CREDIT_W'(EXPONENT_QUEUE_DEPTH) : '0;
     end else begin
       if ((request_issue && !issue_exponent_q) != correct_slot_take) begin
@@ -375,15 +378,15 @@ module ctg_aoa_fetch
   assign exponent_in   = tag_head.high ? exponent_byte[7:4] : exponent_byte[3:0];
 
   ctg_fifo_sync #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(BEAT_QUEUE_DEPTH)
+      .WIDTH(MANTISSA_W),
+      .DEPTH(QUEUE_DEPTH)
   ) u_mantissas (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
       .in_valid (mantissa_push),
       .in_ready (mantissa_in_ready),
-      .in_data  (beat_data_q),
+      .in_data  (beat_data_q[MANTISSA_W-1:0]),
       .out_valid(mantissa_valid),
       .out_ready(correct_slot_take),
       .out_data (fetch_slot_mantissas),

@@ -124,6 +124,12 @@ package ctg_aoa_pkg;
     logic [LIST_INDEX_W-1:0] index;
   } ctg_aoa_beam_t;
 
+  // Channel of MAC lane l in a build of MACS lanes. A z row holds receivers 0 to MACS / 2 - 1
+  // of its even slot in the lower lanes and of its odd slot in the upper lanes.
+  function automatic int unsigned lane_channel(input int unsigned lane, input int unsigned macs);
+    return (lane < macs / 2) ? lane : LANES / 2 + lane - macs / 2;
+  endfunction
+
   // First z row of a bank, 6 b
   function automatic logic [Z_ROW_ADDR_W-1:0] bank_row(input logic [BANK_W-1:0] bank);
     return (Z_ROW_ADDR_W'(bank) << 2) + (Z_ROW_ADDR_W'(bank) << 1);

@@ -2,7 +2,10 @@
 module ctg_aoa_table
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned MACS = LANES,  // steering RAMs
+    localparam int unsigned RECEIVERS = MACS / 2  // calibration RAMs
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,13 +17,13 @@ module ctg_aoa_table
     input logic [  AOA_WORD_W-1:0] seq_aoa_table_wdata,
 
     // TWO CYCLES ON
-    output logic                               table_steer_req,    // any lane
-    output logic                               table_steer_write,
-    output ctg_aoa_steer_access_t [ LANES-1:0] table_steer_lane,
-    output logic                               table_cal_req,      // any receiver
-    output logic                               table_cal_write,
-    output ctg_aoa_cal_access_t   [NUM_RX-1:0] table_cal_rx,
-    output ctg_aoa_step_access_t               table_step
+    output logic                                  table_steer_req,    // any lane
+    output logic                                  table_steer_write,
+    output ctg_aoa_steer_access_t [     MACS-1:0] table_steer_lane,
+    output logic                                  table_cal_req,      // any receiver
+    output logic                                  table_cal_write,
+    output ctg_aoa_cal_access_t   [RECEIVERS-1:0] table_cal_rx,
+    output ctg_aoa_step_access_t                  table_step
 );
 
   localparam int unsigned LANE_W = $clog2(LANES);
@@ -53,14 +56,14 @@ module ctg_aoa_table
   logic                                                      cal_any_write_q;
 
   // RAM copies
-  logic                 [       LANES-1:0]                   lane_req_q;
-  logic                 [       LANES-1:0]                   lane_write_q;
-  logic                 [       LANES-1:0][ STEER_ROW_W-1:0] lane_row_q;
-  logic                 [       LANES-1:0][  AOA_WORD_W-1:0] lane_wdata_q;
-  logic                 [      NUM_RX-1:0]                   rx_req_q;
-  logic                 [      NUM_RX-1:0]                   rx_write_q;
-  logic                 [      NUM_RX-1:0][   CAL_ROW_W-1:0] rx_row_q;
-  logic                 [      NUM_RX-1:0][  AOA_WORD_W-1:0] rx_wdata_q;
+  logic                 [        MACS-1:0]                   lane_req_q;
+  logic                 [        MACS-1:0]                   lane_write_q;
+  logic                 [        MACS-1:0][ STEER_ROW_W-1:0] lane_row_q;
+  logic                 [        MACS-1:0][  AOA_WORD_W-1:0] lane_wdata_q;
+  logic                 [   RECEIVERS-1:0]                   rx_req_q;
+  logic                 [   RECEIVERS-1:0]                   rx_write_q;
+  logic                 [   RECEIVERS-1:0][   CAL_ROW_W-1:0] rx_row_q;
+  logic                 [   RECEIVERS-1:0][  AOA_WORD_W-1:0] rx_wdata_q;
   ctg_aoa_step_access_t                                      step_q;
   logic                                                      steer_req_q;
   logic                                                      steer_write_q;
@@ -81,46 +84,62 @@ module ctg_aoa_table
   // The port registers of ctg_seq_table load one copy per group of eight RAMs, and each
   // group copy loads the copies of its eight RAMs, so a flop drives at most eight copies or
   // the pins of one RAM. Row and data registers load in every cycle and are used only with
-  // their request bit.
+  // their request bit. A build of fewer MACs has no copies for groups without a RAM.
   for (genvar g = 0; g < STEER_GROUPS; g++) begin : g_steer_group
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        steer_group_req_q[g]   <= 1'b0;
-        steer_group_write_q[g] <= 1'b0;
-      end else begin
-        steer_group_req_q[g]   <= steer_hit && seq_aoa_table_index[LANE_W-1:GROUP_LANE_W]
+    if ((g * GROUP_LANES) % (LANES / 2) < RECEIVERS) begin : g_used
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          steer_group_req_q[g]   <= 1'b0;
+          steer_group_write_q[g] <= 1'b0;
+        end else begin
+          steer_group_req_q[g]   <= steer_hit && seq_aoa_table_index[LANE_W-1:GROUP_LANE_W]
             == (LANE_W - GROUP_LANE_W)'(g);
-        steer_group_write_q[g] <= seq_aoa_table_write;
+          steer_group_write_q[g] <= seq_aoa_table_write;
+        end
       end
-    end
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      steer_group_lane_q[g]  <= seq_aoa_table_index[GROUP_LANE_W-1:0];
-      steer_group_row_q[g]   <= steer_row;
-      steer_group_wdata_q[g] <= seq_aoa_table_wdata;
+      (* keep *)
+      always_ff @(posedge clk) begin
+        steer_group_lane_q[g]  <= seq_aoa_table_index[GROUP_LANE_W-1:0];
+        steer_group_row_q[g]   <= steer_row;
+        steer_group_wdata_q[g] <= seq_aoa_table_wdata;
+      end
+    end else begin : g_unused
+      assign steer_group_req_q[g]   = 1'b0;
+      assign steer_group_write_q[g] = 1'b0;
+      assign steer_group_lane_q[g]  = '0;
+      assign steer_group_row_q[g]   = '0;
+      assign steer_group_wdata_q[g] = '0;
     end
   end
 
   for (genvar g = 0; g < CAL_GROUPS; g++) begin : g_cal_group
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cal_group_req_q[g]   <= 1'b0;
-        cal_group_write_q[g] <= 1'b0;
-      end else begin
-        cal_group_req_q[g]   <= cal_hit && seq_aoa_table_index[RX_W-1:GROUP_RX_W]
+    if (g * GROUP_RX < RECEIVERS) begin : g_used
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cal_group_req_q[g]   <= 1'b0;
+          cal_group_write_q[g] <= 1'b0;
+        end else begin
+          cal_group_req_q[g]   <= cal_hit && seq_aoa_table_index[RX_W-1:GROUP_RX_W]
             == (RX_W - GROUP_RX_W)'(g);
-        cal_group_write_q[g] <= seq_aoa_table_write;
+          cal_group_write_q[g] <= seq_aoa_table_write;
+        end
       end
-    end
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      cal_group_rx_q[g]    <= seq_aoa_table_index[GROUP_RX_W-1:0];
-      cal_group_row_q[g]   <= seq_aoa_table_index[RX_W+:CAL_ROW_W];
-      cal_group_wdata_q[g] <= seq_aoa_table_wdata;
+      (* keep *)
+      always_ff @(posedge clk) begin
+        cal_group_rx_q[g]    <= seq_aoa_table_index[GROUP_RX_W-1:0];
+        cal_group_row_q[g]   <= seq_aoa_table_index[RX_W+:CAL_ROW_W];
+        cal_group_wdata_q[g] <= seq_aoa_table_wdata;
+      end
+    end else begin : g_unused
+      assign cal_group_req_q[g]   = 1'b0;
+      assign cal_group_write_q[g] = 1'b0;
+      assign cal_group_rx_q[g]    = '0;
+      assign cal_group_row_q[g]   = '0;
+      assign cal_group_wdata_q[g] = '0;
     end
   end
 
@@ -146,8 +165,9 @@ module ctg_aoa_table
   end
 
   // RAM COPIES
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    localparam int unsigned GROUP = l / GROUP_LANES;
+  for (genvar l = 0; l < MACS; l++) begin : g_lane
+    localparam int unsigned CHANNEL = lane_channel(l, MACS);
+    localparam int unsigned GROUP = CHANNEL / GROUP_LANES;
 
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
@@ -156,7 +176,7 @@ module ctg_aoa_table
         lane_write_q[l] <= 1'b0;
       end else begin
         lane_req_q[l]   <= steer_group_req_q[GROUP]
-            && steer_group_lane_q[GROUP] == GROUP_LANE_W'(l % GROUP_LANES);
+            && steer_group_lane_q[GROUP] == GROUP_LANE_W'(CHANNEL % GROUP_LANES);
         lane_write_q[l] <= steer_group_write_q[GROUP];
       end
     end
@@ -175,7 +195,7 @@ module ctg_aoa_table
         };
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_rx
+  for (genvar r = 0; r < RECEIVERS; r++) begin : g_rx
     localparam int unsigned GROUP = r / GROUP_RX;
 
     (* keep *)

@@ -1,6 +1,9 @@
 // Checker bind for ctg_aoa.
 
-bind ctg_aoa ctg_aoa_checker u_aoa_checker (
+bind ctg_aoa ctg_aoa_checker #(
+    .MACS(MACS),
+    .MANTISSA_QUEUE_DEPTH(MANTISSA_QUEUE_DEPTH)
+) u_aoa_checker (
     .clk(clk),
     .rst_n(rst_n),
     .seq_aoa_start(seq_aoa_start),

@@ -3,7 +3,9 @@ module ctg_aoa_checker
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
 #(
-    parameter int unsigned CORRECT_STAGES = 10
+    parameter int unsigned CORRECT_STAGES = 10,
+    parameter int unsigned MACS = LANES,
+    parameter int unsigned MANTISSA_QUEUE_DEPTH = BEAT_QUEUE_DEPTH
 ) (
     input logic                                                            clk,
     input logic                                                            rst_n,
@@ -40,11 +42,11 @@ module ctg_aoa_checker
     input logic                                                            peak_handoff,
     input logic                                                            peak_reading,
     input logic             [                  1:0]                        peak_step,
-    input logic             [            LANES-1:0][3:0]                   beam_product_load,
+    input logic             [             MACS-1:0][3:0]                   beam_product_load,
     input logic                                                            beam_product_valid,
     input logic             [                  1:0]                        beam_acc_load,
     input logic                                                            beam_acc_valid,
-    input logic             [           NUM_RX-1:0][1:0][CORRECT_STAGES:1] correct_load,
+    input logic             [           MACS/2-1:0][1:0][CORRECT_STAGES:1] correct_load,
     input logic             [     CORRECT_STAGES:1]                        correct_valid,
     input logic                                                            power_write_agrees
 );
@@ -103,7 +105,7 @@ module ctg_aoa_checker
 
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mantissa_credit <= CREDIT_W'(BEAT_QUEUE_DEPTH)
+      mantissa_credit <= CREDIT_W'(MANTISSA_QUEUE_DEPTH)
       && exponent_credit <= EXPONENT_CREDIT_W'(EXPONENT_QUEUE_DEPTH))
   else $error("beat credit above the queue depth");
 
@@ -220,7 +222,7 @@ module ctg_aoa_checker
   // BEAT ORDER
   // Every request taken in the phase waits here with its plane and length until its last
   // beat is pushed, and each of its beats must be pushed into the queue of the same plane.
-  localparam int unsigned FLIGHT_DEPTH = BEAT_QUEUE_DEPTH + EXPONENT_QUEUE_DEPTH;
+  localparam int unsigned FLIGHT_DEPTH = MANTISSA_QUEUE_DEPTH + EXPONENT_QUEUE_DEPTH;
   localparam int unsigned FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
   localparam int unsigned FLIGHT_LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
 
@@ -337,13 +339,13 @@ module ctg_aoa_checker
   // The kept copies that split the large loads must equal the signal they copy.
   a_beam_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beam_product_load == {(LANES * 4){beam_product_valid}}
+      beam_product_load == {(MACS * 4){beam_product_valid}}
       && beam_acc_load == {2{beam_acc_valid}})
   else $error("beamformer valid copy differs from its stage valid");
 
   a_correct_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      correct_load == {(NUM_RX * 2){correct_valid}})
+      correct_load == {(MACS / 2 * 2){correct_valid}})
   else $error("correction valid copy differs from its stage valid");
 
   a_power_write_copy :

@@ -1,6 +1,8 @@
 // Checker bind of the angle fetch order.
 
-bind ctg_aoa ctg_aoa_order_checker u_aoa_order_checker (
+bind ctg_aoa ctg_aoa_order_checker #(
+    .MANTISSA_W(MANTISSA_W)
+) u_aoa_order_checker (
     .clk(clk),
     .rst_n(rst_n),
     .start(u_fetch.start),

@@ -2,7 +2,9 @@
 module ctg_aoa_order_checker
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned MANTISSA_W = AXI_DATA_W  // low beat bits the fetch keeps
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                start,
@@ -23,7 +25,7 @@ module ctg_aoa_order_checker
     input logic                                cube_aoa_rd_beat_valid,
     input logic             [  AXI_DATA_W-1:0] beat_data,
     input logic                                correct_slot_take,
-    input logic             [  AXI_DATA_W-1:0] fetch_slot_mantissas,
+    input logic             [  MANTISSA_W-1:0] fetch_slot_mantissas,
     input logic                                correct_pending_take,
     input logic             [LIST_INDEX_W-1:0] pending_index
 );
@@ -265,7 +267,7 @@ module ctg_aoa_order_checker
         && exponent_q[exponent_read_q].index == pending_index
         && mantissa_q[mantissa_read_q].slot == take_slot_q
         && exponent_q[exponent_read_q].slot == take_slot_q
-        && mantissa_q[mantissa_read_q].data == fetch_slot_mantissas)
+        && mantissa_q[mantissa_read_q].data[MANTISSA_W-1:0] == fetch_slot_mantissas)
   else $error("the correction took a beat of another detection or slot");
 
   a_detections_in_order :

@@ -1,6 +1,8 @@
 // Checker bind for the angle unit's table copies.
 
-bind ctg_aoa ctg_aoa_table_checker u_aoa_table_checker (
+bind ctg_aoa ctg_aoa_table_checker #(
+    .MACS(MACS)
+) u_aoa_table_checker (
     .clk(clk),
     .rst_n(rst_n),
     .seq_aoa_table_req(seq_aoa_table_req),

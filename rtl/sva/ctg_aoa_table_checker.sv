@@ -2,7 +2,9 @@
 module ctg_aoa_table_checker
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned MACS = LANES
+) (
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     seq_aoa_table_req,
@@ -12,10 +14,10 @@ module ctg_aoa_table_checker
     input logic                  [  AOA_WORD_W-1:0] seq_aoa_table_wdata,
     input logic                                     table_steer_req,
     input logic                                     table_steer_write,
-    input ctg_aoa_steer_access_t [       LANES-1:0] table_steer_lane,
+    input ctg_aoa_steer_access_t [        MACS-1:0] table_steer_lane,
     input logic                                     table_cal_req,
     input logic                                     table_cal_write,
-    input ctg_aoa_cal_access_t   [      NUM_RX-1:0] table_cal_rx,
+    input ctg_aoa_cal_access_t   [      MACS/2-1:0] table_cal_rx,
     input ctg_aoa_step_access_t                     table_step,
     input logic                                     correct_take,
     input logic                                     correct_idle,
@@ -33,10 +35,10 @@ module ctg_aoa_table_checker
   logic                                    step_hit;
   logic [STEER_ROW_W-1:0]                  steer_row;
   logic [  CAL_ROW_W-1:0]                  cal_row;
-  logic [      LANES-1:0]                  lane_hit;
-  logic [     NUM_RX-1:0]                  rx_hit;
-  logic [      LANES-1:0]                  lane_req;
-  logic [     NUM_RX-1:0]                  rx_req;
+  logic [       MACS-1:0]                  lane_hit;
+  logic [     MACS/2-1:0]                  rx_hit;
+  logic [       MACS-1:0]                  lane_req;
+  logic [     MACS/2-1:0]                  rx_req;
   // The port one and two cycles before
   logic [            1:0]                  write_q;
   logic [            1:0][STEER_ROW_W-1:0] steer_row_q;
@@ -73,8 +75,10 @@ module ctg_aoa_table_checker
 
   // COPIES
   // Every RAM sees the port's access exactly two cycles late, and no other.
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign lane_hit[l] = steer_hit && seq_aoa_table_index[LANE_W-1:0] == LANE_W'(l);
+  for (genvar l = 0; l < MACS; l++) begin : g_lane
+    assign lane_hit[l] = steer_hit && seq_aoa_table_index[LANE_W-1:0] == LANE_W'(lane_channel(
+        l, MACS
+    ));
     assign lane_req[l] = table_steer_lane[l].req;
 
     a_steer_copy :
@@ -85,7 +89,7 @@ module ctg_aoa_table_checker
     else $error("steering RAM copy of a table access differs from the port");
   end
 
-  for (genvar r = 0; r < NUM_RX; r++) begin : g_rx
+  for (genvar r = 0; r < MACS / 2; r++) begin : g_rx
     assign rx_hit[r] = cal_hit && seq_aoa_table_index[RX_W-1:0] == RX_W'(r);
     assign rx_req[r] = table_cal_rx[r].req;
 
@@ -104,12 +108,16 @@ module ctg_aoa_table_checker
         table_step.wdata == wdata_2q[STEP_W-1:0]))
   else $error("phase step copy of a table access differs from the port");
 
+  // A build of fewer MACs has no RAM for some entries, and their accesses still raise the
+  // flags, so a read is answered with zero.
   a_read_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      table_steer_req == (lane_req != '0) && table_cal_req == (rx_req != '0)
-      && (!table_steer_req || table_steer_write == write_2q)
-      && (!table_cal_req || table_cal_write == write_2q))
-  else $error("table read flag differs from its RAM copies");
+  assert property (@(posedge clk) disable iff (!rst_n) table_steer_req == $past(
+      steer_hit, 2
+  ) && table_cal_req == $past(
+      cal_hit, 2
+  ) && (!table_steer_req || table_steer_write == write_2q) &&
+      (!table_cal_req || table_cal_write == write_2q))
+  else $error("table read flag differs from the port");
 
   // SHARED RAM PORTS
   // A table access lands two cycles after ctg_seq_table let it through with the unit idle.
