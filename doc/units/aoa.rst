@@ -376,6 +376,52 @@ A unit run drives its inputs ideally, so the loads of the input ports were count
 
 A second count found three more inputs above 32. AZ_COUNT and EL_COUNT reached 182 flops through the vector counters of the beamformer and the peak search, and each of those parts now takes its own registered copy. ``out_aoa_rd_valid`` loaded 53 pins (the read enable of the result RAM and the output stage) and its index reached 64, and the read and its index are now registered at the port, with the fields gated straight from the RAM output, so ctg_out_list still sees them two cycles after its read. ``aoa_cube_rd_req_ready`` reached 828 flops through the issue of the fetch, which the request buffer above removes without a cycle per detection. After these changes the largest reach of any input other than ``seq_aoa_start`` (22 direct loads, 24 reached, the start copies) is 21, ``out_aoa_rd_valid`` and its index load one flop each, ``aoa_cube_rd_req_ready`` reaches 5 flops and ``seq_be_cfg`` 10 (ENABLE).
 
+Reduced size
+------------
+
+Two top parameters build the unit smaller for a layout run, so that every submodule and the paths between them are placed and routed at a size the machine can take. Their defaults are the shipped size, and only the defaults are simulated.
+
+.. list-table:: Top parameters of ctg_aoa
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - What it sizes
+   * - ``MACS``
+     - 32
+     - complex MACs of the beamformer, lanes of a z row and steering RAMs, and through MACS / 2 the receivers that the correction decodes per slot, its calibration RAMs and the mantissa bits kept of a beat (8 MACS)
+   * - ``MANTISSA_QUEUE_DEPTH``
+     - 16
+     - D, the mantissa beats in the queue and their credits
+
+MACS must be a power of two from 2 to 32 and MANTISSA_QUEUE_DEPTH from 2 to 16. A z row still holds two slots, so a detection keeps six rows and the steering tables keep their entry layout. Lane l of a reduced row holds receiver l of the even slot for l < MACS / 2 and receiver l - MACS / 2 of the odd slot above that, which is lane l + 16 - MACS / 2 of the full row. Table accesses to the receivers left out reach no RAM, but they are still answered, and a read of them returns zero. The adder tree keeps its five stages, and a node without a second child passes its first on, so the MAC pipeline is that of the full width. The reduced unit therefore gives the angle fields that the shipped unit gives with zero calibration for receivers MACS / 2 to 15.
+
+The bound checkers take the same parameters. They compare every lane and receiver copy that is built, and the fetch order checker compares the mantissa bits that the fetch keeps.
+
+A copy of the unit testbench that builds the unit with MACS 2 and MANTISSA_QUEUE_DEPTH 2, and writes zero calibration and steering entries for receivers 1 to 15, passed all 16 unit cases on commit f8b9710 with the checkers bound and none firing. The copy is not part of the suite. With D = 2 at most four reads are outstanding, so the throughput cases took 2.2 to 4.3 times their bound.
+
+``make synth-unit SYNTH_UNIT=ctg_aoa SYNTH_PARAMS="MACS 2 MANTISSA_QUEUE_DEPTH 2"`` on commit f8b9710 with NUM_CORES=2 (341 s of synthesis) gave the following before placement.
+
+.. list-table:: ctg_aoa at MACS 2 and MANTISSA_QUEUE_DEPTH 2
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 69,081, of which 7,655 flops
+   * - area
+     - 25,214 um\ :sup:`2`, macros included
+   * - macros
+     - 52 (24 fakeram7_256x32 for the steering tables, 4 fakeregfile_128x64 for the power RAMs and 24 for the result RAM)
+   * - worst setup slack, core_clk at WC
+     - +965.7 ps, no failing endpoint (a beam power square)
+   * - worst hold slack, core_clk at BC
+     - +5.4 ps
+
+The unit stays above 40,000 cells at its smallest size, because the multipliers remain. At MACS 2 the correction has eight for its one receiver, the two MACs have four each, and the squares of the beam power and the phase step add three, 19 in all. In a generic Yosys synthesis of the unit (read_slang and ``synth``, not mapped to the library) MACS 4 has 39,463 cells more than MACS 2, for one receiver and two MACs more, which hold 16 multipliers. A smaller unit would need a z row of one slot or a correction that spends several cycles on each receiver, which changes the datapath and not only its size.
+
+The input loads were counted on the same commit. ``make loads LOADS_UNIT=ctg_aoa`` counts the shipped size, because the load counter takes no top parameters, and gave a largest reach of 24 (``seq_aoa_start``, 22 direct loads) as before. The counter's netlist steps run by hand with MACS 2 and MANTISSA_QUEUE_DEPTH 2 given to read_slang also gave 24 for ``seq_aoa_start``, and at most 12 for every other input.
+
 Verification
 ------------
 
