@@ -238,6 +238,9 @@ These cases drive the handshakes of the two bus ports to their limits and take t
    * - ``ports_random_handshakes``
      - Every 1,000 to 3,000 cycles each channel draws a new behaviour: readies toggling or not, AW and W ready in 30 to 100 % of cycles, AW and W or AR held low for 500 to 5,000 cycles, B responses or R data held back for 200 to 2,000 cycles, at a memory bandwidth drawn from 8 to 40 GB/s.
      - As above.
+   * - ``ports_random_handshakes_angles``
+     - The same behaviour drawn over one frame of S = 3, Nc = 64 and 32 bins with AOA on, a 5 by 3 grid, random calibration and random TDM steps, so the angle fetch meets it too.
+     - The list with its angle fields equal to the model byte for byte, and no error but LIST_OVERFLOW.
    * - ``ports_doppler_fetch_read_errors``
      - SLVERR on one random mantissa beat and DECERR on one random exponent-plane beat of frame 1's Doppler fetch.
      - Frame 0 equal to the model. Frame 1 completes with BAD in its header and COUNT equal to LIST_COUNT, its write-back written once and equal to the model outside the segments whose input a failed beat carried (the data of a failed beat is not specified, so those segments, the map and the records of frame 1 are not compared). ERR_COUNT[AXI_ERROR] is 2, ERR_STATUS.AXI_ERROR and IRQ_STATUS.ERROR are set, and AXI_ERR_INFO names the Doppler client with the response of the first failed beat.

@@ -335,6 +335,40 @@ void check_backend_order(TestContext& ctx, Device& device, const BackendFrame& e
                    (long long)header_address, (long long)last_record_response));
 }
 
+// MEMORY HANDSHAKES
+
+std::shared_ptr<HandshakeDraws> vary_memory_handshakes(Device& device, std::mt19937_64& random) {
+  auto state = std::make_shared<HandshakeDraws>();
+  state->bandwidth = 8.0e9 + 32.0e9 * double(random() % 1000) / 1000.0;
+  state->next = device.sim().core_cycle();
+  device.memory.set_bandwidth(state->bandwidth);
+  Device* target = &device;
+  std::mt19937_64* source = &random;
+  device.sim().on_core_rise([target, source, state] {
+    const int64_t cycle = target->sim().core_cycle();
+    if (cycle < state->next) return;
+    std::mt19937_64& pick = *source;
+    auto span = [&pick](int64_t low, int64_t high) { return low + int64_t(pick() % uint64_t(high - low + 1)); };
+    const unsigned percents[] = {100, 100, 70, 30};
+    harness::AxiMemory& memory = target->memory;
+    memory.toggle_readies(pick() % 3 == 0, pick() % 3 == 0, pick() % 3 == 0);
+    memory.set_ready_percent(percents[pick() % 4]);
+    if (pick() % 5 == 0) memory.stall_writes(span(500, 5000));
+    if (pick() % 5 == 0) memory.stall_read_addresses(span(500, 5000));
+    if (pick() % 3 == 0) memory.hold_responses(span(200, 2000));
+    if (pick() % 3 == 0) memory.hold_read_data(span(200, 2000));
+    ++state->draws;
+    state->next = cycle + span(1000, 3000);
+  });
+  return state;
+}
+
+void note_handshakes(TestContext& ctx, Device& device, const HandshakeDraws& draws) {
+  ctx.note(format("%.1f GB/s, %lld draws of the channel behaviour, longest runs of %lld R beats and %lld B handshakes",
+                  draws.bandwidth / 1.0e9, (long long)draws.draws, (long long)device.memory.longest_read_run(),
+                  (long long)device.memory.longest_response_run()));
+}
+
 }  // namespace ctg::tests
 
 #endif

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <memory>
 #include <random>
 #include <vector>
 
@@ -79,6 +80,20 @@ void compare_list(TestContext& ctx, Device& device, const BackendFrame& expected
 // every record response
 void check_backend_order(TestContext& ctx, Device& device, const BackendFrame& expected,
                          const model::BackendConfig& config);
+
+// MEMORY HANDSHAKES
+
+struct HandshakeDraws {
+  double bandwidth = 0;
+  int64_t next = 0;
+  int64_t draws = 0;
+};
+// Every 1,000 to 3,000 cycles from now on each channel of the memory draws
+// a new behaviour: readies toggling or not, AW and W ready in 30 to 100 %
+// of cycles, AW and W or AR stalls, B responses or R data held back. The
+// bandwidth is drawn once from 8 to 40 GB/s.
+std::shared_ptr<HandshakeDraws> vary_memory_handshakes(Device& device, std::mt19937_64& random);
+void note_handshakes(TestContext& ctx, Device& device, const HandshakeDraws& draws);
 
 }  // namespace ctg::tests
 

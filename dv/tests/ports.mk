@@ -5,6 +5,7 @@ PORTS_FULL_TESTS := \
 	ports_readies_toggle_every_cycle \
 	ports_readies_low_long \
 	ports_random_handshakes \
+	ports_random_handshakes_angles \
 	ports_doppler_fetch_read_errors \
 	ports_write_back_write_errors \
 	ports_list_write_errors

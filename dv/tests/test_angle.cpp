@@ -383,7 +383,7 @@ CTG_TEST(angle_dr1_fetch_after_write_back) {
 namespace {
 
 void random_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned bins, unsigned az_count,
-                 unsigned el_count, unsigned frames) {
+                 unsigned el_count, unsigned frames, bool vary_handshakes = false) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
@@ -414,7 +414,10 @@ void random_case(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigne
                                          std::asin(ux / std::cos(elevation)) * 180.0 / M_PI,
                                          elevation * 180.0 / M_PI, -15.0 - double(random() % 15)));
   }
+  std::shared_ptr<HandshakeDraws> draws;
+  if (vary_handshakes) draws = vary_memory_handshakes(dut, random);
   const AngleRun run = run_angles(ctx, bench, config, backend, scene, frames, 0);
+  if (draws) note_handshakes(ctx, dut, *draws);
   for (const BackendFrame& frame : run.frames)
     ctx.check(!frame.result.list.empty(), format("frame %u: no detection, the case needs one", frame.frame));
   const uint32_t errors = dut.host.read(reg::kErrStatus) & ~(1u << reg::err::kListOverflow);
@@ -427,6 +430,10 @@ CTG_TEST(angle_random_s1_nc16_16x1) { random_case(ctx, 1, 4, 64, 16, 1, 2); }
 CTG_TEST(angle_random_s3_nc64_5x3) { random_case(ctx, 3, 6, 32, 5, 3, 1); }
 CTG_TEST(angle_random_s12_nc16_32x16) { random_case(ctx, 12, 4, 16, 32, 16, 1); }
 CTG_TEST(angle_random_s2_nc256_1x1) { random_case(ctx, 2, 8, 16, 1, 1, 1); }
+
+// The same as the S = 3 case with every memory channel redrawing its
+// behaviour over the run, so the angle fetch meets it too
+CTG_TEST(ports_random_handshakes_angles) { random_case(ctx, 3, 6, 32, 5, 3, 1, true); }
 
 // REGISTERS AND TABLES
 

@@ -207,10 +207,6 @@ void readies_long_low(TestContext& ctx) {
 
 // RANDOM HANDSHAKES
 
-// Every 1,000 to 3,000 cycles each channel draws a new behaviour: readies
-// toggling or not, AW and W ready on 30 to 100 % of cycles, stalls of AW
-// and W or of AR, and B responses or R data held back, over a random
-// memory bandwidth of 8 to 40 GB/s
 void random_handshakes(TestContext& ctx) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
@@ -218,31 +214,12 @@ void random_handshakes(TestContext& ctx) {
   Device& dut = bench.dut();
   dut.adc.set_time_start(random() >> 4);
   const PortCase setup = port_case(random);
-  const double bandwidth = 8.0e9 + 32.0e9 * double(random() % 1000) / 1000.0;
-  dut.memory.set_bandwidth(bandwidth);
-  auto next = std::make_shared<int64_t>(bench.sim.core_cycle());
-  auto draws = std::make_shared<int64_t>(0);
-  std::mt19937_64* source = &random;
-  every_cycle(dut, [&dut, next, draws, source](int64_t cycle) {
-    if (cycle < *next) return;
-    std::mt19937_64& pick = *source;
-    const unsigned percents[] = {100, 100, 70, 30};
-    dut.memory.toggle_readies(pick() % 3 == 0, pick() % 3 == 0, pick() % 3 == 0);
-    dut.memory.set_ready_percent(percents[pick() % 4]);
-    if (pick() % 5 == 0) dut.memory.stall_writes(draw(pick, 500, 5000));
-    if (pick() % 5 == 0) dut.memory.stall_read_addresses(draw(pick, 500, 5000));
-    if (pick() % 3 == 0) dut.memory.hold_responses(draw(pick, 200, 2000));
-    if (pick() % 3 == 0) dut.memory.hold_read_data(draw(pick, 200, 2000));
-    ++*draws;
-    *next = cycle + draw(pick, 1000, 3000);
-  });
+  const std::shared_ptr<HandshakeDraws> draws = vary_memory_handshakes(dut, random);
   const FullRun run = run_frames(bench, setup);
   compare_frames(ctx, dut, setup, run, false);
   check_idle(ctx, dut);
   check_no_error(ctx, dut);
-  ctx.note(format("%.1f GB/s, %lld draws of the channel behaviour, longest runs of %lld R beats and %lld B handshakes",
-                  bandwidth / 1.0e9, (long long)*draws, (long long)dut.memory.longest_read_run(),
-                  (long long)dut.memory.longest_response_run()));
+  note_handshakes(ctx, dut, *draws);
 }
 
 // ERROR RESPONSES
