@@ -271,6 +271,9 @@ The register-port cases run on both builds with a script that times each of AW, 
    * - ``registers_port_reads_meet_writes``
      - A read of the register that a write changes, presented 3 and 1 cycles before the write, with it, and 1 and 3 cycles after it, then a read behind a write whose response waits 1,000 cycles for ``bready``.
      - The write is performed first when the read and the write arrive in the same cycle, and otherwise in arrival order, so a read taken before the write returns the old value and any other the new one. The read behind the held response returns the new value.
+   * - ``registers_port_side_effects_meet``
+     - A read of TABLE_DATA (taper table) presented 1 cycle before, with and 1 cycle after a write to it, and likewise a read of ERR_COUNT[CONFIG_REFUSED] at 2 against a write that clears it.
+     - The same order as above. A TABLE_DATA read taken before the write returns the entry at INDEX and the write lands in the next entry, otherwise the write lands at INDEX and the read returns the next entry, and INDEX ends two on. The ERR_COUNT read returns 2 when taken before the write and 0 otherwise, and the count reads 0 afterwards.
    * - ``registers_port_first_cycle_after_reset``
      - A write and a read of one register presented together from the first core cycle after ``core_rst_n`` alone, ``adc_rst_n`` alone and both rise, three times each.
      - After a core reset, alone or with the ADC reset, the first handshake is in the third cycle after the pin rises. After an ADC reset alone the port answers at once. The read returns the data of the write in every case.

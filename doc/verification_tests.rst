@@ -309,7 +309,7 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - every frame one generation at every offset; commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
    * - the nine memory-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on the RTL of e9b7753
      - all pass, 7 to 29 s each with other jobs on the machine. At seed 1 the longest runs in consecutive cycles were 601 R beats and 162 B handshakes, AW and W were held low 25 times for 116,276 cycles and AR 24 times for 120,470 cycles, and each error case gave exactly its two planned error responses
-   * - the six register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
+   * - the seven register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - ``target3_sqnr``, seed 1
      - see below

@@ -17,4 +17,5 @@ PORTS_BOTH_TESTS := \
 	registers_port_aw_w_same_cycle \
 	registers_port_writes_bready_low \
 	registers_port_reads_meet_writes \
+	registers_port_side_effects_meet \
 	registers_port_first_cycle_after_reset

@@ -315,6 +315,88 @@ void reads_meet_writes(TestContext& ctx) {
   }
 }
 
+// Registers whose access has a side effect, read in the cycle a write to
+// them is presented: TABLE_DATA, whose INDEX moves on by one at each
+// access, and ERR_COUNT, which a write clears. Each access takes effect in
+// the order the port took it, the write first when both arrive together.
+void side_effects_meet(TestContext& ctx) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  auto meet = [&](uint32_t address, uint32_t data, int offset, int64_t* read_taken, int64_t* write_taken) {
+    AxilScript script(sim, &dut.top(), dut.host);
+    const int64_t start = sim.core_cycle() + 4;
+    std::vector<Write> writes{post_write(script, address, data, start, start)};
+    AxilScript::TransferHandle read = script.read_address(address, start + offset);
+    finish(sim, script, 1, 1, 2000);
+    check_writes(ctx, script, writes, format("write to 0x%03x meeting a read at offset %d", address, offset));
+    *read_taken = read->handshake;
+    *write_taken = std::max(writes[0].aw->handshake, writes[0].w->handshake);
+    return script.read_responses().front();
+  };
+
+  // Interference taper, 16 entries of 16 bits
+  const uint32_t taper = uint32_t(reg::kTableTaper) << 16;
+  for (int offset : {-1, 0, 1}) {
+    uint16_t entries[16];
+    dut.host.write(reg::kTableAddr, taper);
+    for (uint16_t& entry : entries) {
+      entry = uint16_t(random());
+      dut.host.write(reg::kTableData, entry);
+    }
+    const unsigned index = 2 + unsigned(random() % 10);
+    const uint16_t value = uint16_t(random());
+    dut.host.write(reg::kTableAddr, taper | index);
+    int64_t read_taken = -1;
+    int64_t write_taken = -1;
+    const AxilScript::Response response = meet(reg::kTableData, value, offset, &read_taken, &write_taken);
+    const bool read_first = read_taken < write_taken;
+    const unsigned written = read_first ? index + 1 : index;
+    const uint16_t expected = read_first ? entries[index] : entries[index + 1];
+    const uint32_t after = dut.host.read(reg::kTableAddr);
+    dut.host.write(reg::kTableAddr, taper | index);
+    const uint16_t first = uint16_t(dut.host.read(reg::kTableData));
+    const uint16_t second = uint16_t(dut.host.read(reg::kTableData));
+    const uint16_t at_written = written == index ? first : second;
+    const uint16_t other = written == index ? second : first;
+    ctx.note(format("TABLE_DATA at INDEX %u, read presented at offset %d: AR taken %lld cycles from the write", index,
+                    offset, (long long)(read_taken - write_taken)));
+    ctx.check(response.code == reg::kOkay && (response.data & 0xffff) == expected,
+              format("TABLE_DATA read %s the write returned 0x%04x, entry %u (0x%04x) expected",
+                     read_first ? "before" : "with or after", response.data & 0xffff, read_first ? index : index + 1,
+                     expected));
+    ctx.check(at_written == value && other == entries[written == index ? index + 1 : index],
+              format("taper entries %u and %u read 0x%04x and 0x%04x after the write of 0x%04x to entry %u", index,
+                     index + 1, first, second, value, written));
+    ctx.check((after & 0xffff) == index + 2, format("INDEX %u after two accesses from %u", after & 0xffff, index));
+  }
+
+  // ERR_COUNT[CONFIG_REFUSED] at 2 from two refused APPLY writes
+  const uint32_t count_address = reg::err_count(reg::err::kConfigRefused);
+  for (int offset : {-1, 0, 1}) {
+    dut.host.write(count_address, 1);
+    dut.host.write(reg::kFrameSize, 0x0109060D);  // 13 slots
+    for (int k = 0; k < 2; ++k) {
+      dut.host.write(reg::kCtrl, reg::kApply);
+      dut.host.poll(reg::kCtrl, reg::kApply, 0, 20000, "the refused APPLY to clear");
+    }
+    dut.host.write(reg::kFrameSize, 0x0109060C);
+    const uint32_t before = dut.host.read(count_address);
+    int64_t read_taken = -1;
+    int64_t write_taken = -1;
+    const AxilScript::Response response = meet(count_address, draw_word(random) | 1, offset, &read_taken, &write_taken);
+    const bool read_first = read_taken < write_taken;
+    const uint32_t after = dut.host.read(count_address);
+    ctx.check(before == 2, format("ERR_COUNT[CONFIG_REFUSED] reads %u after two refused APPLY writes", before));
+    ctx.check(response.code == reg::kOkay && (response.data & 0xffff) == (read_first ? 2u : 0u),
+              format("ERR_COUNT read %s its clearing write returned %u, %u expected",
+                     read_first ? "before" : "with or after", response.data & 0xffff, read_first ? 2u : 0u));
+    ctx.check(after == 0, format("ERR_COUNT reads %u after the clearing write", after));
+  }
+}
+
 // FIRST CYCLE AFTER A RESET
 
 // A write and a read of one register presented together from the first
@@ -387,6 +469,9 @@ CTG_TEST(registers_port_writes_bready_low) { writes_bready_low(ctx); }
 
 // Reads of a register meeting a write to it
 CTG_TEST(registers_port_reads_meet_writes) { reads_meet_writes(ctx); }
+
+// TABLE_DATA and ERR_COUNT read as a write reaches them
+CTG_TEST(registers_port_side_effects_meet) { side_effects_meet(ctx); }
 
 // An access in the first cycle after each kind of reset
 CTG_TEST(registers_port_first_cycle_after_reset) { after_resets(ctx); }
