@@ -379,7 +379,7 @@ A second count found three more inputs above 32. AZ_COUNT and EL_COUNT reached 1
 Reduced size
 ------------
 
-Two top parameters build the unit smaller for a layout run, so that every submodule and the paths between them are placed and routed at a size the machine can take. Their defaults are the shipped size, and only the defaults are simulated.
+Two top parameters build the unit smaller for a layout run, so that every submodule and the paths between them are placed and routed at a size the machine can take. Their defaults are the shipped size, which the builds and the top-level cases use.
 
 .. list-table:: Top parameters of ctg_aoa
    :header-rows: 1
@@ -398,9 +398,9 @@ MACS must be a power of two from 2 to 32 and MANTISSA_QUEUE_DEPTH from 2 to 16. 
 
 The bound checkers take the same parameters. They compare every lane and receiver copy that is built, and the fetch order checker compares the mantissa bits that the fetch keeps.
 
-A copy of the unit testbench that builds the unit with MACS 2 and MANTISSA_QUEUE_DEPTH 2, and writes zero calibration and steering entries for receivers 1 to 15, passed all 16 unit cases on commit f8b9710 with the checkers bound and none firing. The copy is not part of the suite. With D = 2 at most four reads are outstanding, so the throughput cases took 2.2 to 4.3 times their bound.
+The unit suite builds the testbench a second time with MACS 2 and MANTISSA_QUEUE_DEPTH 2 and runs six of its cases on that build (the ``reduced_`` cases), with the checkers bound. The calibration and steering entries of receivers 1 to 15 are written as in the other cases and must read back as zero, and the expected fields leave those receivers out.
 
-``make synth-unit SYNTH_UNIT=ctg_aoa SYNTH_PARAMS="MACS 2 MANTISSA_QUEUE_DEPTH 2"`` on commit f8b9710 with NUM_CORES=2 (341 s of synthesis) gave the following before placement.
+``make synth-unit SYNTH_UNIT=ctg_aoa SYNTH_PARAMS="MACS 2 MANTISSA_QUEUE_DEPTH 2"`` on commit 0367071 with NUM_CORES=2 (248 s of synthesis) gave the following before placement.
 
 .. list-table:: ctg_aoa at MACS 2 and MANTISSA_QUEUE_DEPTH 2
    :header-rows: 1
@@ -448,5 +448,7 @@ The unit testbench drives the unit with a memory model that answers each request
      - the throughput figures above
    * - s12_burst_errors
      - exponent bursts at S = 12 and Nc = 32, with 4 % error beats inside and outside the bursts
+   * - reduced_s3_grid32x8, reduced_s12_grid512, reduced_s5_edges, reduced_errors, reduced_abort, reduced_s12_burst_errors
+     - the same cases on the build with MACS 2 and MANTISSA_QUEUE_DEPTH 2, receivers 1 to 15 left out (see Reduced size)
 
 The table refusal while busy (SLVERR) is a property of ctg_seq and is not exercised by the unit testbench.

@@ -45,28 +45,47 @@ TESTS := \
 
 .PHONY: test build lint elab clean run-set mutant-case
 
+# REDUCED BUILD
+# The unit at its layout size, with the checkers bound. Calibration and steering entries of
+# the receivers left out read back as zero, and the expected fields leave those receivers out.
+REDUCED_PARAMS := -GMACS=2 -GMANTISSA_QUEUE_DEPTH=2
+REDUCED_TESTS := \
+	reduced_s3_grid32x8:+test=s3_grid32x8+seed=2 \
+	reduced_s12_grid512:+test=s12_grid512+seed=3 \
+	reduced_s5_edges:+test=s5_edges+seed=6 \
+	reduced_errors:+test=errors+seed=9 \
+	reduced_abort:+test=abort+seed=10 \
+	reduced_s12_burst_errors:+test=s12_burst_errors+seed=16
+
 test: build
-	@$(MAKE) --no-print-directory run-set SET="$(TESTS)"
+	@$(MAKE) --no-print-directory run-set SET="$(TESTS) $(REDUCED_TESTS)"
 
 run-set:
 	@passed=0; failed=0; \
 	for entry in $(SET); do \
 	  name=$${entry%%:*}; args=$${entry#*:}; \
-	  if $(BUILD)/run $(RUN_FLAGS) +verilator+seed+$$(( $${#name} + 41 )) \
-	       $$(echo "$$args" | sed 's/+/ +/g') > $(BUILD)/$$name.log 2>&1; then \
-	    passed=$$((passed + 1)); tail -n 3 $(BUILD)/$$name.log; echo "PASS aoa_$$name"; \
+	  dir=$(BUILD); case $$name in reduced_*) dir=$(BUILD)/reduced ;; esac; \
+	  if $$dir/run $(RUN_FLAGS) +verilator+seed+$$(( $${#name} + 41 )) \
+	       $$(echo "$$args" | sed 's/+/ +/g') > $$dir/$$name.log 2>&1; then \
+	    passed=$$((passed + 1)); tail -n 3 $$dir/$$name.log; echo "PASS aoa_$$name"; \
 	  else \
-	    failed=$$((failed + 1)); tail -n 20 $(BUILD)/$$name.log; echo "FAIL aoa_$$name"; \
+	    failed=$$((failed + 1)); tail -n 20 $$dir/$$name.log; echo "FAIL aoa_$$name"; \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-build: $(BUILD)/run
+build: $(BUILD)/run $(BUILD)/reduced/run
 
 $(BUILD)/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_aoa_tb \
+	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
+	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+$(BUILD)/reduced/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) $(REDUCED_PARAMS) --Mdir $(@D) -o run --top-module ctg_aoa_tb \
 	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
@@ -97,5 +116,5 @@ SELECTED = $(filter $(CASE):%,$(TESTS))
 
 mutant-case:
 	@test -n "$(CASE)" -a -n "$(SELECTED)" || { echo "FAIL aoa_$(CASE): no such case"; exit 2; }
-	@$(MAKE) --no-print-directory build || { echo "FAIL aoa_$(CASE): run was not built"; exit 2; }
+	@$(MAKE) --no-print-directory $(BUILD)/run || { echo "FAIL aoa_$(CASE): run was not built"; exit 2; }
 	@$(MAKE) --no-print-directory run-set SET="$(SELECTED)"

@@ -2,7 +2,10 @@
 module ctg_aoa_tb
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
-(
+#(
+    parameter int unsigned MACS = LANES,
+    parameter int unsigned MANTISSA_QUEUE_DEPTH = BEAT_QUEUE_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -68,7 +71,8 @@ module ctg_aoa_tb
 
     // CONSTANTS
     output logic [             7:0] beat_queue_depth,
-    output logic [             7:0] exponent_queue_depth
+    output logic [             7:0] exponent_queue_depth,
+    output logic [             7:0] receivers
 );
 
   ctg_be_cfg_t       cfg;
@@ -95,7 +99,10 @@ module ctg_aoa_tb
     beat               = '{last: beat_last, error: beat_error, data: beat_data};
   end
 
-  ctg_aoa u_dut (
+  ctg_aoa #(
+      .MACS(MACS),
+      .MANTISSA_QUEUE_DEPTH(MANTISSA_QUEUE_DEPTH)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .seq_be_cfg            (cfg),
@@ -128,8 +135,9 @@ module ctg_aoa_tb
       .aoa_out_rd_angle      (angle)
   );
 
-  assign beat_queue_depth     = 8'(BEAT_QUEUE_DEPTH);
+  assign beat_queue_depth     = 8'(MANTISSA_QUEUE_DEPTH);
   assign exponent_queue_depth = 8'(EXPONENT_QUEUE_DEPTH);
+  assign receivers            = 8'(MACS / 2);
 
   assign req_buffer         = req.buffer;
   assign req_exponent_plane = req.exponent_plane;

@@ -109,6 +109,9 @@ class Bench {
   };
 
   int nc() const { return 1 << spec_.log2_chirps; }
+  // A reduced build keeps receivers 0 to RECEIVERS - 1, and the others read as zero
+  bool kept(int v) const { return v % 16 < int(top_->receivers); }
+  uint32_t cal_word(int v) const { return kept(v) ? cal_[v] : 0; }
   int vectors() const { return spec_.az * spec_.el; }
   uint8_t mant_byte(int index, int byte) const { return uint8_t(mix(seed_ * 1000003ull + index * 64ull + byte)); }
   uint8_t exp_byte(int index) const {
@@ -178,7 +181,7 @@ void Bench::expected_y(int det, int a, int64_t& yi, int64_t& yq) const {
   yi = yq = 0;
   for (int v = 0; v < 16 * spec_.slots; ++v) {
     int64_t xi = sample(det, v, false), xq = sample(det, v, true);
-    int64_t ci = lo16(cal_[v]), cq = hi16(cal_[v]);
+    int64_t ci = lo16(cal_word(v)), cq = hi16(cal_word(v));
     int64_t c_i = sat16(rnd(xi * ci - xq * cq, 14)), c_q = sat16(rnd(xi * cq + xq * ci, 14));
     int t = v / 16;
     int q = int((uint32_t(int64_t(ds) * step_[t]) & 0xffff) >> 6);
@@ -187,7 +190,7 @@ void Bench::expected_y(int det, int a, int64_t& yi, int64_t& yq) const {
     int64_t z_i = sat16(rnd(c_i * wr - c_q * wi, 16)), z_q = sat16(rnd(c_i * wi + c_q * wr, 16));
 
     // The project model's steps, as a second reading of the same note
-    ctg::model::Complex64 calibrated = ctg::model::Angle::calibrate({xi, xq}, cal_[v]);
+    ctg::model::Complex64 calibrated = ctg::model::Angle::calibrate({xi, xq}, cal_word(v));
     unsigned model_phase = ctg::model::Angle::phase(ctg::model::Angle::signed_bin(d, nc()), step_[t]);
     ctg::model::Complex64 corrected = ctg::model::Angle::correct(calibrated, model_phase);
     if (calibrated.re != c_i || calibrated.im != c_q || model_phase != unsigned(q) || corrected.re != z_i ||
@@ -325,14 +328,14 @@ void Bench::tables() {
     uint32_t word = 0;
     int v = rng_() % 192;
     table_access(0, v, false, 0, &word);
-    if (word != cal_[v]) fail("calibration read back");
+    if (word != cal_word(v)) fail("calibration read back");
     int t = rng_() % 12;
     table_access(3, t, false, 0, &word);
     if (word != step_[t]) fail("phase step read back");
     int a = rng_() % vectors();
     v = rng_() % (16 * spec_.slots);
     table_access(a < 256 ? 1 : 2, 192 * (a % 256) + v, false, 0, &word);
-    if (word != steer_[size_t(a) * 192 + v]) fail("steering read back");
+    if (word != (kept(v) ? steer_[size_t(a) * 192 + v] : 0)) fail("steering read back");
   }
 }
 
