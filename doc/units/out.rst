@@ -236,7 +236,7 @@ In the full build ``ctg_out_list`` writes the LIST phase of a frame: the kept de
 Records
 ~~~~~~~
 
-A cycle after ``seq_out_start`` the writer latches COUNT, the overwrite count, the list base and FIRST_BIN, from the registered start and a registered copy of the base. Record n goes to BASE + 32 + 32 n. Bursts take up to eight records and end at a 4 KB page boundary, so a burst has min(8, records left, beats left in the page) beats. An address runs at most two bursts ahead of the beats, and the beats of a burst are sent only after its address has been taken. The address register loads only while it is empty, so ``out_cube_list_aw_ready`` reaches its valid and the burst-length queue alone. A burst of eight beats hides the cycle this costs between addresses.
+A cycle after ``seq_out_start`` the writer latches COUNT, the overwrite count, the list base and FIRST_BIN, from the registered start and a registered copy of the base. Record n goes to BASE + 32 + 32 n. Bursts take up to eight records and end at a 4 KB page boundary, so a burst has min(8, records left, beats left in the page) beats. An address runs at most two bursts ahead of the beats, and the beats of a burst are sent only after its address has been taken. The address register loads only while it is empty, and the burst length is written into the length queue a cycle after its address is taken, so ``out_cube_list_aw_ready`` loads only the valid flop, the flag that writes the queue and the low-level flag of the header wait. A burst of eight beats hides the cycle between addresses. The queue write costs one core cycle only when the queue is empty, as for the first burst of a list, whose first beat is offered three cycles after its address is taken.
 
 Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. The list entry and the angle fields of the same position arrive together two cycles after the read, and both are registered with the entry's valid before they enter the FIFO, so ``cfar_out_rd_valid`` loads one flop instead of the FIFO's write enables. A record therefore enters the FIFO three cycles after its read. A read is issued only while the FIFO and the three stages of reads in flight leave room for its answer, because an answer cannot be held. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags, the estimate and the angle fields, whose packed layout is that of bytes 12 to 31. With AOA_CTRL.ENABLE clear the writer puts zeros there whatever ctg_aoa returns.
 
@@ -256,7 +256,7 @@ The writer registers ``seq_be_abort`` and acts on it a cycle later, as ctg_cube 
 * While it waits for the record responses, or in the header state before the header address is presented, every addressed burst has been sent, so the drain ends at once.
 * With the header address presented or taken, the header beat is sent, and the writer then returns to idle through the answer state without waiting for the header's response. The header beat may still wait in the write buffer then, and ``out_seq_idle`` stays low until it has left.
 
-The drain tests the level of the burst-length queue, not its output valid. A length written into the queue passes through its read stage before it reaches the output register, so the output can be empty for a cycle while a burst still waits for its beats. Both queues are cleared in idle, so the next list starts with no stale length or record.
+The drain tests the level of the burst-length queue and its pending write, not its output valid. A length passes through the write flag and the queue's read stage before it reaches the output register, so the output can be empty for two cycles while a burst still waits for its beats. Both queues are cleared in idle, so the next list starts with no stale length or record.
 
 The writer does not wait for the write responses of an aborted list. ctg_seq ends the abort only once ``cube_seq_write_idle[2]`` shows every list response back, and it starts the next list only after that.
 
@@ -286,8 +286,8 @@ Every input of the writer that reached more than 32 flops in the same cycle is n
      - registered start
    * - ``out_cube_list_aw_ready``
      - 1, 221
-     - 1, 36
-     - the address register loads only while empty
+     - 1, 5
+     - the address register loads only while empty, and the length queue is written a cycle after the address is taken
    * - ``seq_be_abort``
      - 10, 194
      - 2, 2
@@ -296,8 +296,6 @@ Every input of the writer that reached more than 32 flops in the same cycle is n
      - 5, 36
      - 1, 1
      - registered copy of the base
-
-``out_cube_list_aw_ready`` still reaches 36 flops, the valid flop and the write side of the burst-length queue, which takes the length in the cycle its address is taken. Moving that write a cycle later would delay the first beat of every burst, and it was left as it is.
 
 Assertions of the writer
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -243,6 +243,7 @@ module ctg_out_list_formal
   logic                    records_finished;
   logic [1:0]              queued;
   logic                    aw_record;
+  logic                    pushing;           // length of the burst just taken on its way to the queue
   logic                    header_beat_q;
   logic [LIST_COUNT_W-1:0] pending;
   logic [1:0]              buffered;          // beats in the write buffer
@@ -257,6 +258,7 @@ module ctg_out_list_formal
       || state == STATE_ANSWER;
   assign queued           = 2'(u_dut.u_bursts.level_q);
   assign aw_record        = u_dut.aw_valid_q && !u_dut.aw_header_q;
+  assign pushing          = u_dut.burst_push_q;
 
   // The write buffer holds record beats until the header address is loaded, and then the
   // header beat alone.
@@ -280,7 +282,7 @@ module ctg_out_list_formal
   assign pending = ((queued != '0) ? LIST_COUNT_W'(u_dut.u_bursts.entry_q[0]) + 1'b1
       - LIST_COUNT_W'(u_dut.beat_q) : '0)
       + ((queued == 2'd2) ? LIST_COUNT_W'(u_dut.u_bursts.entry_q[1]) + 1'b1 : '0)
-      + (aw_record ? LIST_COUNT_W'(u_dut.aw_q.len) + 1'b1 : '0);
+      + (aw_record || pushing ? LIST_COUNT_W'(u_dut.aw_q.len) + 1'b1 : '0);
 
   always_comb begin
     if (started_q && rst_n) begin
@@ -302,17 +304,18 @@ module ctg_out_list_formal
       h_w_header_open : assert (!header_buffered
           || (open_q == OPEN_W'(1) && answerable_q == '0 && !header_answered_q));
       h_w_idle : assert (state != STATE_IDLE || u_dut.aw_header_q || buffered == '0);
-      h_queued : assert (32'(u_dut.u_bursts.level_q) + 32'(aw_record) <= 2);
+      h_queued : assert (32'(u_dut.u_bursts.level_q) + 32'(pushing) + 32'(aw_record) <= 2);
+      h_pushing : assert (!pushing || (!u_dut.aw_valid_q && !u_dut.aw_header_q));
       h_beat : assert (queued != '0 ? u_dut.beat_q <= u_dut.u_bursts.entry_q[0]
           : u_dut.beat_q == '0);
       h_pending : assert (state == STATE_IDLE
           || u_dut.count_q - u_dut.address_left_q == u_dut.beats_sent_q + pending);
       h_left : assert (state == STATE_IDLE || u_dut.address_left_q <= u_dut.count_q);
-      h_open : assert (32'(open_q) - 32'(answerable_q) == 32'(queued)
+      h_open : assert (32'(open_q) - 32'(answerable_q) == 32'(queued) + 32'(pushing)
           + 32'(record_lasts_buffered) + 32'(header_aw_q && !header_beat_q)
           && answerable_q <= open_q);
       h_records_finished : assert (!records_finished || (u_dut.beats_sent_q == count_q
-          && u_dut.address_left_q == '0 && queued == '0));
+          && u_dut.address_left_q == '0 && queued == '0 && !pushing));
       h_no_header_yet : assert (!(state == STATE_RECORDS || state == STATE_SETTLE
           || state == STATE_DRAIN) || (!header_aw_q && !u_dut.aw_header_q));
       h_header_taken : assert (!(state == STATE_HEADER || state == STATE_ANSWER)

@@ -85,6 +85,7 @@ module ctg_out_list
   logic                                   aw_take;
   logic                                   aw_load;
   logic                                   aw_header_q;
+  logic                                   burst_push_q;  // record address taken last cycle
   logic                                   records_addressed;
 
   // Record reads
@@ -179,11 +180,13 @@ module ctg_out_list
   // Each burst is counted outstanding in ctg_cube from its acceptance to its response.
   // Once the last address is taken, the client must be seen busy before its idle level
   // is trusted, so a count that has not yet risen cannot end the wait.
-  // The drain after an abort tests the burst queue's level, not its output register,
-  // because a length can sit in the queue's read stage while the output is still empty.
+  // The drain after an abort tests the burst queue's level and its pending write, not its
+  // output register, because a length can sit in the queue's read stage while the output
+  // is still empty.
   assign list_idle = cube_seq_write_idle[CLIENT_LIST];
   assign records_addressed = address_left_q == '0 && !aw_valid_q;
-  assign drained = !aw_valid_q && burst_level == '0 && reads_flying_q == '0 && w_empty;
+  assign drained = !aw_valid_q && !burst_push_q && burst_level == '0 && reads_flying_q == '0
+      && w_empty;
   assign answered = list_idle && (low_seen_q || count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,10 +285,10 @@ module ctg_out_list
   end
 
   assign aw_take = aw_valid_q && out_cube_list_aw_ready;
-  // An address loads only into an empty register, so the ready of ctg_cube reaches the
-  // valid and the burst queue alone. A burst of up to eight beats hides the idle cycle.
-  assign aw_load = !aw_valid_q && state_q == LIST_RECORDS && !abort_q
-      && address_left_q != '0 && 32'(burst_level) + 32'(aw_valid_q) < BURSTS_AHEAD;
+  // An address loads only into an empty register, so the ready of ctg_cube does not reach
+  // the address flops. A burst of up to eight beats hides the idle cycle.
+  assign aw_load = !aw_valid_q && state_q == LIST_RECORDS && !abort_q && address_left_q != '0
+      && 32'(burst_level) + 32'(burst_push_q) + 32'(aw_valid_q) < BURSTS_AHEAD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,6 +321,17 @@ module ctg_out_list
   assign out_cube_list_aw       = aw_q;
 
   // Lengths of the record bursts whose address has been taken
+  // The length is written a cycle after its address is taken, from the address register,
+  // which still holds the taken burst in that cycle. The ready of ctg_cube then loads one
+  // flag instead of the queue's write side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_push_q <= 1'b0;
+    end else begin
+      burst_push_q <= aw_take && !aw_header_q;
+    end
+  end
+
   ctg_fifo_sync #(
       .WIDTH(3),
       .DEPTH(BURST_FIFO_DEPTH)
@@ -325,7 +339,7 @@ module ctg_out_list
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (state_q == LIST_IDLE),
-      .in_valid (aw_take && !aw_header_q),
+      .in_valid (burst_push_q),
       .in_ready (burst_in_ready),
       .in_data  (aw_q.len),
       .out_valid(burst_valid),
