@@ -358,7 +358,7 @@ The checker ``ctg_seq_checker`` in ``rtl/sva`` is bound to ``ctg_seq`` by the bi
 Register port
 -------------
 
-The slave holds one write address, one write data and one read address. AW and W are taken in either order, and a write is performed once both are held. A read is not taken while part of a write is held, so accesses are performed in arrival order and a read that arrives with a write is performed after it. Readies are low during ``core_rst_n`` and in the first cycle after its release. The response comes four cycles after the last handshake of the request, and a TABLE_DATA read adds the owner's read latency and one cycle. INDEX steps in the cycle after an issued access, from its registered request, which is before the response.
+The slave holds one write address, one write data and one read address. AW and W are taken in either order, and a write is performed once both are held. The write data and strobe registers load in every cycle that ``s_axil_wready`` is high, so the values of the handshake cycle are the ones kept and ``s_axil_wvalid`` loads only the held flag. A read is not taken while part of a write is held, so accesses are performed in arrival order and a read that arrives with a write is performed after it. Readies are low during ``core_rst_n`` and in the first cycle after its release. The response comes four cycles after the last handshake of the request, and a TABLE_DATA read adds the owner's read latency and one cycle. INDEX steps in the cycle after an issued access, from its registered request, which is before the response.
 
 Reserved bits and registers absent from the build are constants, so they keep no flop. Byte strobes apply to every read-write register and to TABLE_ADDR. A write to ERR_COUNT or SKIPPED_CHIRPS clears the count when at least one strobe is set. SKIPPED_CHIRPS counts ``tmg_seq_event.chirp_skipped`` and saturates at 2^32 - 1. TABLE_DATA takes bits [15:0] of a write whatever the strobes.
 
@@ -411,7 +411,7 @@ The back end takes the older entry when it is idle, no abort is in progress and 
 
 ``seq_be.frame.bad`` is set in the cycle after ctg_cube reports a write error of client 1 or 2 or a read error, taken from the unregistered report, while any phase runs. CFAR's count and overwrites are taken with its done pulse. At the end of LIST the report registers take DOPPLER_CYCLES, AOA_CYCLES, LIST_CYCLES (each counted from the entry into the phase), LATENCY_CYCLES, LIST_FRAME, LIST_COUNT and LIST_OVERWRITES, and one cycle later DETECTIONS is raised, with LIST_OVERFLOW when the overwrites are not zero. The buffer is then released, or kept while CUBE_HOLD is set.
 
-LATENCY_CYCLES is the core cycle count at DETECTIONS minus the stamp of the frame's last beat. The stamp is taken in the cycle after a chirp's last sample enters the detection of ctg_ifm, when the descriptor its chirp opened with was the last of its frame, one stamp per buffer parity. The taps come from ctg_ifm's admission, because ctg_ifm takes a descriptor into its input register before the chirp opens.
+LATENCY_CYCLES is the core cycle count at DETECTIONS minus the stamp of the frame's last beat. The stamp is taken in the cycle after a chirp's last sample enters the detection of ctg_ifm, when the descriptor its chirp opened with was the last of its frame, one stamp per buffer parity. The decision is registered first, so the stamp register holds the count of the cycle after, and the back end subtracts that cycle again when it starts the frame. The taps come from ctg_ifm's admission, because ctg_ifm takes a descriptor into its input register before the chirp opens.
 
 ABORT raises ``seq_be_abort`` for the whole abort. Queued frames are discarded at once. The frame in progress is discarded once every back-end unit, the read path and the write-back and list clients of ctg_cube have been idle for three cycles, and the abort ends only after that. No DETECTIONS is raised and the report registers keep their values. Tables 2 and 3 are refused from the cycle DOPPLER is decided until it ends, and tables 4 to 7 from the cycle AOA is decided until it ends, in addition to the owners' busy levels.
 
@@ -472,10 +472,22 @@ Every input that reached more than 32 flops in the same cycle is registered insi
      - 2, 40
      - 1, 1
      - the chirp status register loads in every cycle, because it is read only with its registered pulse
+   * - ``s_axil_wvalid``
+     - 1, 38
+     - 1, 2
+     - the write data and strobe registers load whenever ``s_axil_wready`` is high
+   * - ``ifm_seq_take_last`` (full build)
+     - 1, 64
+     - 1, 2
+     - the stamp decision is registered per buffer parity before it enables a stamp
+   * - ``cube_seq_frame_done`` (full build)
+     - 33, 33
+     - 1, 1
+     - the frame number from ctg_cube loads in every cycle, because it is read only with the registered done
 
 The frame number, generation, time and skip flag hold in ctg_tmg until the next frame start, so they are taken a cycle after frame_start, and the checker asserts that they do not change in that cycle. The frame records then see frame_start and frame_aborted a cycle later than before, in the same order as the events. The record counts the start from the cycle before, so ACQ_CYCLES is unchanged.
 
-``s_axil_wvalid`` still reaches 38 flops through the write holding registers of the slave. It comes from the SoC, whose port budget covers it, and was left as it is.
+No input of either build reaches more than 12 flops. The largest are ``s_axil_awvalid`` and ``s_axil_arvalid`` (12 each, the address registers of the slave) and the table busy levels (10 in the full build).
 
 What other units must do
 ------------------------

@@ -292,10 +292,12 @@ module ctg_seq
     end
   end
 
+  // The frame number of ctg_cube is read only with the registered done, so it loads in every
+  // cycle and the done port drives one flop.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       cube_frame_q <= '0;
-    end else if (FULL && cube_seq_frame_done) begin
+    end else if (FULL) begin
       cube_frame_q <= cube_seq_frame;
     end
   end

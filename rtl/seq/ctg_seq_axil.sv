@@ -110,11 +110,13 @@ module ctg_seq_axil
     end
   end
 
+  // The data and strobes load in every cycle the channel is ready, so the value of the
+  // handshake cycle is the one kept, and the valid from the SoC loads the held flag alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_data_q <= '0;
       w_strb_q <= '0;
-    end else if (w_take) begin
+    end else if (s_axil_wready) begin
       w_data_q <= s_axil_wdata;
       w_strb_q <= s_axil_wstrb;
     end

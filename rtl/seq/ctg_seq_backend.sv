@@ -84,6 +84,7 @@ module ctg_seq_backend
   // that chirp. The stamp of a frame's parity is read when the frame is done.
   logic                          chirp_frame_last_q;
   logic                          chirp_buffer_q;
+  logic [1:0]                    stamp_load_q;  // last beat of a frame, per buffer parity
   logic [1:0][CYCLE_COUNT_W-1:0] stamp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,11 +97,21 @@ module ctg_seq_backend
     end
   end
 
+  // The stamp loads from a registered pulse, a cycle after the beat, so the last-beat port
+  // drives two flops instead of both stamps' enables. The start takes the cycle back.
   for (genvar b = 0; b < 2; b++) begin : g_stamp
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        stamp_load_q[b] <= 1'b0;
+      end else begin
+        stamp_load_q[b] <= adc_ifm_beat_last && chirp_frame_last_q && chirp_buffer_q == b[0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         stamp_q[b] <= '0;
-      end else if (adc_ifm_beat_last && chirp_frame_last_q && chirp_buffer_q == b[0]) begin
+      end else if (stamp_load_q[b]) begin
         stamp_q[b] <= cycle_q;
       end
     end
@@ -288,7 +299,7 @@ module ctg_seq_backend
     end else if (start) begin
       buffer_q      <= start_buffer;
       cfg_q         <= buffer_be_cfg[start_buffer];
-      frame_stamp_q <= entry_stamp_q[start_buffer] - CYCLE_COUNT_W'(1);
+      frame_stamp_q <= entry_stamp_q[start_buffer] - CYCLE_COUNT_W'(2);
     end
   end
 
