@@ -5,6 +5,27 @@ ctg_seq is the register port of Cotinga-RSP and the keeper of its sequencing sta
 
 The parameter ``FULL`` selects the build (0 for the head build, 1 for the full build). Registers of units that a build does not contain are left out of its map and answer DECERR.
 
+Three more parameters exist only to build the unit at a reduced size for a layout run, and the shipped builds keep their defaults. Each keeps the first blocks of one group of shadow registers, with their bank fields and checks. The blocks past the count are absent from the map and answer DECERR, as registers of a missing unit do.
+
+.. list-table:: Top parameters of ctg_seq
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - What it sizes
+   * - ``FULL``
+     - 0
+     - build (0 head, 1 full)
+   * - ``PROFILE_BLOCKS``
+     - 4
+     - chirp profile blocks (PROFILE)
+   * - ``SLOT_BLOCKS``
+     - 12
+     - TX slot blocks (SLOT)
+   * - ``OFFSET_WORDS``
+     - 16
+     - DC-offset words (DC_OFFSET)
+
 Ports
 -----
 

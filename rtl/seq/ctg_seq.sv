@@ -3,7 +3,11 @@ module ctg_seq
   import ctg_pkg::*;
   import ctg_seq_pkg::*;
 #(
-    parameter bit FULL = 1'b0
+    parameter bit          FULL           = 1'b0,
+    // Register blocks kept, below the shipped counts only for a reduced layout build
+    parameter int unsigned PROFILE_BLOCKS = NUM_PROFILES,
+    parameter int unsigned SLOT_BLOCKS    = NUM_SLOTS,
+    parameter int unsigned OFFSET_WORDS   = NUM_RX
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -548,7 +552,10 @@ module ctg_seq
   ctg_seq_be_bank_t [      1:0] shadow_be_bank;
 
   ctg_seq_shadow #(
-      .FULL(FULL)
+      .FULL          (FULL),
+      .PROFILE_BLOCKS(PROFILE_BLOCKS),
+      .SLOT_BLOCKS   (SLOT_BLOCKS),
+      .OFFSET_WORDS  (OFFSET_WORDS)
   ) u_shadow (
       .clk(core_clk),
       .rst_n(core_rst_n),

@@ -4,7 +4,10 @@ module ctg_seq_shadow
   import ctg_regs_pkg::*;
   import ctg_seq_pkg::*;
 #(
-    parameter bit FULL = 1'b0
+    parameter bit          FULL           = 1'b0,
+    parameter int unsigned PROFILE_BLOCKS = NUM_PROFILES,
+    parameter int unsigned SLOT_BLOCKS    = NUM_SLOTS,
+    parameter int unsigned OFFSET_WORDS   = NUM_RX
 ) (
     input logic clk,
     input logic rst_n,
@@ -180,6 +183,29 @@ module ctg_seq_shadow
     return bank;
   endfunction
 
+  // KEPT WORDS
+  // A reduced build keeps the first blocks of the profile, slot and DC-offset registers, and
+  // the others are absent, as registers of units the build lacks are.
+  function automatic bit word_kept(int unsigned index);
+    ctg_seq_addr_t address;
+    address = shadow_address(index);
+    if (in_block(address, REG_PROFILE, NUM_PROFILES * PROFILE_STRIDE)) begin
+      return in_block(address, REG_PROFILE, PROFILE_BLOCKS * PROFILE_STRIDE);
+    end
+    if (in_block(address, REG_SLOT, NUM_SLOTS * SLOT_STRIDE)) begin
+      return in_block(address, REG_SLOT, SLOT_BLOCKS * SLOT_STRIDE);
+    end
+    if (in_block(address, REG_DC_OFFSET, 4 * NUM_RX)) begin
+      return in_block(address, REG_DC_OFFSET, 4 * OFFSET_WORDS);
+    end
+    return 1'b1;
+  endfunction
+
+  if (PROFILE_BLOCKS < 1 || PROFILE_BLOCKS > NUM_PROFILES || SLOT_BLOCKS < 1
+      || SLOT_BLOCKS > NUM_SLOTS || OFFSET_WORDS < 1 || OFFSET_WORDS > NUM_RX) begin : g_bad_blocks
+    $error("ctg_seq_shadow: kept blocks outside 1 to the shipped count");
+  end
+
   ctg_seq_shadow_words_t                     words_q;
   logic                  [ SHADOW_WORDS-1:0] exists;
   logic                  [SETTLE_CYCLES-1:0] written_q;
@@ -194,7 +220,7 @@ module ctg_seq_shadow
   // SHADOW WORDS
   // Reserved bits and registers the build lacks are constants, so no flop is kept for them.
   for (genvar w = 0; w < SHADOW_WORDS; w++) begin : g_word
-    localparam logic [AXIL_DATA_W-1:0] MASK = shadow_mask(w, FULL);
+    localparam logic [AXIL_DATA_W-1:0] MASK = word_kept(w) ? shadow_mask(w, FULL) : '0;
     localparam logic [AXIL_DATA_W-1:0] RESET = shadow_reset(w) & MASK;
 
     assign exists[w] = MASK != '0;
