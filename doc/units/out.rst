@@ -92,23 +92,23 @@ Ports
      - 1
      - no chirp is held and no report is pending
 
-Every output except ``out_seq_idle``, the two ready signals and ``m_axis_tkeep`` comes from a flop.
+Every output except ``out_seq_idle``, the two ready signals, ``m_axis_tkeep`` and the stream outputs comes from a flop. ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tlast`` are selected between the two entries of the stream buffer by a flop.
 
 Packet assembly
 ---------------
 
-The packer takes a chirp status only when it has finished the previous chirp. It then latches the status, the selected bank's MAC addresses, EtherType, PACKET_PAIRS, FIRST_BIN and BIN_COUNT, and works through the chirp one packet at a time:
+The packer takes a chirp status only when it has finished the previous chirp. While it waits, the status register loads in every cycle, so the status of the take is the one kept. In the next cycle the packer latches the MAC addresses, EtherType, PACKET_PAIRS, FIRST_BIN and BIN_COUNT of the bank selected by the registered generation. ctg_seq does not rewrite a bank while a chirp of its parity is still to be reported, so the bank is the one of the take. The packer then works through the chirp one packet at a time:
 
 #. Plan. The packet holds P = min(PACKET_PAIRS, pairs left) records and takes 3 + ceil(P / 16) + 4 P beats. The exponent register (64 bytes) is cleared.
 #. Room. The packer waits until the whole packet fits in the free part of the buffer.
-#. Records. Each record is written as four beats, byte 0 first, at its final place after the header and exponent beats. The record is accepted with its fourth beat, so it is read straight from the ctg_bfp output register and never copied. Its exponent byte goes into the exponent register.
+#. Records. Each record is written as four beats, byte 0 first, at its final place after the header and exponent beats. The record is accepted with its fourth beat, so it is read straight from the ctg_bfp output register and never copied. Its exponent byte goes into the exponent register in the cycle of the take, from one of four copies of the port's exponent field loaded a cycle earlier. The record is held from its first beat on, so the copies already hold its exponents.
 #. Exponents. ceil(P / 16) beats of the exponent register. The bytes past P are still zero, which gives the padding.
 #. Header. Three beats built from the latched fields.
 #. Commit. The commit pointer moves past the packet.
 
-The buffer inputs are registered for the macro setup time. The commit comes one cycle after the last header write, so the sender never reads a beat that is still in that register.
+The buffer inputs are registered for the macro setup time. Their address and data load in every cycle and only the enable follows the record valid. The address is formed from the packet's commit position, the record index and the beat count, so no address counter steps with the valid. The commit comes one cycle after the last header write, so the sender never reads a beat that is still in that register.
 
-A packet of P records takes 4 P + 6 + ceil(P / 16) cycles to assemble, which at PACKET_PAIRS = 16 is 4.4 cycles per record and at PACKET_PAIRS = 1 is 11. The range FFT delivers at most one record per 16 cycles (R / 2 records in 8 N cycles), so the packer never limits the front end. Back-pressure from a full buffer reaches ctg_bfp as a low ``bfp_out_record_ready``.
+A packet of P records takes 4 P + 6 + ceil(P / 16) cycles to assemble, which at PACKET_PAIRS = 16 is 4.4 cycles per record and at PACKET_PAIRS = 1 is 11. Each chirp adds one cycle for the bank. The range FFT delivers at most one record per 16 cycles (R / 2 records in 8 N cycles), so the packer never limits the front end. Back-pressure from a full buffer reaches ctg_bfp as a low ``bfp_out_record_ready``.
 
 Header byte 37 carries the packet index modulo 256. It wraps only when a chirp has more than 256 packets (PACKET_PAIRS = 1 with BIN_COUNT above 512).
 
@@ -122,7 +122,7 @@ At the default sizes (R = 512, PACKET_PAIRS = 16) a chirp is 16 packets of 68 be
 Streaming
 ---------
 
-The sender issues buffer reads while committed beats remain and its prefetch FIFO (``ctg_fifo_sync``, eight entries) has a free entry, counting the reads still in the buffer's two-cycle pipeline. The FIFO therefore never refuses a beat. Its output feeds the stream register directly.
+The sender issues buffer reads while committed beats remain and its prefetch FIFO (``ctg_fifo_sync``, eight entries) has a free entry, counting the reads still in the buffer's two-cycle pipeline. The FIFO therefore never refuses a beat. Its output feeds the stream buffer directly, a two-entry ``ctg_skid_buffer`` whose entries drive the port. An entry is written only when it is free at the start of the cycle, so ``m_axis_tready`` moves only the buffer's read side and flags, and beats still leave back to back. A beat reaches the port in the cycle after it leaves the FIFO, as it did through a single register.
 
 The prefetch FIFO needs one extra cycle to restart from its RAM after running nearly empty. A packet therefore starts only when at least four beats are queued. Inside a packet every beat is already committed and reads never pause, so the FIFO keeps up at one beat per cycle and ``m_axis_tvalid`` stays high until ``tlast``.
 
@@ -144,12 +144,12 @@ Every chirp whose status ctg_out has taken is reported exactly once:
 * ``out_seq_chirp_done`` in the cycle after the ``tlast`` beat of the chirp's last packet is accepted;
 * ``out_seq_chirp_drop`` in the cycle after the last beat of the chirp's last packet is discarded.
 
-The two pulses never coincide. ``out_seq_idle`` is high when the packer waits for a chirp status, every committed beat has left the FIFO, the stream register is empty and no report pulse is pending.
+The chirp status of a report is taken when the chirp's last beat leaves the FIFO, and the beat carries a mark through the stream buffer. A packet is longer than the buffer, so at most one marked beat waits there. A sunk last beat waits while a marked beat is still in the buffer, so reports keep chirp order and the status register is not reloaded before the done pulse. The two pulses never coincide. ``out_seq_idle`` is high when the packer waits for a chirp status, every committed beat has left the FIFO, the stream buffer is empty and no report pulse is pending.
 
 Flush and abort
 ---------------
 
-ctg_out discards packets only while ``seq_fe_flush`` and ``seq_fe_abort`` are both high. An ADC-domain reset also raises the flush, but chirps already complete in the core must still be delivered then, so the flush alone changes nothing here.
+ctg_out discards packets only while ``seq_fe_flush`` and ``seq_fe_abort`` are both high. The sender acts on a registered copy of the two levels together, a cycle after they rise and fall. An ADC-domain reset also raises the flush, but chirps already complete in the core must still be delivered then, so the flush alone changes nothing here.
 
 While discarding, the packer keeps taking records and building packets, including those that ctg_bfp still delivers, and the sender decides at the first beat of each packet whether to send or sink it:
 
@@ -161,6 +161,43 @@ A chirp whose last packet is sunk is reported with ``out_seq_chirp_drop``. That 
 
 A core reset clears the unit and drops the buffer contents. ``m_axis_tvalid`` is low during the reset and in the first cycle after it.
 
+Inputs and loads
+----------------
+
+Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from ``scripts/unit_loads.sh ctg_out OUT_DIR . rtl/head.f``, the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port.
+
+.. list-table:: Inputs of ctg_out, before and after
+   :header-rows: 1
+
+   * - Input
+     - Loads before (direct, reach)
+     - Loads after (direct, reach)
+     - Change
+   * - ``m_axis_tready``
+     - 2, 1,729
+     - 1, 29
+     - two-entry stream buffer, reports taken from the popped beat
+   * - ``bfp_out_record_valid``
+     - 2, 693
+     - 2, 20
+     - buffer address and data load in every cycle, exponent byte written from the held record
+   * - ``bfp_out_chirp_valid``
+     - 1, 322
+     - 1, 7
+     - status register loads while the packer waits, bank read a cycle later
+   * - ``seq_fe_flush``, ``seq_fe_abort``
+     - 1, 258
+     - 1, 1
+     - registered discard level
+   * - ``bfp_out_chirp`` (generation bit)
+     - 141, 151
+     - 1, 1
+     - bank selected by the registered generation
+   * - ``bfp_out_record`` (exponent field)
+     - 64, 64
+     - 4, 4
+     - four copies of the exponent field, one per exponent beat
+
 Assertions
 ----------
 
@@ -169,6 +206,7 @@ Assertions
 * the valid/ready rules on the stream port, ``tvalid`` low in reset and in the first cycle after it, and ``tkeep`` all ones;
 * ``tvalid`` stays high inside a packet, every header has version 1 and 2 P with P from 1 to 64, and ``tlast`` falls on beat 3 + ceil(P / 16) + 4 P - 1;
 * records arrive inside a chirp, with pair indices from 0 and the last flag on pair BIN_COUNT / 2 - 1, and the bank settings are valid;
+* the record ready is raised only while a record is held, and the bank of a taken chirp holds in the next cycle;
 * the buffer never holds more than 2,048 beats and the prefetch FIFO never refuses a beat;
 * done and drop never coincide, and at idle every chirp taken has been reported.
 

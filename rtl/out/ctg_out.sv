@@ -29,7 +29,7 @@ module ctg_out
   localparam int unsigned ADDR_W = $clog2(BUFFER_BEATS);
   localparam int unsigned PTR_W = ADDR_W + 1;
 
-  logic                   discard;
+  logic                   discard_q;
   logic                   packer_buffer_wr_en;
   logic [     ADDR_W-1:0] packer_buffer_wr_addr;
   logic [AXIS_DATA_W-1:0] packer_buffer_wr_data;
@@ -43,8 +43,15 @@ module ctg_out
 
   // DISCARD
   // An ADC-domain reset also raises the flush, but complete chirps must still go out then,
-  // so only an abort discards.
-  assign discard = seq_fe_flush && seq_fe_abort;
+  // so only an abort discards. The sender acts on the registered level, so the two ports
+  // load one flop instead of the stream register's enables.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= seq_fe_flush && seq_fe_abort;
+    end
+  end
 
   // PACKET ASSEMBLY
   ctg_out_packer #(
@@ -89,7 +96,7 @@ module ctg_out
   ) u_sender (
       .clk(clk),
       .rst_n(rst_n),
-      .discard(discard),
+      .discard(discard_q),
       .packer_sender_commit(packer_sender_commit),
       .sender_packer_read(sender_packer_read),
       .sender_buffer_rd_en(sender_buffer_rd_en),

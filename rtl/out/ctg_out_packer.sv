@@ -44,6 +44,7 @@ module ctg_out_packer
 
   typedef enum logic [2:0] {
     PACK_CHIRP,
+    PACK_BANK,
     PACK_PLAN,
     PACK_ROOM,
     PACK_RECORD,
@@ -54,58 +55,63 @@ module ctg_out_packer
 
   typedef logic [BEAT_BYTES-1:0][7:0] beat_t;
 
-  pack_state_e                         state_q;
-  pack_state_e                         state_next;
+  pack_state_e                state_q;
+  pack_state_e                state_next;
 
   // Chirp fields, taken with the status
-  ctg_chirp_t                          chirp_q;
+  ctg_chirp_t                 chirp_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  ctg_fe_cfg_t                         bank;
+  ctg_fe_cfg_t                bank;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            47:0]      mac_dst_q;
-  logic        [            47:0]      mac_src_q;
-  logic        [            15:0]      ethertype_q;
-  logic        [     PAIRS_W-1:0]      packet_pairs_q;
-  logic        [     COUNT_W-1:0]      bin_count_q;
+  logic        [        47:0] mac_dst_q;
+  logic        [        47:0] mac_src_q;
+  logic        [        15:0] ethertype_q;
+  logic        [ PAIRS_W-1:0] packet_pairs_q;
+  logic        [ COUNT_W-1:0] bin_count_q;
 
   // Packet plan
-  logic        [      LEFT_W-1:0]      pairs_left_q;
-  logic        [     COUNT_W-1:0]      packet_bin_q;
-  logic        [             7:0]      packet_index_q;
-  logic                                first_packet_q;
-  logic        [     PAIRS_W-1:0]      pairs_q;
-  logic        [             2:0]      exponent_beats_q;
-  logic        [    LENGTH_W-1:0]      length_q;
-  logic                                last_packet_q;
-  logic        [     PAIRS_W-1:0]      plan_pairs;
-  logic        [             2:0]      plan_exponent_beats;
+  logic        [  LEFT_W-1:0] pairs_left_q;
+  logic        [ COUNT_W-1:0] packet_bin_q;
+  logic        [         7:0] packet_index_q;
+  logic                       first_packet_q;
+  logic        [ PAIRS_W-1:0] pairs_q;
+  logic        [         2:0] exponent_beats_q;
+  logic        [LENGTH_W-1:0] length_q;
+  logic                       last_packet_q;
+  logic        [ PAIRS_W-1:0] plan_pairs;
+  logic        [         2:0] plan_exponent_beats;
 
   // Fill
-  logic        [     INDEX_W-1:0]      record_index_q;
-  logic        [      BEAT_W-1:0]      beat_q;
-  logic        [      ADDR_W-1:0]      write_addr_q;
-  logic        [   PAIRS_MAX-1:0][7:0] exponent_bytes_q;
-  logic        [       PTR_W-1:0]      commit_q;
-  logic        [       PTR_W-1:0]      used;
-  logic                                room;
-  logic                                chirp_take;
-  logic                                record_take;
-  logic                                record_done;
-  logic                                exponent_done;
-  logic                                header_done;
+  localparam int unsigned EXPONENT_GROUPS = PAIRS_MAX / BEAT_BYTES;
+  localparam int unsigned GROUP_SHIFT = $clog2(BEAT_BYTES);
+
+  logic  [        INDEX_W-1:0]      record_index_q;
+  logic  [         BEAT_W-1:0]      beat_q;
+  logic  [         ADDR_W-1:0]      write_offset;
+  logic  [         ADDR_W-1:0]      write_addr;
+  logic  [      PAIRS_MAX-1:0][7:0] exponent_bytes_q;
+  logic  [EXPONENT_GROUPS-1:0][7:0] exponent_copy_q;
+  logic  [          PTR_W-1:0]      commit_q;
+  logic  [          PTR_W-1:0]      used;
+  logic                             room;
+  logic                             chirp_take;
+  logic                             record_take;
+  logic                             record_done;
+  logic                             exponent_done;
+  logic                             header_done;
 
   // Buffer write port
-  logic                                write_en;
-  logic        [ AXIS_DATA_W-1:0]      write_data;
-  logic                                ram_wr_en_q;
-  logic        [      ADDR_W-1:0]      ram_wr_addr_q;
-  logic        [ AXIS_DATA_W-1:0]      ram_wr_data_q;
+  logic                             write_en;
+  logic  [    AXIS_DATA_W-1:0]      write_data;
+  logic                             ram_wr_en_q;
+  logic  [         ADDR_W-1:0]      ram_wr_addr_q;
+  logic  [    AXIS_DATA_W-1:0]      ram_wr_data_q;
 
-  logic        [HEADER_BYTES-1:0][7:0] header;
-  beat_t                               record_beat;
-  beat_t                               exponent_beat;
-  beat_t                               header_beat;
-  logic        [             7:0]      flags;
+  logic  [   HEADER_BYTES-1:0][7:0] header;
+  beat_t                            record_beat;
+  beat_t                            exponent_beat;
+  beat_t                            header_beat;
+  logic  [                7:0]      flags;
 
   // HANDSHAKES
   assign bfp_out_chirp_ready = (state_q == PACK_CHIRP);
@@ -121,7 +127,8 @@ module ctg_out_packer
   always_comb begin
     state_next = state_q;
     case (state_q)
-      PACK_CHIRP:    if (chirp_take) state_next = PACK_PLAN;
+      PACK_CHIRP:    if (chirp_take) state_next = PACK_BANK;
+      PACK_BANK:     state_next = PACK_PLAN;
       PACK_PLAN:     state_next = PACK_ROOM;
       PACK_ROOM:     if (room) state_next = PACK_RECORD;
       PACK_RECORD:   if (record_done) state_next = PACK_EXPONENT;
@@ -141,11 +148,20 @@ module ctg_out_packer
   end
 
   // CHIRP FIELDS
-  assign bank = bfp_out_chirp.desc.generation[0] ? cfg_bank1 : cfg_bank0;
+  // The status loads in every cycle the packer waits for it, so the value of the take is
+  // kept and the valid from ctg_bfp loads only the state. The bank is read a cycle later,
+  // selected by the registered generation. ctg_seq does not rewrite a bank while a chirp of
+  // its parity is still to be reported, so the bank holds through that cycle.
+  assign bank = chirp_q.desc.generation[0] ? cfg_bank1 : cfg_bank0;
 
   always_ff @(posedge clk) begin
-    if (chirp_take) begin
-      chirp_q     <= bfp_out_chirp;
+    if (state_q == PACK_CHIRP) begin
+      chirp_q <= bfp_out_chirp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == PACK_BANK) begin
       mac_dst_q   <= bank.out.mac_dst;
       mac_src_q   <= bank.out.mac_src;
       ethertype_q <= bank.out.ethertype;
@@ -156,7 +172,7 @@ module ctg_out_packer
     if (!rst_n) begin
       packet_pairs_q <= '0;
       bin_count_q    <= '0;
-    end else if (chirp_take) begin
+    end else if (state_q == PACK_BANK) begin
       packet_pairs_q <= bank.out.packet_pairs;
       bin_count_q    <= bank.rfft.bin_count;
     end
@@ -187,7 +203,7 @@ module ctg_out_packer
       packet_bin_q   <= '0;
       packet_index_q <= '0;
       first_packet_q <= 1'b0;
-    end else if (chirp_take) begin
+    end else if (state_q == PACK_BANK) begin
       pairs_left_q   <= bank.rfft.bin_count[COUNT_W-1:1];
       packet_bin_q   <= COUNT_W'(bank.rfft.first_bin);
       packet_index_q <= '0;
@@ -226,27 +242,43 @@ module ctg_out_packer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_addr_q <= '0;
-    end else if (room && (state_q == PACK_ROOM)) begin
-      write_addr_q <= commit_q[ADDR_W-1:0] + ADDR_W'(HEADER_BEATS) + ADDR_W'(exponent_beats_q);
-    end else if (record_done) begin
-      write_addr_q <= commit_q[ADDR_W-1:0] + ADDR_W'(HEADER_BEATS);
-    end else if (exponent_done) begin
-      write_addr_q <= commit_q[ADDR_W-1:0];
-    end else if (write_en) begin
-      write_addr_q <= write_addr_q + 1'b1;
-    end
+  // The write address is formed from the counters and the packet's place in the buffer, so
+  // it does not step with the record valid. Records follow the header and exponent beats,
+  // four beats each.
+  always_comb begin
+    write_offset = ADDR_W'(beat_q);
+    case (state_q)
+      PACK_RECORD: begin
+        write_offset = ADDR_W'(HEADER_BEATS) + ADDR_W'(exponent_beats_q)
+            + ADDR_W'({record_index_q, beat_q});
+      end
+      PACK_EXPONENT: begin
+        write_offset = ADDR_W'(HEADER_BEATS) + ADDR_W'(beat_q);
+      end
+      default: ;
+    endcase
   end
+
+  assign write_addr = commit_q[ADDR_W-1:0] + write_offset;
 
   // EXPONENT BYTES
   // Cleared for every packet, so the bytes past the last record are the zero padding.
+  // A record is held from its first beat to its take, which comes in the first cycle of
+  // beat 3, so the byte is written in that cycle from copies of the port loaded a cycle
+  // earlier. The record valid and the exponent port then reach no byte enable, and each
+  // copy feeds one exponent beat of bytes.
+  for (genvar g = 0; g < EXPONENT_GROUPS; g++) begin : g_exponent_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      exponent_copy_q[g] <= bfp_out_record.exponents;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == PACK_PLAN) begin
       exponent_bytes_q <= '0;
-    end else if (record_take) begin
-      exponent_bytes_q[record_index_q] <= bfp_out_record.exponents;
+    end else if (bfp_out_record_ready) begin
+      exponent_bytes_q[record_index_q] <= exponent_copy_q[record_index_q[INDEX_W-1:GROUP_SHIFT]];
     end
   end
 
@@ -318,6 +350,7 @@ module ctg_out_packer
 
   // The buffer inputs are registered for the macro setup time. The commit follows the
   // last header write by a cycle, so the sender never reads a beat still in this stage.
+  // Address and data load in every cycle and count only with the registered enable.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_wr_en_q <= 1'b0;
@@ -327,10 +360,8 @@ module ctg_out_packer
   end
 
   always_ff @(posedge clk) begin
-    if (write_en) begin
-      ram_wr_addr_q <= write_addr_q;
-      ram_wr_data_q <= write_data;
-    end
+    ram_wr_addr_q <= write_addr;
+    ram_wr_data_q <= write_data;
   end
 
   // COMMIT

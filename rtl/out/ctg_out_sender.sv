@@ -45,46 +45,58 @@ module ctg_out_sender
 
   typedef logic [BEAT_BYTES-1:0][7:0] beat_t;
 
-  logic       [       PTR_W-1:0] read_q;
-  logic       [    CREDIT_W-1:0] outstanding_q;
-  logic       [READ_LATENCY-1:0] read_stage_q;
-  logic                          read_issue;
+  typedef struct packed {
+    logic  report;  // last beat of the chirp's last packet
+    logic  last;
+    beat_t data;
+  } stream_beat_t;
 
-  logic                          prefetch_valid;
-  beat_t                         prefetch_data;
-  logic       [     LEVEL_W-1:0] prefetch_level;
+  logic         [       PTR_W-1:0] read_q;
+  logic         [    CREDIT_W-1:0] outstanding_q;
+  logic         [READ_LATENCY-1:0] read_stage_q;
+  logic                            read_issue;
+
+  logic                            prefetch_valid;
+  beat_t                           prefetch_data;
+  logic         [     LEVEL_W-1:0] prefetch_level;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          prefetch_ready;
+  logic                            prefetch_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          load_ok;
-  logic                          pop;
+  logic                            load_ok;
+  logic                            pop;
 
   // Packet parse
-  logic       [    LENGTH_W-1:0] beat_index_q;
-  logic       [    LENGTH_W-1:0] last_index_q;
-  logic                          send_q;
-  logic                          chirp_discard_q;
-  logic       [             7:0] flags_q;
-  beat_t                         chirp_beat_q;
-  logic       [             7:0] generation_q;
-  logic                          no_buffer_q;
-  logic                          packet_start;
-  logic                          pop_send;
-  logic                          pop_last;
-  logic       [             6:0] pop_pairs;
-  logic       [             2:0] pop_exponent_beats;
+  logic         [    LENGTH_W-1:0] beat_index_q;
+  logic         [    LENGTH_W-1:0] last_index_q;
+  logic                            send_q;
+  logic                            chirp_discard_q;
+  logic         [             7:0] flags_q;
+  beat_t                           chirp_beat_q;
+  logic         [             7:0] generation_q;
+  logic                            no_buffer_q;
+  logic                            packet_start;
+  logic                            pop_send;
+  logic                            pop_last;
+  logic         [             6:0] pop_pairs;
+  logic         [             2:0] pop_exponent_beats;
 
-  logic                          axis_valid_q;
-  logic                          axis_last_q;
-  beat_t                         axis_data_q;
+  // Stream buffer
+  logic                            stream_ready;
+  logic                            stream_valid;
+  stream_beat_t                    stream_in;
+  stream_beat_t                    stream_out;
+  logic         [             1:0] stream_held;
 
-  logic                          report_done;
-  logic                          report_drop;
-  logic                          done_q;
-  logic                          drop_q;
-  ctg_chirp_t                    header_chirp;
-  ctg_chirp_t                    report_chirp_q;
+  logic                            report_beat;
+  logic                            report_wait;
+  logic                            report_done;
+  logic                            report_drop;
+  logic                            done_pending_q;
+  logic                            done_q;
+  logic                            drop_q;
+  ctg_chirp_t                      header_chirp;
+  ctg_chirp_t                      report_chirp_q;
 
   // BUFFER READS
   // A read is issued only with a free prefetch entry, counting reads still in the
@@ -140,17 +152,22 @@ module ctg_out_sender
   // PACKET PARSE
   // Each beat is parsed as it leaves the prefetch FIFO. The header gives the packet length
   // in beat 2 and the chirp status for the reports, so no side queue is kept.
-  assign load_ok = !axis_valid_q || m_axis_tready;
+  assign load_ok = stream_ready;
   assign packet_start = (beat_index_q == '0);
 
   // The prefetch FIFO needs a cycle to restart from its RAM once nearly drained, so a packet
   // starts only with PRIME_LEVEL beats queued. Reads never pause inside a committed packet,
   // which then keeps tvalid high to tlast.
-  assign pop = prefetch_valid && load_ok
+  // A chirp's last beat that is sunk waits while the last beat of a sent chirp is still in
+  // the stream buffer, so reports keep chirp order and the report register is not reloaded
+  // before the done pulse.
+  assign pop = prefetch_valid && load_ok && !report_wait
                && (!packet_start || (prefetch_level >= LEVEL_W'(PRIME_LEVEL)));
 
   assign pop_send = packet_start ? !(discard || chirp_discard_q) : send_q;
   assign pop_last = (beat_index_q > LENGTH_W'(HEADER_BEATS - 1)) && (beat_index_q == last_index_q);
+  assign report_beat = pop_last && flags_q[FLAG_LAST_PACKET];
+  assign report_wait = report_beat && !send_q && done_pending_q;
 
   assign pop_pairs = prefetch_data[3][7:1];
   assign pop_exponent_beats = 3'((pop_pairs + 7'(BEAT_BYTES - 1)) >> 4);
@@ -211,32 +228,31 @@ module ctg_out_sender
   end
 
   // STREAM PORT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axis_valid_q <= 1'b0;
-    end else if (load_ok) begin
-      axis_valid_q <= pop && pop_send;
-    end
-  end
+  // Beats leave through a two-entry buffer, so the port's ready moves only the buffer's read
+  // side and flags. A popped beat is offered in the next cycle, as from a single register.
+  assign stream_in.report = report_beat;
+  assign stream_in.last   = pop_last;
+  assign stream_in.data   = prefetch_data;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axis_last_q <= 1'b0;
-    end else if (pop && pop_send) begin
-      axis_last_q <= pop_last;
-    end
-  end
+  ctg_skid_buffer #(
+      .WIDTH($bits(stream_beat_t))
+  ) u_stream (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (pop && pop_send),
+      .in_ready (stream_ready),
+      .in_data  (stream_in),
+      .out_valid(stream_valid),
+      .out_ready(m_axis_tready),
+      .out_data (stream_out),
+      .held     (stream_held)
+  );
 
-  always_ff @(posedge clk) begin
-    if (pop && pop_send) begin
-      axis_data_q <= prefetch_data;
-    end
-  end
-
-  assign m_axis_tvalid = axis_valid_q;
-  assign m_axis_tdata  = axis_data_q;
+  assign m_axis_tvalid = stream_valid;
+  assign m_axis_tdata  = stream_out.data;
   assign m_axis_tkeep  = '1;
-  assign m_axis_tlast  = axis_last_q;
+  assign m_axis_tlast  = stream_out.last;
 
   // REPORTS
   // Bytes 16 to 31 sit in beat 1 and bytes 36 and 40 in beat 2, all in network order.
@@ -261,8 +277,19 @@ module ctg_out_sender
     header_chirp.no_buffer           = no_buffer_q;
   end
 
-  assign report_done = axis_valid_q && m_axis_tready && axis_last_q && flags_q[FLAG_LAST_PACKET];
-  assign report_drop = pop && !pop_send && pop_last && flags_q[FLAG_LAST_PACKET];
+  // The chirp status is taken when the chirp's last beat is popped, sent or sunk. A sent
+  // chirp is reported once that beat is accepted at the port, and at most one such beat is
+  // in the stream buffer, because a packet is longer than the buffer.
+  assign report_done = stream_valid && m_axis_tready && stream_out.report;
+  assign report_drop = pop && !pop_send && report_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending_q <= 1'b0;
+    end else if ((pop && pop_send && report_beat) || report_done) begin
+      done_pending_q <= !report_done;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,7 +302,7 @@ module ctg_out_sender
   end
 
   always_ff @(posedge clk) begin
-    if (report_done || report_drop) begin
+    if (pop && report_beat) begin
       report_chirp_q <= header_chirp;
     end
   end
@@ -285,7 +312,7 @@ module ctg_out_sender
   assign out_seq_chirp = report_chirp_q;
 
   // IDLE
-  assign sender_idle = (read_q == packer_sender_commit) && (outstanding_q == '0) && !axis_valid_q
-                       && !done_q && !drop_q;
+  assign sender_idle = (read_q == packer_sender_commit) && (outstanding_q == '0)
+                       && (stream_held == '0) && !done_q && !drop_q;
 
 endmodule

@@ -161,6 +161,31 @@ module ctg_out_checker
                   && (bfp_out_record.last == (COUNT_W'(pair_index_q) == pairs_q - 1'b1)))
   else $error("record pair or last flag does not match BIN_COUNT");
 
+  // The packer writes a record's exponent byte in the cycle of its take from copies of the
+  // port loaded a cycle before, and reads the bank a cycle after the chirp status.
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bfp_out_record_ready |-> bfp_out_record_valid)
+  else $error("record ready raised without a record held");
+
+  logic        chirp_in_q;
+  logic        taken_generation_q;
+  ctg_fe_cfg_t taken_bank_q;
+  ctg_fe_cfg_t taken_bank_now;
+
+  always_ff @(posedge clk) begin
+    chirp_in_q <= chirp_in;
+    if (chirp_in) begin
+      taken_generation_q <= bfp_out_chirp.desc.generation[0];
+      taken_bank_q       <= bank;
+    end
+  end
+
+  assign taken_bank_now = taken_generation_q ? cfg_bank1 : cfg_bank0;
+
+  a_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n) chirp_in_q |-> taken_bank_now == taken_bank_q)
+  else $error("bank of a taken chirp changed in the next cycle");
+
   // BUFFER
   a_buffer_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
