@@ -164,7 +164,7 @@ A core reset clears the unit and drops the buffer contents. ``m_axis_tvalid`` is
 Inputs and loads
 ----------------
 
-Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from ``scripts/unit_loads.sh ctg_out OUT_DIR . rtl/head.f``, the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port.
+Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from ``scripts/unit_loads.sh ctg_out OUT_DIR . rtl/head.f``, the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port. ``make loads`` reads the full build's list, which lacks ctg_out, so the script is called directly. The counts before are from commit 89e4be2 and those after from commit 0e720be.
 
 .. list-table:: Inputs of ctg_out, before and after
    :header-rows: 1
@@ -301,7 +301,7 @@ The writer does not wait for the write responses of an aborted list. ctg_seq end
 Inputs and loads
 ~~~~~~~~~~~~~~~~
 
-Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port.
+Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port. The count after for ``out_cube_list_aw_ready`` is from ``make loads LOADS_UNIT=ctg_out_list`` at commit ae0d92a.
 
 .. list-table:: Inputs of ctg_out_list, before and after
    :header-rows: 1

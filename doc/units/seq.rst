@@ -468,7 +468,7 @@ AXI_ERR_INFO is written by an AXI error that finds AXI_ERROR clear or being clea
 Inputs and loads
 ----------------
 
-Every input that reached more than 32 flops in the same cycle is registered inside the unit or moved off the wide enables. The counts below are from the load counter of :doc:`../synthesis`, on the full build's sources, largest bit of each port.
+Every input that reached more than 32 flops in the same cycle is registered inside the unit or moved off the wide enables. The counts below are from the load counter of :doc:`../synthesis`, on the full build's sources, largest bit of each port. The last three rows were counted at commits 89e4be2 (before) and 3f7f309 (after). ``make loads LOADS_UNIT=ctg_seq`` builds the unit with its default FULL 0, so the full-build rows come from the same script with the top parameter set (``read_slang -G FULL=1``), which ``make loads`` does not pass.
 
 .. list-table:: Inputs of ctg_seq with more than 32 loads, before and after
    :header-rows: 1
@@ -509,6 +509,92 @@ Every input that reached more than 32 flops in the same cycle is registered insi
 The frame number, generation, time and skip flag hold in ctg_tmg until the next frame start, so they are taken a cycle after frame_start, and the checker asserts that they do not change in that cycle. The frame records then see frame_start and frame_aborted a cycle later than before, in the same order as the events. The record counts the start from the cycle before, so ACQ_CYCLES is unchanged.
 
 No input of either build reaches more than 12 flops. The largest are ``s_axil_awvalid`` and ``s_axil_arvalid`` (12 each, the address registers of the slave) and the table busy levels (10 in the full build).
+
+Reduced size
+------------
+
+ctg_seq is above 40,000 cells in both builds, and two thirds of the full build's cells are the shadow set with its banks. The table gives ``make synth-unit SYNTH_UNIT=ctg_seq`` at the shipped size and with PROFILE_BLOCKS, SLOT_BLOCKS and OFFSET_WORDS at 2 (for example ``SYNTH_PARAMS="FULL 1 PROFILE_BLOCKS 2 SLOT_BLOCKS 2 OFFSET_WORDS 2"``). Timing is OpenSTA on the synthesized netlist with ideal clocks, before placement. No placement was run at either size.
+
+.. list-table:: ctg_seq synthesized alone
+   :header-rows: 1
+
+   * - Build
+     - Blocks kept
+     - Cells
+     - Area (um\ :sup:`2`)
+     - WC setup, core_clk (ps)
+     - BC hold, core_clk (ps)
+     - Commit
+   * - FULL 1
+     - 4, 12, 16 (shipped)
+     - 51,988
+     - 7,805
+     - +1,359.5
+     - +28.3
+     - 3f7f309
+   * - FULL 1
+     - 2, 2, 2
+     - 32,293
+     - 4,658
+     - +1,430.8
+     - +30.8
+     - 27da188
+   * - FULL 0
+     - 4, 12, 16 (shipped)
+     - 43,290
+     - 6,172
+     - +1,375.2
+     - +30.8
+     - 27da188
+   * - FULL 0
+     - 2, 2, 2
+     - 22,252
+     - 3,018
+     - +1,322.9
+     - +28.3
+     - 27da188
+
+The split by submodule comes from one run of ``syn/run.sh synth`` at FULL 1 and the shipped size with every submodule kept as a module (``SYNTH_KEEP_MODULES``), on the RTL of commit 3f7f309. Keeping the modules blocks optimization across them, so the total is 59,500 cells rather than 51,988.
+
+.. list-table:: Cells per submodule, FULL 1, shipped size, submodules kept
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - ``ctg_seq_shadow``
+     - 34,559
+     - 4,966
+   * - ``ctg_seq_backend``
+     - 5,083
+     - 743
+   * - ``ctg_seq_frames``
+     - 4,023
+     - 589
+   * - ``ctg_seq_cube``
+     - 3,986
+     - 540
+   * - ``ctg_seq_regmap``
+     - 1,853
+     - 189
+   * - ``ctg_seq_events``
+     - 1,313
+     - 175
+   * - ``ctg_seq_table``
+     - 1,268
+     - 198
+   * - ``ctg_seq_axil``
+     - 638
+     - 99
+   * - ``ctg_seq_commit``
+     - 470
+     - 58
+   * - ``ctg_seq_abort``
+     - 63
+     - 10
+   * - top level of ctg_seq
+     - 6,244
+     - 716
 
 What other units must do
 ------------------------
