@@ -215,7 +215,7 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
 Memory and register ports
 -------------------------
 
-These cases drive the handshakes of the two bus ports to their limits and take the expected results from the model and from :doc:`interface` alone. Each memory-port case runs two frames of two slots of 16 loops at N = 128 with 64 bins through the back end (buffers A and B) and is compared as the back-end cases are: every write-back byte equal to the model and written once by each of the front end and the write-back, the RD map at the CFAR input, the list and its header written once by the list client, the order checks of the memory log, both buffers free and nothing outstanding at the end. The port checks of the harness memory run throughout, among them ``m_axi_rready`` high outside reset. They are in the CI set of the full build.
+These cases drive the handshakes of the two bus ports to their limits and take the expected results from the model and from :doc:`interface` alone. Each memory-port case runs two frames of two slots of 16 loops at N = 128 with 64 bins through the back end (buffers A and B) and is compared as the back-end cases are: every write-back byte equal to the model and written once by each of the front end and the write-back, the RD map at the CFAR input, the list and its header written once by the list client, the order checks of the memory log, both buffers free and nothing outstanding at the end. The port checks of the harness memory run throughout, among them ``m_axi_rready`` high outside reset. They are in the CI set of the full build, except the two larger random cases, which take more than a minute each.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +235,8 @@ These cases drive the handshakes of the two bus ports to their limits and take t
    * - ``ports_readies_low_long``
      - AW and W held low together, and AR alone, for 2,000 to 7,680 cycles at a time with gaps of 500 to 4,000 cycles, each on its own random plan over the whole run.
      - As above.
-   * - ``ports_random_handshakes``
-     - Every 1,000 to 3,000 cycles each channel draws a new behaviour: readies toggling or not, AW and W ready in 30 to 100 % of cycles, AW and W or AR held low for 500 to 5,000 cycles, B responses or R data held back for 200 to 2,000 cycles, at a memory bandwidth drawn from 8 to 40 GB/s.
+   * - ``ports_random_handshakes``, and outside CI ``ports_random_handshakes_s12_nc16`` and ``ports_random_handshakes_default``
+     - Every 1,000 to 3,000 cycles each channel draws a new behaviour: readies toggling or not, AW and W ready in 30 to 100 % of cycles, AW and W or AR held low for 500 to 5,000 cycles, B responses or R data held back for 200 to 2,000 cycles, at a memory bandwidth drawn from 8 to 40 GB/s. The cases outside CI run the same over 12 slots of 16 loops with 128 bins and over the default frame.
      - As above.
    * - ``ports_random_handshakes_angles``
      - The same behaviour drawn over one frame of S = 3, Nc = 64 and 32 bins with AOA on, a 5 by 3 grid, random calibration and random TDM steps, so the angle fetch meets it too.

@@ -309,6 +309,8 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - every frame one generation at every offset; commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
    * - the nine memory-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on the RTL of e9b7753
      - all pass, 7 to 29 s each with other jobs on the machine. At seed 1 the longest runs in consecutive cycles were 601 R beats and 162 B handshakes, AW and W were held low 25 times for 116,276 cycles and AR 24 times for 120,470 cycles, and each error case gave exactly its two planned error responses
+   * - ``ports_random_handshakes_s12_nc16``, seeds 1, 2 and 3, and ``ports_random_handshakes_default``, seed 1, on the RTL of 0367071
+     - all pass, in 61 to 78 s and in 619 s. The default-frame run compared 12,779,520 write-back bytes and 32,768 RD cells of each of its two frames with the model, over 5,709 draws of the channel behaviour at 8.8 GB/s
    * - the seven register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - ``target3_sqnr``, seed 1

@@ -92,6 +92,7 @@ LONG_FULL += $(BACKEND_LONG_TESTS)
 include $(ROOT)/dv/tests/ports.mk
 HEAD_TESTS += $(PORTS_BOTH_TESTS)
 FULL_TESTS += $(PORTS_FULL_TESTS) $(PORTS_BOTH_TESTS)
+LONG_FULL += $(PORTS_LONG_TESTS)
 
 # Angle cases
 include $(ROOT)/dv/tests/angle.mk

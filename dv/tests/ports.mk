@@ -10,6 +10,9 @@ PORTS_FULL_TESTS := \
 	ports_write_back_write_errors \
 	ports_list_write_errors
 
+# The random handshakes at larger sizes, over a minute each
+PORTS_LONG_TESTS := ports_random_handshakes_s12_nc16 ports_random_handshakes_default
+
 # AXI4-Lite register port cases, both builds
 PORTS_BOTH_TESTS := \
 	registers_port_aw_before_w \

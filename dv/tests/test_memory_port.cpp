@@ -24,18 +24,20 @@ struct PortCase {
   int64_t budget = 0;
 };
 
-// Two slots of 16 loops at N = 128 with 64 bins, low CFAR scales so the
-// lists hold a few records
-PortCase port_case(std::mt19937_64& random) {
+// Two slots of 16 loops at N = 128 with 64 bins unless chosen otherwise,
+// low CFAR scales so the lists hold a few records
+PortCase port_case(std::mt19937_64& random, unsigned slots = 2, unsigned log2_chirps = 4, unsigned log2_fft = 7,
+                   unsigned bins = 64) {
   PortCase setup;
-  setup.config = backend_front(random, 2, 4, 7, 64);
+  setup.config = backend_front(random, slots, log2_chirps, log2_fft, bins);
   setup.backend = backend_of(setup.config);
   setup.backend.nci_shift = 4;
   setup.backend.range_scale = 0x180;
   setup.backend.doppler_scale = 0x180;
   setup.scene = random_scene(random, setup.config, false);
   const int64_t frame_core = int64_t(setup.config.frame_period) * Sim::kAdcPeriod / Sim::kCorePeriod;
-  setup.budget = 8 * frame_core + 600000;
+  const int64_t doppler = int64_t(bins) * slots * 16 * (int64_t(1) << log2_chirps) / 2;
+  setup.budget = 8 * frame_core + 8 * doppler + 600000;
   return setup;
 }
 
@@ -207,13 +209,13 @@ void readies_long_low(TestContext& ctx) {
 
 // RANDOM HANDSHAKES
 
-void random_handshakes(TestContext& ctx) {
+void random_handshakes(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned log2_fft, unsigned bins) {
   Bench bench(ctx.seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
   Device& dut = bench.dut();
   dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  const PortCase setup = port_case(random, slots, log2_chirps, log2_fft, bins);
   const std::shared_ptr<HandshakeDraws> draws = vary_memory_handshakes(dut, random);
   const FullRun run = run_frames(bench, setup);
   compare_frames(ctx, dut, setup, run, false);
@@ -444,7 +446,11 @@ CTG_TEST(ports_readies_toggle_every_cycle) { readies_toggle(ctx); }
 CTG_TEST(ports_readies_low_long) { readies_long_low(ctx); }
 
 // Every channel changing its behaviour at random over the run
-CTG_TEST(ports_random_handshakes) { random_handshakes(ctx); }
+CTG_TEST(ports_random_handshakes) { random_handshakes(ctx, 2, 4, 7, 64); }
+
+// The same at 12 slots of 16 loops with 128 bins, and at the default frame
+CTG_TEST(ports_random_handshakes_s12_nc16) { random_handshakes(ctx, 12, 4, 7, 128); }
+CTG_TEST(ports_random_handshakes_default) { random_handshakes(ctx, 12, 6, 9, 512); }
 
 // SLVERR and DECERR on read beats of the Doppler fetch
 CTG_TEST(ports_doppler_fetch_read_errors) { fetch_errors(ctx); }
