@@ -688,7 +688,7 @@ The inputs left above 32 in the list above, and the read advance of the crossing
      - 9 or fewer and 20
      - NUM_SLOTS registered once per part, a request formed only while the request register is empty (b330a62)
 
-The wide data of a two-entry buffer loads and is read from flag and pointer copies per 32-bit group (103aeea), so no control flop of ``ctg_skid_buffer`` drives the whole width. Several changes add a cycle at a unit boundary: a chirp takes one ADC cycle more through ctg_adc and a few core cycles more through ctg_ifm and ctg_rfft, and the frame fields of ctg_seq and the CFAR start are a cycle later. The unit notes give each figure. The latency cases of target 4 moved by a few cycles (``angle_target4_reduced`` 100,315, ``angle_ar1_fetch_s12_one_vector`` 457,320 and the known failure at Nc 16 494,437 cycles on 4ff1190).
+The wide data of a two-entry buffer first loaded and was read from flag and pointer copies per 32-bit group (103aeea), so no control flop of ``ctg_skid_buffer`` drove the whole width, but the output ready then reached every copy through one gate, 86 to 92 flops for a 514-bit beat. The buffer now keeps its whole state (full flag, write and read pointer) once per 48-bit group, and each group forms its own push and pop from the ports and its own state, so the valid and the ready drive one gate per group and reach two or three flop pins per group: ``ifm_rfft_ready`` 39, ``bfp_out_record_ready`` 37 and ``rfft_bfp_ready`` 33 flop pins in ``make loads``, a few above 32 because each also reaches a chirp counter or state of its unit. Several changes add a cycle at a unit boundary: a chirp takes one ADC cycle more through ctg_adc and a few core cycles more through ctg_ifm and ctg_rfft, and the frame fields of ctg_seq and the CFAR start are a cycle later. The unit notes give each figure. The latency cases of target 4 moved by a few cycles (``angle_target4_reduced`` 100,315, ``angle_ar1_fetch_s12_one_vector`` 457,320 and the known failure at Nc 16 494,437 cycles on 4ff1190).
 
 Reduced sizes for layout
 ~~~~~~~~~~~~~~~~~~~~~~~~

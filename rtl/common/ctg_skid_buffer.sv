@@ -14,95 +14,73 @@ module ctg_skid_buffer #(
     output logic [      1:0] held        // entry flags
 );
 
-  logic [1:0]            entry_valid_q;
-  logic [1:0][WIDTH-1:0] entry_q;
-  logic                  write_entry_q;
-  logic                  read_entry_q;
-  logic                  push;
-  logic                  pop;
+  // The state is kept once per group of up to GROUP_BITS data bits, and every group forms its
+  // own push and pop from the ports and its own state. The input valid and the output ready
+  // therefore drive one gate per group and reach two flops per group, and no control flop
+  // drives more than one group. Group 0 gives the ready, the valid and the flags.
+  localparam int unsigned GROUP_BITS = 48;
+  localparam int unsigned GROUPS = (WIDTH + GROUP_BITS - 1) / GROUP_BITS;
 
-  // HANDSHAKE
-  // The producer may write only when the entry at the write pointer is free, which the flags
-  // show a cycle ahead, so entries still leave back to back under a steady ready.
-  assign in_ready = !entry_valid_q[write_entry_q];
-  assign push     = in_valid && in_ready && !clear;
-  assign pop      = out_valid && out_ready && !clear;
+  logic [       1:0][WIDTH-1:0] entry_q;
+  logic [GROUPS-1:0]            full_q;  // both entries held
+  logic [GROUPS-1:0]            write_q;  // entry written next
+  logic [GROUPS-1:0]            read_q;  // entry presented
 
-  // ENTRY FLAGS AND POINTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q <= '0;
-      write_entry_q <= 1'b0;
-      read_entry_q  <= 1'b0;
-    end else if (clear) begin
-      entry_valid_q <= '0;
-      write_entry_q <= 1'b0;
-      read_entry_q  <= 1'b0;
-    end else begin
-      for (int entry = 0; entry < 2; entry++) begin
-        if (push && write_entry_q == entry[0]) begin
-          entry_valid_q[entry] <= 1'b1;
-        end else if (pop && read_entry_q == entry[0]) begin
-          entry_valid_q[entry] <= 1'b0;
-        end
-      end
-      if (push) write_entry_q <= !write_entry_q;
-      if (pop) read_entry_q <= !read_entry_q;
-    end
-  end
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int unsigned LOW = g * GROUP_BITS;
+    localparam int unsigned BITS = (WIDTH - LOW < GROUP_BITS) ? WIDTH - LOW : GROUP_BITS;
 
-  // ENTRIES
-  // A free entry at the write pointer loads in every cycle and the push only sets its flag,
-  // so the input valid reaches the flags, the pointer and their copies, never the data
-  // enables. Every group of up to COPY_BITS data bits takes its load enables and its read
-  // select from copies of the flags and pointers of its own, so no control flop drives the
-  // whole width.
-  localparam int unsigned COPY_BITS = 32;
-  localparam int unsigned COPIES = (WIDTH + COPY_BITS - 1) / COPY_BITS;
+    logic one_held;
+    logic push;
+    logic pop;
 
-  logic [COPIES-1:0][1:0] copy_valid_q;
-  logic [COPIES-1:0]      copy_write_q;
-  logic [COPIES-1:0]      copy_read_q;
+    // HANDSHAKE
+    // The producer may write only while an entry is free, which the state shows a cycle
+    // ahead, so entries still leave back to back under a steady ready.
+    assign one_held = write_q[g] != read_q[g];
+    assign push     = in_valid && !full_q[g] && !clear;
+    assign pop      = (full_q[g] || one_held) && out_ready && !clear;
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_copy
-    localparam int unsigned LOW = c * COPY_BITS;
-    localparam int unsigned BITS = (WIDTH - LOW < COPY_BITS) ? WIDTH - LOW : COPY_BITS;
-
+    // STATE
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        copy_valid_q[c] <= '0;
-        copy_write_q[c] <= 1'b0;
-        copy_read_q[c]  <= 1'b0;
+        full_q[g]  <= 1'b0;
+        write_q[g] <= 1'b0;
+        read_q[g]  <= 1'b0;
       end else if (clear) begin
-        copy_valid_q[c] <= '0;
-        copy_write_q[c] <= 1'b0;
-        copy_read_q[c]  <= 1'b0;
+        full_q[g]  <= 1'b0;
+        write_q[g] <= 1'b0;
+        read_q[g]  <= 1'b0;
       end else begin
-        for (int entry = 0; entry < 2; entry++) begin
-          if (push && write_entry_q == entry[0]) begin
-            copy_valid_q[c][entry] <= 1'b1;
-          end else if (pop && read_entry_q == entry[0]) begin
-            copy_valid_q[c][entry] <= 1'b0;
-          end
+        if (push) write_q[g] <= !write_q[g];
+        if (pop) read_q[g] <= !read_q[g];
+        if (pop) begin
+          full_q[g] <= 1'b0;
+        end else if (push && one_held) begin
+          full_q[g] <= 1'b1;
         end
-        if (push) copy_write_q[c] <= !copy_write_q[c];
-        if (pop) copy_read_q[c] <= !copy_read_q[c];
       end
     end
 
+    // ENTRIES
+    // The entry at the write pointer loads in every cycle while the buffer is not full, and
+    // a push only moves the pointer, so the input valid never reaches the data enables.
     for (genvar entry = 0; entry < 2; entry++) begin : g_entry
       always_ff @(posedge clk) begin
-        if (!copy_valid_q[c][entry] && copy_write_q[c] == entry[0]) begin
+        if (write_q[g] == entry[0] && !full_q[g]) begin
           entry_q[entry][LOW+:BITS] <= in_data[LOW+:BITS];
         end
       end
     end
 
-    assign out_data[LOW+:BITS] = entry_q[copy_read_q[c]][LOW+:BITS];
+    assign out_data[LOW+:BITS] = entry_q[read_q[g]][LOW+:BITS];
   end
 
-  assign out_valid = entry_valid_q[read_entry_q];
-  assign held      = entry_valid_q;
+  // PORTS
+  assign in_ready  = !full_q[0];
+  assign out_valid = full_q[0] || (write_q[0] != read_q[0]);
+  assign held[0]   = full_q[0] || (out_valid && read_q[0] == 1'b0);
+  assign held[1]   = full_q[0] || (out_valid && read_q[0] == 1'b1);
 
 endmodule

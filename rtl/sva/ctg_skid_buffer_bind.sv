@@ -13,10 +13,7 @@ bind ctg_skid_buffer ctg_skid_buffer_checker #(
     .out_ready(out_ready),
     .out_data(out_data),
     .held(held),
-    .entry_valid(entry_valid_q),
-    .write_entry(write_entry_q),
-    .read_entry(read_entry_q),
-    .copy_valid(copy_valid_q),
-    .copy_write(copy_write_q),
-    .copy_read(copy_read_q)
+    .group_full(full_q),
+    .group_write(write_q),
+    .group_read(read_q)
 );

@@ -1,24 +1,21 @@
 // Checker bound to ctg_skid_buffer.
 module ctg_skid_buffer_checker #(
     parameter  int unsigned WIDTH  = 8,
-    localparam int unsigned COPIES = (WIDTH + 31) / 32
+    localparam int unsigned GROUPS = (WIDTH + 47) / 48
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   clear,
-    input logic                   in_valid,
-    input logic                   in_ready,
-    input logic [ WIDTH-1:0]      in_data,
-    input logic                   out_valid,
-    input logic                   out_ready,
-    input logic [ WIDTH-1:0]      out_data,
-    input logic [       1:0]      held,
-    input logic [       1:0]      entry_valid,
-    input logic                   write_entry,
-    input logic                   read_entry,
-    input logic [COPIES-1:0][1:0] copy_valid,
-    input logic [COPIES-1:0]      copy_write,
-    input logic [COPIES-1:0]      copy_read
+    input logic              clk,
+    input logic              rst_n,
+    input logic              clear,
+    input logic              in_valid,
+    input logic              in_ready,
+    input logic [ WIDTH-1:0] in_data,
+    input logic              out_valid,
+    input logic              out_ready,
+    input logic [ WIDTH-1:0] out_data,
+    input logic [       1:0] held,
+    input logic [GROUPS-1:0] group_full,
+    input logic [GROUPS-1:0] group_write,
+    input logic [GROUPS-1:0] group_read
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -82,12 +79,20 @@ module ctg_skid_buffer_checker #(
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) push && pop && count_q == 2'd1);
 
-  // COPIES
-  for (genvar c = 0; c < COPIES; c++) begin : g_copy
-    a_copy_equal :
+  // GROUPS
+  // Every group holds the state of the whole buffer, so each one must count the entries of
+  // the reference queue and point where group 0 points.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    a_group_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-      copy_valid[c] == entry_valid && copy_write[c] == write_entry && copy_read[c] == read_entry)
-    else $error("entry flag or pointer copy differs from the original");
+      (group_full[g] ? 2'd2 : 2'(group_write[g] != group_read[g])) == count_q)
+    else $error("group state disagrees with the entries written and read");
+
+    a_group_equal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      group_full[g] == group_full[0] && group_write[g] == group_write[0] &&
+      group_read[g] == group_read[0])
+    else $error("group state differs from group 0");
   end
 
   /* verilator lint_on SYNCASYNCNET */
