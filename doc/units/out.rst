@@ -208,7 +208,8 @@ Assertions
 * records arrive inside a chirp, with pair indices from 0 and the last flag on pair BIN_COUNT / 2 - 1, and the bank settings are valid;
 * the record ready is raised only while a record is held, and the bank of a taken chirp holds in the next cycle;
 * the buffer never holds more than 2,048 beats and the prefetch FIFO never refuses a beat;
-* done and drop never coincide, and at idle every chirp taken has been reported.
+* done and drop never coincide, and at idle every chirp taken has been reported;
+* every report carries the status of the next chirp taken, in the order taken, with every field but the descriptor's close flag.
 
 Detection-list writer
 ---------------------

@@ -26,6 +26,7 @@ module ctg_out_checker
     input logic                          m_axis_tlast,
     input logic                          out_seq_chirp_done,
     input logic                          out_seq_chirp_drop,
+    input ctg_chirp_t                    out_seq_chirp,
     input logic                          out_seq_idle,
     input logic        [      PTR_W-1:0] packer_sender_commit,
     input logic        [      PTR_W-1:0] sender_packer_read,
@@ -226,6 +227,39 @@ module ctg_out_checker
     out_seq_idle |-> (chirps_taken_q == chirps_reported_q) && !m_axis_tvalid && !in_open_q)
   else $error("idle with a chirp not yet reported");
 
+  // Reports come in the order the statuses were taken and carry every field but the
+  // descriptor's close flag. A chirp takes at least eight buffer beats, so no more than
+  // STATUS_QUEUE chirps are ever in the unit.
+  localparam int unsigned STATUS_QUEUE = 512;
+  localparam int unsigned QUEUE_INDEX_W = $clog2(STATUS_QUEUE);
+
+  ctg_chirp_t status_queue_q  [STATUS_QUEUE];
+  ctg_chirp_t report_expected;
+  ctg_chirp_t report_seen;
+
+  always_ff @(posedge clk) begin
+    if (chirp_in) begin
+      status_queue_q[chirps_taken_q[QUEUE_INDEX_W-1:0]] <= bfp_out_chirp;
+    end
+  end
+
+  always_comb begin
+    report_expected            = status_queue_q[chirps_reported_q[QUEUE_INDEX_W-1:0]];
+    report_expected.desc.close = 1'b0;
+    report_seen                = out_seq_chirp;
+    report_seen.desc.close     = 1'b0;
+  end
+
+  a_status_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chirps_taken_q - chirps_reported_q) <= TALLY_W'(STATUS_QUEUE))
+  else $error("more chirps in ctg_out than the checker's status queue holds");
+
+  a_report_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_seq_chirp_done || out_seq_chirp_drop |-> report_seen == report_expected)
+  else $error("reported chirp status is not the next one taken");
+
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) out_seq_chirp_drop);
 
@@ -258,6 +292,7 @@ bind ctg_out ctg_out_checker #(
     .m_axis_tlast(m_axis_tlast),
     .out_seq_chirp_done(out_seq_chirp_done),
     .out_seq_chirp_drop(out_seq_chirp_drop),
+    .out_seq_chirp(out_seq_chirp),
     .out_seq_idle(out_seq_idle),
     .packer_sender_commit(packer_sender_commit),
     .sender_packer_read(sender_packer_read),
