@@ -183,7 +183,7 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - Two events in one cycle: ``review_br4_write_and_read_error_same_cycle``. The write against an event is not checked.
    * - A read and a write in the same cycle
      - The write is performed first
-     - Not checked, because the harness master presents one access at a time.
+     - ``registers_port_reads_meet_writes``, ``registers_port_side_effects_meet``, with arrival taken as the handshake (see Memory and register ports)
    * - Table access against a running owner
      - SLVERR with CONFIG_REFUSED and INDEX unmoved while the owner is busy, accepted otherwise
      - Table 0 ``frontend_range_window_table``, table 1 ``frontend_ifm_blanking``, tables 2 and 3 ``backend_registers_and_tables``, tables 4 to 7 ``angle_registers_and_tables`` and ``angle_tables_written_during_doppler``
