@@ -629,32 +629,32 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - R = 128, S = 4, Nc = 16, 16 x 4 vectors
      - 222
      - 123,347
-     - 100,304 (81.3 %)
-     - 100,274
-     - 69,169 / 28,534 / 420
+     - 100,315 (81.3 %)
+     - 100,276
+     - 69,161 / 28,536 / 424
    * - ``angle_dr5_fetch_queue``
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors
      - 1,024
      - 182,202
-     - 164,992 (90.6 %)
-     - 164,962
-     - 134,705 / 16,493 / 1,757
+     - 165,003 (90.6 %)
+     - 164,964
+     - 134,697 / 16,495 / 1,761
    * - ``angle_latency_s12_nc64``
      - R = 64, S = 12, Nc = 64, 32 x 8 vectors
      - 472
      - 1,250,029
-     - 1,125,162 (90.0 %)
-     - 1,125,132
-     - 397,157 / 725,179 / 837
+     - 1,125,165 (90.0 %)
+     - 1,125,125
+     - 397,149 / 725,172 / 841
    * - ``angle_target4_default``
      - default frame (S = 12, Nc = 64, N = R = 512, D = 2), 32 x 8 vectors
      - 1,024
      - 5,210,451
-     - 4,730,913 (90.8 %)
-     - 4,730,852
-     - 3,149,669 / 1,573,051 / 1,757
+     - 4,730,916 (90.8 %)
+     - 4,730,845
+     - 3,149,661 / 1,573,044 / 1,761
 
-LATENCY_CYCLES reads 30 to 61 cycles less than the pin-to-irq figure, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1, the first three also at seeds 2 to 5, and the default frame gave the same figures at seed 2. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
+The table is from seed 1 on commit 89e4be2, the default frame from ``make target4`` and the other three cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1. On the same commit the first three also meet it at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gives 4,730,915 cycles (90.8 %). The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
 
 Continuous integration
 ----------------------
