@@ -843,7 +843,7 @@ With BACKEND.ENABLE set in a frame's generation, a frame that ends as done is qu
      - reads every segment (p, t) of both planes, bin pairs p = R/2 - 1 down to 0 and slots t = 0 to S - 1 within a pair; writes every record (p, t, d) and its exponent byte back in place (client 1)
      - CFAR has tested the last cell of the map and every write-back response has returned
    * - AOA
-     - with AOA_CTRL.ENABLE set, for each detection in list order and each slot t, one 32-byte beat of record (p, t, d) (the half that holds the detection's bin) and the exponent-plane beat that holds its exponent byte (angle fetch). With ENABLE clear, none.
+     - with AOA_CTRL.ENABLE set, for each detection in list order, one 32-byte beat of record (p, t, d) for each slot t (the half that holds the detection's bin) and once each exponent-plane beat that holds one of its S exponent bytes (angle fetch). At Nc of 64 and more these are S single beats. At Nc = 32 they are S consecutive beats, and at Nc = 16, where a beat holds the bytes of two segments, ceil(S / 2) consecutive beats, read as one request from the beat of slot 0 after the mantissa beat of slot 0. With ENABLE clear, none.
      - every detection has its angle fields (with ENABLE clear, at once, and the fields stay zero)
    * - LIST
      - writes the detection records, then the list header (client 2)

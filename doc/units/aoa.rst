@@ -5,7 +5,7 @@ ctg_aoa runs the AOA phase of the full build. It walks the detection list of ctg
 
 The unit is a chain of four parts with queues between them, so the fetch of later detections runs while the MACs work on an earlier one:
 
-* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat and one exponent beat per slot of each detection, the exponent beats of a detection as one burst at Nc = 32. Up to D mantissa beats and 32 exponent beats are in flight across detections, of which ctg_cube keeps 16 bursts outstanding at the memory.
+* The fetch reads list entries from ctg_cfar and asks ctg_cube for one mantissa beat per slot of each detection and for the exponent beats that hold its exponent bytes, one per slot at Nc of 64 and more, or as one burst at Nc = 32 (S beats) and at Nc = 16 (ceil(S / 2) beats). Up to D mantissa beats and 32 exponent beats are in flight across detections, of which ctg_cube keeps 16 bursts outstanding at the memory.
 * The correction decodes one slot (16 receivers) per cycle, applies the calibration and the phase rotation, and writes the 16 S corrected samples z of a detection into one of four z banks.
 * The beamformer reads one z row of 32 channels and the matching steering row per cycle, ceil(16 S / 32) cycles per vector, and gives the beam power B of every vector.
 * The peak part keeps the running peak, writes every B into a power RAM and reads back the four neighbours of the peak.
@@ -124,11 +124,13 @@ An access lands two cycles after ctg_seq_table let it through with the unit idle
 Fetch
 -----
 
-List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts or one more at a 4 KB boundary, instead of 2 S. Requests leave through a two-entry buffer. An entry is written only when it is empty at the start of the cycle, so ``aoa_cube_rd_req_ready`` moves only the buffer's read side and full flags, not the list queue, the credits or the issue state, and requests still leave back to back. A stop drops the entry not yet offered and holds the offered one until ctg_cube takes it. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. At Nc = 16 a beat holds the bytes of two consecutive segments, so the same order is used with an exponent request of ceil(S / 2) beats. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts at Nc = 32 and S + 1 at Nc = 16, or one more at a 4 KB boundary, instead of 2 S. Requests leave through a two-entry buffer. An entry is written only when it is empty at the start of the cycle, so ``aoa_cube_rd_req_ready`` moves only the buffer's read side and full flags, not the list queue, the credits or the issue state, and requests still leave back to back. A stop drops the entry not yet offered and holds the offered one until ctg_cube takes it. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
 
-A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent nibbles (EXPONENT_QUEUE_DEPTH) hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes S exponent credits at once, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the slot, about ten cycles after its beat arrives at the port. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
+A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent entries (EXPONENT_QUEUE_DEPTH), one per exponent beat, hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes one credit per beat at once, S at Nc = 32 and ceil(S / 2) at Nc = 16, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the last slot of its entry, about ten cycles after its beat arrives at the port. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
 
-The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used for every beat of the request when it returns.
+The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used for every beat of the request when it returns. At Nc = 16 bit 4 of the place is the half of slot 0, which is the parity of p S.
+
+At Nc = 16 the receive state counts slots, not beats. A beat whose first slot is in the lower half also holds the next slot, unless its first slot is S - 1, and its queue entry keeps both nibbles with a flag. With p S odd, slot 0 sits alone in the upper half of the first beat, and with S + (p S mod 2) odd the last beat holds only slot S - 1 in its lower half. The correction takes the first nibble of an entry and then the second, and the entry leaves the queue with its last slot.
 
 A detection enters the correction queue (list position and Doppler bin) when its first request is issued, and leaves it when the correction takes its last slot.
 
@@ -203,7 +205,7 @@ The unit registers ``seq_be_abort`` at the port, once for the phase control and 
 Throughput
 ----------
 
-A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, or S + 1 at Nc = 32. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 10) / D cycles (the mantissa credits). At Nc = 32 the first limit becomes (S T + sum over the exponent bursts of T + 1.5 (beats - 1)) / 16 cycles, each beat taking about 1.5 cycles at 8 GB/s. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
+A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at least four. The fetch needs 2 S reads per detection, one per cycle, or S + 1 at Nc = 32 and 16. With T cycles from a read's issue to its beat, a detection takes the larger of 2 S T / 16 cycles (16 reads outstanding at ctg_cube) and S (T + 10) / D cycles (the mantissa credits). At Nc = 32 and 16 the first limit becomes (S T + sum over the exponent bursts of T + 1.5 (beats - 1)) / 16 cycles, each beat taking about 1.5 cycles at 8 GB/s. At S = 12, Nc = 16 and T = 60 that is about 49 cycles, below the 52.5 cycles of the mantissa credits. The four z banks let the correction run up to three detections ahead of the MACs, which covers the correction latency of about 12 cycles for short grids.
 
 .. list-table:: AOA cycles in the unit testbench
    :header-rows: 1
@@ -448,6 +450,8 @@ The unit testbench drives the unit with a memory model that answers each request
      - the throughput figures above
    * - s12_burst_errors
      - exponent bursts at S = 12 and Nc = 32, with 4 % error beats inside and outside the bursts
+   * - errors, s12_grid4x4, ties
+     - exponent bursts at Nc = 16 of two beats at S = 3 with p S odd and even, six at S = 12 and one at S = 2
    * - reduced_s3_grid32x8, reduced_s12_grid512, reduced_s5_edges, reduced_errors, reduced_abort, reduced_s12_burst_errors
      - the same cases on the build with MACS 2 and MANTISSA_QUEUE_DEPTH 2, receivers 1 to 15 left out (see Reduced size)
 

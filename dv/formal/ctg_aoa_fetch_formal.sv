@@ -3,7 +3,7 @@ module ctg_aoa_fetch_formal
   import ctg_pkg::*;
   import ctg_aoa_pkg::*;
 #(
-    parameter int unsigned LOG2_CHIRPS = 5,  // Nc of the run, exponent bursts at 32
+    parameter int unsigned LOG2_CHIRPS = 5,  // Nc of the run, exponent bursts at 16 and 32
     parameter int unsigned RUN_SLOTS   = 3,  // S of the run
     parameter int unsigned COUNT_MAX   = 64,  // detections in the list
     parameter bit          HELPERS     = 1    // the induction's helper assertions
@@ -25,13 +25,20 @@ module ctg_aoa_fetch_formal
   // List entry i carries row i and Doppler bin i mod Nc, so every detection has its own
   // place. Beat data is free, and one mantissa beat and one exponent beat of the run are
   // followed to the correction. Every nibble of an exponent beat is equal, so the choice of
-  // byte and nibble within the beat is not checked here.
-  localparam logic BURST = LOG2_CHIRPS == 5;
-  localparam int unsigned DETECTION_BEATS = 2 * RUN_SLOTS;
+  // byte and nibble within the beat is not checked here. At Nc = 16 an exponent beat holds
+  // two segments, so a detection has E = ceil(S / 2) exponent beats and queue entries.
+  localparam logic BURST = LOG2_CHIRPS <= 5;
+  localparam logic PAIRS = LOG2_CHIRPS == 4;
+  localparam int unsigned DETECTION_EXPONENTS = PAIRS ? (RUN_SLOTS + 1) / 2 : RUN_SLOTS;
+  localparam int unsigned BURST_BEATS = BURST ? DETECTION_EXPONENTS : 1;
+  localparam int unsigned DETECTION_BEATS = RUN_SLOTS + DETECTION_EXPONENTS;
   localparam int unsigned DETECTION_REQUESTS = BURST ? RUN_SLOTS + 1 : 2 * RUN_SLOTS;
   localparam int unsigned NUMBER_W = 12;
 
   typedef logic [NUMBER_W-1:0] number_t;
+
+  localparam number_t SLOTS = number_t'(RUN_SLOTS);
+  localparam number_t EXPONENTS = number_t'(DETECTION_EXPONENTS);
 
   logic                    started_q = 1'b0;
   logic                    aoa_cfar_rd_valid;
@@ -59,35 +66,77 @@ module ctg_aoa_fetch_formal
     return DBIN_W'(index & number_t'((1 << LOG2_CHIRPS) - 1));
   endfunction
 
-  // PLACES WITHIN A DETECTION
-  // The 2 S beats of a detection are the mantissa and then the exponent of each slot, or
-  // at Nc = 32 the mantissa of slot 0, the exponent burst and the other mantissas.
-  function automatic logic place_exponent(input number_t place);
-    return BURST ? (place >= 1 && place <= number_t'(RUN_SLOTS)) : place[0];
+  // At Nc = 16 segment p S of detection i is odd when S is odd and p = i div 2 is odd, and
+  // its slot 0 then sits alone in the upper half of the first exponent beat.
+  function automatic logic detection_odd(input number_t detection);
+    return PAIRS && RUN_SLOTS % 2 == 1 && detection[1];
   endfunction
 
-  function automatic number_t place_slot(input number_t place);
+  // PLACES WITHIN A DETECTION
+  // The S + E beats of a detection are the mantissa and then the exponent of each slot, or
+  // at Nc = 32 and 16 the mantissa of slot 0, the exponent burst and the other mantissas.
+  function automatic logic place_exponent(input number_t place);
+    return BURST ? (place >= 1 && place <= EXPONENTS) : place[0];
+  endfunction
+
+  // First and last slot that a beat answers
+  function automatic number_t place_slot(input number_t place, input logic odd);
     if (BURST) begin
-      return (place == '0) ? '0 : (place <= number_t'(RUN_SLOTS)) ? place - 1'b1
-          : place - number_t'(RUN_SLOTS);
+      if (place == '0) return '0;
+      if (place > EXPONENTS) return place - EXPONENTS;
+      if (PAIRS) return (place == number_t'(1)) ? '0 : 2 * (place - 1'b1) - number_t'(odd);
+      return place - 1'b1;
     end
     return place >> 1;
+  endfunction
+
+  function automatic number_t place_last_slot(input number_t place, input logic odd);
+    number_t last;
+    if (BURST && PAIRS && place >= 1 && place <= EXPONENTS) begin
+      last = 2 * place - 1'b1 - number_t'(odd);
+      return (last >= SLOTS) ? SLOTS - 1'b1 : last;
+    end
+    return place_slot(place, odd);
   endfunction
 
   function automatic number_t mantissas_before(input number_t place);
     if (BURST) begin
-      return (place == '0) ? '0 : (place <= number_t'(RUN_SLOTS)) ? number_t'(1)
-          : place - number_t'(RUN_SLOTS);
+      return (place == '0) ? '0 : (place <= EXPONENTS) ? number_t'(1) : place - EXPONENTS;
     end
     return (place + 1'b1) >> 1;
   endfunction
 
-  function automatic number_t exponents_before(input number_t place);
+  // Slots whose exponent came in the beats before a place
+  function automatic number_t exponents_before(input number_t place, input logic odd);
     if (BURST) begin
-      return (place == '0) ? '0 : (place <= number_t'(RUN_SLOTS)) ? place - 1'b1
-          : number_t'(RUN_SLOTS);
+      if (place <= number_t'(1)) return '0;
+      if (place > EXPONENTS) return SLOTS;
+      return place_last_slot(place - 1'b1, odd) + 1'b1;
     end
     return place >> 1;
+  endfunction
+
+  // Exponent beats, one queue entry each, before a place
+  function automatic number_t entries_before(input number_t place);
+    if (BURST) begin
+      return (place == '0) ? '0 : (place <= EXPONENTS) ? place - 1'b1 : EXPONENTS;
+    end
+    return place >> 1;
+  endfunction
+
+  // Whether exponent entry n of the run holds two slots
+  function automatic logic entry_pair(input number_t entry);
+    number_t detection;
+    number_t place;
+    detection = entry / EXPONENTS;
+    place = entry - detection * EXPONENTS + 1'b1;
+    return PAIRS && place_last_slot(place, detection_odd(detection))
+        != place_slot(place, detection_odd(detection));
+  endfunction
+
+  // Queue entries the correction has used up after taking k slots of a detection
+  function automatic number_t entries_taken(input number_t slots, input logic odd);
+    return PAIRS ? (slots + number_t'(odd)) >> 1 : slots;
   endfunction
 
   // A request is named by its slot and plane, as the fetch's own issue state names it.
@@ -97,7 +146,7 @@ module ctg_aoa_fetch_formal
   endfunction
 
   function automatic number_t request_first_beat(input number_t slot, input logic exponent);
-    return BURST ? ((slot == '0) ? number_t'(exponent) : number_t'(RUN_SLOTS) + slot)
+    return BURST ? ((slot == '0) ? number_t'(exponent) : EXPONENTS + slot)
         : 2 * slot + number_t'(exponent);
   endfunction
 
@@ -106,7 +155,7 @@ module ctg_aoa_fetch_formal
   endfunction
 
   function automatic number_t request_exponents(input number_t slot, input logic exponent);
-    return BURST ? ((slot == '0) ? '0 : number_t'(RUN_SLOTS)) : slot;
+    return BURST ? ((slot == '0) ? '0 : EXPONENTS) : slot;
   endfunction
 
   // LIST
@@ -144,7 +193,7 @@ module ctg_aoa_fetch_formal
 
   always_comb begin
     beat      = '0;
-    beat.last = !BURST || !beat_exponent || beat_place_q == number_t'(RUN_SLOTS);
+    beat.last = !BURST || !beat_exponent || beat_place_q == EXPONENTS;
     if (beat_exponent) begin
       beat.data = {(AXI_DATA_W / GEXP_W) {exponent_value}};
     end else begin
@@ -317,17 +366,25 @@ module ctg_aoa_fetch_formal
   number_t exponent_detection_q;
   number_t exponent_place_q;
   number_t exponent_beat_q;
+  number_t exponent_entry_q;
   number_t exponent_slot_q;
+  number_t exponent_last_slot_q;
   logic [GEXP_W-1:0] exponent_value_q;
   logic    track_beat;
 
-  assign beat_slot   = beat_detection_q * RUN_SLOTS + place_slot(beat_place_q);
+  assign beat_slot   = beat_detection_q * RUN_SLOTS
+      + place_slot(beat_place_q, detection_odd(beat_detection_q));
   assign taken_slots = detection_q * RUN_SLOTS + slot_q;
   assign track_beat  = checked && !start && !stop && rd_beat_valid && track;
   assign mantissa_beat_q = mantissa_detection_q * DETECTION_BEATS + mantissa_place_q;
-  assign mantissa_slot_q = mantissa_detection_q * RUN_SLOTS + place_slot(mantissa_place_q);
+  assign mantissa_slot_q = mantissa_detection_q * RUN_SLOTS + place_slot(mantissa_place_q, 1'b0);
   assign exponent_beat_q = exponent_detection_q * DETECTION_BEATS + exponent_place_q;
-  assign exponent_slot_q = exponent_detection_q * RUN_SLOTS + place_slot(exponent_place_q);
+  assign exponent_entry_q = exponent_detection_q * DETECTION_EXPONENTS
+      + entries_before(exponent_place_q);
+  assign exponent_slot_q = exponent_detection_q * RUN_SLOTS
+      + place_slot(exponent_place_q, detection_odd(exponent_detection_q));
+  assign exponent_last_slot_q = exponent_detection_q * RUN_SLOTS
+      + place_last_slot(exponent_place_q, detection_odd(exponent_detection_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +421,8 @@ module ctg_aoa_fetch_formal
   assign request_row  = entry_row(request_detection_q);
   assign request_dbin = entry_dbin(request_detection_q);
   assign mantissas_arrived = beat_detection_q * RUN_SLOTS + mantissas_before(beat_place_q);
-  assign exponents_arrived = beat_detection_q * RUN_SLOTS + exponents_before(beat_place_q);
+  assign exponents_arrived = beat_detection_q * RUN_SLOTS
+      + exponents_before(beat_place_q, detection_odd(beat_detection_q));
 
   always_comb begin
     if (checked) begin
@@ -376,8 +434,7 @@ module ctg_aoa_fetch_formal
               && aoa_cube_rd_req.slot == SLOT_W'(request_slot_q)
               && aoa_cube_rd_req.exponent_plane == request_exponent_q
               && aoa_cube_rd_req.half == (!request_exponent_q && request_row[0])
-              && aoa_cube_rd_req.beats == SEGMENT_BEATS_W'((BURST && request_exponent_q)
-                  ? RUN_SLOTS : 1)));
+              && aoa_cube_rd_req.beats == SEGMENT_BEATS_W'(request_exponent_q ? BURST_BEATS : 1)));
       a_pending_in_order : assert (!correct_slot_take
           || (fetch_pending.index == LIST_INDEX_W'(detection_q)
               && fetch_pending.dbin == entry_dbin(detection_q)));
@@ -386,7 +443,8 @@ module ctg_aoa_fetch_formal
       a_mantissa_of_slot : assert (!(correct_slot_take && mantissa_tracked_q
           && mantissa_slot_q == taken_slots) || fetch_slot_mantissas[31:0] == mantissa_data_q);
       a_exponent_of_slot : assert (!(correct_slot_take && exponent_tracked_q
-          && exponent_slot_q == taken_slots) || fetch_slot_exponent == exponent_value_q);
+          && exponent_slot_q <= taken_slots && taken_slots <= exponent_last_slot_q)
+          || fetch_slot_exponent == exponent_value_q);
     end
   end
 
@@ -458,13 +516,19 @@ module ctg_aoa_fetch_formal
     number_t stage_place;
     number_t mantissas_received;
     number_t exponents_received;
+    number_t taken_entries;
+    logic    stage_odd;
+    logic    take_odd;
 
     assign stage_detection = (u_dut.beat_valid_q && beat_place_q == '0) ? beat_detection_q - 1'b1
         : beat_detection_q;
     assign stage_place = !u_dut.beat_valid_q ? beat_place_q
         : (beat_place_q == '0) ? number_t'(DETECTION_BEATS - 1) : beat_place_q - 1'b1;
     assign mantissas_received = stage_detection * RUN_SLOTS + mantissas_before(stage_place);
-    assign exponents_received = stage_detection * RUN_SLOTS + exponents_before(stage_place);
+    assign stage_odd = detection_odd(stage_detection);
+    assign take_odd = detection_odd(detection_q);
+    assign exponents_received = stage_detection * DETECTION_EXPONENTS + entries_before(stage_place);
+    assign taken_entries = detection_q * DETECTION_EXPONENTS + entries_taken(slot_q, take_odd);
 
     always_comb begin
       issue_slot        = number_t'(u_dut.issue_slot_q);
@@ -477,7 +541,7 @@ module ctg_aoa_fetch_formal
       received_beats    = beat_detection_q * DETECTION_BEATS + beat_place_q;
       issued_mantissas  = list_pops_q * RUN_SLOTS
           + request_mantissas(issue_slot, u_dut.issue_exponent_q);
-      issued_exponents  = list_pops_q * RUN_SLOTS
+      issued_exponents  = list_pops_q * DETECTION_EXPONENTS
           + request_exponents(issue_slot, u_dut.issue_exponent_q);
       issued_detections = list_pops_q
           + number_t'(u_dut.issue_slot_q != '0 || u_dut.issue_exponent_q);
@@ -487,8 +551,9 @@ module ctg_aoa_fetch_formal
       pending_level     = number_t'(u_dut.pending_level);
       mantissa_level    = number_t'(u_dut.mantissa_level);
       exponent_level    = number_t'(u_dut.exponent_level);
-      receive_place     = BURST ? (u_dut.receive_exponent_q ? number_t'(u_dut.receive_slot_q) + 1'b1
-          : (u_dut.receive_slot_q == '0) ? '0 : number_t'(RUN_SLOTS) + number_t'(u_dut.receive_slot_q))
+      receive_place     = BURST ? (u_dut.receive_exponent_q
+          ? entries_taken(number_t'(u_dut.receive_slot_q), stage_odd) + 1'b1
+          : (u_dut.receive_slot_q == '0) ? '0 : EXPONENTS + number_t'(u_dut.receive_slot_q))
           : 2 * number_t'(u_dut.receive_slot_q) + number_t'(u_dut.receive_exponent_q);
     end
 
@@ -520,21 +585,24 @@ module ctg_aoa_fetch_formal
                 && queued_request.slot == SLOT_W'(next_slot)
                 && queued_request.exponent_plane == next_exponent
                 && queued_request.half == (!next_exponent && next_row[0])
-                && queued_request.beats == SEGMENT_BEATS_W'((BURST && next_exponent)
-                    ? RUN_SLOTS : 1)));
+                && queued_request.beats == SEGMENT_BEATS_W'(next_exponent ? BURST_BEATS : 1)));
         h_owed : assert (received_beats + owed_q == requested_beats
             && received_beats <= requested_beats);
         h_receive : assert (receive_place == stage_place
-            && (!u_dut.beat_valid_q || received_beats != '0));
+            && (!u_dut.beat_valid_q || received_beats != '0)
+            && (!BURST || !u_dut.receive_exponent_q
+                || number_t'(u_dut.receive_slot_q) == place_slot(stage_place, stage_odd)));
         h_issue_head : assert (list_level != '0 || (issue_slot == '0 && !u_dut.issue_exponent_q));
         h_pending_level : assert (detection_q + pending_level == issued_detections);
         h_mantissa_level : assert (taken_slots + mantissa_level == mantissas_received);
-        h_exponent_level : assert (taken_slots + exponent_level == exponents_received);
+        h_exponent_level : assert (taken_entries + exponent_level == exponents_received);
+        h_exponent_second : assert (u_dut.exponent_second_q == (PAIRS && slot_q != '0
+            && ((slot_q + number_t'(take_odd)) & number_t'(1)) != '0));
         h_mantissa_credit : assert (number_t'(u_dut.mantissa_credit_q) + issued_mantissas
             == taken_slots + number_t'(BEAT_QUEUE_DEPTH)
             && u_dut.mantissa_credit_q <= CREDIT_W'(BEAT_QUEUE_DEPTH));
         h_exponent_credit : assert (number_t'(u_dut.exponent_credit_q) + issued_exponents
-            == taken_slots + number_t'(EXPONENT_QUEUE_DEPTH)
+            == taken_entries + number_t'(EXPONENT_QUEUE_DEPTH)
             && u_dut.exponent_credit_q <= EXPONENT_CREDIT_W'(EXPONENT_QUEUE_DEPTH));
         h_received : assert (mantissas_received <= issued_mantissas
             && exponents_received <= issued_exponents);
@@ -551,9 +619,9 @@ module ctg_aoa_fetch_formal
             && exponent_place_q < number_t'(DETECTION_BEATS) && place_exponent(exponent_place_q)
             && ((u_dut.beat_valid_q && exponent_beat_q == received_beats - 1'b1)
                 ? u_dut.beat_data_q == {(AXI_DATA_W / GEXP_W) {exponent_value_q}}
-                : (exponent_slot_q < exponents_received && (exponent_slot_q < taken_slots
-                    || u_dut.u_exponents.entry_q[exponent_slot_q - taken_slots]
-                        == exponent_value_q)))));
+                : (exponent_entry_q < exponents_received && (exponent_entry_q < taken_entries
+                    || u_dut.u_exponents.entry_q[exponent_entry_q - taken_entries][7:0]
+                        == {2{exponent_value_q}})))));
       end
     end
 
@@ -586,6 +654,41 @@ module ctg_aoa_fetch_formal
           h_list_entry : assert (number_t'(list_entry[i].index) == list_pops_q + number_t'(i)
               && list_entry[i].row == entry_row(list_pops_q + number_t'(i))
               && list_entry[i].dbin == entry_dbin(list_pops_q + number_t'(i)));
+        end
+      end
+    end
+
+    // At Nc = 16 each exponent entry carries whether it holds two slots
+    for (genvar i = 0; i < EXPONENT_QUEUE_DEPTH; i++) begin : g_exponent
+      always_comb begin
+        if (checked && number_t'(i) < exponent_level) begin
+          h_exponent_entry : assert (ctg_aoa_exponents_t'(u_dut.u_exponents.entry_q[i]).pair
+              == entry_pair(taken_entries + number_t'(i)));
+        end
+      end
+    end
+
+    // At Nc = 16 each place of a burst still to come carries the half of its slot 0
+    number_t tag_detection;
+
+    assign tag_detection = stage_detection + number_t'(stage_place > EXPONENTS);
+
+    always_comb begin
+      if (PAIRS && checked) begin
+        h_tag_level : assert (tag_detection + number_t'(u_dut.tag_level)
+            == list_pops_q + number_t'(u_dut.issue_slot_q != '0));
+        // The queue model may offer a new head a cycle late, which is never when an
+        // exponent beat needs it.
+        h_tag_offered : assert (u_dut.tag_level == '0 || u_dut.u_tag.out_valid_q
+            || !(u_dut.beat_valid_q && u_dut.receive_exponent_q));
+      end
+    end
+
+    for (genvar i = 0; i < EXPONENT_QUEUE_DEPTH; i++) begin : g_tag
+      always_comb begin
+        if (PAIRS && checked && number_t'(i) < number_t'(u_dut.tag_level)) begin
+          h_tag_entry : assert (ctg_aoa_exp_tag_t'(u_dut.u_tag.entry_q[i]).byte_index[4]
+              == detection_odd(tag_detection + number_t'(i)));
         end
       end
     end

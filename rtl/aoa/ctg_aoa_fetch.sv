@@ -70,6 +70,7 @@ module ctg_aoa_fetch
   logic               [         CREDIT_W-1:0] mantissa_credit_q;
   logic               [EXPONENT_CREDIT_W-1:0] exponent_credit_q;
   logic                                       exponent_burst;
+  logic                                       exponent_pairs;
   logic                                       request_issue;
   logic                                       issue_first;
   logic                                       issue_last;
@@ -77,7 +78,7 @@ module ctg_aoa_fetch
   logic               [EXPONENT_CREDIT_W-1:0] issue_exponents;
   logic                                       credit_ok;
   logic                                       pending_room;
-  logic                                       segment_odd;
+  logic                                       first_segment_odd;
   ctg_cube_rd_req_t                           request_next;
   ctg_aoa_exp_tag_t                           tag_in;
   ctg_aoa_pending_t                           pending_in;
@@ -95,11 +96,18 @@ module ctg_aoa_fetch
   logic                                       exponent_push;
   logic                                       tag_valid;
   ctg_aoa_exp_tag_t                           tag_head;
-  logic               [                  7:0] exponent_byte;
+  logic                                       receive_upper;
+  logic                                       receive_pair;
   logic               [                  4:0] tag_byte_index;
-  logic               [           GEXP_W-1:0] exponent_in;
+  logic               [                  4:0] first_byte_index;
+  logic               [                  7:0] first_byte;
+  logic               [                  7:0] second_byte;
+  ctg_aoa_exponents_t                         exponent_in;
   logic                                       mantissa_valid;
   logic                                       exponent_valid;
+  ctg_aoa_exponents_t                         exponent_head;
+  logic                                       exponent_second_q;  // head's first slot taken
+  logic                                       exponent_pop;
 
   logic               [     LIST_LEVEL_W-1:0] list_level;
   logic               [     BEAT_LEVEL_W-1:0] mantissa_level;
@@ -176,15 +184,18 @@ module ctg_aoa_fetch
 
   // REQUESTS
   // Each slot is asked for as its mantissa beat, then its exponent beat, so the beats
-  // alternate on return. At Nc = 32 the exponent bytes of a detection's slots sit at one byte
-  // place of consecutive beats, so the mantissa of slot 0 is followed by one exponent burst of
-  // S beats and then by the mantissas of the other slots. Credits hold room for every beat in
-  // the beat queues.
-  assign exponent_burst = log2_chirps == 4'd5;
+  // alternate on return. At Nc = 32 and 16 the exponent bytes of a detection's slots sit in
+  // consecutive beats, so the mantissa of slot 0 is followed by one exponent burst and then by
+  // the mantissas of the other slots. The burst is S beats at Nc = 32, and ceil(S / 2) at
+  // Nc = 16, where a beat holds two segments. Credits hold room for every beat in the queues.
+  assign exponent_burst = log2_chirps <= 4'd5;
+  assign exponent_pairs = log2_chirps == 4'd4;
   assign issue_first = (issue_slot_q == '0) && !issue_exponent_q;
   assign issue_after_burst = exponent_burst && (issue_slot_q != '0);
   assign issue_last = (issue_slot_q == num_slots - 1'b1) && (issue_exponent_q ^ issue_after_burst);
-  assign issue_exponents = exponent_burst ? EXPONENT_CREDIT_W'(num_slots) : EXPONENT_CREDIT_W'(1);
+  assign issue_exponents = exponent_pairs
+      ? (EXPONENT_CREDIT_W'(num_slots) + EXPONENT_CREDIT_W'(1)) >> 1
+      : exponent_burst ? EXPONENT_CREDIT_W'(num_slots) : EXPONENT_CREDIT_W'(1);
   assign credit_ok = issue_exponent_q ? (exponent_credit_q >= issue_exponents) : (mantissa_credit_q != '0);
   assign pending_room = pending_level != PENDING_LEVEL_W'(DETECTION_QUEUE_DEPTH);
   assign request_issue = request_room && list_valid && !stop && credit_ok
@@ -192,7 +203,7 @@ module ctg_aoa_fetch
   assign list_pop = request_issue && issue_last;
 
   // At Nc = 16 the exponent bytes of an odd segment (p S + t) sit in the upper half of the beat.
-  assign segment_odd = (list_head.row[1] && num_slots[0]) ^ issue_slot_q[0];
+  assign first_segment_odd = list_head.row[1] && num_slots[0];
 
   always_comb begin
     request_next = '0;
@@ -205,8 +216,8 @@ module ctg_aoa_fetch
     request_next.beats = SEGMENT_BEATS_W'(issue_exponent_q ? issue_exponents : EXPONENT_CREDIT_W'(1));
   end
 
-  // At Nc = 16 two segments share an exponent beat, so the segment picks the half
-  assign tag_byte_index = (log2_chirps == 4'd4) ? {segment_odd, list_head.dbin[3:0]}
+  // At Nc = 16 bit 4 of the place is the half of slot 0
+  assign tag_byte_index = exponent_pairs ? {first_segment_odd, list_head.dbin[3:0]}
       : list_head.dbin[4:0];
 
   assign tag_in = '{byte_index: tag_byte_index, high: list_head.row[0]};
@@ -282,8 +293,8 @@ module ctg_aoa_fetch
       if ((request_issue && !issue_exponent_q) != correct_slot_take) begin
         mantissa_credit_q <= correct_slot_take ? mantissa_credit_q + 1'b1 : mantissa_credit_q - 1'b1;
       end
-      if ((request_issue && issue_exponent_q) || correct_slot_take) begin
-        exponent_credit_q <= exponent_credit_q + EXPONENT_CREDIT_W'(correct_slot_take)
+      if ((request_issue && issue_exponent_q) || exponent_pop) begin
+        exponent_credit_q <= exponent_credit_q + EXPONENT_CREDIT_W'(exponent_pop)
             - ((request_issue && issue_exponent_q) ? issue_exponents : '0);
       end
     end
@@ -343,12 +354,16 @@ module ctg_aoa_fetch
 
   // Beats that arrive after a stop belong to dropped work and are not kept. An error beat
   // carries zero data and is used as it is. The beats return in request order, and the
-  // receive state walks the same sequence, with the slot counting the beats of a burst.
+  // receive state walks the same sequence, with the slot counting the slots of a burst. At
+  // Nc = 16 a beat whose first slot is in the lower half also holds the next slot, if any.
   assign beat_take = beat_valid_q && !stop;
   assign mantissa_push = beat_take && !receive_exponent_q;
   assign exponent_push = beat_take && receive_exponent_q;
   assign receive_after_burst = exponent_burst && (receive_slot_q != '0);
-  assign receive_burst_end = !exponent_burst || (receive_slot_q == num_slots - 1'b1);
+  assign receive_upper = tag_head.byte_index[4] ^ receive_slot_q[0];
+  assign receive_pair = exponent_pairs && !receive_upper && (receive_slot_q != num_slots - 1'b1);
+  assign receive_burst_end = !exponent_burst
+      || (receive_slot_q + SLOT_W'(receive_pair) == num_slots - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +376,7 @@ module ctg_aoa_fetch
       if (receive_exponent_q) begin
         receive_exponent_q <= !receive_burst_end;
         if (!receive_burst_end) begin
-          receive_slot_q <= receive_slot_q + 1'b1;
+          receive_slot_q <= receive_slot_q + SLOT_W'(receive_pair) + 1'b1;
         end else begin
           receive_slot_q <= (exponent_burst && (num_slots != SLOT_W'(1))) ? SLOT_W'(1) : '0;
         end
@@ -374,8 +389,16 @@ module ctg_aoa_fetch
     end
   end
 
-  assign exponent_byte = beat_data_q[8*tag_head.byte_index+:8];
-  assign exponent_in   = tag_head.high ? exponent_byte[7:4] : exponent_byte[3:0];
+  assign first_byte_index = {
+    exponent_pairs ? receive_upper : tag_head.byte_index[4], tag_head.byte_index[3:0]
+  };
+  assign first_byte = beat_data_q[8*first_byte_index+:8];
+  assign second_byte = beat_data_q[8*{1'b1, tag_head.byte_index[3:0]}+:8];
+  assign exponent_in = '{
+          pair: receive_pair,
+          second: tag_head.high ? second_byte[7:4] : second_byte[3:0],
+          first: tag_head.high ? first_byte[7:4] : first_byte[3:0]
+      };
 
   ctg_fifo_sync #(
       .WIDTH(MANTISSA_W),
@@ -393,8 +416,11 @@ module ctg_aoa_fetch
       .level    (mantissa_level)
   );
 
+  // An entry of two slots is popped with its second slot.
+  assign exponent_pop = correct_slot_take && (!exponent_head.pair || exponent_second_q);
+
   ctg_fifo_sync #(
-      .WIDTH(GEXP_W),
+      .WIDTH($bits(ctg_aoa_exponents_t)),
       .DEPTH(EXPONENT_QUEUE_DEPTH)
   ) u_exponents (
       .clk      (clk),
@@ -404,10 +430,22 @@ module ctg_aoa_fetch
       .in_ready (exponent_in_ready),
       .in_data  (exponent_in),
       .out_valid(exponent_valid),
-      .out_ready(correct_slot_take),
-      .out_data (fetch_slot_exponent),
+      .out_ready(exponent_pop),
+      .out_data (exponent_head),
       .level    (exponent_level)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exponent_second_q <= 1'b0;
+    end else if (clear) begin
+      exponent_second_q <= 1'b0;
+    end else if (correct_slot_take) begin
+      exponent_second_q <= exponent_head.pair && !exponent_second_q;
+    end
+  end
+
+  assign fetch_slot_exponent = exponent_second_q ? exponent_head.second : exponent_head.first;
 
   assign fetch_slot_valid = mantissa_valid && exponent_valid;
 

@@ -112,6 +112,13 @@ package ctg_aoa_pkg;
     logic       high;        // bin 2p + 1
   } ctg_aoa_exp_tag_t;
 
+  // Exponents of one exponent beat, up to two slots at Nc = 16
+  typedef struct packed {
+    logic              pair;    // second holds the next slot
+    logic [GEXP_W-1:0] second;
+    logic [GEXP_W-1:0] first;
+  } ctg_aoa_exponents_t;
+
   // One beam power toward the peak search
   typedef struct packed {
     logic [POWER_W-1:0]      power;

@@ -8,6 +8,8 @@ bind ctg_aoa ctg_aoa_checker #(
     .rst_n(rst_n),
     .seq_aoa_start(seq_aoa_start),
     .seq_be_abort(seq_be_abort),
+    .num_slots(u_fetch.num_slots),
+    .log2_chirps(u_fetch.log2_chirps),
     .aoa_seq_done(aoa_seq_done),
     .aoa_seq_idle(aoa_seq_idle),
     .aoa_seq_busy(aoa_seq_busy),

@@ -11,6 +11,8 @@ module ctg_aoa_checker
     input logic                                                            rst_n,
     input logic                                                            seq_aoa_start,
     input logic                                                            seq_be_abort,
+    input logic             [           SLOT_W-1:0]                        num_slots,
+    input logic             [                  3:0]                        log2_chirps,
     input logic                                                            aoa_seq_done,
     input logic                                                            aoa_seq_idle,
     input logic                                                            aoa_seq_busy,
@@ -111,10 +113,9 @@ module ctg_aoa_checker
 
   // REQUEST ORDER
   // Slot by slot, a mantissa request and then the exponent request of the same place, or at
-  // Nc = 32 the mantissa of slot 0, one exponent burst of S beats from slot 0 and the
-  // mantissas of slots 1 to S - 1. The beats are told apart by their order alone, so this
-  // order is what ties them to their slot. An abort forgets the requests, because their
-  // beats are dropped.
+  // Nc = 32 and 16 the mantissa of slot 0, one exponent burst from slot 0 and the mantissas
+  // of slots 1 to S - 1. The beats are told apart by their order alone, so this order is what
+  // ties them to their slot. An abort forgets the requests, because their beats are dropped.
   typedef struct packed {
     logic              buffer;
     logic [PAIR_W-1:0] pair;
@@ -123,19 +124,19 @@ module ctg_aoa_checker
     logic              half;
   } place_t;
 
-  logic abort_q;  // the unit's registered abort
-  logic tracking;
-  logic request_take;
-  logic mantissa_seen_q;
-  logic exponent_last_q;
+  logic   abort_q;  // the unit's registered abort
+  logic   tracking;
+  logic   request_take;
+  logic   mantissa_seen_q;
+  logic   exponent_last_q;
   place_t request_place;
   place_t mantissa_place_q;
-  logic same_place;
-  logic next_slot;
-  logic burst_open_q;  // mantissas after an exponent burst still to come
-  logic burst_closed_q;  // last request ended a burst's detection
-  logic burst_close;
-  logic [SEGMENT_BEATS_W-1:0] burst_beats_q;
+  logic   same_place;
+  logic   next_slot;
+  logic   burst_open_q;  // mantissas after an exponent burst still to come
+  logic   burst_closed_q;  // last request ended a burst's detection
+  logic   burst_close;
+  logic   burst_order;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,23 +176,23 @@ module ctg_aoa_checker
     end
   end
 
+  // A burst of one beat (S of 1 or 2 at Nc = 16) still opens the burst order, so the order
+  // follows Nc and S rather than the beat count.
+  assign burst_order = log2_chirps <= 4'd5 && num_slots != SLOT_W'(1);
   assign burst_close = burst_open_q && !aoa_cube_rd_req.exponent_plane
-      && SEGMENT_BEATS_W'(request_place.slot) == burst_beats_q - 1'b1;
+      && request_place.slot == num_slots - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_open_q   <= 1'b0;
       burst_closed_q <= 1'b0;
-      burst_beats_q  <= '0;
     end else if (seq_aoa_start || abort_q) begin
       burst_open_q   <= 1'b0;
       burst_closed_q <= 1'b0;
-      burst_beats_q  <= '0;
     end else if (request_take) begin
       burst_closed_q <= burst_close;
-      if (aoa_cube_rd_req.exponent_plane && aoa_cube_rd_req.beats != SEGMENT_BEATS_W'(1)) begin
-        burst_open_q  <= 1'b1;
-        burst_beats_q <= aoa_cube_rd_req.beats;
+      if (aoa_cube_rd_req.exponent_plane && burst_order) begin
+        burst_open_q <= 1'b1;
       end else if (burst_close) begin
         burst_open_q <= 1'b0;
       end

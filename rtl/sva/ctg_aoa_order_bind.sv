@@ -24,6 +24,7 @@ bind ctg_aoa ctg_aoa_order_checker #(
     .beat_data(cube_aoa_rd_beat.data),
     .correct_slot_take(correct_slot_take),
     .fetch_slot_mantissas(fetch_slot_mantissas),
+    .fetch_slot_exponent(fetch_slot_exponent),
     .correct_pending_take(correct_pending_take),
     .pending_index(fetch_pending.index)
 );

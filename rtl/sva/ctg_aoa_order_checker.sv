@@ -26,6 +26,7 @@ module ctg_aoa_order_checker
     input logic             [  AXI_DATA_W-1:0] beat_data,
     input logic                                correct_slot_take,
     input logic             [  MANTISSA_W-1:0] fetch_slot_mantissas,
+    input logic             [      GEXP_W-1:0] fetch_slot_exponent,
     input logic                                correct_pending_take,
     input logic             [LIST_INDEX_W-1:0] pending_index
 );
@@ -36,20 +37,24 @@ module ctg_aoa_order_checker
   // Requests taken wait here with their detection until their last beat. Each beat kept by
   // the fetch is copied into a queue of its plane with the detection and slot it answers,
   // and the correction must take the heads of both queues together, for the detection at
-  // the head of the pending queue and its next slot.
+  // the head of the pending queue and its next slot. At Nc = 16 an exponent beat answers
+  // two slots when its first slot is in the lower half, and is then queued once per slot.
   localparam int unsigned DEPTH = 64;
   localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned LIST_ENTRIES = 1 << LIST_INDEX_W;
 
   typedef struct packed {
     logic [LIST_INDEX_W-1:0]    index;
     logic [SLOT_W-1:0]          slot;
     logic                       exponent;
+    logic                       odd;       // segment p S is odd
     logic [SEGMENT_BEATS_W-1:0] beats;
   } request_t;
 
   typedef struct packed {
     logic [LIST_INDEX_W-1:0] index;
     logic [SLOT_W-1:0]       slot;
+    logic [GEXP_W-1:0]       exponent;
     logic [AXI_DATA_W-1:0]   data;
   } beat_t;
 
@@ -61,6 +66,7 @@ module ctg_aoa_order_checker
   logic [PTR_W-1:0] request_write_q;
   logic [PTR_W-1:0] request_read_q;
   logic [SEGMENT_BEATS_W-1:0] beat_count_q;  // beats back of the oldest request
+  logic [SLOT_W-1:0] beat_slot_q;  // slots answered so far by the oldest request
   beat_t mantissa_q[DEPTH];
   logic [PTR_W-1:0] mantissa_write_q;
   logic [PTR_W-1:0] mantissa_read_q;
@@ -69,20 +75,54 @@ module ctg_aoa_order_checker
   logic [PTR_W-1:0] exponent_read_q;
   logic [SLOT_W-1:0] take_slot_q;
   logic [LIST_INDEX_W-1:0] next_detection_q;
+  logic [MAP_ROW_W-1:0] entry_row_q[LIST_ENTRIES];  // list entries read, by index
+  logic [DBIN_W-1:0] entry_dbin_q[LIST_ENTRIES];
 
   request_t oldest;
   logic request_take;
   logic request_done;
   logic keep;
+  logic pairs;
+  logic arriving_upper;
+  logic arriving_pair;
+  logic [SLOT_W-1:0] arriving_slot;
+  logic arriving_high;  // bin 2p + 1
+  logic [4:0] arriving_dbin;  // low bits of the bin, its byte place
   beat_t arriving;
+  beat_t arriving_second;
+
+  // Expected exponent of a slot: byte d of its beat, or of its half at Nc = 16
+  function automatic logic [GEXP_W-1:0] exponent_of(input logic [AXI_DATA_W-1:0] data,
+                                                    input logic pair_mode, input logic upper,
+                                                    input logic [4:0] dbin, input logic high);
+    logic [4:0] place;
+    logic [7:0] exponent_byte;
+    place = pair_mode ? {upper, dbin[3:0]} : dbin[4:0];
+    exponent_byte = data[8*place+:8];
+    return high ? exponent_byte[7:4] : exponent_byte[3:0];
+  endfunction
 
   assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready;
   assign oldest = request_q[request_read_q];
   assign request_done = cube_aoa_rd_beat_valid && beat_count_q == oldest.beats - 1'b1;
   assign keep = cube_aoa_rd_beat_valid && !stop;
+  assign pairs = log2_chirps == 4'd4;
+  assign arriving_slot = oldest.slot + beat_slot_q;
+  assign arriving_upper = oldest.odd ^ beat_slot_q[0];
+  assign arriving_pair = pairs && oldest.exponent && !arriving_upper
+      && arriving_slot != num_slots - 1'b1;
+  assign arriving_high = entry_row_q[oldest.index][0];
+  assign arriving_dbin = entry_dbin_q[oldest.index][4:0];
   assign arriving = '{
           index: oldest.index,
-          slot: oldest.slot + SLOT_W'(beat_count_q),
+          slot: arriving_slot,
+          exponent: exponent_of(beat_data, pairs, arriving_upper, arriving_dbin, arriving_high),
+          data: beat_data
+      };
+  assign arriving_second = '{
+          index: oldest.index,
+          slot: arriving_slot + 1'b1,
+          exponent: exponent_of(beat_data, 1'b1, 1'b1, arriving_dbin, arriving_high),
           data: beat_data
       };
 
@@ -121,11 +161,13 @@ module ctg_aoa_order_checker
           index: issued_index_q[0],
           slot: aoa_cube_rd_req.slot,
           exponent: aoa_cube_rd_req.exponent_plane,
+          odd: aoa_cube_rd_req.pair[0] && num_slots[0],
           beats: aoa_cube_rd_req.beats
       };
     end
     if (keep && !oldest.exponent) mantissa_q[mantissa_write_q] <= arriving;
     if (keep && oldest.exponent) exponent_q[exponent_write_q] <= arriving;
+    if (keep && arriving_pair) exponent_q[exponent_write_q+1'b1] <= arriving_second;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,6 +175,7 @@ module ctg_aoa_order_checker
       request_write_q  <= '0;
       request_read_q   <= '0;
       beat_count_q     <= '0;
+      beat_slot_q      <= '0;
       mantissa_write_q <= '0;
       mantissa_read_q  <= '0;
       exponent_write_q <= '0;
@@ -144,8 +187,10 @@ module ctg_aoa_order_checker
       if (request_done) begin
         request_read_q <= request_read_q + 1'b1;
         beat_count_q   <= '0;
+        beat_slot_q    <= '0;
       end else if (cube_aoa_rd_beat_valid) begin
         beat_count_q <= beat_count_q + 1'b1;
+        beat_slot_q  <= beat_slot_q + SLOT_W'(arriving_pair) + 1'b1;
       end
       if (start || stop) begin
         mantissa_write_q <= '0;
@@ -156,7 +201,9 @@ module ctg_aoa_order_checker
         next_detection_q <= '0;
       end else begin
         if (keep && !oldest.exponent) mantissa_write_q <= mantissa_write_q + 1'b1;
-        if (keep && oldest.exponent) exponent_write_q <= exponent_write_q + 1'b1;
+        if (keep && oldest.exponent) begin
+          exponent_write_q <= exponent_write_q + PTR_W'(arriving_pair) + 1'b1;
+        end
         if (correct_slot_take) begin
           mantissa_read_q <= mantissa_read_q + 1'b1;
           exponent_read_q <= exponent_read_q + 1'b1;
@@ -171,13 +218,10 @@ module ctg_aoa_order_checker
   // ctg_cfar answers a list read two cycles later, as the fetch expects. The entries read are
   // kept by index, and every request taken in a phase must be the next of the sequence
   // below: per detection in list order, the mantissa then the exponent of each slot, or at
-  // Nc = 32 the mantissa of slot 0, one exponent burst of S beats and the other mantissas.
-  localparam int unsigned LIST_ENTRIES = 1 << LIST_INDEX_W;
-
+  // Nc = 32 and 16 the mantissa of slot 0, one exponent burst and the other mantissas. The
+  // burst is S beats at Nc = 32 and ceil(S / 2) at Nc = 16.
   logic [             1:0] list_pipe_q;
-  logic [LIST_INDEX_W-1:0] list_index_q       [           2];
-  logic [   MAP_ROW_W-1:0] entry_row_q        [LIST_ENTRIES];
-  logic [      DBIN_W-1:0] entry_dbin_q       [LIST_ENTRIES];
+  logic [LIST_INDEX_W-1:0] list_index_q       [2];
   logic                    checking_q;
   logic [LIST_COUNT_W-1:0] expect_detection_q;
   logic [      SLOT_W-1:0] expect_slot_q;
@@ -187,7 +231,7 @@ module ctg_aoa_order_checker
   logic [   MAP_ROW_W-1:0] expect_row;
   logic [      DBIN_W-1:0] expect_dbin;
 
-  assign burst = log2_chirps == 4'd5;
+  assign burst = log2_chirps <= 4'd5;
   assign expect_last = expect_slot_q == num_slots - 1'b1
       && (burst ? (num_slots == SLOT_W'(1) ? expect_exponent_q : !expect_exponent_q)
                 : expect_exponent_q);
@@ -250,8 +294,9 @@ module ctg_aoa_order_checker
         && aoa_cube_rd_req.slot == expect_slot_q
         && aoa_cube_rd_req.exponent_plane == expect_exponent_q
         && aoa_cube_rd_req.half == (!expect_exponent_q && expect_row[0])
-        && aoa_cube_rd_req.beats == ((burst && expect_exponent_q)
-            ? SEGMENT_BEATS_W'(num_slots) : SEGMENT_BEATS_W'(1)))
+        && aoa_cube_rd_req.beats == (!(burst && expect_exponent_q) ? SEGMENT_BEATS_W'(1)
+            : pairs ? SEGMENT_BEATS_W'((SEGMENT_BEATS_W'(num_slots) + 1'b1) >> 1)
+            : SEGMENT_BEATS_W'(num_slots)))
   else $error("angle read of another detection, slot or plane than the one due");
 
   a_beat_answers_request :
@@ -267,7 +312,8 @@ module ctg_aoa_order_checker
         && exponent_q[exponent_read_q].index == pending_index
         && mantissa_q[mantissa_read_q].slot == take_slot_q
         && exponent_q[exponent_read_q].slot == take_slot_q
-        && mantissa_q[mantissa_read_q].data[MANTISSA_W-1:0] == fetch_slot_mantissas)
+        && mantissa_q[mantissa_read_q].data[MANTISSA_W-1:0] == fetch_slot_mantissas
+        && exponent_q[exponent_read_q].exponent == fetch_slot_exponent)
   else $error("the correction took a beat of another detection or slot");
 
   a_detections_in_order :

@@ -214,9 +214,10 @@ void Bench::cycle() {
       // Taken and dropped, as ctg_cube does under an abort
     } else {
       ++request_count_;
-      // At Nc = 32 the exponents of every slot come in one burst from slot 0
-      const bool burst = top_->req_exponent_plane && nc() == 32;
-      const unsigned beats = burst ? unsigned(spec_.slots) : 1u;
+      // At Nc = 32 and 16 the exponents of every slot come in one burst from slot 0, S beats
+      // at Nc = 32 and ceil(S / 2) at Nc = 16, where a beat holds two segments
+      const bool burst = top_->req_exponent_plane && nc() <= 32;
+      const unsigned beats = !burst ? 1u : nc() == 32 ? unsigned(spec_.slots) : unsigned(spec_.slots + 1) / 2;
       if (top_->req_beats != beats || (burst && top_->req_slot != 0) || top_->req_buffer != (seed_ & 1)) {
         char text[200];
         std::snprintf(text, sizeof text, "request at cycle %llu: beats %u buffer %u plane %u pair %u slot %u loop %u",
@@ -509,7 +510,7 @@ int Bench::run() {
   for (int k = 0; k < 4; ++k) cycle();
   check_angles(expect);
 
-  size_t expected_requests = size_t(spec_.count) * (spec_.slots + (nc() == 32 ? 1 : spec_.slots));
+  size_t expected_requests = size_t(spec_.count) * (spec_.slots + (nc() <= 32 ? 1 : spec_.slots));
   if (request_count_ != expected_requests)
     fail("cube requests " + std::to_string(request_count_) + ", expected " + std::to_string(expected_requests));
   // This memory has no read limit of its own (ctg_cube keeps 16), so the fetch may have a
@@ -520,11 +521,11 @@ int Bench::run() {
 
   if (spec_.measure) {
     int mac = ((16 * spec_.slots + 31) / 32) * vectors();
-    // The fetch needs a cycle per request, S + 1 at Nc = 32, and at a fixed latency L the
-    // 16 outstanding single reads bring 2 S reads every 2 S L / 16 cycles.
-    int fetch = nc() == 32 ? spec_.slots + 1 : 2 * spec_.slots;
+    // The fetch needs a cycle per request, S + 1 at Nc = 32 and 16, and at a fixed latency L
+    // 16 outstanding reads bring them every (requests) L / 16 cycles.
+    int fetch = nc() <= 32 ? spec_.slots + 1 : 2 * spec_.slots;
     if (spec_.latency_min == spec_.latency_max)
-      fetch = std::max(fetch, (2 * spec_.slots * spec_.latency_min + 15) / 16);
+      fetch = std::max(fetch, (fetch * spec_.latency_min + 15) / 16);
     int bound = std::max(mac, fetch);
     std::printf("%s: %d cycles for %d detections, %.2f per detection, bound max(MAC %d, fetch %d) = %d, "
                 "ratio %.3f, at most %d reads outstanding\n",
