@@ -164,7 +164,7 @@ A core reset clears the unit and drops the buffer contents. ``m_axis_tvalid`` is
 Inputs and loads
 ----------------
 
-Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from ``scripts/unit_loads.sh ctg_out OUT_DIR . rtl/head.f``, the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port. ``make loads`` reads the full build's list, which lacks ctg_out, so the script is called directly. The counts before are from commit 89e4be2 and those after from commit 0e720be.
+Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from ``scripts/unit_loads.sh ctg_out OUT_DIR . rtl/head.f``, the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port. ``make loads`` reads the full build's list, which lacks ctg_out, so the script is called directly. The counts before are from commit 89e4be2 and those after from commit e6c1ba5.
 
 .. list-table:: Inputs of ctg_out, before and after
    :header-rows: 1
@@ -175,7 +175,7 @@ Every input of ctg_out that reached more than 32 flops in the same cycle is now 
      - Change
    * - ``m_axis_tready``
      - 2, 1,729
-     - 1, 29
+     - 3, 12
      - two-entry stream buffer, reports taken from the popped beat
    * - ``bfp_out_record_valid``
      - 2, 693
