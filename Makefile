@@ -127,8 +127,13 @@ synth-unit:
 	  syn/run.sh synth $(BUILD)/syn/$(SYNTH_UNIT)
 
 # Direct loads and same-cycle reach of every input of one unit: make loads LOADS_UNIT=ctg_cfar
+# Top parameters as for make synth-unit: LOADS_UNIT=ctg_seq LOADS_PARAMS="FULL 1"
+LOADS_UNIT ?= ctg_cfar
+LOADS_PARAMS ?=
+
 loads:
-	scripts/unit_loads.sh $(LOADS_UNIT) $(BUILD)/loads/$(LOADS_UNIT)
+	scripts/unit_loads.sh $(LOADS_UNIT) $(BUILD)/loads/$(LOADS_UNIT) . $(call unit_list,$(LOADS_UNIT)) "$(LOADS_PARAMS)"
+
 
 # One unit of the head build through placement and the flow's repair_timing: make place PLACE_UNIT=ctg_ifm
 # A reduced run sets top parameters: PLACE_UNIT=ctg_adc_halfband_filter PLACE_PARAMS="LANES 1"
