@@ -223,39 +223,70 @@ A detection costs ceil(16 S / 32) x AZ_COUNT x EL_COUNT cycles of the MACs, at l
      - 1,024
      - 40 to 100
      - 16 (MAC)
-     - 16.12 (16,508 cycles against 16,384)
+     - 16.12 (16,507 cycles against 16,384)
    * - mac_bound
      - 12
      - 8 x 4
      - 20
      - 64
      - 192 (MAC)
-     - 198.3
+     - 198.1
    * - fetch_bound
      - 12
      - 4 x 4
      - 40
      - 64
-     - 96 (MAC and fetch)
-     - 99.2
+     - 96 (MAC)
+     - 99.05
    * - s12_grid512
      - 12
      - 512 x 1
      - 3
      - 10 to 40
      - 3,072 (MAC)
-     - 3,105
+     - 3,106
    * - tiny_grid
      - 1
      - 1 x 1
      - 40
      - 5 to 20
      - 4 (minimum length)
-     - 5.35
+     - 5.47
+
+The figures are from ``make -C dv/unit/aoa test`` on commit 603040f. The cases at Nc = 16 with S = 12 gained from the exponent bursts: fetch_bound and mac_bound took 99.2 and 198.4 cycles a detection on the RTL of 731ebdc, where the 24 single reads of a detection also bound the fetch at 96 cycles, and s12_grid4x4 went from 115.0 to 108.5. The cases at S = 1 are unchanged, because a burst of one beat is the single read.
 
 The testbench memory has no read limit of its own, so up to D + 32 = 48 beats can be outstanding there, where ctg_cube would keep 16 bursts.
 
 The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency. In the full-build DR5 case (R = 1,024, 1,024 detections) AOA_CYCLES read 16,493 against 16,384 MAC cycles.
+
+The full-build cases of target 4 on small grids were run with ``make -C dv/tests run-case`` on commit 603040f (seed 1).
+
+.. list-table:: Target 4 with one steering vector, S = 12 and 1,024 detections
+   :header-rows: 1
+
+   * - Case
+     - Nc
+     - AOA_CYCLES
+     - Per detection
+     - Reads outstanding (mean)
+     - Latency (cycles)
+     - Bound
+   * - angle_ar1_fetch_s12_one_vector
+     - 32
+     - 56,535
+     - 55.2
+     - 15.4
+     - 457,320 (99.6 %)
+     - 459,296
+   * - angle_ar1_fetch_s12_nc16_one_vector
+     - 16
+     - 53,422
+     - 52.2
+     - 14.9
+     - 455,627 (99.2 %)
+     - 459,296
+
+At Nc = 16 ctg_cube issued 13,344 reads, 13.0 a detection. With single exponent beats the same case took 90.1 cycles a detection and 494,433 cycles (107.7 %). By the estimate in this section the mantissa credits now set the rate at Nc = 16, and the 16 reads of ctg_cube come close behind.
 
 Storage
 -------
@@ -369,7 +400,7 @@ The following nets were not changed, because they sit in the shared wrappers or 
 
 * The read address of the mantissa beat queue (933), its read valid (258) and the read address of the detection queue (167), in the common synchronous FIFO.
 * The read bank select of every steering RAM (129 loads per lane), in the single-port RAM macro wrapper.
-* The exponent place at the head of its queue (166), which selects a byte of the 256-bit beat.
+* The exponent place at the head of its queue (166), which selects a byte of the 256-bit beat. At Nc = 16 it also selects the second slot's byte from the upper half, and this net was not counted again.
 * A combinational net of 1,294 loads after technology mapping, which we did not trace.
 
 The unit was synthesized again through the ASAP7 flow on its own at commit c16f3a2 (``syn/run.sh synth`` with DESIGN_NAME=ctg_aoa, OpenSTA before placement). The only failing paths then left were those of the power RAM's write vector, whose bit 0 drove the folded write masks of the macros (128 failing endpoints, worst -274 ps, in the peak block alone). Rows of two whole vectors removed the masks, the beamformer registers a write enable, an 8-bit row and a pair flag per bank in ``(* keep *)`` flops, and the correction loads its stage-1 words every cycle instead of on the take, which moved about 330 loads off it. The unit then has 624,652 cells, 219,851 um\ :sup:`2` and 435 macros, no failing endpoint, worst setup slack +334 ps at WC (the BEAM_SHIFT setting through the rounding adder, entering with the port budget) and hold +5.4 ps at BC. The cycle counts of the unit cases and ``make target4`` (4,730,913 cycles) did not change. Placement was not run.
@@ -422,7 +453,7 @@ The unit suite builds the testbench a second time with MACS 2 and MANTISSA_QUEUE
 
 The unit stays above 40,000 cells at its smallest size, because the multipliers remain. At MACS 2 the correction has eight for its one receiver, the two MACs have four each, and the squares of the beam power and the phase step add three, 19 in all. In a generic Yosys synthesis of the unit (read_slang and ``synth``, not mapped to the library) MACS 4 has 39,463 cells more than MACS 2, for one receiver and two MACs more, which hold 16 multipliers. A smaller unit would need a z row of one slot or a correction that spends several cycles on each receiver, which changes the datapath and not only its size.
 
-The input loads were counted on the same commit. ``make loads LOADS_UNIT=ctg_aoa`` counts the shipped size, because the load counter takes no top parameters, and gave a largest reach of 24 (``seq_aoa_start``, 22 direct loads) as before. The counter's netlist steps run by hand with MACS 2 and MANTISSA_QUEUE_DEPTH 2 given to read_slang also gave 24 for ``seq_aoa_start``, and at most 12 for every other input.
+The input loads were counted on the same commit. ``make loads LOADS_UNIT=ctg_aoa`` counts the shipped size, because the load counter takes no top parameters, and gave a largest reach of 24 (``seq_aoa_start``, 22 direct loads) as before. The counter's netlist steps run by hand with MACS 2 and MANTISSA_QUEUE_DEPTH 2 given to read_slang also gave 24 for ``seq_aoa_start``, and at most 12 for every other input. With the exponent bursts at Nc = 16 (commit 603040f) ``make loads LOADS_UNIT=ctg_aoa`` again gave 24 for ``seq_aoa_start`` and at most 21 for every other input, and the read beat and its valid each load one flop at the port.
 
 Verification
 ------------
@@ -456,3 +487,5 @@ The unit testbench drives the unit with a memory model that answers each request
      - the same cases on the build with MACS 2 and MANTISSA_QUEUE_DEPTH 2, receivers 1 to 15 left out (see Reduced size)
 
 The table refusal while busy (SLVERR) is a property of ctg_seq and is not exercised by the unit testbench.
+
+The fetch proof has tasks at Nc = 64 (S = 1), Nc = 32 (S = 2 and 3) and Nc = 16 (S = 2 and 3). At Nc = 16 and S = 3 both parities of p S occur, so the proof covers a first beat with slot 0 alone and a last beat with slot S - 1 alone. The proof gives every nibble of an exponent beat the same value and leaves the byte choice out. The fetch order checker of the full build therefore compares the exponent of every slot taken with the nibble of its own beat, at byte d, or at Nc = 16 at byte d of the half of segment p S + t. A copy of the fetch that took the second slot's byte from the lower half failed ``angle_target4_reduced`` (S = 4, Nc = 16) at that assertion.
