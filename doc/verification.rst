@@ -731,9 +731,9 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - smtbmc bitwuzla, k-induction of depth 3, full proof (19 to 25 s a task)
      - ``ctg_dfft_ring_checker``, with a word and a read count per slot
    * - ``ctg_aoa_fetch``
-     - ``ctg_aoa_fetch`` with the FIFO model, Nc = 32 with S = 2 and 3 (exponent bursts) and Nc = 64 with S = 1, up to 64 detections, beat data free
+     - ``ctg_aoa_fetch`` with the FIFO model, Nc = 32 and Nc = 16 with S = 2 and 3 (exponent bursts, two segments to a beat at Nc = 16) and Nc = 64 with S = 1, up to 64 detections, beat data free
      - every read names the detection at the head of the list order and the slot, plane, half and beat count due next, detections reach the correction in list order, and a tracked mantissa beat and exponent beat each reach the correction with the detection and slot that asked for them
-     - smtbmc, 1-step induction with helpers, full proof (15 to 76 s a task)
+     - smtbmc, 1-step induction with helpers, full proof (45 to 196 s a task on a loaded machine at commit 603040f)
      - ``ctg_aoa_order_checker``, which follows every beat to its read
    * - ``ctg_out_list``
      - ``ctg_out_list`` with the FIFO model, against a model of its client in ``ctg_cube``, up to 1,024 records at any base
@@ -780,7 +780,7 @@ The cube buffer checker was reported to fire in the abort-over-backlog cases and
 
 What is not proved:
 
-- Nc = 16, where two segments share an exponent beat, in the ring and the fetch proofs. It is left to simulation.
+- Nc = 16, where two segments share an exponent beat, in the ring proof. The fetch proof has tasks at Nc = 16 with S = 2 and 3.
 - The crossing rules under ABORT and commit, which are asserted in simulation only (see :doc:`test_plan`, Formal properties).
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
 - The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. The simulations check them with ``a_response_expected`` and the idle assertions of the cube checker.
