@@ -6,7 +6,7 @@ ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit
 Ports
 -----
 
-Pulses toward ctg_seq come from flops, and the AXI address and read-data payloads come from registers. Write data comes from the head of a client's flop queue through a three-way select. The handshake outputs are small functions of flops, except that the angle read request ready follows ``m_axi_arready``, ``m_axi_rvalid`` and ``m_axi_rlast`` through the burst issue in the same cycle. The abort levels, the buffer settings, the drop notice and the chirp status are registered at the port before any use, and the record, write-back and Doppler request ports each meet a two-entry input buffer. Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-data payloads come from registers. The handshake outputs are small functions of flops. The abort levels, the buffer settings, the drop notice and the chirp status are registered at the port before any use, and the record, write-back and Doppler request ports each meet a two-entry input buffer. On the AXI side the address and write-data channels leave through two-entry output buffers, and the read data and the write response are registered at the port (see AXI port stages). Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -126,7 +126,7 @@ Pulses toward ctg_seq come from flops, and the AXI address and read-data payload
    * - ``cube_dfft_rd_beat_valid``, ``cube_dfft_rd_beat``
      - out
      - ``ctg_cube_rd_beat_t``
-     - read beats in request order, one cycle after RVALID, ``last`` on the last beat of a request, data zero on an error beat
+     - read beats in request order, two cycles after RVALID, ``last`` on the last beat of a request, data zero on an error beat
    * - ``aoa_cube_rd_req_valid``, ``aoa_cube_rd_req_ready``, ``aoa_cube_rd_req``, ``cube_aoa_rd_beat_valid``, ``cube_aoa_rd_beat``
      - 
      - as the Doppler fetch
@@ -194,14 +194,14 @@ Each client has an 8-bit count of bursts granted and not yet answered, indexed b
 Write arbiter
 ~~~~~~~~~~~~~
 
-Three clients share the write channels: the front end (ID 0), the Doppler write-back (ID 1) and the detection list (ID 2). The arbiter grants one burst per cycle at most, with fixed priority front end, write-back, list, and only while the address register is free or being taken. A grant moves the burst into the AWVALID register and puts its client into a four-entry order queue, and the data beats are then taken from the head client's data queue until WLAST. Beats therefore follow address order and bursts never interleave. Because the order entry is made at the grant, the data of a burst is offered whether or not its address has been taken, so a slave that waits for WVALID before AWREADY cannot lock the port.
+Three clients share the write channels: the front end (ID 0), the Doppler write-back (ID 1) and the detection list (ID 2). The arbiter grants one burst per cycle at most, with fixed priority front end, write-back, list, and only while the address buffer has a free entry. A grant moves the burst into the two-entry address buffer in front of AWVALID and puts its client into a four-entry order queue, and the data beats are then taken from the head client's data queue into the two-entry data buffer in front of WVALID until WLAST. Beats therefore follow address order and bursts never interleave. Because the order entry is made at the grant, the data of a burst is offered whether or not its address has been taken, so a slave that waits for WVALID before AWREADY cannot lock the port.
 
 Write-back records take the same shapes as front-end records. A record first enters a two-entry input buffer (see Input buffers), then an intake of two stages forms the index ((p S + t) Nc + d), the product p S in the first stage and the shifts and adds in the second, and a second instance of the issue stage makes the record burst and the strobed exponent beat into the write-back queues. The list writer's address and data go into queues of their own, and its beats get every strobe. Every flop queue of the unit loads the free entry at its write pointer in every cycle and moves only its pointer and level on a push, so a valid offered to a queue reaches a few flops. The writer must not hold an address back until its data is taken.
 
 Read path
 ~~~~~~~~~
 
-A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the ARVALID register one per cycle. At most 16 read bursts are outstanding, counted from their issue into the ARVALID register to their last beat. A burst may issue at the limit in the cycle in which the last beat of another arrives, so a place is handed on without a lost cycle and a fetch that always has work keeps all 16 in use. A 17-entry queue marks the client and the last burst of each request, the extra entry taking the push of that cycle before the ended burst's entry leaves. RREADY is high outside reset. Each beat goes to the client one cycle after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. A Doppler request taken before the backlog rose waits in the input buffer until it has cleared. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
+A read request names a buffer, a plane, a place (p, t, k) and a number of beats. Three stages form the address: the product p S, the record index, and the plane base plus 64 index + 32 ``half`` (mantissa plane) or the index rounded down to a beat (exponent plane). A splitter then cuts the request into INCR bursts of at most eight beats, each ending at or before the next 4 KB boundary, and loads them into the two-entry address buffer in front of ARVALID one per cycle. At most 16 read bursts are outstanding, counted from their issue into the address buffer until their last beat leaves the read-data port register. A burst may issue at the limit in the cycle in which the last beat of another leaves that register, so a place is handed on without a lost cycle and a fetch that always has work keeps all 16 in use. A 17-entry queue marks the client and the last burst of each request, the extra entry taking the push of that cycle before the ended burst's entry leaves. RREADY is high outside reset. Each beat goes to the client two cycles after it arrives, with ``last`` on the last beat of its request. An error beat carries ``error`` and zero data and raises ``cube_seq_read_error``, and the phase carries on. While the write buffer holds more than 64 records (``FE_BACKLOG_RECORDS``, registered level), ctg_cube holds the ready of both fetch ports low, so a memory that serves reads first leaves the front end its bandwidth to drain a backlog. A Doppler request taken before the backlog rose waits in the input buffer until it has cleared. The angle fetch shares the path, since the two fetches never run in the same phase. A Doppler request offered in the same cycle as an angle request goes first, each request carries its client through the pipeline and the last-burst queue, and each beat goes to the client of its request.
 
 Input buffers
 ~~~~~~~~~~~~~
@@ -222,16 +222,66 @@ While ``seq_fe_flush`` and ``seq_fe_abort`` are both high, front-end records are
 
 Both abort levels are registered at the port, once for each block they clear, so every block acts in the cycle after the level rises or falls, the same cycle as the back-end units. A record or request taken in the cycle the level rises is therefore dropped a cycle later, and ``cube_seq_idle``, ``cube_seq_read_idle`` and ``cube_seq_write_idle`` are formed from the blocks' own state, so they stay low until the work taken in that cycle has been dropped or answered. For the same reason a request or write-back record first offered in the cycle after ``seq_be_abort`` falls would still be dropped. The back-end units are halted until their next start then, which comes two cycles later at the earliest, and the checker asserts that nothing new is offered in that cycle.
 
-While ``seq_be_abort`` is high the read pipeline, the splitter and the input buffers of write-back records and Doppler requests are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the ARVALID register stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
+While ``seq_be_abort`` is high the read pipeline, the splitter and the input buffers of write-back records and Doppler requests are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the address buffer stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
 
 A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_n`` is low and in the first cycle after release, and the chirp and record readies and ``bready`` stay low for that cycle too. Writes in flight are lost with the interconnect, which shares the reset.
 
 Timing
 ~~~~~~
 
-The abort levels are registered once per block they clear (three copies of the front-end level, five of ``seq_be_abort``). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The record, write-back and Doppler request valids reach only their input buffers, the list valids only their queue pointers and levels, and the angle request valid the first stage's valid flop, and the drop notice is registered. The AXI handshakes still reach several hundred flops in the same cycle through the queues, the tags and the burst issue, within the budgets of the SoC ports (counted in :doc:`../synthesis`).
+The abort levels are registered once per block they clear (three copies of the front-end level, five of ``seq_be_abort``). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The record, write-back and Doppler request valids reach only their input buffers, the list valids only their queue pointers and levels, and the angle request valid the first stage's valid flop, and the drop notice is registered. The AXI inputs are taken at the port stages below.
 
-No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue takes ARREADY and, at the read limit, RVALID and RLAST from the ports, so a port input reaches the load enables of the splitter and the ARVALID register and, through the request pipeline, the fetch readies in the same cycle. RVALID and RLAST join ARREADY on that path through one more gate.
+No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue sees only flops: the address buffer's free entry, the order queue and the read count.
+
+AXI port stages
+~~~~~~~~~~~~~~~
+
+Every AXI input is registered or buffered inside the unit before it reaches the queues, the tags, the counts or the burst issue:
+
+* The address channels leave through a ``ctg_skid_buffer`` of two entries each. AWREADY and ARREADY move only its entry flags and pointers, and the grant and the splitter see a free entry that comes from flops. A burst reaches AWVALID or ARVALID in the cycle after its grant or issue, with no added latency.
+* Write data leaves through two entries of its own inside the arbiter. A beat is written into an entry when it is pushed, and every 32-bit group reads through a read-select copy of its own, so WREADY moves only the two entry flags, the read pointer and ten copies, never a data enable. A beat reaches WVALID in the cycle after it is taken from its client's queue, one cycle later than before, and a steady stream still passes at one beat per cycle.
+* The read beat (RVALID, RDATA, RRESP, RLAST) is registered at the port. The data flops load in every cycle, so RVALID reaches one flop. The beat then passes the old beat stage, so it reaches the client two cycles after RVALID, one more than before.
+* The write response (BVALID, BID, BRESP) is registered the same way, so a response reaches the counts, the tag queue and the error and frame-done events a cycle later than before, and ``cube_seq_frame_done`` follows the last front-end response by two cycles.
+
+RREADY and BREADY stay high outside reset, because every stage behind the port registers takes a beat or a response in every cycle. Nothing is dropped, repeated or reordered by the stages. They are plain queues of one or two entries, and the read count, the outstanding counts and the idle levels include what they hold.
+
+The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`` (same-cycle reach in flop and macro pins of the flattened generic netlist):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Reach before
+     - Reach after
+   * - ``m_axi_rvalid``
+     - 639
+     - 1
+   * - ``m_axi_rlast``
+     - 376
+     - 1
+   * - ``m_axi_arready``
+     - 365
+     - 11
+   * - ``m_axi_awready``
+     - 294
+     - 11
+   * - ``m_axi_rresp``
+     - 262
+     - 1
+   * - ``m_axi_bvalid``
+     - 239
+     - 1
+   * - ``m_axi_bid``
+     - 235
+     - 1
+   * - ``m_axi_wready``
+     - 20
+     - 15
+   * - ``m_axi_bresp``
+     - 7
+     - 1
+
+The record and write-back valids still reach 86 and 104 pins. Each meets a ``ctg_skid_buffer`` whose flag and pointer copies, one set per 32-bit group of its wide payload, all move with the push.
 
 Reduced size
 ~~~~~~~~~~~~
@@ -294,7 +344,7 @@ Verification
      - 3, 32, 64
      - records back to back with the port always ready: the write rate (not part of the CI set)
 
-All twelve cases of the CI set passed in the last run. The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus the one in the ARVALID register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
+All twelve cases of the CI set passed in the last run. The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus those in the address buffer and a last beat still in the read-data port register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
 Open points
 -----------

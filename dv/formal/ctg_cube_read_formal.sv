@@ -38,6 +38,7 @@ module ctg_cube_read_formal
   ctg_axi_resp_e           read_error_resp;
   logic                    read_idle;
   logic [READ_COUNT_W-1:0] read_outstanding;
+  logic [           1:0]   read_held;
 
   logic [READ_COUNT_W-1:0] slave_owed_q;
   logic                    ar_take;
@@ -74,7 +75,8 @@ module ctg_cube_read_formal
       .read_error_client(read_error_client),
       .read_error_resp(read_error_resp),
       .read_idle(read_idle),
-      .read_outstanding(read_outstanding)
+      .read_outstanding(read_outstanding),
+      .read_held(read_held)
   );
 
   // RESET IN THE FIRST CYCLE
@@ -119,7 +121,8 @@ module ctg_cube_read_formal
       a_read_within_page : assert (!m_axi_arvalid || (burst_end_beat <= 9'(PAGE_BEATS)));
       a_read_eight_beats : assert (!m_axi_arvalid || (m_axi_arlen < 8'(BURST_BEATS_MAX)));
       a_reads_bounded : assert (read_outstanding <= READ_COUNT_W'(READ_OUTSTANDING_MAX));
-      a_reads_counted : assert (read_outstanding == slave_owed_q + READ_COUNT_W'(m_axi_arvalid));
+      a_slave_bounded : assert (slave_owed_q <= READ_COUNT_W'(READ_OUTSTANDING_MAX));
+      a_reads_counted : assert (read_outstanding == slave_owed_q + READ_COUNT_W'(read_held));
     end
   end
 

@@ -208,6 +208,7 @@ module ctg_cube
 
   logic                                  read_idle;
   logic            [   READ_COUNT_W-1:0] read_outstanding;
+  logic            [                1:0] read_held;
 
   // PORT ENABLE
   // Ready outputs stay low until the first cycle after reset, so nothing is accepted while
@@ -681,18 +682,39 @@ module ctg_cube
   );
 
   // WRITE RESPONSES
-  // A burst counts as open from its grant to its response.
+  // The response is registered at the port before any use, and its payload flops load in
+  // every cycle so BVALID reaches one flop. BREADY stays high outside reset because the
+  // counts and the tag queue take a response in every cycle. A burst counts as open from its
+  // grant until its response leaves the register.
+  logic                b_valid_q;
+  logic [AXI_ID_W-1:0] b_id_q;
+  logic [         1:0] b_resp_q;
+
   assign m_axi_bready = active_q;
-  assign b_take       = m_axi_bvalid && m_axi_bready;
-  assign b_front_end  = m_axi_bid == AXI_ID_W'(CLIENT_FRONT_END);
-  assign b_error      = m_axi_bresp[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_id_q   <= m_axi_bid;
+    b_resp_q <= m_axi_bresp;
+  end
+
+  assign b_take      = b_valid_q;
+  assign b_front_end = b_id_q == AXI_ID_W'(CLIENT_FRONT_END);
+  assign b_error     = b_resp_q[1];
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_outstanding
     logic issued;
     logic returned;
 
     assign issued   = aw_take && (grant_aw.client == ctg_client_e'(c));
-    assign returned = b_take && (m_axi_bid == AXI_ID_W'(c));
+    assign returned = b_take && (b_id_q == AXI_ID_W'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -728,8 +750,8 @@ module ctg_cube
       axi_error_resp_q   <= AXI_RESP_OKAY;
       axi_error_buffer_q <= 1'b0;
     end else if (b_take && b_error) begin
-      axi_error_client_q <= ctg_client_e'(m_axi_bid[1:0]);
-      axi_error_resp_q   <= ctg_axi_resp_e'(m_axi_bresp);
+      axi_error_client_q <= ctg_client_e'(b_id_q[1:0]);
+      axi_error_resp_q   <= ctg_axi_resp_e'(b_resp_q);
       axi_error_buffer_q <= b_front_end && tag_out.buffer;
     end
   end
@@ -814,7 +836,8 @@ module ctg_cube
       .read_error_client(cube_seq_axi_read_error_client),
       .read_error_resp(cube_seq_axi_read_error_resp),
       .read_idle(read_idle),
-      .read_outstanding(read_outstanding)
+      .read_outstanding(read_outstanding),
+      .read_held(read_held)
   );
 
   assign aoa_cube_rd_req_ready = read_aoa_ready && !fe_backlog_q;
@@ -827,10 +850,10 @@ module ctg_cube
   assign m_axi_arprot          = 3'b000;
   assign m_axi_arqos           = 4'b0000;
 
-  // lint_off reason: the arbiter idle and the read count are seen by the checker only
+  // lint_off reason: the arbiter idle and the read counts are seen by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_levels;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_levels = ^{arb_idle, read_outstanding};
+  assign unused_levels = ^{arb_idle, read_outstanding, read_held};
 
 endmodule

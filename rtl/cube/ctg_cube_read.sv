@@ -41,7 +41,9 @@ module ctg_cube_read
     output ctg_client_e                          read_error_client,
     output ctg_axi_resp_e                        read_error_resp,
     output logic                                 read_idle,
-    output logic              [READ_COUNT_W-1:0] read_outstanding
+    output logic              [READ_COUNT_W-1:0] read_outstanding,
+    // Bursts counted but not yet at the slave, for the checker
+    output logic              [             1:0] read_held
 );
 
   localparam int unsigned INDEX_PRODUCT_W = PAIR_W + SLOT_W;
@@ -91,10 +93,11 @@ module ctg_cube_read
   logic                                                    ar_free;
 
   // ADDRESS CHANNEL AND COUNTS
-  logic                                                    ar_valid_q;
-  ctg_cube_ar_t                                            ar_q;
+  logic                                                    ar_in_ready;
+  ctg_cube_ar_t                                            ar_in;
+  ctg_cube_ar_t                                            ar_out;
+  logic             [                                 1:0] ar_held;
   logic             [                    READ_COUNT_W-1:0] outstanding_q;
-  logic                                                    ar_take;
   logic                                                    r_take;
   logic                                                    r_burst_end;
   logic                                                    order_in_ready;
@@ -185,11 +188,11 @@ module ctg_cube_read
   end
   assign split_last = split_left_q == BEATS_W'(burst_beats);
 
-  // A burst may issue at the limit in the cycle that another burst's last beat arrives, so the
-  // place is handed on without a lost cycle.
+  // A burst may issue at the limit in the cycle that another burst's last beat leaves the port
+  // register, so the place is handed on without a lost cycle.
   logic read_room;
 
-  assign ar_free = !ar_valid_q || ar_take;
+  assign ar_free = ar_in_ready;
   assign read_room = (outstanding_q != READ_COUNT_W'(READ_OUTSTANDING_MAX)) || r_burst_end;
   assign burst_issue = split_valid_q && !seq_be_abort && ar_free && order_in_ready && read_room;
 
@@ -215,30 +218,57 @@ module ctg_cube_read
   end
 
   // READ ADDRESS CHANNEL
-  assign ar_take = ar_valid_q && m_axi_arready;
+  // A two-entry buffer holds the bursts for the slave, so ARREADY reaches only its entry
+  // flags and pointers and the splitter sees a ready taken from flops.
+  assign ar_in = '{addr: split_addr_q, len: 3'(burst_beats - 1'b1)};
+
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_cube_ar_t))
+  ) u_ar_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(burst_issue),
+      .in_ready(ar_in_ready),
+      .in_data(ar_in),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data(ar_out),
+      .held(ar_held)
+  );
+
+  assign m_axi_araddr = ar_out.addr;
+  assign m_axi_arlen  = 8'(ar_out.len);
+
+  // READ DATA PORT REGISTER
+  // The beat is registered at the port before any use. The data flops load in every cycle, so
+  // RVALID reaches its own flop only, and RREADY stays high outside reset because every stage
+  // behind the register takes a beat in every cycle.
+  logic                  r_valid_q;
+  logic                  r_last_q;
+  logic [           1:0] r_resp_q;
+  logic [AXI_DATA_W-1:0] r_data_q;
+
+  assign m_axi_rready = active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (burst_issue || ar_take) begin
-      ar_valid_q <= burst_issue;
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid && m_axi_rready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (burst_issue) begin
-      ar_q <= '{addr: split_addr_q, len: 3'(burst_beats - 1'b1)};
-    end
+    r_last_q <= m_axi_rlast;
+    r_resp_q <= m_axi_rresp;
+    r_data_q <= m_axi_rdata;
   end
 
-  assign m_axi_arvalid = ar_valid_q;
-  assign m_axi_araddr  = ar_q.addr;
-  assign m_axi_arlen   = 8'(ar_q.len);
-
-  // Bursts are counted from their issue into the address register to their last beat.
-  assign m_axi_rready  = active;
-  assign r_take        = m_axi_rvalid && m_axi_rready;
-  assign r_burst_end   = r_take && m_axi_rlast;
+  // Bursts are counted from their issue into the address buffer until their last beat leaves
+  // the port register.
+  assign r_take      = r_valid_q;
+  assign r_burst_end = r_take && r_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,7 +298,7 @@ module ctg_cube_read
   );
 
   // READ DATA
-  // Beats go out one cycle after they arrive, with the data of an error beat cleared.
+  // Beats go out two cycles after they arrive, with the data of an error beat cleared.
   logic              beat_valid_q;
   logic              beat_angle_q;
   ctg_cube_rd_beat_t beat_q;
@@ -282,7 +312,7 @@ module ctg_cube_read
       error_q      <= 1'b0;
     end else begin
       beat_valid_q <= r_take;
-      error_q      <= r_take && m_axi_rresp[1];
+      error_q      <= r_take && r_resp_q[1];
     end
   end
 
@@ -290,9 +320,9 @@ module ctg_cube_read
     if (r_take) begin
       beat_angle_q <= order_out[1];
       beat_q <= '{
-          last: m_axi_rlast && order_out_valid && order_out[0],
-          error: m_axi_rresp[1],
-          data: m_axi_rresp[1] ? '0 : m_axi_rdata
+          last: r_last_q && order_out_valid && order_out[0],
+          error: r_resp_q[1],
+          data: r_resp_q[1] ? '0 : r_data_q
       };
     end
   end
@@ -301,8 +331,8 @@ module ctg_cube_read
     if (!rst_n) begin
       error_resp_q   <= AXI_RESP_OKAY;
       error_client_q <= CLIENT_DOPPLER;
-    end else if (r_take && m_axi_rresp[1]) begin
-      error_resp_q   <= ctg_axi_resp_e'(m_axi_rresp);
+    end else if (r_take && r_resp_q[1]) begin
+      error_resp_q   <= ctg_axi_resp_e'(r_resp_q);
       error_client_q <= order_out[1] ? CLIENT_ANGLE : CLIENT_DOPPLER;
     end
   end
@@ -319,6 +349,7 @@ module ctg_cube_read
   assign read_idle = !s1_valid_q && !s2_valid_q && !s3_valid_q && !split_valid_q
       && (outstanding_q == '0) && !beat_valid_q;
   assign read_outstanding = outstanding_q;
+  assign read_held = 2'(ar_held[0]) + 2'(ar_held[1]) + 2'(r_burst_end);
 
   // lint_off reason: the order queue level is implied by the outstanding count
   /* verilator lint_off UNUSEDSIGNAL */

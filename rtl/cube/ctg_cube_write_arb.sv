@@ -30,24 +30,25 @@ module ctg_cube_write_arb
   localparam int unsigned CLIENT_W = $clog2(CLIENTS);
   localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
 
-  logic                             aw_valid_q;
-  ctg_cube_aw_t                     aw_q;
-  logic         [      CLIENTS-1:0] eligible;
-  logic         [      CLIENTS-1:0] pick;
-  logic         [     CLIENT_W-1:0] pick_index;
-  logic                             order_in_ready;
-  logic                             order_out_valid;
-  logic         [     CLIENT_W-1:0] order_out_client;
-  logic         [ORDER_LEVEL_W-1:0] order_level;
-  logic                             aw_free;
-  logic                             w_take;
+  logic                            aw_in_ready;
+  logic        [              1:0] aw_held;
+  logic        [      CLIENTS-1:0] eligible;
+  logic        [      CLIENTS-1:0] pick;
+  logic        [     CLIENT_W-1:0] pick_index;
+  logic                            order_in_ready;
+  logic                            order_out_valid;
+  logic        [     CLIENT_W-1:0] order_out_client;
+  logic        [ORDER_LEVEL_W-1:0] order_level;
+  logic                            beat_valid;
+  logic                            beat_ready;
+  ctg_cube_w_t                     beat;
+  logic                            beat_take;
 
   // GRANT
   // The order queue entry is made with the grant, so each burst's beats are due from that
   // cycle whether or not the slave has taken its address.
   assign eligible = client_aw_valid & client_aw_allowed;
-  assign aw_free  = !aw_valid_q || aw_ready;
-  assign grant    = aw_free && order_in_ready && (eligible != '0);
+  assign grant    = aw_in_ready && order_in_ready && (eligible != '0);
 
   always_comb begin
     pick       = '0;
@@ -63,23 +64,23 @@ module ctg_cube_write_arb
   assign client_aw_ready = grant ? pick : '0;
   assign grant_aw = client_aw[pick_index];
 
-  // ADDRESS REGISTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_free) begin
-      aw_valid_q <= grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant) begin
-      aw_q <= grant_aw;
-    end
-  end
-
-  assign aw_valid = aw_valid_q;
-  assign aw_entry = aw_q;
+  // ADDRESS BUFFER
+  // The address leaves through a two-entry buffer, so AWREADY reaches only its entry flags
+  // and pointers, and the grant sees a ready taken from flops.
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_cube_aw_t))
+  ) u_aw_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(grant),
+      .in_ready(aw_in_ready),
+      .in_data(grant_aw),
+      .out_valid(aw_valid),
+      .out_ready(aw_ready),
+      .out_data(aw_entry),
+      .held(aw_held)
+  );
 
   // DATA IN ADDRESS ORDER
   ctg_cube_queue #(
@@ -92,19 +93,84 @@ module ctg_cube_write_arb
       .in_ready(order_in_ready),
       .in_data(pick_index),
       .out_valid(order_out_valid),
-      .out_ready(w_take && w_entry.last),
+      .out_ready(beat_take && beat.last),
       .out_data(order_out_client),
       .level(order_level)
   );
 
-  assign w_valid = order_out_valid && client_w_valid[order_out_client];
-  assign w_entry = client_w[order_out_client];
-  assign w_take  = w_valid && w_ready;
+  assign beat_valid = order_out_valid && client_w_valid[order_out_client];
+  assign beat       = client_w[order_out_client];
+  assign beat_take  = beat_valid && beat_ready;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_w_ready
-    assign client_w_ready[c] = order_out_valid && (order_out_client == CLIENT_W'(c)) && w_ready;
+    assign client_w_ready[c] = order_out_valid && (order_out_client == CLIENT_W'(c)) && beat_ready;
   end
 
-  assign arb_idle = !aw_valid_q && (order_level == '0);
+  // DATA OUTPUT ENTRIES
+  // Two entries serve the port in turn. An entry loads on the push of its beat, and every
+  // group of up to GROUP_BITS bits reads through a read-select copy of its own, so WREADY
+  // moves only the entry flags, the read pointer and these copies and never a data enable.
+  localparam int unsigned BEAT_W = $bits(ctg_cube_w_t);
+  localparam int unsigned GROUP_BITS = 32;
+  localparam int unsigned GROUPS = (BEAT_W + GROUP_BITS - 1) / GROUP_BITS;
+
+  logic [       1:0]             w_held_q;
+  logic                          w_write_q;
+  logic                          w_read_q;
+  logic [GROUPS-1:0]             w_group_write_q;
+  logic [GROUPS-1:0]             w_group_read_q;
+  logic [       1:0][BEAT_W-1:0] w_entry_q;
+  logic                          w_pop;
+
+  assign beat_ready = !w_held_q[w_write_q];
+  assign w_pop      = w_valid && w_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_held_q  <= '0;
+      w_write_q <= 1'b0;
+      w_read_q  <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < 2; entry++) begin
+        if (beat_take && w_write_q == entry[0]) begin
+          w_held_q[entry] <= 1'b1;
+        end else if (w_pop && w_read_q == entry[0]) begin
+          w_held_q[entry] <= 1'b0;
+        end
+      end
+      if (beat_take) w_write_q <= !w_write_q;
+      if (w_pop) w_read_q <= !w_read_q;
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_w_group
+    localparam int unsigned LOW = group * GROUP_BITS;
+    localparam int unsigned BITS = (BEAT_W - LOW < GROUP_BITS) ? BEAT_W - LOW : GROUP_BITS;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        w_group_write_q[group] <= 1'b0;
+        w_group_read_q[group]  <= 1'b0;
+      end else begin
+        if (beat_take) w_group_write_q[group] <= !w_group_write_q[group];
+        if (w_pop) w_group_read_q[group] <= !w_group_read_q[group];
+      end
+    end
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      always_ff @(posedge clk) begin
+        if (beat_take && w_group_write_q[group] == entry[0]) begin
+          w_entry_q[entry][LOW+:BITS] <= beat[LOW+:BITS];
+        end
+      end
+    end
+
+    assign w_entry[LOW+:BITS] = w_entry_q[w_group_read_q[group]][LOW+:BITS];
+  end
+
+  assign w_valid  = w_held_q[w_read_q];
+
+  assign arb_idle = (aw_held == '0) && (order_level == '0) && (w_held_q == '0);
 
 endmodule

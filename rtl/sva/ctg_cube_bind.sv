@@ -32,6 +32,7 @@ bind ctg_cube ctg_cube_checker u_cube_checker (
     .tag_out_valid(tag_out_valid),
     .outstanding_q(outstanding_q),
     .read_outstanding(read_outstanding),
+    .read_held(read_held),
     .grant(grant),
     .grant_client(grant_aw.client),
     .arb_aw_valid(arb_aw_valid),

@@ -34,6 +34,7 @@ module ctg_cube_checker
     input logic tag_out_valid,
     input logic [NUM_CLIENTS-1:0][OUTSTANDING_W-1:0] outstanding_q,
     input logic [READ_COUNT_W-1:0] read_outstanding,
+    input logic [1:0] read_held,
     input logic grant,
     input ctg_client_e grant_client,
     input logic [2:0] arb_aw_valid,
@@ -311,15 +312,19 @@ module ctg_cube_checker
     slave_reads_q <= SLAVE_COUNT_W'(READ_OUTSTANDING_MAX))
   else $error("more than the allowed reads at the slave");
 
+  // The read path also counts the bursts in its address buffer and a last beat still in its
+  // port register.
   a_slave_reads_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    SLAVE_COUNT_W'(read_outstanding) == slave_reads_q + SLAVE_COUNT_W'(m_axi_arvalid))
-  else $error("read count differs from the bursts at the slave and in the address register");
+    SLAVE_COUNT_W'(read_outstanding) == slave_reads_q + SLAVE_COUNT_W'(read_held))
+  else $error("read count differs from the bursts at the slave and in the read path");
 
+  // The ended burst leaves the count a cycle after its last beat, and the burst that takes
+  // its place is in the address buffer a cycle later.
   c_read_slot_handed_on :
   cover property (@(posedge clk) disable iff (!rst_n)
     r_burst_end && read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX)
-        ##1 read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX) && m_axi_arvalid);
+        ##2 read_outstanding == READ_COUNT_W'(READ_OUTSTANDING_MAX) && m_axi_arvalid);
 
   // WRITE PRIORITY
   // Front end, then write-back, then list, decided burst by burst.

@@ -14,7 +14,11 @@ bind ctg_cube_write_arb ctg_cube_write_arb_checker #(
     .aw_valid(aw_valid),
     .aw_ready(aw_ready),
     .aw_client(aw_entry.client),
-    .w_valid(w_valid),
-    .w_ready(w_ready),
-    .w_last(w_entry.last)
+    .beat_valid(beat_valid),
+    .beat_ready(beat_ready),
+    .beat_last(beat.last),
+    .w_write(w_write_q),
+    .w_read(w_read_q),
+    .w_group_write(w_group_write_q),
+    .w_group_read(w_group_read_q)
 );

@@ -4,7 +4,8 @@ module ctg_cube_write_arb_checker
   import ctg_cube_pkg::*;
 #(
     parameter  int unsigned CLIENTS  = 3,
-    localparam int unsigned CLIENT_W = $clog2(CLIENTS)
+    localparam int unsigned CLIENT_W = $clog2(CLIENTS),
+    localparam int unsigned GROUPS   = ($bits(ctg_cube_w_t) + 31) / 32
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -17,17 +18,22 @@ module ctg_cube_write_arb_checker
     input logic                       aw_valid,
     input logic                       aw_ready,
     input ctg_client_e                aw_client,
-    input logic                       w_valid,
-    input logic                       w_ready,
-    input logic                       w_last
+    input logic                       beat_valid,         // head beat toward the data buffer
+    input logic                       beat_ready,
+    input logic                       beat_last,
+    input logic                       w_write,
+    input logic                       w_read,
+    input logic        [  GROUPS-1:0] w_group_write,
+    input logic        [  GROUPS-1:0] w_group_read
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
   /* verilator lint_off SYNCASYNCNET */
 
   // GRANT ORDER
-  // Granted clients are kept in order. The address channel and the data channel each read
-  // them with their own pointer, so both must follow the grants.
+  // Granted clients are kept in order. The address channel and the data beats each read them
+  // with their own pointer, so both must follow the grants. Beats are followed where they
+  // enter the data buffer, whose own checker keeps their order to the port.
   localparam int unsigned ORDER_SLOTS = 8;
   localparam int unsigned ORDER_SLOT_W = $clog2(ORDER_SLOTS);
 
@@ -36,10 +42,10 @@ module ctg_cube_write_arb_checker
   logic [ORDER_SLOT_W-1:0] aw_ptr_q;
   logic [ORDER_SLOT_W-1:0] w_ptr_q;
   logic                    aw_take;
-  logic                    w_take;
+  logic                    beat_take;
 
-  assign aw_take = aw_valid && aw_ready;
-  assign w_take  = w_valid && w_ready;
+  assign aw_take   = aw_valid && aw_ready;
+  assign beat_take = beat_valid && beat_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,7 +55,7 @@ module ctg_cube_write_arb_checker
     end else begin
       if (grant) grant_ptr_q <= grant_ptr_q + 1'b1;
       if (aw_take) aw_ptr_q <= aw_ptr_q + 1'b1;
-      if (w_take && w_last) w_ptr_q <= w_ptr_q + 1'b1;
+      if (beat_take && beat_last) w_ptr_q <= w_ptr_q + 1'b1;
     end
   end
 
@@ -64,7 +70,7 @@ module ctg_cube_write_arb_checker
 
   a_w_in_aw_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    w_take |-> w_ptr_q != grant_ptr_q
+    beat_take |-> w_ptr_q != grant_ptr_q
         && client_w_ready == (CLIENTS'(1) << granted_q[w_ptr_q]))
   else $error("write data out of address order or interleaved");
 
@@ -87,6 +93,12 @@ module ctg_cube_write_arb_checker
     client_w_ready != '0 |-> w_ptr_q != grant_ptr_q
         && client_w_ready == (CLIENTS'(1) << granted_q[w_ptr_q]))
   else $error("data taken from a client whose burst is not due");
+
+  // DATA OUTPUT COPIES
+  a_w_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_group_write == {GROUPS{w_write}} && w_group_read == {GROUPS{w_read}})
+  else $error("a data group's entry pointer differs from the original");
 
   /* verilator lint_on SYNCASYNCNET */
 
