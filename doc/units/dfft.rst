@@ -108,7 +108,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``dfft_seq_table_rvalid``, ``dfft_seq_table_rdata``
      - out
      - 1 pulse, 16
-     - read data, exactly 3 cycles after a read request
+     - read data, exactly 4 cycles after a read request
 
 Corner-turn ring
 ----------------
@@ -164,7 +164,7 @@ The integration squares I and Q in one cycle, adds them in the next and adds the
 Abort
 -----
 
-The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the five parts, and acts on it from the next cycle. While the registered level is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken, but from the cycle the registered level rises until the next start they are dropped and the count of outstanding requests is held at zero, because ctg_cube drops every request it has not yet issued and those requests never return their last beat. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the two-entry output buffers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request waits in the request register, no block is left in the core (a count of blocks in and out) and every queue is empty. Beats of bursts that ctg_cube issued before the abort may still arrive after the unit reports idle. ctg_seq_backend abandons the phase only once ``cube_seq_read_idle`` is high as well, so none of them reaches the next phase. Because the idle level is formed from the parts' own state, work started in the cycle the abort rises keeps it low until that work has been dropped. A start must not come in the cycle after the abort falls, which the checker asserts (ctg_seq_backend starts a phase at the earliest two cycles later).
+The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the five parts, and acts on it from the next cycle. While the registered level is high the fetch issues no new request, the feed stops at the next block boundary, and no new group, drain read, record or cell is started. Read beats are still taken, but those that arrive from the cycle in which ``seq_be_abort`` rises until the next start are dropped behind the beat port register, and from the cycle the registered level rises the count of outstanding requests is held at zero, because ctg_cube drops every request it has not yet issued and those requests never return their last beat. A request, record or cell that is already presented stays until it is taken, as the valid/ready rule requires, so ctg_cube and ctg_cfar must keep taking them during the abort. Records and cells queued behind the two-entry output buffers are dropped. The unit stays stopped after the abort level falls, until the next start, and ``dfft_seq_idle`` rises once no request waits in the request register, no block is left in the core (a count of blocks in and out) and every queue is empty. Beats of bursts that ctg_cube issued before the abort may still arrive after the unit reports idle. ctg_seq_backend abandons the phase only once ``cube_seq_read_idle`` is high as well, so none of them reaches the next phase. Because the idle level is formed from the parts' own state, work started in the cycle the abort rises keeps it low until that work has been dropped. A start must not come in the cycle after the abort falls, which the checker asserts (ctg_seq_backend starts a phase at the earliest two cycles later).
 
 Throughput
 ----------
@@ -191,39 +191,39 @@ The fixed fill is the fetch of the first segment (58 cycles of memory latency in
      - 256
      - 64
      - 131,072
-     - 132,442
+     - 132,444
      - 1.0105
      - 141,722
    * - 12
      - 16
      - 64
      - 98,304
-     - 98,707
+     - 98,709
      - 1.0041
      - 107,315
    * - 12
      - 64
      - 512 (default)
      - 3,145,728
-     - 3,146,324
+     - 3,146,326
      - 1.0002
      - 3,307,110
    * - 1
      - 16
      - 64
      - 8,192
-     - 8,595
-     - 1.0492
+     - 8,597
+     - 1.0494
      - 12,698
    * - 12
      - 256
      - 4
      - 98,304
-     - 99,674
-     - 1.0139
+     - 99,676
+     - 1.0140
      - 107,315
 
-Every run above took the minimum plus a fill of 403 to 1,370 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite, and their results are compared bit for bit like every other case.
+Every run above took the minimum plus a fill of 405 to 1,372 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite, and their results are compared bit for bit like every other case.
 
 Storage
 -------
@@ -286,7 +286,7 @@ The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets 
 
 The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
 
-A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Two such inputs were changed. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. The loads of these inputs before and after are given in :doc:`../synthesis`.
+A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Such inputs were changed as follows. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The same-cycle reach of the input was still 89 pins (``make loads LOADS_UNIT=ctg_dfft``), through the receive position and the outstanding count, so the beat is now registered at the port. Its valid is kept in three copies, one each for the receive position, the outstanding count and the beat stage, and its data and last flag load in every cycle, so the port valid reaches three flops and every data bit one. A beat is written into the ring a cycle later than before, which made DOPPLER two cycles longer in the budget cases. The table port is registered the same way: the request and write flags and the index and data are taken into flops before the window table, whose write stages and read control the two flags had reached (42 pins each). A table access lands a cycle later, in the order of the requests, and a read answers 4 cycles after its request. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. ``dfft_cube_wb_ready`` still reaches 87 pins in the same cycle, through the flag and pointer copies that the record output buffer keeps for every 32-bit group of its payload. The loads of these inputs before and after are given in :doc:`../synthesis`.
 
 Reduced size
 ------------

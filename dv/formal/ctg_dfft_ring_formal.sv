@@ -61,6 +61,7 @@ module ctg_dfft_ring_formal
   // Beats return in request order and only for requests taken. The chunks alternate
   // between one exponent beat and the mantissa beats, which gives each beat its last flag.
   logic [OWED_W-1:0] owed_q;
+  logic              beat_before_q;  // a beat in the cycle before
   logic [       6:0] chunk_beat_q;
   logic              request_take;
 
@@ -74,9 +75,11 @@ module ctg_dfft_ring_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q       <= '0;
-      chunk_beat_q <= '0;
+      owed_q        <= '0;
+      chunk_beat_q  <= '0;
+      beat_before_q <= 1'b0;
     end else begin
+      beat_before_q <= rd_beat_valid;
       owed_q <= owed_q + (request_take ? OWED_W'(dfft_cube_rd_req.beats) : '0)
           - OWED_W'(rd_beat_valid);
       if (start) begin
@@ -153,9 +156,9 @@ module ctg_dfft_ring_formal
   end
 
   // PHASE
-  // A run starts only with the unit idle and every beat of an earlier run returned, with
-  // a valid slot count, and its settings and the tracked slot hold from then on. The abort
-  // level stays up until the next start.
+  // A run starts only with the unit idle and every beat of an earlier run returned before
+  // the start cycle, with a valid slot count, and its settings and the tracked slot hold
+  // from then on. The abort level stays up until the next start.
   logic                  running_q;
   logic                  aborted_q;
   logic [    SLOT_W-1:0] num_slots_q;
@@ -182,7 +185,7 @@ module ctg_dfft_ring_formal
 
   always_comb begin
     if (start) begin
-      assume (fetch_idle && feed_idle && owed_q == '0 && !abort);
+      assume (fetch_idle && feed_idle && owed_q == '0 && !beat_before_q && !abort);
       assume (num_slots == SLOT_W'(RUN_SLOTS));
       assume (track_slot < RING_SLOT_W'(SLOTS));
     end
@@ -269,7 +272,7 @@ module ctg_dfft_ring_formal
       freed_q    <= '0;
     end else begin
       if (u_fetch.request_issue && u_fetch.need_slot) issued_q <= issued_q + 1'b1;
-      if (rd_beat_valid && u_fetch.receive_segment_end) received_q <= received_q + 1'b1;
+      if (u_fetch.port_valid_q[0] && u_fetch.receive_segment_end) received_q <= received_q + 1'b1;
       if (u_feed.issue && u_feed.segment_end) freed_q <= freed_q + 1'b1;
     end
   end
@@ -295,6 +298,7 @@ module ctg_dfft_ring_formal
   count_t landing_end;       // and it is a segment's last
   count_t landing_slot;
   count_t landing_here;
+  count_t pending;           // a beat waits in the fetch's port register
   count_t receive_beats;     // beats of the segment being received
   count_t receive_words;     // its mantissa beats
   count_t issue_beats;       // beats asked for of the segment being issued
@@ -305,6 +309,7 @@ module ctg_dfft_ring_formal
 
   always_comb begin
     issued        = issued_q;
+    pending       = count_t'(u_fetch.port_valid_q[0]);
     received      = received_q;
     freed         = freed_q;
     feed_slot     = count_t'(u_feed.hint_slot_q);
@@ -331,7 +336,8 @@ module ctg_dfft_ring_formal
   always_comb begin
     if (started_q && rst_n && !running_q) begin
       h_before_start : assert (!u_fetch.issue_active_q && !u_feed.active_q && owed_q == '0
-          && !u_fetch.request_valid_q && !u_fetch.beat_valid_r1 && !u_fetch.hint_write_r2
+          && !u_fetch.request_valid_q && u_fetch.port_valid_q == '0 && !u_fetch.beat_valid_r1
+          && !u_fetch.hint_write_r2
           && reading == 0 && !feed_fetch_slot_free && words_q == '0 && reads_q == '0);
     end
     if (started_q && rst_n && running_q) begin
@@ -350,15 +356,19 @@ module ctg_dfft_ring_formal
           + count_t'(feed_fetch_slot_free) == count_t'(SLOTS));
       h_receive_slot : assert (receive_slot == wrap(feed_slot + received - freed));
       h_receiving : assert (receive_beats == '0 || received < issued);
-      h_chunk_beat : assert (chunk_beat_q == u_fetch.receive_beat_q);
+      h_chunk_beat : assert (chunk_beat_q == (pending == '0 ? u_fetch.receive_beat_q
+          : (u_fetch.receive_beat_q == 7'(CHUNK_BEATS)) ? '0 : u_fetch.receive_beat_q + 1'b1));
       h_request : assert (!u_fetch.request_valid_q
           || request_beats == (u_fetch.issue_exponent_q ? count_t'(CHUNK_BEATS) : count_t'(1)));
       h_owed_bounded : assert (count_t'(owed_q) <= count_t'(SLOTS * SEGMENT_BEATS)
           && total <= count_t'(NUM_SLOTS << PAIR_W));
-      h_owed : assert (count_t'(owed_q) + request_beats + receive_beats
+      h_port : assert ((u_fetch.port_valid_q == '0 || u_fetch.port_valid_q == '1) && (pending == '0
+          || u_fetch.port_last_q == (u_fetch.receive_beat_q == '0
+              || u_fetch.receive_beat_q == 7'(CHUNK_BEATS))));
+      h_owed : assert (count_t'(owed_q) + pending + request_beats + receive_beats
           + (u_fetch.need_slot ? '0 : count_t'(SEGMENT_BEATS) - issue_beats)
           == (issued - received) * count_t'(SEGMENT_BEATS));
-      h_filled : assert (received - freed == filled + landing_end
+      h_filled : assert (aborted_q || received - freed == filled + landing_end
           + count_t'(u_fetch.hint_write_r2));
       h_landing : assert (landing == '0 || landing_slot
           == (landing_end != '0 ? wrap(receive_slot + count_t'(SLOTS - 1)) : receive_slot));
@@ -384,13 +394,25 @@ module ctg_dfft_ring_formal
           && u_feed.pair_q <= last_pair_q));
       h_feed_end : assert (u_feed.active_q || aborted_q || !running_q || freed == total);
       h_feed_stopped : assert (u_feed.active_q || aborted_q || reading == '0);
-      h_tracked : assert (offset < filled ? (words_q == WORDS_W'(SEGMENT_WORDS)
+      h_tracked : assert (aborted_q || (offset < filled ? (words_q == WORDS_W'(SEGMENT_WORDS)
           && count_t'(reads_q) == ((offset == '0 && reading != '0) ? feed_reads : '0))
           : offset < received - freed ? (count_t'(words_q) == count_t'(SEGMENT_WORDS)
               - landing_here && reads_q == '0)
           : (offset == received - freed && received < issued) ? (count_t'(words_q)
               == receive_words - landing_here && reads_q == '0)
-          : (words_q == '0 && reads_q == '0));
+          : (words_q == '0 && reads_q == '0)));
+      // Beats are dropped behind the port register from the first cycle of an abort, so a
+      // segment received after that never lands and only the segments handed to the feed
+      // and the one whose hint is being written are known to be whole.
+      h_abort_quiet : assert (!aborted_q || !u_fetch.beat_valid_r1);
+      h_abort_filled : assert (!aborted_q
+          || filled + count_t'(u_fetch.hint_write_r2) <= received - freed);
+      h_abort_tracked : assert (!aborted_q || (offset < filled ? (words_q
+          == WORDS_W'(SEGMENT_WORDS) && count_t'(reads_q)
+          == ((offset == '0 && reading != '0) ? feed_reads : '0))
+          : offset < filled + count_t'(u_fetch.hint_write_r2) ? (words_q
+              == WORDS_W'(SEGMENT_WORDS) && reads_q == '0)
+          : reads_q == '0));
     end
   end
 

@@ -336,6 +336,30 @@ module ctg_dfft
   );
 
   // WINDOW TABLE
+  // Table requests are registered at the port, so the request and write flags load one flop
+  // each instead of the write stages and the read control of both copies. The payload flops
+  // load in every cycle and are read only behind the registered request. Every access then
+  // lands a cycle later, in the order ctg_seq issued it, and a read answers a cycle later.
+  logic                      table_req_q;
+  logic                      table_write_q;
+  logic [WINDOW_INDEX_W-1:0] table_index_q;
+  logic [      WINDOW_W-1:0] table_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_req_q   <= 1'b0;
+      table_write_q <= 1'b0;
+    end else begin
+      table_req_q   <= seq_dfft_table_req;
+      table_write_q <= seq_dfft_table_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    table_index_q <= seq_dfft_table_index;
+    table_wdata_q <= seq_dfft_table_wdata;
+  end
+
   ctg_window_table #(
       .DEPTH  (LOOPS_MAX),
       .WIDTH  (WINDOW_W),
@@ -343,10 +367,10 @@ module ctg_dfft
   ) u_window (
       .clk            (clk),
       .rst_n          (rst_n),
-      .table_req      (seq_dfft_table_req),
-      .table_write    (seq_dfft_table_write),
-      .table_index    (seq_dfft_table_index),
-      .table_wdata    (seq_dfft_table_wdata),
+      .table_req      (table_req_q),
+      .table_write    (table_write_q),
+      .table_index    (table_index_q),
+      .table_wdata    (table_wdata_q),
       .table_rvalid   (dfft_seq_table_rvalid),
       .table_rdata    (dfft_seq_table_rdata),
       .read_valid     (feed_window_valid),

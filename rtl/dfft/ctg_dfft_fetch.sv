@@ -65,6 +65,9 @@ module ctg_dfft_fetch
   ctg_cube_rd_req_t request_next;
 
   // Receive side
+  logic [2:0] port_valid_q;  // receive position, outstanding count, beat stage
+  logic port_last_q;
+  logic [BEAT_W-1:0] port_data_q;
   logic [RING_ROW_W-1:0] receive_row_base_q;
   logic [RING_SLOT_W-1:0] receive_hint_slot_q;
   logic [CHUNK_W-1:0] receive_chunk_q;
@@ -215,12 +218,34 @@ module ctg_dfft_fetch
       outstanding_q <= '0;
     end else if (abort) begin
       outstanding_q <= '0;
-    end else if (request_take != (cube_dfft_rd_beat_valid && cube_dfft_rd_beat.last)) begin
+    end else if (request_take != (port_valid_q[1] && port_last_q)) begin
       outstanding_q <= request_take ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
     end
   end
 
   assign fetch_idle = !request_valid_q && (outstanding_q == '0) && !beat_valid_r1 && !hint_write_r2;
+
+  // BEAT PORT REGISTER
+  // The beat is registered at the port, and its valid once for each group that it moves, so
+  // the port valid loads three flops. The data and last flops load in every cycle and are
+  // used only behind a registered valid. A beat in the start cycle belongs to no run. Beats
+  // that arrive while stopped are dropped behind the register, where the stop has held since
+  // they arrived.
+  for (genvar copy = 0; copy < 3; copy++) begin : g_port_valid
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_valid_q[copy] <= 1'b0;
+      end else begin
+        port_valid_q[copy] <= cube_dfft_rd_beat_valid && !start;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    port_last_q <= cube_dfft_rd_beat.last;
+    port_data_q <= cube_dfft_rd_beat.data;
+  end
 
   // RECEIVE POSITION
   // Beats return in request order, so the receive side follows the issue order on its own.
@@ -244,7 +269,7 @@ module ctg_dfft_fetch
       receive_beat_q      <= '0;
       receive_slot_q      <= '0;
       receive_pair_odd_q  <= last_pair[0];
-    end else if (cube_dfft_rd_beat_valid) begin
+    end else if (port_valid_q[0]) begin
       if (receive_beat_q != chunk_beats) begin
         receive_beat_q <= receive_beat_q + 1'b1;
       end else begin
@@ -278,12 +303,12 @@ module ctg_dfft_fetch
     if (!rst_n) begin
       beat_valid_r1 <= 1'b0;
     end else begin
-      beat_valid_r1 <= cube_dfft_rd_beat_valid && !abort;
+      beat_valid_r1 <= port_valid_q[2] && !abort;
     end
   end
 
-  // The beat registers load in every cycle and are used only behind beat_valid_r1, so the
-  // beat valid port does not enable about 350 flops.
+  // The beat registers load in every cycle and are used only behind beat_valid_r1, so no
+  // valid flop enables about 350 flops.
   always_ff @(posedge clk) begin
     beat_exponent_r1 <= (receive_beat_q == '0);
     beat_half_r1 <= mantissa_beat[0];
@@ -297,7 +322,7 @@ module ctg_dfft_fetch
                                                : receive_record[4:0], mantissa_beat[0]};
     end
     beat_hint_slot_r1 <= receive_hint_slot_q;
-    beat_data_r1 <= cube_dfft_rd_beat.data;
+    beat_data_r1 <= port_data_q;
   end
 
   // EXPONENT BEAT

@@ -33,6 +33,7 @@ constexpr int kRecordBytes = 64;
 constexpr int kLanes = 16;
 constexpr uint64_t kMemoryLatency = 58;  // about 150 ns of core_clk
 constexpr uint64_t kFillAllowance = 4096;
+constexpr int kTableReadCycles = 4;  // request register, two RAM cycles, read register
 
 int failures = 0;
 
@@ -227,9 +228,9 @@ class Bench {
       top_->table_index = uint8_t(k);
       tick();
       top_->table_req = 0;
-      for (int wait = 1; wait <= 3; ++wait) {
+      for (int wait = 1; wait <= kTableReadCycles; ++wait) {
         const bool seen = top_->table_rvalid;
-        if (seen != (wait == 3)) fail("table read of entry %d: rvalid in cycle %d is %d", k, wait, int(seen));
+        if (seen != (wait == kTableReadCycles)) fail("table read of entry %d: rvalid in cycle %d is %d", k, wait, int(seen));
         if (seen && top_->table_rdata != window[k])
           fail("table entry %d reads 0x%04x, wrote 0x%04x", k, unsigned(top_->table_rdata), unsigned(window[k]));
         tick();
@@ -288,8 +289,9 @@ class Bench {
         abort_cycle = now;
         top_->be_abort = 1;
       }
-      // The outputs seen in the abort's own cycle were set before the unit saw it.
-      if (aborting && now > abort_cycle) {
+      // The unit acts on its registered copy of the abort, so the outputs seen in the abort's own
+      // cycle and in the next one were formed before it stopped.
+      if (aborting && now > abort_cycle + 1) {
         if (top_->req_valid && !request_held) fail("read request presented %" PRIu64 " cycles into the abort", now - abort_cycle);
         if (top_->wb_valid && !record_held) fail("record presented %" PRIu64 " cycles into the abort", now - abort_cycle);
         if (top_->cell_valid && !cell_held) fail("cell presented %" PRIu64 " cycles into the abort", now - abort_cycle);
