@@ -240,12 +240,12 @@ Every AXI input is registered or buffered inside the unit before it reaches the 
 
 * The address channels leave through a ``ctg_skid_buffer`` of two entries each. AWREADY and ARREADY move only its entry flags and pointers, and the grant and the splitter see a free entry that comes from flops. A burst reaches AWVALID or ARVALID in the cycle after its grant or issue, with no added latency.
 * Write data leaves through two entries of its own inside the arbiter. A beat is written into an entry when it is pushed, and every 32-bit group reads through a read-select copy of its own, so WREADY moves only the two entry flags, the read pointer and ten copies, never a data enable. A beat reaches WVALID in the cycle after it is taken from its client's queue, one cycle later than before, and a steady stream still passes at one beat per cycle.
-* The read beat (RVALID, RDATA, RRESP, RLAST) is registered at the port. The data flops load in every cycle, so RVALID reaches one flop. The beat then passes the old beat stage, so it reaches the client two cycles after RVALID, one more than before.
+* The read beat (RVALID, RDATA, RRESP, RLAST) is registered at the port. The data flops load in every cycle, so RVALID reaches one flop. The beat then passes the existing beat stage, so it reaches the client two cycles after RVALID, one more than before.
 * The write response (BVALID, BID, BRESP) is registered the same way, so a response reaches the counts, the tag queue and the error and frame-done events a cycle later than before, and ``cube_seq_frame_done`` follows the last front-end response by two cycles.
 
 RREADY and BREADY stay high outside reset, because every stage behind the port registers takes a beat or a response in every cycle. Nothing is dropped, repeated or reordered by the stages. They are plain queues of one or two entries, and the read count, the outstanding counts and the idle levels include what they hold.
 
-The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`` (same-cycle reach in flop and macro pins of the flattened generic netlist):
+The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`` (same-cycle reach in flop and macro pins of the flattened generic netlist), before the stages on commit 89e4be2 and after them on commit 36e2f85:
 
 .. list-table::
    :header-rows: 1
@@ -261,10 +261,10 @@ The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`
      - 1
    * - ``m_axi_arready``
      - 365
-     - 11
+     - 3
    * - ``m_axi_awready``
      - 294
-     - 11
+     - 6
    * - ``m_axi_rresp``
      - 262
      - 1
@@ -281,12 +281,28 @@ The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`
      - 7
      - 1
 
-The record and write-back valids still reach 86 and 104 pins. Each meets a ``ctg_skid_buffer`` whose flag and pointer copies, one set per 32-bit group of its wide payload, all move with the push.
+The record and write-back valids reach 36 and 48 pins, through the state that their ``ctg_skid_buffer`` keeps for every group of its wide payload.
 
 Reduced size
 ~~~~~~~~~~~~
 
 Three parameters let a layout run shrink the unit, and the full build keeps their defaults: ``BUFFER_DEPTH`` (entries of the write buffer, 1,024), ``CHANNEL_DEPTH`` (entries of each flop queue toward the arbiter, 4) and ``TAG_DEPTH`` (front-end bursts in flight, 64). Every block stays in. A smaller buffer rides out a shorter write stall, and with ``BUFFER_DEPTH`` at 64 or less the front-end backlog never holds reads back. Shallower queues slow the drain and fewer tags allow fewer front-end bursts in flight, so a reduced unit is meant for layout only. A typical run is ``make pnr PNR_UNIT=ctg_cube PNR_PARAMS="CHANNEL_DEPTH 1 TAG_DEPTH 8 BUFFER_DEPTH 64"``.
+
+With the AXI port stages in place, ``make synth-unit SYNTH_UNIT=ctg_cube SYNTH_PARAMS="CHANNEL_DEPTH 1 TAG_DEPTH 8 BUFFER_DEPTH 64"`` on commit 36e2f85 gave the figures below. The same run on commit a9c213f, before the port stages, had 34,220 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Worst setup, core_clk WC (ps)
+     - Worst hold, core_clk BC (ps)
+   * - 37,721
+     - 7,843
+     - 9 (``fakeregfile_64x64``)
+     - +1,091.0
+     - +1.3
 
 Write stalls
 ~~~~~~~~~~~~

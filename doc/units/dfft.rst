@@ -223,7 +223,7 @@ The fixed fill is the fetch of the first segment (58 cycles of memory latency in
      - 1.0140
      - 107,315
 
-Every run above took the minimum plus a fill of 405 to 1,372 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite, and their results are compared bit for bit like every other case.
+Every run above took the minimum plus a fill of 405 to 1,372 cycles, and the feed never waited for the ring after the first segment. The testbench allows a fill of 4,096 cycles. These cases are ``budget`` and ``budget_default`` of the unit suite (``make -C dv/unit/dfft test``, figures from commit 36e2f85), and their results are compared bit for bit like every other case.
 
 Storage
 -------
@@ -286,12 +286,83 @@ The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets 
 
 The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
 
-A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Such inputs were changed as follows. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The same-cycle reach of the input was still 89 pins (``make loads LOADS_UNIT=ctg_dfft``), through the receive position and the outstanding count, so the beat is now registered at the port. Its valid is kept in three copies, one each for the receive position, the outstanding count and the beat stage, and its data and last flag load in every cycle, so the port valid reaches three flops and every data bit one. A beat is written into the ring a cycle later than before, which made DOPPLER two cycles longer in the budget cases. The table port is registered the same way: the request and write flags and the index and data are taken into flops before the window table, whose write stages and read control the two flags had reached (42 pins each). A table access lands a cycle later, in the order of the requests, and a read answers 4 cycles after its request. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. ``dfft_cube_wb_ready`` still reaches 87 pins in the same cycle, through the flag and pointer copies that the record output buffer keeps for every 32-bit group of its payload. The loads of these inputs before and after are given in :doc:`../synthesis`.
+A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Such inputs were changed as follows. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The same-cycle reach of the input was still 89 pins on commit 89e4be2 (``make loads LOADS_UNIT=ctg_dfft``), through the receive position and the outstanding count, so the beat is now registered at the port. Its valid is kept in three copies, one each for the receive position, the outstanding count and the beat stage, and its data and last flag load in every cycle, so the port valid reaches three flops and every data bit one (commit 36e2f85). A beat is written into the ring a cycle later than before, which made DOPPLER two cycles longer in the budget cases. The table port is registered the same way: the request and write flags and the index and data are taken into flops before the window table, whose write stages and read control the two flags had reached (42 pins each on commit 89e4be2, one flop each on 36e2f85). A table access lands a cycle later, in the order of the requests, and a read answers 4 cycles after its request. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. ``dfft_cube_wb_ready`` still reaches 37 pins in the same cycle on commit 36e2f85, through the state that the record output buffer keeps for every group of its payload. The loads of these inputs before and after are given in :doc:`../synthesis`.
 
 Reduced size
 ------------
 
 Three parameters let a layout run shrink the unit, and the full build keeps their defaults: ``CORE_LOG2_MAX`` (the largest Nc the core is built for, 8), ``WB_QUEUE_DEPTH`` (groups queued ahead of the write-back encoder, 8) and ``NCI_QUEUE_DEPTH`` (cells queued ahead of the map buffer, 8). A core built below 8 serves runs up to its own Nc only. The queues must be deeper than the reads issued ahead of them, at least 4 and 5 entries, which elaboration checks. The lanes, the ring and the staging keep their size, because their widths follow the record format of ``ctg_pkg``.
+
+These three parameters cannot bring the unit near 40,000 cells. On commit 36e2f85, ``make synth-unit SYNTH_UNIT=ctg_dfft SYNTH_PARAMS="CORE_LOG2_MAX 4 WB_QUEUE_DEPTH 4 NCI_QUEUE_DEPTH 5"`` gave 147,106 cells, 108,912 um\ :sup:`2` and 320 macros, with worst setup slack +964.6 ps at WC and worst hold slack +1.8 ps at BC. We synthesized the parts alone on the same commit to see where the cells are:
+
+.. list-table:: Parts of ctg_dfft synthesized alone (``make synth-unit``)
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``ctg_dfft_writeback``
+     - QUEUE_DEPTH 4
+     - 38,876
+     - 23,423
+     - 64
+     - +1,177.4
+     - +14.9
+   * - ``ctg_fft_core``
+     - LOG2_MIN 4, LOG2_MAX 4
+     - 36,450
+     - 5,081
+     - 0
+     - +1,123.4
+     - +30.8
+   * - ``ctg_window_table``
+     - DEPTH 256, WIDTH 16, INDEX_W 8
+     - 30,831
+     - 3,893
+     - 0
+     - +741.7
+     - +30.8
+   * - ``ctg_dfft_ring``
+     - 
+     - 13,369
+     - 69,482
+     - 244
+     - +1,707.2
+     - +11.9
+   * - ``ctg_dfft_nci``
+     - QUEUE_DEPTH 5
+     - 12,044
+     - 4,909
+     - 12
+     - +569.1
+     - +13.4
+   * - ``ctg_dfft_feed``
+     - 
+     - 9,599
+     - 1,258
+     - 0
+     - +802.6
+     - +33.1
+   * - ``ctg_dfft_fetch``
+     - 
+     - 4,778
+     - 777
+     - 0
+     - +1,233.9
+     - +35.2
+   * - ``ctg_dfft_scale``
+     - 
+     - 3,566
+     - 454
+     - 0
+     - +1,180.7
+     - +41.2
+
+No part fails timing, and none is above 40,000 cells, so a layout run can take the parts one at a time. The write-back is the largest because of the block-floating-point encoder and the 512-bit group queue, whose width follows the record. The two copies of the window table (4,096 bits each) are built from flops because they do not exceed the macro threshold of 4,096 bits. Sizing that table from CORE_LOG2_MAX would remove most of its cells, but the other parts alone add up to 118,682 cells.
 
 Verification
 ------------
