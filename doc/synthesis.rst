@@ -593,7 +593,7 @@ Still above 32 after these changes, and not changed here:
 * ctg_bfp ``bfp_out_chirp_ready`` (526), ``rfft_bfp_bin_valid`` (520) and ``rfft_bfp_chirp_valid`` (393) in the front-end record path, and the AXI handshakes of ctg_cube, which carry the SoC budgets.
 * ctg_dfft ``dfft_cube_rd_req_ready`` (94) and the NUM_SLOTS bits of ``seq_be_cfg`` (172), the grid counts of ``seq_be_cfg`` in ctg_aoa (182), and ctg_cfar ``seq_cfar_start`` (200 reached, 40 direct) and ``out_cfar_rd_index`` (152).
 
-ctg_cube was synthesized alone after these changes (``make synth-unit SYNTH_UNIT=ctg_cube``, 1,021 s on a shared machine, OpenSTA before placement): 46,705 cells, 26,431 um\ :sup:`2` and 72 macros, worst setup slack +624 ps at WC with no failing endpoint, and worst hold slack +9.8 ps at BC. The worst path runs from ``m_axi_rvalid`` through the burst issue to ``aoa_cube_rd_req_ready``, a port-to-port path that these changes did not touch. The other units were not synthesized again, so their counts are not timing results, and the whole build was not synthesized on this tree.
+ctg_cube was synthesized alone after these changes (``make synth-unit SYNTH_UNIT=ctg_cube``, 1,021 s on a shared machine, OpenSTA before placement): 46,705 cells, 26,431 um\ :sup:`2` and 72 macros, worst setup slack +624 ps at WC with no failing endpoint, and worst hold slack +9.8 ps at BC. The worst path runs from ``m_axi_rvalid`` through the burst issue to ``aoa_cube_rd_req_ready``, a port-to-port path that these changes did not touch. The AXI4 inputs of ctg_cube are registered at the port since commit 36992fa, so that path no longer exists. The other units were not synthesized again, so their counts are not timing results, and the whole build was not synthesized on this tree.
 
 Registered inputs of every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -690,10 +690,70 @@ The inputs left above 32 in the list above, and the read advance of the crossing
 
 The wide data of a two-entry buffer first loaded and was read from flag and pointer copies per 32-bit group (103aeea), so no control flop of ``ctg_skid_buffer`` drove the whole width, but the output ready then reached every copy through one gate, 86 to 92 flops for a 514-bit beat. The buffer now keeps its whole state (full flag, write and read pointer) once per 48-bit group, and each group forms its own push and pop from the ports and its own state, so the valid and the ready drive one gate per group and reach two or three flop pins per group: ``ifm_rfft_ready`` 39, ``bfp_out_record_ready`` 37 and ``rfft_bfp_ready`` 33 flop pins in ``make loads``, a few above 32 because each also reaches a chirp counter or state of its unit. Several changes add a cycle at a unit boundary: a chirp takes one ADC cycle more through ctg_adc and a few core cycles more through ctg_ifm and ctg_rfft, and the frame fields of ctg_seq and the CFAR start are a cycle later. The unit notes give each figure. The latency cases of target 4 moved by a few cycles (``angle_target4_reduced`` 100,315, ``angle_ar1_fetch_s12_one_vector`` 457,320 and the known failure at Nc 16 494,437 cycles on 4ff1190).
 
+The last inputs above 32 were then registered too. The before column is commit 89e4be2, and the after column the commit of the change.
+
+.. list-table:: Inputs registered last
+   :header-rows: 1
+
+   * - Unit and input
+     - Before: reach
+     - After: reach
+     - Change and commit
+   * - ctg_rfft ``seq_rfft_table_req``, ``seq_rfft_table_write``
+     - 38
+     - 12
+     - the index and data registers of each window table copy load in every cycle (9d54c4e), which ctg_dfft shares
+   * - ctg_dfft ``seq_dfft_table_req``, ``seq_dfft_table_write``
+     - 42
+     - 1
+     - the table access registered in front of the window table (36e2f85)
+   * - ctg_dfft ``cube_dfft_rd_beat_valid``
+     - 89
+     - 3
+     - the read beat registered at the port, its valid in three copies (36e2f85)
+   * - ctg_cube ``m_axi_rvalid``, ``m_axi_rlast``, ``m_axi_rresp``
+     - 639, 376 and 262
+     - 1
+     - R registered at the port in every cycle, RREADY held high outside reset (36992fa)
+   * - ctg_cube ``m_axi_bvalid``, ``m_axi_bid``
+     - 239 and 235
+     - 1
+     - B registered at the port, BREADY held high outside reset (36992fa)
+   * - ctg_cube ``m_axi_arready``, ``m_axi_awready``, ``m_axi_wready``
+     - 365, 294 and 20
+     - 3, 6 and 15
+     - AR and AW through two-entry output buffers, W through two entries in the arbiter (36992fa)
+   * - ctg_out_list ``out_cube_list_aw_ready``
+     - 36
+     - 5
+     - the burst length enters its queue a cycle after the address is taken (ae0d92a)
+   * - ctg_seq ``s_axil_wvalid``
+     - 38
+     - 2
+     - the W data and strobe registers load whenever WREADY is high (3f7f309)
+   * - ctg_seq ``ifm_seq_take_last``, ``cube_seq_frame_done`` (FULL 1)
+     - 64 and 33
+     - 2 and 1
+     - the stamp decision registered per buffer parity, the frame number loaded in every cycle (3f7f309)
+   * - ctg_out ``m_axis_tready``
+     - 1,729
+     - 12
+     - the stream port through a two-entry skid buffer (0e720be, counted on e6c1ba5)
+   * - ctg_out ``bfp_out_record_valid``, ``bfp_out_chirp_valid``, ``seq_fe_flush``
+     - 693, 322 and 258
+     - 20, 7 and 1
+     - the packer's chirp status loads while it waits, the bank is read a cycle later, the discard level registered (0e720be)
+   * - ctg_out ``bfp_out_chirp``, ``bfp_out_record``
+     - 151 and 64
+     - 1 and 4
+     - as above, the exponent byte written from four copies loaded a cycle earlier (0e720be)
+
+Nothing seen at the SoC ports changed, but a few cycles moved inside: read beats reach a back-end client two cycles after RVALID instead of one, write responses are taken a cycle later, the packer of ctg_out takes a cycle more per chirp, and the first beat of a list burst that finds the length queue empty leaves a cycle later. The unit notes give each figure. On the current tree every input of every unit reaches 24 flop or macro pins or fewer in the same cycle, except the valid and ready ports that meet a ``ctg_skid_buffer`` with a wide payload, which reach 33 to 48 pins through one gate per 48 data bits (``dfft_cube_wb_valid`` 48, ``ifm_rfft_ready`` 39, ``dfft_cube_wb_ready`` and ``bfp_out_record_ready`` 37, ``bfp_cube_record_valid`` 36 and ``rfft_bfp_ready`` 33).
+
 Reduced sizes for layout
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit past about 40,000 cells runs through layout at a reduced size, set by top parameters whose defaults are the shipped size, so that every submodule and the paths between them are placed and routed. Only the defaults are simulated. The table gives ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` before placement at WC (setup) and BC (hold).
+A unit past about 40,000 cells runs through layout at a reduced size, set by top parameters whose defaults are the shipped size, so that every submodule and the paths between them are placed and routed. Only the defaults are simulated in the CI set, apart from the reduced ctg_aoa cases of its unit suite. The table gives ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` before placement at WC (setup) and BC (hold), with no failing endpoint in any run.
 
 .. list-table::
    :header-rows: 1
@@ -728,20 +788,74 @@ A unit past about 40,000 cells runs through layout at a reduced size, set by top
      - ee0cc72
    * - ctg_cube
      - CHANNEL_DEPTH 1, TAG_DEPTH 8, BUFFER_DEPTH 64
-     - 34,220
-     - 7,245
-     - +623
+     - 37,721
+     - 7,843
+     - +1,091
      - +1.3
-     - a9c213f
+     - 36e2f85
+   * - ctg_seq (FULL 1)
+     - PROFILE_BLOCKS 2, SLOT_BLOCKS 2, OFFSET_WORDS 2
+     - 32,293
+     - 4,658
+     - +1,431
+     - +30.8
+     - 27da188
+   * - ctg_aoa
+     - MACS 2, MANTISSA_QUEUE_DEPTH 2
+     - 69,081
+     - 25,214
+     - +966
+     - +5.4
+     - 0367071
+   * - ctg_rfft
+     - LANES 2, LOG2_N_MAX 4
+     - 90,526
+     - 12,877
+     - +1,136
+     - +30.8
+     - e50b864
    * - ctg_dfft
-     - smallest CORE_LOG2_MAX, WB_QUEUE_DEPTH and NCI_QUEUE_DEPTH
-     - 146,812
-     - 
-     - 
-     - 
-     - a9c213f, still above 40,000
+     - CORE_LOG2_MAX 4, WB_QUEUE_DEPTH 4, NCI_QUEUE_DEPTH 5
+     - 147,106
+     - 108,912
+     - +965
+     - +1.8
+     - 36e2f85
 
-ctg_cube at its shipped size has 56,293 cells with +612 ps on that commit.
+Three units stay above 40,000 cells at their smallest size. ctg_aoa at MACS 2 still has 19 multipliers (the correction, two MACs, two squares and the phase step), and going lower would change the datapath rather than its size. ctg_rfft keeps the FFT core's rotator with eight 18 x 18 multipliers at every size (36,450 cells for the core alone at 16 points), and below the macro threshold every buffer becomes flops. The lanes, the ring and the staging of ctg_dfft follow the record format. These units therefore run through layout part by part. The parts of ctg_dfft synthesized alone, all with positive slack:
+
+.. list-table:: Parts of ctg_dfft synthesized alone (commit 36e2f85)
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Cells
+   * - ctg_dfft_writeback
+     - QUEUE_DEPTH 4
+     - 38,876
+   * - ctg_fft_core
+     - LOG2_MIN 4, LOG2_MAX 4
+     - 36,450
+   * - ctg_window_table
+     - 256 x 16
+     - 30,831
+   * - ctg_dfft_ring
+     - 
+     - 13,369
+   * - ctg_dfft_nci
+     - QUEUE_DEPTH 5
+     - 12,044
+   * - ctg_dfft_feed
+     - 
+     - 9,599
+   * - ctg_dfft_fetch
+     - 
+     - 4,778
+   * - ctg_dfft_scale
+     - 
+     - 3,566
+
+The shipped ctg_cube has 56,293 cells with +612 ps on commit a9c213f, and the shipped ctg_seq 51,988 cells with +1,360 ps on commit 3f7f309 (43,290 at FULL 0).
 
 Units after placement
 ---------------------
