@@ -748,7 +748,7 @@ The last inputs above 32 were then registered too. The before column is commit 8
      - 1 and 4
      - as above, the exponent byte written from four copies loaded a cycle earlier (0e720be)
 
-Nothing seen at the SoC ports changed, but a few cycles moved inside: read beats reach a back-end client two cycles after RVALID instead of one, write responses are taken a cycle later, the packer of ctg_out takes a cycle more per chirp, and the first beat of a list burst that finds the length queue empty leaves a cycle later. The unit notes give each figure. On the current tree every input of every unit reaches 24 flop or macro pins or fewer in the same cycle, except the valid and ready ports that meet a ``ctg_skid_buffer`` with a wide payload, which reach 33 to 48 pins through one gate per 48 data bits (``dfft_cube_wb_valid`` 48, ``ifm_rfft_ready`` 39, ``dfft_cube_wb_ready`` and ``bfp_out_record_ready`` 37, ``bfp_cube_record_valid`` 36 and ``rfft_bfp_ready`` 33).
+Nothing seen at the SoC ports changed, but a few cycles moved inside: read beats reach a back-end client two cycles after RVALID instead of one, write responses are taken a cycle later, the packer of ctg_out takes a cycle more per chirp, and the first beat of a list burst that finds the length queue empty leaves a cycle later. The unit notes give each figure. In the last counts of each unit every input reaches 32 flop or macro pins or fewer in the same cycle, except the valid and ready ports that meet a ``ctg_skid_buffer`` with a wide payload, which reach 33 to 48 pins through one gate per 48 data bits (``dfft_cube_wb_valid`` 48, ``ifm_rfft_ready`` 39, ``dfft_cube_wb_ready`` and ``bfp_out_record_ready`` 37, ``bfp_cube_record_valid`` 36 and ``rfft_bfp_ready`` 33).
 
 Reduced sizes for layout
 ~~~~~~~~~~~~~~~~~~~~~~~~
