@@ -629,9 +629,9 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - R = 128, S = 4, Nc = 16, 16 x 4 vectors
      - 222
      - 123,347
-     - 100,315 (81.3 %)
-     - 100,276
-     - 69,161 / 28,536 / 424
+     - 100,312 (81.3 %)
+     - 100,273
+     - 69,161 / 28,533 / 424
    * - ``angle_dr5_fetch_queue``
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors
      - 1,024
@@ -654,7 +654,7 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 4,730,845
      - 3,149,661 / 1,573,044 / 1,761
 
-The table is from seed 1 on commit 89e4be2, the default frame from ``make target4`` and the other three cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1. On the same commit the first three also meet it at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gives 4,730,915 cycles (90.8 %). The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
+The table is from seed 1 on commit 17f502f, the default frame from ``make target4`` and the other three cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three also met it at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run on 17f502f. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
 
 Continuous integration
 ----------------------
