@@ -313,8 +313,8 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - all pass, in 61 to 78 s and in 619 s. The default-frame run compared 12,779,520 write-back bytes and 32,768 RD cells of each of its two frames with the model, over 5,709 draws of the channel behaviour at 8.8 GB/s
    * - the seven register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
-   * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6 and again at fbee5e0
-     - all pass on both commits
+   * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6, at fbee5e0 and at f204925, whose cube port registers the read beat and the write response
+     - all pass on the three commits
    * - ``target3_sqnr``, seed 1
      - see below
 
