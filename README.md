@@ -89,8 +89,8 @@ Targets are the customer's figures. Each figure names the make target that measu
 | 3. Same against NumPy float64, one tone at 2.154 MHz over 256 lane transforms, on the model's 18-bit output, which the RTL reaches only through its stream being equal to the model | at least 72 dB | 85.95 dB with the window at unity, 81.41 dB with Hann, 16 of 16 chirps equal to the model in each (commit 040747c) | `make -C dv/tests target3` (`target3_sqnr`) |
 | Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.31 dB, median 85.03 dB, none below 72 dB; with Hann every -6 dBFS cell at 80.1 dB or more (commit 040747c) | `make sweep` |
 | 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,916 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms; 725 s of wall time for the case and about 2 min for the harness build, on eight shared cores (commit 17f502f) | `make target4` |
-| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,312 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,003 against 182,202 (90.6%); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,165 against 1,250,029 (90.0%) (commit 17f502f) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
-| Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 457,320 against 459,296 (99.6%), 55.2 fetch cycles a detection with exponent bursts; at Nc 16 (R 256) 455,627 against 459,296 (99.2%), 52.2 fetch cycles a detection (commit 17f502f). With 2, 4, 8, 16 and 32 vectors 98.1%, 95.4%, 90.3%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit 89e4be2) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
+| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,010 against 182,202 (90.6%) (commit b99bc6f); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,165 against 1,250,029 (90.0%) (commit 17f502f) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
+| Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 458,146 against 459,296 (99.7%), 56.0 fetch cycles a detection with exponent bursts; at Nc 16 (R 256) 456,406 against 459,296 (99.4%), 52.9 fetch cycles a detection (commit b99bc6f, with the registered cube port, which added 826 cycles to the Nc 32 case). With 2, 4, 8, 16 and 32 vectors 98.1%, 95.4%, 90.3%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit 89e4be2) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
 | The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit 7a97e51) | `make long` (`backend_chapter_example`) |
 | Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
