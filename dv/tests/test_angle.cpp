@@ -910,13 +910,16 @@ class LatticeSource : public harness::AdcSource {
 };
 
 // Angle fetch time of one detection as the angle estimation section of the
-// back-end arithmetic gives it: 16 reads outstanding, each holding its place for
-// 60 core cycles, of 2 S single beats, or at Nc = 32 of S mantissa beats and
-// exponent bursts of up to eight beats, 1.5 cycles apart
+// back-end arithmetic gives it: 16 reads outstanding, each holding its place
+// for 60 core cycles and 1.5 more for each further beat of its burst. The
+// reads are S single mantissa beats and the exponent beats, S single beats at
+// Nc of 64 and more, one request of S beats at Nc = 32 and of ceil(S / 2)
+// beats at Nc = 16, cut into bursts of up to eight.
 double fetch_cycles(unsigned slots, unsigned log2_chirps) {
-  if (log2_chirps != 5) return 2.0 * slots * 60.0 / 16.0;
   double places = slots * 60.0;
-  for (unsigned left = slots; left > 0; left -= std::min(left, 8u)) places += 60.0 + 1.5 * (std::min(left, 8u) - 1);
+  if (log2_chirps >= 6) return (places + slots * 60.0) / 16.0;
+  const unsigned beats = log2_chirps == 5 ? slots : (slots + 1) / 2;
+  for (unsigned left = beats; left > 0; left -= std::min(left, 8u)) places += 60.0 + 1.5 * (std::min(left, 8u) - 1);
   return places / 16.0;
 }
 
