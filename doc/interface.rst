@@ -273,7 +273,7 @@ The first descriptor that reaches the core after ABORT_BUSY falls is therefore t
 Register map
 ------------
 
-All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are honoured on read-write registers. A write-1-to-clear (W1C) or write-1 command bit acts only where its byte strobe is set. An access to an address not in the map, or to a register of a unit that the build does not contain, gets DECERR. An access refused by a busy table owner gets SLVERR. When a read and a write arrive in the same cycle the write is performed first.
+All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are honoured on read-write registers. A write-1-to-clear (W1C) or write-1 command bit acts only where its byte strobe is set. An access to an address not in the map, or to a register of a unit that the build does not contain, gets DECERR. An access refused by a busy table owner gets SLVERR. The port performs one access at a time. While it is idle it takes AW and W independently, in either order and any number of cycles apart, and a write arrives when the later of the two has been taken. A read arrives when its AR has been taken. AR is not taken while part of a write is held, so accesses are performed in the order they arrived, and when a read and a write arrive in the same cycle the write is performed first. From the cycle after an access is handed to the register map until its response (B or R) has been accepted, no AW, W or AR is taken, so at most one response waits at a time and responses come in arrival order.
 
 .. list-table:: Control and status
    :header-rows: 1
