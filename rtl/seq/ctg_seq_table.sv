@@ -114,7 +114,6 @@ module ctg_seq_table
   logic                        aim;
   logic                        issue;
   logic   [        OWNERS-1:0] return_valid_q;
-  logic   [    AOA_WORD_W-1:0] return_data_q  [OWNERS];
   logic                        read_return;
   logic   [    AOA_WORD_W-1:0] read_data;
 
@@ -300,12 +299,20 @@ module ctg_seq_table
     end
   end
 
-  always_ff @(posedge clk) begin
-    return_data_q[OWNER_RFFT] <= AOA_WORD_W'(rfft_seq_table_rdata);
-    return_data_q[OWNER_IFM]  <= AOA_WORD_W'(ifm_seq_table_rdata);
-    return_data_q[OWNER_DFFT] <= AOA_WORD_W'(dfft_seq_table_rdata);
-    return_data_q[OWNER_CFAR] <= AOA_WORD_W'(cfar_seq_table_rdata);
-    return_data_q[OWNER_AOA]  <= aoa_seq_table_rdata;
+  // The answers are reset like every other flop of the unit, so the reset state of ctg_seq
+  // is complete, which the equivalence proof of its mutant row relies on.
+  logic [OWNERS-1:0][AOA_WORD_W-1:0] return_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_data_q <= '0;
+    end else begin
+      return_data_q[OWNER_RFFT] <= AOA_WORD_W'(rfft_seq_table_rdata);
+      return_data_q[OWNER_IFM]  <= AOA_WORD_W'(ifm_seq_table_rdata);
+      return_data_q[OWNER_DFFT] <= AOA_WORD_W'(dfft_seq_table_rdata);
+      return_data_q[OWNER_CFAR] <= AOA_WORD_W'(cfar_seq_table_rdata);
+      return_data_q[OWNER_AOA]  <= aoa_seq_table_rdata;
+    end
   end
 
   always_comb begin

@@ -34,7 +34,7 @@ done
 # RESET OF EVERY FLOP
 for side in gold gate; do
   flops=$(grep -cE '^  cell \$(adff|adffe) ' "$work/$side.il")
-  other=$(grep -E '^  cell \$' "$work/$side.il" | grep -ciE '\$(dff|dffe|sdff|sdffe|sdffce|aldff|aldffe|dffsr|dffsre|ff|dlatch|adlatch|mem|mem_v2) ')
+  other=$(grep -E '^  cell \$' "$work/$side.il" | grep -ciE '\$(dff|dffe|sdff|sdffe|sdffce|aldff|aldffe|dffsr|dffsre|ff|dlatch|adlatch|mem|mem_v2|memrd|memrd_v2|memwr|memwr_v2|meminit|meminit_v2) ')
   by_core=$(grep -cE '^    connect \\ARST \\core_rst_n$' "$work/$side.il")
   if [ "$other" -ne 0 ] || [ "$flops" -ne "$by_core" ] || [ "$flops" -eq 0 ]; then
     echo "$side: $flops flops reset by core_rst_n of $flops with a reset, $other other state cells"
