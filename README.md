@@ -36,7 +36,7 @@ Two builds ship from one set of units:
 - Full build memory port: 3-D stride cube addressing, 64 KB front-end write buffer, reads with up to 16 bursts outstanding, fixed write priority (front end, Doppler write-back, list), per-client outstanding counts and error reporting.
 - Corner turn and Doppler FFT: a 3,072-record ring used whole with look-ahead across bin pairs, Doppler window, the shared FFT core at 16 to 256 points, Doppler-scale shift, recompression and in-place write-back, noncoherent integration into double-buffered rows.
 - CFAR at one cell per cycle: range arm with weighted leading and lagging sides and edge doubling, Doppler arm with wrap, CA, GO and SO on each arm, OS on the Doppler arm with an insertion-sorted window, 3x3 local maximum with a scan-order tie rule, M-deep list (M from 1 to 1,024) that drops the farthest entries first.
-- Angle estimation: per-channel calibration, TDM Doppler phase correction, 32 complex MACs over up to 512 steering vectors, peak and four neighbour powers, fetch queue across detections that keeps 16 reads outstanding and reads a detection's exponents as one burst at Nc = 32.
+- Angle estimation: per-channel calibration, TDM Doppler phase correction, 32 complex MACs over up to 512 steering vectors, peak and four neighbour powers, fetch queue across detections that keeps 16 reads outstanding and reads a detection's exponents as one burst at Nc = 16 and 32.
 - Detection list with header, DETECTIONS interrupt after the header's write response, per-phase cycle counters and a latency counter.
 - Crossing backlog: when the core falls behind, the ADC side sheds whole chirps at the descriptor crossing and chirp tails at the sample crossing, so descriptors and samples stay paired and every frame ends. SKIPPED_CHIRPS and per-frame FRAME_CHIRPS counts, and SAMPLES_LOST and NO_BUFFER flags in the stream header. ABORT forgets every owed closing descriptor, closing beat and marker and completes only once both crossing FIFOs are empty, so nothing of an aborted run pairs with the next run.
 - Each clock domain can be reset alone, and no port accepts a transfer while the logic behind it is in reset.
@@ -113,8 +113,9 @@ Targets are the customer's figures. Each figure names the make target that measu
 Work may land with these. Each has its reason.
 
 - **core_clk of the whole builds is not known on the current tree.** The cross-unit paths that failed the full build at 5871d11 (table writes of ctg_seq, the descriptor path through ctg_ifm) are registered in the RTL, and so are now the back-end abort in each unit, the wide stall handshakes of ctg_dfft, ctg_cfar, ctg_aoa and ctg_bfp, and the static settings in ctg_cube, ctg_dfft and ctg_aoa (loads before and after in `doc/synthesis.rst`, Abort, handshakes and settings; for example the back-end abort reached 14,664 flops of ctg_aoa in one cycle and now 5). `make synth SYNTH_BUILD=full` ran again on commit 7f5c1ca, which has the table-write and descriptor changes but not the input registers above (11,630 s, peak 7.6 GB): the table-write paths are gone, and core_clk fails at 980 endpoints only, worst -13,590 ps, all on the read advance of the two crossing FIFOs, where the ready of ctg_ifm reaches every read-register enable of the FIFO through one gate (120 ns slew in the unbuffered netlist). The fix, ready copies per group of read-register bits, is not made. Inputs that still reach more than 32 flops in one cycle, counted per unit with Yosys (not timed): `tmg_seq_event` (105 loads, the enables of the frame registers) in ctg_seq, which met setup after placement and repair at an earlier commit (+0.76 ns); `out_aoa_rd_valid` (53), whose two-cycle answer ctg_out_list relies on; the intake valids of ctg_cube (80 to 1,035); `out_cube_list_w_ready` and `cfar_out_rd_valid` in ctg_out_list; the chirp ready and the front-end bin and chirp valids of ctg_bfp (393 to 526); `dfft_cube_rd_req_ready` (94) and the slot count (172) in ctg_dfft; the angle grid counts (182), `seq_cfar_start` (200) and `out_cfar_rd_index` (152). `tmg_adc_cfg` and `tmg_adc_window` of ctg_adc are on adc_clk, which has +12 ns of slack.
-- **Only two units are routed.** ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass `make pnr` with no negative slack at WC and BC and no routing violation. The first `make pnr PNR_UNIT=ctg_out` (commit d6bd583) stopped in clock tree synthesis: 1,552 hold endpoints at the write-data pins of the packet buffer's fakeregfile_128x64 macros, worst -82 ps, and the flow's hold repair stopped at its buffer limit after 4,416 buffers. The units above about 40,000 cells have no reduced-size parameters yet, so none of them has been placed or routed. The second attempt at ctg_out has its fix committed but was not run: the macros are now sinks of the one balanced clock tree with no insertion-delay buffers (`CTS_ARGS` with `-no_insertion_delay`), hold is repaired after clock tree synthesis to a 10 ps margin with a budget of 40% buffers, because the register files ask 50 ps of hold and a flop's clock-to-output at BC is 48 ps (`doc/synthesis.rst`, Clock tree and hold repair). The run did not start because the whole-build synthesis held the machine past the time set aside for it. ctg_bfp and ctg_out_list were routed with the earlier clock tree settings and not rerun.
-- **Target 4 is missed on small steering grids at Nc = 16 (design review AR1).** At Nc = 32 the angle fetch reads the exponents of a detection as one burst and the CI case meets the bound (457,310 against 459,296 cycles, 99.6%, `angle_ar1_fetch_s12_one_vector`, a thin margin). At Nc = 16 the exponents are still read as 2 S single beats, 90.1 cycles a detection against 6 MAC cycles, and R = N = 256, S = 12, one vector and 1,024 detections give 494,433 cycles against 459,296 (107.7%, `angle_ar1_fetch_s12_nc16_one_vector`, CI set, listed as failing). With 24 single-beat reads, 16 outstanding and 150 ns the latency floor is 86.4 cycles a detection and the bandwidth floor 36.9, while the bound allows 6.6 cycles a vector. Nc = 64 at R = 128 is estimated near 99.6% and was not measured.
+- **A few handshake inputs reach a little more than 32 flops.** The valid and ready ports that meet a `ctg_skid_buffer` with a wide payload reach two or three flop pins per 48 data bits of its state through one gate per group: `dfft_cube_wb_valid` 48, `ifm_rfft_ready` 39, `dfft_cube_wb_ready` and `bfp_out_record_ready` 37, `bfp_cube_record_valid` 36 and `rfft_bfp_ready` 33 (`make loads`). Every other unit input reaches 32 or fewer in its last count. The direct load of each is at most 11 gates.
+- **Only two units are routed.** ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass `make pnr` with no negative slack at WC and BC and no routing violation, with the clock tree settings before the change described in `doc/synthesis.rst` (Clock tree and hold repair). The first `make pnr PNR_UNIT=ctg_out` (commit d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's macros, worst -82 ps. The second attempt, with the new settings on commit 6e1a1e0, got through clock tree synthesis and its hold repair (2,219 endpoints, worst -258.5 ps, closed to the 10 ps margin with 4,547 buffers), global routing and the repair after it (516 endpoints, one left at -8.4 ps), and was in detailed routing (10,351 violations after the first iteration) when the machine running it was shut down, so it has no result and its logs were lost. Every unit past about 40,000 cells now has top parameters for a reduced layout run (`doc/synthesis.rst`, Reduced sizes for layout): ctg_adc (LANES 1, 26,763 cells), ctg_ifm (LANES 2, 39,373), ctg_cfar (REACH 2, 39,265), ctg_cube (37,721) and ctg_seq (32,293) come under 40,000, while ctg_aoa (MACS 2, 69,081), ctg_rfft (LANES 2 and LOG2_N_MAX 4, 90,526) and ctg_dfft (147,106) do not, because their multipliers and the record format set a floor, so they run part by part (the largest part of ctg_dfft is 38,876 cells). None of these was placed or routed, because this tree's one long run was the whole-build synthesis.
+- **Target 4 holds with a thin margin on small steering grids (design review AR1).** With the exponents of a detection read as one burst at Nc = 32 and, since commit 603040f, as one burst of ceil(S / 2) beats at Nc = 16, R = 128, S = 12, one vector and 1,024 detections take 99.7% of the bound at Nc = 32 (`angle_ar1_fetch_s12_one_vector`, 1,150 cycles to spare) and R = 256 takes 99.4% at Nc = 16 (`angle_ar1_fetch_s12_nc16_one_vector`), on commit b99bc6f. Every cycle added to the cube read path adds about one cycle a detection, and the registered cube port cost the Nc = 32 case 826 cycles. Nc = 64 at R = 128 with one vector was not measured.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` (an undisturbed run of the same set-up owed one and at least two markers) and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
 - **The RD-map float check is coarse.** `dv/py/check_backend.py` now adds the deviations of a cell's channels in full, because channels with nearly equal inputs carry nearly equal rounding errors (the chapter example failed the bound for independent errors, 82.586 against 82.589 dB). Where channels are in fact independent this bound is up to 10 log10(16 S) dB looser (12 dB at S 1, 23 dB at S 12). The Doppler spectra keep their tight budget, and the map and lists are compared exactly with the model.
