@@ -93,9 +93,100 @@ The head build was synthesized again on commit a639d21, the tree with every unit
 Full build
 ----------
 
-``make synth SYNTH_BUILD=full`` ran three times. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other jobs on the same 23 GiB machine took the rest of the memory. The second run, on commit 5871d11, finished in 8,209 s on a shared machine. That tree has the CFAR change below but predates the other timing changes. The table below is from that run.
+``make synth SYNTH_BUILD=full`` ran four times. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other jobs on the same 23 GiB machine took the rest of the memory. The second run, on commit 5871d11, finished in 8,209 s on a shared machine. That tree has the CFAR change below but predates the other timing changes.
 
 A third run, on commit 7f5c1ca, took 11,630 s of synthesis and 3 h 22 min in all with a peak of 7.6 GB, on a machine shared with the test runs of the abort and proof changes (``syn/reports/synth_full.txt``). That tree has the registered table writes and the registered inputs of ctg_ifm, but not the abort, handshake and setting registers of the section below. It has 1,951,950 cells, 609,526 um\ :sup:`2` and 1,190 macros. adc_clk keeps +11,885 ps, core_clk to adc_clk +2,415 ps and adc_clk to core_clk +2,314 ps. The table-write paths of ctg_seq_table no longer appear. core_clk fails at 980 endpoints only, worst -13,590 ps, all on two nets that enable the read registers of the crossing FIFOs: 151 endpoints from ``desc_valid_q`` of ctg_ifm through the read advance of the descriptor FIFO in ctg_tmg, and 829 from ctg_ifm_blank through the read advance of the beat FIFO. Each path has five cells, and one NAND2x1 in it has an output slew of 120 ns, because that one gate drives the enables of every read-register bit across the FIFO's hierarchy and nothing buffers it before placement (the fanout column counts one hierarchical segment only). The fix is to bring the ready into each FIFO's read side in registered copies per group of read-register bits, as the output valid already is. It is not made on this tree. Hold misses by 2.0 ps at BC on core_clk, as in the head build.
+
+A fourth run, on commit 89e4be2, took 10,858 s of synthesis and 3 h 8 min in all with a peak of 7.7 GB, on eight cores shared with the unit work and CI runs of the next commits (``syn/reports/synth_full.txt``). That tree has every input register of the sections below up to Registered inputs of every unit, including the crossing FIFO's read side (ac1c780) and the first skid buffer copies (103aeea), but not the inputs registered last, the skid buffer state per 48 bits or the registered cube port. It has 1,981,184 cells, 614,621 um\ :sup:`2` and 1,190 macros.
+
+.. list-table:: Full build at 89e4be2, timing before placement, ideal clocks, data pins
+   :header-rows: 1
+
+   * - Clock group
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+   * - core_clk
+     - -578.4
+     - +1,480.2
+     - +47.7
+     - -2.0
+   * - adc_clk
+     - +13,862.6
+     - +13,935.8
+     - +67.2
+     - +30.8
+   * - core_clk to adc_clk
+     - +2,408.3
+     - +2,516.2
+     - 
+     - 
+   * - adc_clk to core_clk
+     - +2,301.8
+     - +2,464.1
+     - 
+     - 
+
+core_clk fails at 17 endpoints only, against 980 at 7f5c1ca and 26,823 at 5871d11, and all 17 are the output-valid copies of the beat FIFO's read side in ctg_adc (``rd_out_valid_copy_q``, one per 32-bit group). The path starts at the blanking state of ctg_ifm (``u_blank.tail_count_q``), forms ``adc_ifm_ready`` through eight gates and two buffers in ctg_ifm, and ends through two gates of the FIFO. The logic takes about 600 ps. The rest is the slew of the ready net as it crosses into ctg_adc, 13.3 ns at the first gate there, because nothing buffers a net across the kept units before placement, and of the one gate that drives all 17 copies (2.5 ns). The table-write, descriptor and read-advance paths of the earlier runs are gone. The fix is in ctg_ifm: its ready to the beat FIFO must come from a flop, which the FIFO's read rate of one word every two core cycles leaves room for. It is not made on this tree. The 8,933 paths from the unbuffered reset synchronizers are left out as before, and hold misses by 2.0 ps at BC on core_clk at the register-file macros, as in every netlist (see Clock tree and hold repair).
+
+.. list-table:: Units of the full build at 89e4be2
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+   * - ctg_aoa
+     - 615,567
+     - 221,109
+     - 435
+   * - ctg_adc
+     - 371,796
+     - 51,892
+     - 0
+   * - ctg_dfft
+     - 287,526
+     - 128,772
+     - 320
+   * - ctg_rfft
+     - 262,893
+     - 114,954
+     - 282
+   * - ctg_cfar
+     - 156,948
+     - 36,043
+     - 57
+   * - ctg_ifm
+     - 121,655
+     - 17,770
+     - 24
+   * - ctg_cube
+     - 57,251
+     - 27,986
+     - 72
+   * - ctg_seq
+     - 51,786
+     - 7,787
+     - 0
+   * - ctg_tmg
+     - 24,324
+     - 3,771
+     - 0
+   * - ctg_bfp
+     - 16,204
+     - 2,166
+     - 0
+   * - ctg_out_list
+     - 15,201
+     - 2,368
+     - 0
+   * - top level
+     - 33
+     - 4.0
+     - 0
+
+The table below is from the second run, on commit 5871d11.
 
 .. list-table::
    :header-rows: 1
@@ -1088,7 +1179,7 @@ Only the head build's netlist has been simulated, and each run used seed 1 only.
 What was not run
 ----------------
 
-* The full build was synthesized once, on commit 5871d11, and the head build last on commit a639d21, so neither build has a timing report on its current RTL. The table-write and input changes above were checked by load counts and by the unit run of ctg_cfar only.
+* The full build was last synthesized on commit 89e4be2 and the head build on commit a639d21. The inputs registered last, the skid buffer state per 48 bits and the registered cube port were checked by load counts and unit runs only, and the head build has no timing report on its current RTL.
 * Clock tree synthesis and routing passed for ctg_bfp and ctg_out_list only, and stopped in clock tree synthesis for ctg_out. The clock tree and hold repair settings made after that run have not been through a layout. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
 * ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
 * ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.

@@ -99,8 +99,8 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.3% of lines), 98.5% of lines and 98.7% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 5e6e701, 102 top-level cases and 7 unit suites | `make test coverage` (in CI) |
 | Head build synthesis, ASAP7, WC corner | | 849,421 cells, 206,119 um2, 338 macros (commit a639d21); per unit in `doc/synthesis.rst` | `make synth` |
 | Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -6.8 ns at 962 endpoints, all on the descriptor valid through ctg_ifm's admission, which ctg_ifm registers since (not re-timed, see known issues); hold -2.0 ps at BC | `make synth` |
-| Full build synthesis, ASAP7, WC corner | | 1,951,950 cells, 609,526 um2, 1,190 macros (commit 7f5c1ca); per unit in `doc/synthesis.rst` and `syn/reports/synth_full.txt` | `make synth SYNTH_BUILD=full` |
-| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +11.9 ns, crossings +2.3 ns; core_clk -13.6 ns at 980 endpoints, all on the read advance of the descriptor and beat FIFOs from the ready of ctg_ifm (commit 7f5c1ca, see known issues); at 5871d11 it was -13.9 ns at 26,823 endpoints; hold -2.0 ps at BC | `make synth SYNTH_BUILD=full` |
+| Full build synthesis, ASAP7, WC corner | | 1,981,184 cells, 614,621 um2, 1,190 macros, 10,858 s of synthesis, peak 7.7 GB (commit 89e4be2); per unit in `doc/synthesis.rst` and `syn/reports/synth_full.txt` | `make synth SYNTH_BUILD=full` |
+| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +13.9 ns, crossings +2.3 ns; core_clk -578 ps at 17 endpoints, all on the ready of ctg_ifm into the 17 output-valid copies of the beat FIFO, a net unbuffered across the kept units (commit 89e4be2, see known issues); at 7f5c1ca it was -13.6 ns at 980 endpoints and at 5871d11 -13.9 ns at 26,823; hold -2.0 ps at BC at the register-file macros | `make synth SYNTH_BUILD=full` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 | Timing of each unit of the full build synthesized alone, before placement, WC corner, ideal clocks, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar); 1,968,242 cells, 608,777 um2 and 1,190 macros over the eleven units; before the timing changes of this tree 2,078 + 195 + 192 + 107 + 7 endpoints failed in ctg_dfft, ctg_cfar, ctg_rfft, ctg_ifm and ctg_cube (per unit and commit in `doc/synthesis.rst`) | `make synth-unit SYNTH_UNIT=...` |
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
@@ -112,7 +112,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 
 Work may land with these. Each has its reason.
 
-- **core_clk of the whole builds is not known on the current tree.** The cross-unit paths that failed the full build at 5871d11 (table writes of ctg_seq, the descriptor path through ctg_ifm) are registered in the RTL, and so are now the back-end abort in each unit, the wide stall handshakes of ctg_dfft, ctg_cfar, ctg_aoa and ctg_bfp, and the static settings in ctg_cube, ctg_dfft and ctg_aoa (loads before and after in `doc/synthesis.rst`, Abort, handshakes and settings; for example the back-end abort reached 14,664 flops of ctg_aoa in one cycle and now 5). `make synth SYNTH_BUILD=full` ran again on commit 7f5c1ca, which has the table-write and descriptor changes but not the input registers above (11,630 s, peak 7.6 GB): the table-write paths are gone, and core_clk fails at 980 endpoints only, worst -13,590 ps, all on the read advance of the two crossing FIFOs, where the ready of ctg_ifm reaches every read-register enable of the FIFO through one gate (120 ns slew in the unbuffered netlist). The fix, ready copies per group of read-register bits, is not made. Inputs that still reach more than 32 flops in one cycle, counted per unit with Yosys (not timed): `tmg_seq_event` (105 loads, the enables of the frame registers) in ctg_seq, which met setup after placement and repair at an earlier commit (+0.76 ns); `out_aoa_rd_valid` (53), whose two-cycle answer ctg_out_list relies on; the intake valids of ctg_cube (80 to 1,035); `out_cube_list_w_ready` and `cfar_out_rd_valid` in ctg_out_list; the chirp ready and the front-end bin and chirp valids of ctg_bfp (393 to 526); `dfft_cube_rd_req_ready` (94) and the slot count (172) in ctg_dfft; the angle grid counts (182), `seq_cfar_start` (200) and `out_cfar_rd_index` (152). `tmg_adc_cfg` and `tmg_adc_window` of ctg_adc are on adc_clk, which has +12 ns of slack.
+- **core_clk of the full build misses by 578 ps before placement, at 17 endpoints.** `make synth SYNTH_BUILD=full` on commit 89e4be2 (every input register up to the crossing FIFO's read side, not the inputs registered after it) fails core_clk only from the blanking state of ctg_ifm through `adc_ifm_ready` to the 17 output-valid copies of the beat FIFO in ctg_adc: about 600 ps of logic and the slew of the ready net, which nothing buffers across the kept units before placement. The table-write, descriptor and read-advance paths of the earlier runs (-13.6 ns at 980 endpoints on 7f5c1ca) are gone. The fix, the ready of ctg_ifm to the beat FIFO taken from a flop, is not made. The head build was not synthesized on this tree (last on a639d21), the inputs registered after 89e4be2 were checked by load counts and unit synthesis only, and hold misses by 2.0 ps at BC at the register-file macros in every netlist, which layout must repair (`doc/synthesis.rst`, Clock tree and hold repair).
 - **A few handshake inputs reach a little more than 32 flops.** The valid and ready ports that meet a `ctg_skid_buffer` with a wide payload reach two or three flop pins per 48 data bits of its state through one gate per group: `dfft_cube_wb_valid` 48, `ifm_rfft_ready` 39, `dfft_cube_wb_ready` and `bfp_out_record_ready` 37, `bfp_cube_record_valid` 36 and `rfft_bfp_ready` 33 (`make loads`). Every other unit input reaches 32 or fewer in its last count. The direct load of each is at most 11 gates.
 - **Only two units are routed.** ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass `make pnr` with no negative slack at WC and BC and no routing violation, with the clock tree settings before the change described in `doc/synthesis.rst` (Clock tree and hold repair). The first `make pnr PNR_UNIT=ctg_out` (commit d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's macros, worst -82 ps. The second attempt, with the new settings on commit 6e1a1e0, got through clock tree synthesis and its hold repair (2,219 endpoints, worst -258.5 ps, closed to the 10 ps margin with 4,547 buffers), global routing and the repair after it (516 endpoints, one left at -8.4 ps), and was in detailed routing (10,351 violations after the first iteration) when the machine running it was shut down, so it has no result and its logs were lost. Every unit past about 40,000 cells now has top parameters for a reduced layout run (`doc/synthesis.rst`, Reduced sizes for layout): ctg_adc (LANES 1, 26,763 cells), ctg_ifm (LANES 2, 39,373), ctg_cfar (REACH 2, 39,265), ctg_cube (37,721) and ctg_seq (32,293) come under 40,000, while ctg_aoa (MACS 2, 69,081), ctg_rfft (LANES 2 and LOG2_N_MAX 4, 90,526) and ctg_dfft (147,106) do not, because their multipliers and the record format set a floor, so they run part by part (the largest part of ctg_dfft is 38,876 cells). None of these was placed or routed, because this tree's one long run was the whole-build synthesis.
 - **Target 4 holds with a thin margin on small steering grids (design review AR1).** With the exponents of a detection read as one burst at Nc = 32 and, since commit 603040f, as one burst of ceil(S / 2) beats at Nc = 16, R = 128, S = 12, one vector and 1,024 detections take 99.7% of the bound at Nc = 32 (`angle_ar1_fetch_s12_one_vector`, 1,150 cycles to spare) and R = 256 takes 99.4% at Nc = 16 (`angle_ar1_fetch_s12_nc16_one_vector`), on commit b99bc6f. Every cycle added to the cube read path adds about one cycle a detection, and the registered cube port cost the Nc = 32 case 826 cycles. Nc = 64 at R = 128 with one vector was not measured.
