@@ -69,7 +69,7 @@ make lint elab test coverage formal mutants
 | `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
 | `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
-`.ci/run` passed on a clean clone of commit 5e6e701 with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v .ci/run` in 35 min 22 s of wall time and 176 min of CPU time, on eight cores shared with a whole-build synthesis: lint with the format check, elab, 102 top-level cases with the one listed as a known issue failing as listed, every unit suite, coverage (every unit at 90% or more, 7 of 7 cover points), 23 formal tasks in 163 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (662 s, instrumented), the cube and Doppler unit suites (583 s and 457 s) and the two harness builds. The earlier figure on two cores of an idle machine, 54 min 14 s of wall time and 105 min of CPU time for commit 218535e, predates the cases and proofs added since, and this tree was not timed on two cores.
+`.ci/run` passed on a clean clone of commit 736ca34 with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 32 min 30 s of wall time and 171 min of CPU time, on eight cores shared with a whole-build synthesis: lint with the format check, elab, 136 top-level cases and every unit suite with no failure and no known issue, coverage (every unit at 90% or more, 7 of 7 cover points), 25 formal tasks in 359 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (838 s, instrumented) and `full_peak_beat_rate_write_stall` (571 s). The last figure on two cores of an idle machine, 54 min 14 s of wall time and 105 min of CPU time for commit 218535e, predates most of the cases and proofs, and this tree was not timed on two cores.
 
 ## Measured results
 
@@ -94,9 +94,9 @@ Targets are the customer's figures. Each figure names the make target that measu
 | The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit 7a97e51) | `make long` (`backend_chapter_example`) |
 | Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
-| Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12); 15 min 24 s on two cores with one job | `make mutants` |
-| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 23 of 23 tasks pass in 212 s with two jobs on two lightly loaded cores: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 32 and 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
-| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.3% of lines), 98.5% of lines and 98.7% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 5e6e701, 102 top-level cases and 7 unit suites | `make test coverage` (in CI) |
+| Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12), in the `.ci/run` of commit 736ca34; M17 left the table when its line was removed and M33 was drawn in its place | `make mutants` |
+| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 25 of 25 tasks pass in 359 s with two jobs in the `.ci/run` of commit 736ca34 on eight shared cores: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
+| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.9% of lines), 98.5% of lines and 98.4% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 736ca34, 136 top-level cases and 7 unit suites | `make test coverage` (in CI) |
 | Head build synthesis, ASAP7, WC corner | | 849,421 cells, 206,119 um2, 338 macros (commit a639d21); per unit in `doc/synthesis.rst` | `make synth` |
 | Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -6.8 ns at 962 endpoints, all on the descriptor valid through ctg_ifm's admission, which ctg_ifm registers since (not re-timed, see known issues); hold -2.0 ps at BC | `make synth` |
 | Full build synthesis, ASAP7, WC corner | | 1,981,184 cells, 614,621 um2, 1,190 macros, 10,858 s of synthesis, peak 7.7 GB (commit 89e4be2); per unit in `doc/synthesis.rst` and `syn/reports/synth_full.txt` | `make synth SYNTH_BUILD=full` |
@@ -120,7 +120,7 @@ Work may land with these. Each has its reason.
 - **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` (an undisturbed run of the same set-up owed one and at least two markers) and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
 - **The RD-map float check is coarse.** `dv/py/check_backend.py` now adds the deviations of a cell's channels in full, because channels with nearly equal inputs carry nearly equal rounding errors (the chapter example failed the bound for independent errors, 82.586 against 82.589 dB). Where channels are in fact independent this bound is up to 10 log10(16 S) dB looser (12 dB at S 1, 23 dB at S 12). The Doppler spectra keep their tight budget, and the map and lists are compared exactly with the model.
 - **An earlier firing of the cube buffer checker is unexplained.** It was reported in abort-over-backlog and CFAR cases on commit 614cbe3. The same cases at seeds 1 to 4, and the whole CI set, pass with it on that commit and on this tree.
-- **CI is longer than its half-hour aim.** With coverage, the four ownership and progress proofs and the new abort cases, `.ci/run` took 35 min 22 s on eight shared cores with 176 min of CPU time (commit 5e6e701). Scaled from the last two-core measurement (54 min 14 s for 105 min of CPU at commit 218535e), two cores would need about 90 minutes, within CI's limit but three times the aim. Most of it is the coverage-instrumented top-level builds and cases, which take about twice the CPU time of plain ones, and the mutant builds.
+- **CI is likely longer than its half-hour aim on two cores.** `.ci/run` took 32 min 30 s on eight shared cores with 171 min of CPU time (commit 736ca34). Scaled from the last two-core measurement (54 min 14 s for 105 min of CPU at commit 218535e), two cores would need about 90 minutes, within CI's limit but three times the aim. Most of it is the coverage-instrumented top-level builds and cases, which take about twice the CPU time of plain ones, and the mutant builds. This tree was not timed on two cores.
 - **ctg_adc is large.** It is 377,606 cells in the head build (commit a639d21), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
 - **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
 - **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
