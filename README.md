@@ -103,6 +103,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +13.9 ns, crossings +2.3 ns; core_clk -578 ps at 17 endpoints, all on the ready of ctg_ifm into the 17 output-valid copies of the beat FIFO, a net unbuffered across the kept units (commit 89e4be2, see known issues); at 7f5c1ca it was -13.6 ns at 980 endpoints and at 5871d11 -13.9 ns at 26,823; hold -2.0 ps at BC at the register-file macros | `make synth SYNTH_BUILD=full` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 | Timing of each unit of the full build synthesized alone, before placement, WC corner, ideal clocks, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar); 1,968,242 cells, 608,777 um2 and 1,190 macros over the eleven units; before the timing changes of this tree 2,078 + 195 + 192 + 107 + 7 endpoints failed in ctg_dfft, ctg_cfar, ctg_rfft, ctg_ifm and ctg_cube (per unit and commit in `doc/synthesis.rst`) | `make synth-unit SYNTH_UNIT=...` |
+| Units past 40,000 cells at reduced sizes for layout, synthesized alone, before placement | under about 40,000 cells, no negative slack | ctg_adc LANES 1 26,763 cells, ctg_ifm LANES 2 39,373, ctg_cfar REACH 2 39,265, ctg_cube 37,721, ctg_seq 32,293, all with positive setup at WC and hold at BC; ctg_aoa at MACS 2 (69,081), ctg_rfft at LANES 2 and LOG2_N_MAX 4 (90,526) and ctg_dfft (147,106) stay above, and the parts of ctg_dfft are 3,566 to 38,876 cells each (commits in `doc/synthesis.rst`, Reduced sizes for layout) | `make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...` |
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
 | Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
 | Same for ctg_out | no negative slack | stopped in clock tree synthesis: 1,552 hold endpoints at the packet buffer's macros, worst -82 ps (commit d6bd583, see known issues) | `make pnr PNR_UNIT=ctg_out` |
