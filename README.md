@@ -107,7 +107,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
 | Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
 | Same for ctg_out | no negative slack | stopped in clock tree synthesis: 1,552 hold endpoints at the packet buffer's macros, worst -82 ps (commit d6bd583, see known issues) | `make pnr PNR_UNIT=ctg_out` |
-| Gate-level checks of the synthesized head build (commit a639d21) | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset. The full build has no netlist on this tree | `make gate` |
+| Gate-level checks of the synthesized head build (commit a639d21) | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset. The full netlist of commit 89e4be2 (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (`doc/synthesis.rst`, Memory of the full netlist), and the head build was not synthesized again | `make gate` |
 
 ## Known issues
 
