@@ -119,6 +119,7 @@ Work may land with these. Each has its reason.
 - **Target 4 holds with a thin margin on small steering grids (design review AR1).** With the exponents of a detection read as one burst at Nc = 32 and, since commit 603040f, as one burst of ceil(S / 2) beats at Nc = 16, R = 128, S = 12, one vector and 1,024 detections take 99.7% of the bound at Nc = 32 (`angle_ar1_fetch_s12_one_vector`, 1,150 cycles to spare) and R = 256 takes 99.4% at Nc = 16 (`angle_ar1_fetch_s12_nc16_one_vector`), on commit b99bc6f. Every cycle added to the cube read path adds about one cycle a detection, and the registered cube port cost the Nc = 32 case 826 cycles. Nc = 64 at R = 128 with one vector was not measured.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` (an undisturbed run of the same set-up owed one and at least two markers) and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
+- **Gaps in the memory-port cases.** No case gives an error response to the angle fetch (client 3), and the random handshake case at the default frame (`ports_random_handshakes_default`, `make long`) ran at seed 1 only. A Doppler-fetch read beat with an error response is used as zero, and the cases then compare that frame's header, BAD flag and counts but not its write-back, map and records.
 - **The RD-map float check is coarse.** `dv/py/check_backend.py` now adds the deviations of a cell's channels in full, because channels with nearly equal inputs carry nearly equal rounding errors (the chapter example failed the bound for independent errors, 82.586 against 82.589 dB). Where channels are in fact independent this bound is up to 10 log10(16 S) dB looser (12 dB at S 1, 23 dB at S 12). The Doppler spectra keep their tight budget, and the map and lists are compared exactly with the model.
 - **An earlier firing of the cube buffer checker is unexplained.** It was reported in abort-over-backlog and CFAR cases on commit 614cbe3. The same cases at seeds 1 to 4, and the whole CI set, pass with it on that commit and on this tree.
 - **CI is likely longer than its half-hour aim on two cores.** `.ci/run` took 32 min 30 s on eight shared cores with 171 min of CPU time (commit 736ca34). Scaled from the last two-core measurement (54 min 14 s for 105 min of CPU at commit 218535e), two cores would need about 90 minutes, within CI's limit but three times the aim. Most of it is the coverage-instrumented top-level builds and cases, which take about twice the CPU time of plain ones, and the mutant builds. This tree was not timed on two cores.
