@@ -812,8 +812,8 @@ The last inputs above 32 were then registered too. The before column is commit 8
      - B registered at the port, BREADY held high outside reset (36992fa)
    * - ctg_cube ``m_axi_arready``, ``m_axi_awready``, ``m_axi_wready``
      - 365, 294 and 20
-     - 3, 6 and 15
-     - AR and AW through two-entry output buffers, W through two entries in the arbiter (36992fa)
+     - 3, 6 and 21
+     - AR and AW through two-entry output buffers (36992fa), W through the same ``ctg_skid_buffer`` in the arbiter (15 pins with its first hand-written entries, 21 with the shared buffer's state per 48 bits)
    * - ctg_out_list ``out_cube_list_aw_ready``
      - 36
      - 5

@@ -239,13 +239,13 @@ AXI port stages
 Every AXI input is registered or buffered inside the unit before it reaches the queues, the tags, the counts or the burst issue:
 
 * The address channels leave through a ``ctg_skid_buffer`` of two entries each. AWREADY and ARREADY move only its entry flags and pointers, and the grant and the splitter see a free entry that comes from flops. A burst reaches AWVALID or ARVALID in the cycle after its grant or issue, with no added latency.
-* Write data leaves through two entries of its own inside the arbiter. A beat is written into an entry when it is pushed, and every 32-bit group reads through a read-select copy of its own, so WREADY moves only the two entry flags, the read pointer and ten copies, never a data enable. A beat reaches WVALID in the cycle after it is taken from its client's queue, one cycle later than before, and a steady stream still passes at one beat per cycle.
+* Write data leaves through a ``ctg_skid_buffer`` of two entries in the arbiter, like the address channels, so WREADY moves only the buffer's state, kept once per 48 data bits, and never a data enable. A beat reaches WVALID in the cycle after it is taken from its client's queue, one cycle later than before, and a steady stream still passes at one beat per cycle.
 * The read beat (RVALID, RDATA, RRESP, RLAST) is registered at the port. The data flops load in every cycle, so RVALID reaches one flop. The beat then passes the existing beat stage, so it reaches the client two cycles after RVALID, one more than before.
 * The write response (BVALID, BID, BRESP) is registered the same way, so a response reaches the counts, the tag queue and the error and frame-done events a cycle later than before, and ``cube_seq_frame_done`` follows the last front-end response by two cycles.
 
 RREADY and BREADY stay high outside reset, because every stage behind the port registers takes a beat or a response in every cycle. Nothing is dropped, repeated or reordered by the stages. They are plain queues of one or two entries, and the read count, the outstanding counts and the idle levels include what they hold.
 
-The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`` (same-cycle reach in flop and macro pins of the flattened generic netlist), before the stages on commit 89e4be2 and after them on commit 36e2f85:
+The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`` (same-cycle reach in flop and macro pins of the flattened generic netlist), before the stages on commit 89e4be2 and after them on commit 36e2f85, with ``m_axi_wready`` counted again once the write data went through the shared ``ctg_skid_buffer`` (15 pins with the earlier hand-written entries):
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +276,7 @@ The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`
      - 1
    * - ``m_axi_wready``
      - 20
-     - 15
+     - 21
    * - ``m_axi_bresp``
      - 7
      - 1

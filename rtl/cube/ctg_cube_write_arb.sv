@@ -106,71 +106,26 @@ module ctg_cube_write_arb
     assign client_w_ready[c] = order_out_valid && (order_out_client == CLIENT_W'(c)) && beat_ready;
   end
 
-  // DATA OUTPUT ENTRIES
-  // Two entries serve the port in turn. An entry loads on the push of its beat, and every
-  // group of up to GROUP_BITS bits reads through a read-select copy of its own, so WREADY
-  // moves only the entry flags, the read pointer and these copies and never a data enable.
-  localparam int unsigned BEAT_W = $bits(ctg_cube_w_t);
-  localparam int unsigned GROUP_BITS = 32;
-  localparam int unsigned GROUPS = (BEAT_W + GROUP_BITS - 1) / GROUP_BITS;
+  // DATA OUTPUT BUFFER
+  // Beats leave through a two-entry buffer, so WREADY reaches only its state and never a data
+  // enable.
+  logic [1:0] w_held;
 
-  logic [       1:0]             w_held_q;
-  logic                          w_write_q;
-  logic                          w_read_q;
-  logic [GROUPS-1:0]             w_group_write_q;
-  logic [GROUPS-1:0]             w_group_read_q;
-  logic [       1:0][BEAT_W-1:0] w_entry_q;
-  logic                          w_pop;
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_cube_w_t))
+  ) u_w_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(beat_valid),
+      .in_ready(beat_ready),
+      .in_data(beat),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data(w_entry),
+      .held(w_held)
+  );
 
-  assign beat_ready = !w_held_q[w_write_q];
-  assign w_pop      = w_valid && w_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_held_q  <= '0;
-      w_write_q <= 1'b0;
-      w_read_q  <= 1'b0;
-    end else begin
-      for (int entry = 0; entry < 2; entry++) begin
-        if (beat_take && w_write_q == entry[0]) begin
-          w_held_q[entry] <= 1'b1;
-        end else if (w_pop && w_read_q == entry[0]) begin
-          w_held_q[entry] <= 1'b0;
-        end
-      end
-      if (beat_take) w_write_q <= !w_write_q;
-      if (w_pop) w_read_q <= !w_read_q;
-    end
-  end
-
-  for (genvar group = 0; group < GROUPS; group++) begin : g_w_group
-    localparam int unsigned LOW = group * GROUP_BITS;
-    localparam int unsigned BITS = (BEAT_W - LOW < GROUP_BITS) ? BEAT_W - LOW : GROUP_BITS;
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        w_group_write_q[group] <= 1'b0;
-        w_group_read_q[group]  <= 1'b0;
-      end else begin
-        if (beat_take) w_group_write_q[group] <= !w_group_write_q[group];
-        if (w_pop) w_group_read_q[group] <= !w_group_read_q[group];
-      end
-    end
-
-    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
-      always_ff @(posedge clk) begin
-        if (beat_take && w_group_write_q[group] == entry[0]) begin
-          w_entry_q[entry][LOW+:BITS] <= beat[LOW+:BITS];
-        end
-      end
-    end
-
-    assign w_entry[LOW+:BITS] = w_entry_q[w_group_read_q[group]][LOW+:BITS];
-  end
-
-  assign w_valid  = w_held_q[w_read_q];
-
-  assign arb_idle = (aw_held == '0) && (order_level == '0) && (w_held_q == '0);
+  assign arb_idle = (aw_held == '0) && (order_level == '0) && (w_held == '0);
 
 endmodule

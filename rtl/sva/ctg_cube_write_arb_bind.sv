@@ -16,9 +16,5 @@ bind ctg_cube_write_arb ctg_cube_write_arb_checker #(
     .aw_client(aw_entry.client),
     .beat_valid(beat_valid),
     .beat_ready(beat_ready),
-    .beat_last(beat.last),
-    .w_write(w_write_q),
-    .w_read(w_read_q),
-    .w_group_write(w_group_write_q),
-    .w_group_read(w_group_read_q)
+    .beat_last(beat.last)
 );

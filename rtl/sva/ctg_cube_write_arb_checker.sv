@@ -4,8 +4,7 @@ module ctg_cube_write_arb_checker
   import ctg_cube_pkg::*;
 #(
     parameter  int unsigned CLIENTS  = 3,
-    localparam int unsigned CLIENT_W = $clog2(CLIENTS),
-    localparam int unsigned GROUPS   = ($bits(ctg_cube_w_t) + 31) / 32
+    localparam int unsigned CLIENT_W = $clog2(CLIENTS)
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -20,11 +19,7 @@ module ctg_cube_write_arb_checker
     input ctg_client_e                aw_client,
     input logic                       beat_valid,         // head beat toward the data buffer
     input logic                       beat_ready,
-    input logic                       beat_last,
-    input logic                       w_write,
-    input logic                       w_read,
-    input logic        [  GROUPS-1:0] w_group_write,
-    input logic        [  GROUPS-1:0] w_group_read
+    input logic                       beat_last
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -93,12 +88,6 @@ module ctg_cube_write_arb_checker
     client_w_ready != '0 |-> w_ptr_q != grant_ptr_q
         && client_w_ready == (CLIENTS'(1) << granted_q[w_ptr_q]))
   else $error("data taken from a client whose burst is not due");
-
-  // DATA OUTPUT COPIES
-  a_w_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    w_group_write == {GROUPS{w_write}} && w_group_read == {GROUPS{w_read}})
-  else $error("a data group's entry pointer differs from the original");
 
   /* verilator lint_on SYNCASYNCNET */
 
