@@ -69,7 +69,7 @@ make lint elab test coverage formal mutants
 | `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
 | `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
-`.ci/run` passed on a clean clone of commit 736ca34 with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 32 min 30 s of wall time and 171 min of CPU time, on eight cores shared with a whole-build synthesis: lint with the format check, elab, 136 top-level cases and every unit suite with no failure and no known issue, coverage (every unit at 90% or more, 7 of 7 cover points), 25 formal tasks in 359 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (838 s, instrumented) and `full_peak_beat_rate_write_stall` (571 s). The last figure on two cores of an idle machine, 54 min 14 s of wall time and 105 min of CPU time for commit 218535e, predates most of the cases and proofs, and this tree was not timed on two cores.
+`.ci/run` passed on a clean clone of commit 89d9caa with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 30 min 51 s of wall time and 170 min of CPU time, on eight cores (the clone of 736ca34 before it took 32 min 30 s beside a whole-build synthesis): lint with the format check, elab, 136 top-level cases and every unit suite with no failure and no known issue, coverage (every unit at 90% or more, 7 of 7 cover points), 25 formal tasks in 359 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (838 s, instrumented) and `full_peak_beat_rate_write_stall` (571 s). The last figure on two cores of an idle machine, 54 min 14 s of wall time and 105 min of CPU time for commit 218535e, predates most of the cases and proofs, and this tree was not timed on two cores.
 
 ## Measured results
 
