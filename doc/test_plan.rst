@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The tests that run today are listed with their results in :doc:`verification`, :doc:`verification_tests` and :doc:`verification_fft`. The back-end cases of this plan that the present release can run (DR1, DR7, DR8, the list header after the last record response, ties across the Doppler wrap, the list at M and M + 1, and the chapter example) are written and described in :doc:`verification_tests`. This note keeps the cases that still wait for a unit or a figure, so that they are written as soon as it exists. Each names the rule it checks.
+This plan names, for each rule of the design review and of :doc:`interface` that a test must show, the case that forces it, its configuration and what it expects. The results are in :doc:`verification`, :doc:`verification_tests` and :doc:`verification_fft`, and the cases of the front end and of the first back-end findings (DR1, DR7, DR8, the list header after the last record response, ties across the Doppler wrap, the list at M and M + 1, and the chapter example) are described there.
 
 Back end
 --------
@@ -12,16 +12,16 @@ Back end
    * - Case
      - Configuration and stimulus
      - Expected
-   * - Angle after the write-back (DR1, second half)
-     - Default sizes, M = 1, one target in bin pair 0, a long write stall on the last Doppler write-back.
-     - The angle result equals the model. It waits for ctg_aoa, and the order part of DR1 runs today.
-   * - Angle fetch queue (DR5)
+   * - Angle after the write-back (DR1), ``angle_dr1_fetch_after_write_back``
+     - S = 4, M = 1, one target in bin pair 0, the write-back responses of that pair held for twice the phase.
+     - Every read of the detection's bytes is issued after the write-back response of its segment, and the list with its angle fields equals the model.
+   * - Angle fetch queue (DR5), ``angle_dr5_fetch_queue``
      - N = R = 1,024, S = 1, Nc = 16, 16 steering vectors, 1,024 detections.
      - Latency within 1.1 x (Doppler FFT cycles + AoA MAC cycles) + 20,000 core cycles.
-   * - Corner-turn look-ahead (DR6)
-     - S = 1, Nc = 256, R = 512.
-     - Latency within the same bound.
-   * - Latency target
+   * - Corner-turn look-ahead (DR6), ``budget`` of the ctg_dfft unit suite and ``backend_size_s1_nc256``
+     - S = 1, Nc = 256 at R = 64, in the unit with its ports at full rate, and at the top level through the memory model.
+     - DOPPLER within 1.05 R S 16 Nc / 2 + (Gr + Tr + 4) Nc + 4,096 cycles with no cycle of the FFT starved by the fetch (unit), and the write-back and map equal to the model (top). The planned top-level latency run at R = 512 was not written.
+   * - Latency target, ``angle_target4_reduced`` (CI) and ``angle_target4_default`` (``make target4``)
      - Reduced frame in CI, default frame with 1,024 detections in release, memory at 8 GB/s with 150 ns read latency.
      - Last ADC sample to the detection interrupt within the bound of target 4.
 
@@ -38,9 +38,9 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - Configuration and stimulus
      - Expected
    * - BR6
-     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``, ``review_br6_stall_each_chirp_overlap_s2_nc32``, and outside CI ``review_br6_stall_each_chirp_overlap_s4_nc32``, ``review_br6_stall_each_chirp_overlap_s2_nc32_16gbs``, ``review_br6_stall_each_chirp_overlap_default``, ``review_br6_stall_random_overlap_default``
-     - N = 512, D = 2, S = 1, Nc = 16 (also S = 2 and 4 with Nc = 32, and the default frame), two frames at the shortest period, so frame 0's DOPPLER runs during frame 1's acquisition. A 20 us stall of AW and W at every ramp start, or at a random point of each chirp period. Memory at 8 GB/s, and 16 GB/s in one case to tell a bandwidth limit from an ordering fault.
-     - Every front-end byte in the memory log and every write-back byte equal to the model, each cube byte written once by each. RD maps and lists equal to the model, no CHIRP_OVERRUN or other error. The S = 2 and S = 4 cases with Nc = 32 and the default frame stalled at every ramp start failed until back-end reads were made to wait for a front-end write backlog, and pass on seeds 1 to 3 since.
+     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``, ``review_br6_stall_each_chirp_overlap_s2_nc32``, and outside CI ``review_br6_stall_each_chirp_overlap_s4_nc32``, ``review_br6_stall_each_chirp_overlap_s2_nc32_16gbs``, ``review_br6_stall_each_chirp_overlap_s2_nc32_write_first``, ``review_br6_stall_each_chirp_overlap_default``, ``review_br6_stall_random_overlap_default``
+     - N = 512, D = 2, S = 1, Nc = 16 (also S = 2 and 4 with Nc = 32, and the default frame), two frames at the shortest period, so frame 0's DOPPLER runs during frame 1's acquisition. A 20 us stall of AW and W at every ramp start, or at a random point of each chirp period. Memory at 8 GB/s, and 16 GB/s in one case to tell a bandwidth limit from an ordering fault. In the ``write_first`` case the memory serves write beats ahead of read beats.
+     - Every front-end byte in the memory log and every write-back byte equal to the model, each cube byte written once by each. RD maps and lists equal to the model, no CHIRP_OVERRUN or other error. The S = 2 and S = 4 cases with Nc = 32 and the default frame stalled at every ramp start failed until back-end reads were made to wait for a front-end write backlog, and pass on seeds 1 to 3 since (commit f379e77).
    * - BR6 (overrun path)
      - ``review_overflow_frame_ends``
      - Front end alone, default chirps, S = 1, Nc = 16, two frames, one 300 us stall of AW and W from frame 0's second ramp.
@@ -64,7 +64,7 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
    * - AR1
      - ``angle_ar1_fetch_s12_one_vector``, and outside CI ``angle_ar1_fetch_s12_vector_sweep``
      - N = R = 128, S = 12, Nc = 32, both CFAR arms off, one steering vector (2 to 32 in the sweep), a lattice of peaks over noise that gives exactly 1,024 detections, memory at 8 GB/s and 150 ns.
-     - Latency within the bound of target 4 and the list equal to the model. On commit 89e4be2 the CI case takes 99.6 % of the bound in ``make test`` and the sweep 89.0 % to 98.1 % in ``make long``, so both pass. The same lattice at Nc = 16 and R = N = 256 (``angle_ar1_fetch_s12_nc16_one_vector``) took 107.7 % with the exponents read as single beats, and takes 99.2 % with the exponent bursts of commit 603040f.
+     - Latency within the bound of target 4 and the list equal to the model. The CI case takes 99.7 % of the bound (commit b99bc6f) and the sweep 89.0 % to 98.1 % (commit 89e4be2), so both pass. The same lattice at Nc = 16 and R = N = 256 (``angle_ar1_fetch_s12_nc16_one_vector``, CI) took 107.7 % with the exponents read as single beats, and takes 99.4 % with the exponent bursts (commit b99bc6f).
    * - BR1
      - ``review_br1_last_write_back_queued``
      - S = 4, Nc = 16, R = 64. AW held low for 20,000 cycles once the second-to-last write-back burst is taken.
@@ -74,9 +74,9 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
      - A noisy scene with at least 17 detections. AW held low for 3,000 cycles after every list address, and SLVERR on the last record.
      - The header is issued after every record response and carries BAD. AXI_ERR_INFO names the list client. The cover point ``c_list_held_by_slave`` of the cube checker fires, which is a list address held by the slave while the next list burst waits in ctg_cube.
    * - BR3
-     - ``review_br3_release_during_doppler``
-     - CUBE_HOLD set, five frames, and reads slowed so that frame 0 stays in DOPPLER up to frame 4. CUBE_RELEASE of A, then CUBE_HOLD cleared, during that phase.
-     - A stays held. Frames 2, 3 and 4 are dropped, every cube byte is written once by the front end, and both buffers are free after both back ends.
+     - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``
+     - CUBE_HOLD set, five frames, and reads slowed so that frame 0 stays in DOPPLER up to frame 4. CUBE_RELEASE of A, then CUBE_HOLD cleared, during that phase. In the second case CUBE_HOLD stays set and only CUBE_RELEASE of A is written in frame 0's DOPPLER.
+     - A stays held. Frames 2, 3 and 4 are dropped, every cube byte is written once by the front end, and both buffers are free after both back ends. In the second case the release meets no software hold, so A and B stay held after both back ends until a second CUBE_RELEASE.
    * - BR4
      - ``review_br4_write_and_read_error_same_cycle``
      - SLVERR on frame 1's first front-end burst and on a Doppler read beat of frame 0, presented by the memory in the same cycle.
@@ -320,6 +320,18 @@ The crossing rules under ABORT and commit are asserted in simulation only, by th
 Sign-off
 --------
 
-* Coverage of 90 % of lines and branches with the cover points of the cases above. The list's cover point is a list burst waiting behind a list address held by the slave (BR2). A list burst cannot wait behind write-back bursts, because the list starts after the last write-back response (BR1).
-* SymbiYosys proofs at small sizes of ordering, exclusive bank ownership, nothing lost or duplicated in the crossing FIFOs and the write buffer, and progress within a bound, each also as concurrent SVA run in Verilator.
-* The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
+A release needs the criteria below. The status column gives the last measurement of each, from the README's figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Status
+   * - Coverage of 90 % of lines and branches in every unit, with the cover points of the cases above. The list's cover point is a list burst waiting behind a list address held by the slave (BR2). A list burst cannot wait behind write-back bursts, because the list starts after the last write-back response (BR1).
+     - Met in ``make test coverage`` of the ``.ci/run`` of commit 89d9caa, every unit at 90 % or more and 7 of 7 cover points (98.5 % of lines and 98.4 % of branches overall at commit 736ca34).
+   * - SymbiYosys proofs at small sizes of ordering, exclusive bank ownership, nothing lost or duplicated in the crossing FIFOs and the write buffer, and progress within a bound, each also as concurrent SVA run in Verilator.
+     - Partly met. The 25 tasks of ``make formal`` pass (see :doc:`verification`, Formal proofs). The asynchronous FIFO proof is bounded at 36 steps, the write buffer and per-client counts of ctg_cube have no proof of their own, and the crossing rules under ABORT and commit have none.
+   * - The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
+     - Met for the head build on commit a639d21 (``make gate``). The full netlist of commit 89e4be2 was not simulated.
+   * - Every block through ``make pnr`` with every net routed, no routing violation and no negative setup or hold slack at both corners.
+     - Not met. ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass, ctg_out stopped in clock tree synthesis (commit d6bd583) and its second attempt (commit 6e1a1e0) ended without a result, and the other units were not run.
