@@ -41,7 +41,7 @@ Every test is a named function in one binary per build. A test passes when it en
 Running
 -------
 
-The binaries build into ``build/harness`` with ``verilator --cc --exe --build -j 2 --assert``. They link the model library that ``dv/unit/model`` builds. Each test runs in its own process, and the runner closes with one line of totals.
+The binaries build into ``build/harness`` with ``verilator --cc --exe --build --build-jobs JOBS --assert`` (``nproc`` jobs by default). They link the model library that ``dv/unit/model`` builds. Each test runs in its own process under a wall-clock limit of one hour (``TEST_TIMEOUT``), and the runner closes with one line of totals.
 
 .. list-table::
    :header-rows: 1
@@ -58,6 +58,8 @@ The binaries build into ``build/harness`` with ``verilator --cc --exe --build -j
      - 20 us stream stall per chirp over one default frame
    * - ``make -C dv/tests target3``
      - range-FFT SQNR of a -6 dBFS tone at N = 1,024
+   * - ``make -C dv/tests target4``
+     - latency to the detection interrupt over one default frame with 1,024 detections
    * - ``build/harness/head/ctg_head_tests --test NAME --seed N``
      - one test, with ``--list`` for the names
 
@@ -155,6 +157,51 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
    * - ``full_core_reset_bursts``
      - full build, core reset while write responses are held back and bursts are outstanding
      - first access in the third cycle, inactive outputs, and whole frames written once after a fresh APPLY
+
+Sample-path cases
+-----------------
+
+These cases drive the front end through its settings and its resets. Each compares every packet (head build) or every cube write (full build) with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``frontend_decimation_counts``
+     - decimation by 4, 1 and 2 in consecutive generations, with window offsets that differ per profile, four slots of 16 chirps at N = 128 (``frontend_decimation_counts_long`` over 12 slots of 64 chirps at N = 512, in ``make long``)
+     - every chirp carries BIN_COUNT bins, and the stream equals the model
+   * - ``frontend_decimation_tight_switch``
+     - as above, with the D = 1 window 16 cycles after the last D = 4 window, which closes in its chirp's last cycle on the frame boundary
+     - as above
+   * - ``frontend_dc_removal``
+     - five generations: the estimate, programmed offsets with saturation, the reserved mode, an estimate with DC_SHIFT 0 at D = 2 and a slow estimate
+     - the stream equals the model, with the estimate carried from chirp to chirp and frame to frame and held while another mode runs
+   * - ``frontend_ifm_blanking``
+     - interfering chirps on chosen chirps and lanes, one at the window start and one at its end, a taper loaded through the table port, and a taper write inside a chirp
+     - blanking, header flags, FRAME_STATUS.IFM_HIT and IFM_HITS of two frames as the model gives them, and the write inside a chirp refused
+   * - ``frontend_blanked_chirp_bfp``
+     - a chirp with every lane blanked and chirps with all-zero pins, next to a chirp with half its lanes blanked
+     - records of zero mantissas with exponent 0 through the FFT and the encoder
+   * - ``frontend_chirp_overrun``
+     - chirps shorter than the range FFT needs at N = 1,024 (``frontend_chirp_overrun_long`` over four frames of 4 slots and 64 loops, in ``make long``)
+     - chirps that find no free buffer half streamed as zeros with CHIRP_OVERRUN and counted, the other chirps bit-exact
+   * - ``frontend_reset_adc_mid_chirp``
+     - ADC reset while a window is open, a shadow write in the first core cycle after the release, then APPLY and a clean frame
+     - the chirps before the reset delivered, the DC estimate restarted from zero, and the interference averages skipping the discarded chirp
+   * - ``frontend_reset_core_in_fft``
+     - core reset while a chirp is in the range FFT and no window is open, a write presented from the first cycle after the release, then APPLY and a clean frame
+     - the DC estimate kept, the interference averages and the taper restarted
+   * - ``frontend_range_window_table``
+     - a Hann range window loaded and read back, a frame with WINDOW_EN set, and window accesses inside a transform
+     - the frame equal to the model, the accesses inside a transform refused with SLVERR and CONFIG_REFUSED, and accepted once WINDOW_EN is clear
+   * - ``size_switch_large_small_large``, ``size_switch_small_large_twice``
+     - N from 1,024 to 128 while the last large chirp is in the range FFT and back while the last small chirp is, and from 128 to 1,024, down to 256 behind a busy transform and up to 1,024 again
+     - the MMIC schedule, every packet equal to the model, CHIRP_OVERRUN exactly where the buffer rule of the range FFT predicts it, and no FIFO_OVERFLOW or FRAME_ABORTED
+   * - ``frontend_full_decim2_cube``
+     - full build, the decimation-2 frame and scene of ``frontend_decimation_counts``, two frames into buffers A and B
+     - the MMIC schedule, every cube byte written once and equal to the model, the frame reports, and no error
 
 Crossing backlog
 ----------------
@@ -265,36 +312,40 @@ Targets
 
 Target 1 is measured by ``target1_default_frame``. The monitor compares every cycle of the run with the model's timeline, counts a deviation at every edge of one side that the other side does not have, and prints the table per signal. The frame timestamp is read from FRAME_TIME when FRAME_DONE is raised and compared with ``time_ns`` in the cycle of the frame's first ramp start.
 
-Target 2 is measured by ``target2_stream_stall``: every packet of the default frame equals the model byte for byte, so no sample is lost or duplicated.
+Target 2 is measured by ``target2_stream_stall`` on the head build's stream: every packet of the default frame equals the model byte for byte, so no sample is lost or duplicated. On the full build's AXI write channels ``full_write_stall_default`` (``make long``) stalls the writes for 20 us once per chirp and requires every cube byte to be written once and equal to the model.
 
-Target 3 is measured by ``target3_sqnr``. ``dv/tests/sqnr.py`` computes the float64 DFT of the same 16-bit FFT input (the decimated samples, windowed with the table entries as the RTL does) and prints the SQNR at the model's 18-bit FFT output, at the model's 16-bit cube samples and at the stream samples of the RTL. The 18-bit output is not visible at the ports, so the 72 dB target is checked on the model's figure, and the RTL is tied to it by the stream being equal to the model. At the ports the RTL can only show the cube after compression:
+Target 3 is measured on the FFT core's own output by ``make target3`` (see :doc:`verification_fft`, Tone SQNR) and at the top level by ``target3_sqnr``. ``dv/tests/sqnr.py`` computes the float64 DFT of the same 16-bit FFT input (the decimated samples, windowed with the table entries as the RTL does) and prints the SQNR at the model's 18-bit FFT output, at the model's 16-bit cube samples and at the stream samples of the RTL. The 18-bit output is not visible at the ports, so the 72 dB target is checked on the model's figure, and the RTL is tied to it by the stream being equal to the model. At the ports the RTL can only show the cube after compression:
 
 * the 16-bit cube scale rounds the DFT to integers after RANGE_SHIFT, which limits a -6 dBFS tone at N = 1,024 to about 62 dB at the shift that cannot saturate (10);
 * the 8-bit BFP mantissa limits the decoded stream to about 49 dB, set by the group that holds the peak;
 * groups with exponent 0 carry the cube samples exactly, so the error of those bins, taken as the error density of every bin, gives the cube figure from the RTL stream.
 
+Target 4 is measured by ``angle_target4_default`` (``make target4``) and, on a reduced frame in CI, by ``angle_target4_reduced``. Both are described with their figures in :doc:`verification` (Latency).
+
 Results
 -------
 
-The runs below were made with the RTL of the current tree, each test in its own process.
+Each test ran in its own process, and each row names the commit it ran on. Rows without a later commit are from commit 1974fa8, where the harness and its first cases were added, and are far older than this tree. The current figures of the four targets are in the README with their commits.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make -C dv/tests test``, seeds 1, 2 and 3
+   * - the CI set of both builds (136 cases) in ``make test`` of the ``.ci/run`` of commit 89d9caa, seed 1
+     - all pass, with no known issue
+   * - ``make -C dv/tests test``, seeds 1, 2 and 3, at 1974fa8
      - all tests of both builds pass
-   * - CI set of the head build, seed 4
+   * - CI set of the head build, seed 4, at 1974fa8
      - all pass
-   * - ``target1_default_frame``, seed 1
-     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations; FRAME_TIME equals ``time_ns`` at the first ramp (88 s)
-   * - ``target2_stream_stall``, seed 1
-     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s)
+   * - ``target1_default_frame``, seed 1, at 1974fa8
+     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations; FRAME_TIME equals ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c.
+   * - ``target2_stream_stall``, seed 1, at 1974fa8
+     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s). Again 768 of 768 chirps equal to the model at 040747c.
    * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, at commit 436f182 (range FFT with its per-bin rounding in both model and RTL, cube path before the back end)
      - all pass; 16 stalls per run with 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
    * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
-     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s. Both pass again at c81a01f, with the cube unit's 64 KB write buffer.
+     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s. Both pass again at c81a01f, with the cube unit's 64 KB write buffer, and at 89e4be2 (longest joined stall 79.0 us in both).
    * - the 17 back-end cases of the CI set, seeds 1, 2 and 3, at c81a01f (the back end as first wired in ba4e7e6 and the commits after it)
      - all pass, 3 to 28 s each with other jobs on the machine. Seed 1 at the three sizes: RD maps equal to the model over 16,384, 16,384 and 3,072 cells, write-back bytes equal and written once by each of the front end and the write-back, lists of 806, 2 and 1,024 entries (1,237 found, 213 overwritten, LIST_OVERFLOW counted once) equal record for record
    * - ``backend_size_default``, seed 1, same tree
@@ -303,9 +354,9 @@ The runs below were made with the RTL of the current tree, each test in its own 
      - passes (481 s): exactly three detections, at range and Doppler bins (8, 216), (9, 10) and (9, 164) as computed from the physics, and equal to the model
    * - ``full_write_stall_random``, ``full_drop_pending_frame_restart`` and the other full-build front-end cases, with ``stream_stall_random_reduced`` on the head build, seed 1, at b73c5eb
      - all pass, the drop case with the cube unit that matches drops by generation
-   * - ``full_write_stall_default``, seed 1
-     - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s)
-   * - ``apply_at_boundary_sweep_full``, seed 1
+   * - ``full_write_stall_default``, seed 1, at 1974fa8
+     - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s). The same again at 89e4be2.
+   * - ``apply_at_boundary_sweep_full``, seed 1, at 1974fa8
      - every frame one generation at every offset; commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
    * - the nine memory-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on the RTL of e9b7753
      - all pass, 7 to 29 s each with other jobs on the machine. At seed 1 the longest runs in consecutive cycles were 601 R beats and 162 B handshakes, AW and W were held low 25 times for 116,276 cycles and AR 24 times for 120,470 cycles, and each error case gave exactly its two planned error responses
