@@ -563,7 +563,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first twelve run in the CI set and the rest with ``make long``. Times are from one sequential run at seed 1 on this machine. Every case but ``angle_target4_default`` also passed at seeds 2 to 5.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first fourteen run in the CI set and the rest with ``make long``. The times are those of a sequential run at seed 1 when each case was written (commits e8bfe04 to 212fc9f), and the two AR1 cases give their job time in the instrumented CI run of commit 5e6e701 on eight shared cores. At commit 978cce5 every case but ``angle_target4_default`` also passed at seeds 2 to 5. These commits are older than the angle fetch and the cube port of this tree, where the CI cases passed at seed 1 in the ``.ci/run`` of commit 89d9caa.
 
 .. list-table::
    :header-rows: 1
@@ -601,12 +601,18 @@ Top-level cases
    * - ``angle_target4_reduced``, ``angle_dr5_fetch_queue``
      - latency (below)
      - 4.4, 6.0
+   * - ``angle_ar1_fetch_s12_one_vector``, ``angle_ar1_fetch_s12_nc16_one_vector``
+     - latency on a small steering grid (design review AR1): a lattice of peaks over noise that gives 1,024 detections, one steering vector and S = 12, at R = 128 with Nc = 32 and at R = N = 256 with Nc = 16
+     - 115, 109
    * - ``angle_random_s12_nc16_32x16``, ``angle_random_s2_nc256_1x1``
      - random scenes as above, the first with 512 vectors (tables 5 and 6)
      - 21.8, 18.1
    * - ``angle_latency_s12_nc64``, ``angle_target4_default``
      - latency (below), the second also run by ``make target4``
      - 48, 231
+   * - ``angle_ar1_fetch_s12_vector_sweep``
+     - one vector at the default R, S and Nc on noise alone, then the Nc = 32 AR1 lattice with 2, 4, 8, 16 and 32 vectors
+     - not timed
 
 Where :doc:`backend` and :doc:`interface` leave a point open we chose a reading and noted the question for review: AOA_CTRL and AOA_GRID are taken with the frame's generation like the other back-end registers (the cases keep them constant, so either reading passes), B may reach 2\ :sup:`31`, and tables 4 to 7 written during DOPPLER reach the same frame's angles, which the RTL also does.
 
@@ -656,27 +662,32 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
 
 The table is from seed 1 on commit 17f502f, the default frame from ``make target4`` and the other three cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three also met it at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run on 17f502f. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
 
+On commit b99bc6f, with the registered read beat and write response of the cube port, ``angle_target4_reduced`` took 100,319 cycles (81.3 %) and ``angle_dr5_fetch_queue`` 165,010 (90.6 %) at seed 1, and the AR1 cases 458,146 at Nc = 32 (99.7 %) and 456,406 at Nc = 16 (99.4 %) against 459,296. The default frame and ``angle_latency_s12_nc64`` were not run after 17f502f, and no latency case was run after b99bc6f, whose RTL differs from this tree in the table port of ctg_seq and the write-data path of the cube write arbiter.
+
 Continuous integration
 ----------------------
 
-``.ci/run`` installs make, g++, Python and ccache, builds a Python environment with NumPy and SciPy in ``build/venv`` and runs ``make lint elab test mutants``. Everything it writes stays under ``build/``, and the compiler cache lives in ``build/ccache``, so the run works with an empty HOME.
+``.ci/run`` installs make, g++, Python and ccache when it runs as root, fails when Verilator, slang, Yosys, SymbiYosys, Yices, Bitwuzla or the Verible formatter is missing, builds a Python environment with NumPy and SciPy in ``build/venv``, runs ``make lint elab`` with the two targets side by side and then ``make test coverage formal mutants``. Everything it writes stays under ``build/``, and the compiler cache lives in ``build/ccache``, so the run works with an empty HOME.
 
 Parallel work follows ``nproc``, so the same command suits a two-core and an eight-core machine:
 
-- ``make test`` finds every suite under ``dv/unit`` by its Makefile and runs the suites side by side, at most one per core. The top-level suite starts first because it takes longest.
+- ``make test`` finds every suite under ``dv/unit`` by its Makefile and runs each suite and each top-level case of the CI set as a job, one slot per core (``SUITE_JOBS``). The model library and both harness builds start first, then the suites and cases longest first by ``scripts/test_seconds.tsv``, so that no long job starts while the other cores idle.
 - Verilator builds use ``JOBS`` jobs (``nproc`` by default) and compile through ccache (``OBJCACHE=ccache``).
-- ``make mutants`` runs one mutant copy per core, and each copy builds with ``nproc / MUTANT_JOBS`` jobs.
+- ``make mutants`` runs ``MUTANT_JOBS`` copies side by side (``nproc`` by default), and each copy builds with ``nproc / MUTANT_JOBS`` jobs.
+- ``make formal`` runs ``FORMAL_JOBS`` tasks at a time (2 by default).
 
 The top-level harness is built with ``-O1`` and ``--output-groups 0``. The C++ of the head harness took 100 CPU seconds at ``-O1`` against 173 s at ``-O2``, and ``apply_at_boundary_sweep`` ran about 15 % slower at ``-O1``, so ``-O1`` gives the shorter total for the CI set and for every mutant build. Without output groups Verilator writes one file per part of the model, and a one-line mutant changes one of them. A mutant copy then compiles that file again and takes the rest from the cache. With the cache filled, a mutant's head build took 14 s with two build jobs against 75 s without the cache.
 
-Long runs at default frame sizes are kept out of CI in ``make long``, ``target1``, ``target2`` and ``target3``.
+Long runs at default frame sizes are kept out of CI in ``make long``, ``target1``, ``target2``, ``target3`` and ``target4``.
 
 Mutants
 -------
 
 The mutant table ``dv/mutants/table.tsv`` holds one-line faults of the RTL, each a deliberate test bug that is never applied to the sources. Each row names one case and the harness that holds it (``head:NAME``, ``full:NAME`` or ``unit/SUITE:NAME``), or an equivalence proof (``formal:NAME``). ``make mutants`` copies the tree once per row without ``build/`` and ``.git``, applies the row, lints the build that holds the file, builds the smallest harness that holds the case and runs only that case. A failed check, a failed assertion or the cycle watchdog kills the mutant. A lint or build error, a case that did not run or a wall-clock time-out is no verdict and fails the run. A row whose case passes survives, and it fails the run unless ``dv/mutants/waivers.tsv`` (at most two rows, each with its reason) or ``dv/mutants/known_survivors.tsv`` lists it.
 
-The case of each row was found by running the row's mutant against every case of the harnesses that hold its unit and taking a short case that fails. ``dv/mutants/README.rst`` describes the fields, the runner and the proof of M06.
+The case of each front-end row was found by running the row's mutant against every case of the harnesses that hold its unit and taking a short case that fails. Each back-end row was drawn with one short case of its unit suite, and where that case passed the row names the first other case of the suite that fails. ``dv/mutants/README.rst`` describes the fields, the runner and the proof of M06.
+
+The table holds 30 rows. In the ``.ci/run`` of commit 89d9caa ``make mutants`` killed 27, proved M06 equivalent, and passed with M07 and M12 waived (``dv/mutants/waivers.tsv`` gives their reasons). ``known_survivors.tsv`` is empty.
 
 Formal proofs
 -------------
@@ -790,7 +801,7 @@ Coverage
 
 Coverage comes from the test run itself. With ``coverage`` among the goals (``make test coverage`` in CI, or ``make coverage`` alone, which runs the tests first), ``scripts/run_tests.sh`` builds every Verilator model through ``dv/coverage/verilator_cov.sh``. The wrapper adds ``--coverage-line --coverage-user`` and binds ``ctg_coverage_dump`` into the testbench top. The dump module writes the model's counters from a ``final`` block, one file per model and process, into the folder named by ``CTG_COVERAGE_DIR``, because the harnesses never write them. The instrumented builds go to their own folders under ``$(BUILD)/coverage``, so a plain binary never stands in for an instrumented one. A plain ``make test`` builds without coverage.
 
-The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites, and then every case of the CI set as a job of its own once its harness is built. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status and its number of files. Known issues are handled as in a plain run: a listed case that fails is reported and does not fail the run.
+The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites and every case of the CI set, each case as a job of its own once its harness is built, longest first. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status and its number of files. Known issues are handled as in a plain run: a listed case that fails is reported and does not fail the run.
 
 ``dv/coverage/run.sh`` then checks the run, merges the files with ``verilator_coverage`` and reports them per unit. The target fails when
 
@@ -821,7 +832,7 @@ The instrumented models take about twice the CPU time of the plain ones for the 
 Results
 ~~~~~~~
 
-The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which is on the known-issue list. The figures are points hit against points counted.
+The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which was then on the known-issue list. The figures are points hit against points counted. They are older than the RTL of this tree and were not measured again per unit. In the ``.ci/run`` of commit 736ca34 the same target ran 136 top-level cases and the 7 unit suites with every unit at 90 % or more (lowest ctg_adc, 92.9 % of lines), 98.5 % of lines and 98.4 % of branches overall and 7 of 7 cover points hit, and the ``.ci/run`` of commit 89d9caa passed it again.
 
 .. list-table::
    :header-rows: 1
@@ -947,3 +958,5 @@ Run time
 ``make test coverage`` took 34 min 49 s of wall time and 67 min of CPU time on two cores at commit 6eba896 (``env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v make test coverage JOBS=2``, with NumPy and SciPy on the path). The two slots were busy almost throughout, so the run is bound by its CPU time. Of the job time, the 97 top-level cases took 65 %, the head and full harness builds 13 % and the unit suites 21 %, the longest jobs being the full harness build (302 s), the head harness build (251 s) and the cube suite (250 s). The longest case took 176 s. The report itself takes 7 s.
 
 For comparison, a plain ``make test`` took 24 min 4 s of wall time and 31 min of CPU time on two cores at commit ec6389b, and the earlier ``make coverage``, which built the CI set again and ran its cases one after another, took 47 min 31 s at commit 983f3aa. One instrumented run with the cases side by side now replaces the two.
+
+All these runs are older than this tree's CI set of 136 cases. The whole ``.ci/run`` of commit 89d9caa, with lint, elab, formal and mutants besides, took 30 min 51 s of wall time and 170 min of CPU time on eight cores, and this tree was not timed on two cores.
