@@ -10,9 +10,9 @@ The expected values come from a reference written in the testbench from :doc:`ff
 
 For every block we check:
 
-* every output pair, both elements and ``out_exponent``, and ``out_block_exponent`` with ``out_last``;
-* that the first pair leaves exactly LATENCY cycles after the first input pair and the rest follow in consecutive cycles;
-* ``out_first``, ``out_last`` and ``out_log2_size`` on every pair, and ``out_valid`` low in every other cycle and throughout reset.
+* every output pair, both elements and ``out_exponent``, and ``out_block_exponent`` with ``out_last``
+* that the first pair leaves exactly LATENCY cycles after the first input pair and the rest follow in consecutive cycles
+* ``out_first``, ``out_last`` and ``out_log2_size`` on every pair, and ``out_valid`` low in every other cycle and throughout reset
 
 ``in_log2_size`` and ``in_magnitude`` carry random values on pairs other than the first, and ``in_data`` is random while ``in_valid`` is low. The hint is either the exact OR of the magnitudes or a random value of the same or greater length.
 

@@ -32,7 +32,7 @@ Both resets are asserted at time zero as an edge, so asynchronous resets act bef
    * - ``AxiMemory``
      - ``m_axi`` slave of the full build: sparse 4 KB pages with a write count per byte in total and per write ID, 8 GB/s shared by reads and writes (20.8 bytes per core cycle), 150 ns read latency with data in request order, write stalls, AR stalls, readies high only in every other cycle, write responses held per ID or address range, all write responses or all read data held for a time so that they leave in consecutive cycles, SLVERR and DECERR on write bursts (of one ID if chosen) and on read beats, a log of every burst with its address, data and response cycles, a log of every error response taken, and everything in flight dropped on a core reset
    * - AXI checks
-     - INCR bursts, the fixed cache, protection, lock and QoS values, no 4 KB crossing, stable payloads until ready, ``wlast`` and strobes inside the transfer; reads with ID 0, ``arsize`` 5, at most eight beats and at most 16 outstanding (the memory accepts up to 32, so an excess shows), ``rready`` high outside reset
+     - INCR bursts, the fixed cache, protection, lock and QoS values, no 4 KB crossing, stable payloads until ready, ``wlast`` and strobes inside the transfer. Reads with ID 0, ``arsize`` 5, at most eight beats and at most 16 outstanding (the memory accepts up to 32, so an excess shows), ``rready`` high outside reset
    * - ``RdMonitor``
      - ``dv/harness/ctg_rd_cell_monitor.sv``, bound into ``ctg_cfar`` by port name, hands every cell transferred on ``dfft_cfar_cell`` to C++ through DPI. It is compiled into the full build only while ``rtl/full.f`` lists ``ctg_cfar.sv``, and a test that needs it fails when it is absent.
 
@@ -223,34 +223,42 @@ We took two readings where the specification is silent. Chirps of a frame droppe
      - Stimulus
      - Checks
      - Seed 1
+     - Time (s)
    * - ``stream_stall_lost_beats``
      - head build, default chirps, one slot of 16 loops, two frames, one 300 us ``m_axis_tready`` stall from frame 0's second ramp
      - every chirp against the walk, both frames end, each FRAME_STATUS and FRAME_CHIRPS, IFM_HITS, CHIRP_OVERRUN, FIFO_OVERFLOW and SKIPPED_CHIRPS
-     - 11 chirps flagged: 4 without a buffer half, 4 that lost beats (K 18, 14, and 0 to 3 twice) and 3 with both flags; 24 s
+     - 11 chirps flagged: 4 without a buffer half, 4 that lost beats (K 18, 14, and 0 to 3 twice) and 3 with both flags
+     - 24
    * - ``review_overflow_frame_ends``
      - full build, as above with one 300 us stall of AW and W
      - as above, both buffers free afterwards
-     - 7 chirps overran: 4 without a buffer half, 2 that lost beats, 1 with both flags; 81 s
+     - 7 chirps overran: 4 without a buffer half, 2 that lost beats, 1 with both flags
+     - 81
    * - ``review_descriptor_fifo_full``
      - full build, N = 128, D = 1, one slot of 16 loops 3.4 us apart, ten frames 56 us apart, one 300 us write stall
      - as above, the crossing rules, skipped chirps not written, frames that start a frame period after the stall clean
-     - frame 1 refused at chirp 13 and closed, frames 2 to 5 skipped whole and dropped, 67 chirps skipped, 10 chirps overran; 79 s
+     - frame 1 refused at chirp 13 and closed, frames 2 to 5 skipped whole and dropped, 67 chirps skipped, 10 chirps overran
+     - 79
    * - ``stream_descriptor_fifo_full``
      - head build, N = 128, D = 1, one slot of 16 loops 3.4 us apart, ten frames 56 us apart, one 300 us ``m_axis_tready`` stall from frame 0's second ramp
      - as above, the crossing rules, no packet for a skipped chirp, frames that start a frame period after the stall clean
-     - frame 1 refused at chirp 4 and closed, frames 2 to 5 skipped whole and dropped, 76 chirps skipped, 10 chirps flagged; 5 s
+     - frame 1 refused at chirp 4 and closed, frames 2 to 5 skipped whole and dropped, 76 chirps skipped, 10 chirps flagged
+     - 5
    * - ``stream_descriptor_fifo_full_frame_aborted``
      - head build, as above with a 120 us stall from frame 0's twelfth ramp
      - as above, and a frame still waiting for its last chirp ends aborted within a read round of the start of the frame two numbers later, its remaining chirps still sent. FRAME_CHIRPS of that frame counts the chirps whose last packet left before its end.
-     - frame 1 aborted at frame 3's start with 3 chirps counted, its chirps 7 to 12 and the closing chirp sent after that, frame 2 skipped whole; 7 s
+     - frame 1 aborted at frame 3's start with 3 chirps counted, its chirps 7 to 12 and the closing chirp sent after that, frame 2 skipped whole
+     - 7
    * - ``review_descriptor_fifo_full_adc_reset``
      - as above with ``adc_rst_n`` alone low for about 40 ADC cycles 150 us into the stall, APPLY and FRAME_LIMIT 3 written during it, then APPLY of two frames once the stall has drained
      - SKIPPED_CHIRPS in the first core cycle after the release as before the reset, frames open at the reset aborted unless their last chirp was delivered, the walk across the reset, the last two frames clean with an exact schedule
-     - frame 1 aborted with 7 chirps delivered, the three frames of the run under the stall dropped, 15 chirps skipped before the reset and 42 after; 35 s
+     - frame 1 aborted with 7 chirps delivered, the three frames of the run under the stall dropped, 15 chirps skipped before the reset and 42 after
+     - 35
    * - ``review_descriptor_fifo_full_core_reset``
      - as above with ``core_rst_n`` alone low for about 8 ADC cycles, a read of SKIPPED_CHIRPS in the first core cycle after the pin rises, then APPLY of two frames once the stall has ended
      - the read taken in the third cycle and returning 0, FRAME_CHIRPS, FRAME_STATUS and ERR_COUNT at 0, no write before the APPLY, generation 1, frame numbers going on, the two frames clean
-     - the read taken in cycle 3 with 0, 15 chirps skipped before the reset; 27 s
+     - the read taken in cycle 3 with 0, 15 chirps skipped before the reset
+     - 27
 
 The seven cases passed at seeds 1, 2 and 3 on the RTL of commits dba7d14 and 6a83363, three at a time on a shared machine, which the times above come from. Before the crossing rules, ``review_descriptor_fifo_full`` failed with the descriptors and chirps paired four apart, and the two lost-beat cases ran with interference mitigation off, because the model carried the whole chirp's update of the running average.
 
@@ -316,9 +324,9 @@ Target 2 is measured by ``target2_stream_stall`` on the head build's stream: eve
 
 Target 3 is measured on the FFT core's own output by ``make target3`` (see :doc:`verification_fft`, Tone SQNR) and at the top level by ``target3_sqnr``. ``dv/tests/sqnr.py`` computes the float64 DFT of the same 16-bit FFT input (the decimated samples, windowed with the table entries as the RTL does) and prints the SQNR at the model's 18-bit FFT output, at the model's 16-bit cube samples and at the stream samples of the RTL. The 18-bit output is not visible at the ports, so the 72 dB target is checked on the model's figure, and the RTL is tied to it by the stream being equal to the model. At the ports the RTL can only show the cube after compression:
 
-* the 16-bit cube scale rounds the DFT to integers after RANGE_SHIFT, which limits a -6 dBFS tone at N = 1,024 to about 62 dB at the shift that cannot saturate (10);
-* the 8-bit BFP mantissa limits the decoded stream to about 49 dB, set by the group that holds the peak;
-* groups with exponent 0 carry the cube samples exactly, so the error of those bins, taken as the error density of every bin, gives the cube figure from the RTL stream.
+* the 16-bit cube scale rounds the DFT to integers after RANGE_SHIFT, which limits a -6 dBFS tone at N = 1,024 to about 62 dB at the shift that cannot saturate (10)
+* the 8-bit BFP mantissa limits the decoded stream to about 49 dB, set by the group that holds the peak
+* groups with exponent 0 carry the cube samples exactly, so the error of those bins, taken as the error density of every bin, gives the cube figure from the RTL stream
 
 Target 4 is measured by ``angle_target4_default`` (``make target4``) and, on a reduced frame in CI, by ``angle_target4_reduced``. Both are described with their figures in :doc:`verification` (Latency).
 
@@ -339,11 +347,11 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
    * - CI set of the head build, seed 4, at 1974fa8
      - all pass
    * - ``target1_default_frame``, seed 1, at 1974fa8
-     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations; FRAME_TIME equals ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c.
+     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations, and FRAME_TIME equal to ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c.
    * - ``target2_stream_stall``, seed 1, at 1974fa8
      - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s). Again 768 of 768 chirps equal to the model at 040747c.
    * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, at commit 436f182 (range FFT with its per-bin rounding in both model and RTL, cube path before the back end)
-     - all pass; 16 stalls per run with 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
+     - all pass, with 16 stalls per run and 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
    * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
      - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s. Both pass again at c81a01f, with the cube unit's 64 KB write buffer, and at 89e4be2 (longest joined stall 79.0 us in both).
    * - the 17 back-end cases of the CI set, seeds 1, 2 and 3, at c81a01f (the back end as first wired in ba4e7e6 and the commits after it)
@@ -357,7 +365,7 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
    * - ``full_write_stall_default``, seed 1, at 1974fa8
      - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s). The same again at 89e4be2.
    * - ``apply_at_boundary_sweep_full``, seed 1, at 1974fa8
-     - every frame one generation at every offset; commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
+     - every frame one generation at every offset. Commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
    * - the nine memory-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on the RTL of e9b7753
      - all pass, 7 to 29 s each with other jobs on the machine. At seed 1 the longest runs in consecutive cycles were 601 R beats and 162 B handshakes, AW and W were held low 25 times for 116,276 cycles and AR 24 times for 120,470 cycles, and each error case gave exactly its two planned error responses
    * - ``ports_random_handshakes_s12_nc16``, seeds 1, 2 and 3, and ``ports_random_handshakes_default``, seed 1, on the RTL of 0367071
