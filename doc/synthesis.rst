@@ -893,11 +893,11 @@ A unit past about 40,000 cells runs through layout at a reduced size, set by top
      - 27da188
    * - ctg_aoa
      - MACS 2, MANTISSA_QUEUE_DEPTH 2
-     - 69,081
-     - 25,214
-     - +966
+     - 70,708
+     - 25,410
+     - +1,029
      - +5.4
-     - 0367071
+     - 8f6c0b4
    * - ctg_rfft
      - LANES 2, LOG2_N_MAX 4
      - 90,526
@@ -945,6 +945,70 @@ Three units stay above 40,000 cells at their smallest size. ctg_aoa at MACS 2 st
    * - ctg_dfft_scale
      - 
      - 3,566
+
+The parts of ctg_aoa were synthesized alone in the same way at the smallest size of the unit, with ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` and NUM_CORES=2 on commit 8f6c0b4. A part's parameters are those that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2. Every part is below 40,000 cells, so none needs a size of its own, and no run has a failing endpoint.
+
+.. list-table:: Parts of ctg_aoa at MACS 2 and MANTISSA_QUEUE_DEPTH 2 (commit 8f6c0b4)
+   :header-rows: 1
+
+   * - Part
+     - Parameters
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Setup WC (ps)
+     - Between flops, WC (ps)
+     - Hold BC (ps)
+   * - ctg_aoa_beam
+     - MACS 2
+     - 36,366
+     - 13,063
+     - 24 fakeram7_256x32
+     - +476.3
+     - +1,047.8
+     - +30.8
+   * - ctg_aoa_correct
+     - RECEIVERS 1
+     - 23,992
+     - 3,035
+     - 0
+     - +844.8
+     - +1,098.1
+     - +30.8
+   * - ctg_aoa_fetch
+     - QUEUE_DEPTH 2, MANTISSA_W 16
+     - 7,922
+     - 1,111
+     - 0
+     - +795.5
+     - +1,856.6
+     - +38.3
+   * - ctg_aoa_peak
+     - 
+     - 2,261
+     - 1,438
+     - 4 fakeregfile_128x64
+     - +1,249.4
+     - +1,976.5
+     - +19.4
+   * - ``ctg_ram_1r1w``, the result RAM
+     - WIDTH 176, DEPTH 1024, READ_LATENCY 1
+     - 1,170
+     - 6,752
+     - 24 fakeregfile_128x64
+     - +1,514.5
+     - +2,407.0
+     - +68.8
+   * - ctg_aoa_table
+     - MACS 2
+     - 399
+     - 121
+     - 0
+     - +1,692.9
+     - +2,410.7
+     - +30.8
+
+The setup column is the report's worst slack with the port budgets. In the beamformer, the correction and the fetch it is a path from an input port through the part to an output port (AZ_COUNT to ``beam_correct_release``, NUM_SLOTS to ``correct_pending_take``, COUNT to ``aoa_cfar_rd_valid``), which carries both budgets, 60% of the period, although in ctg_aoa the grid counts and the settings come from flops. The column between flops was taken from the same netlists with OpenSTA (worst path from a flop's clock to a flop's data pin). In the whole unit the worst path is between flops, a z word into a beamformer product (+1,029.0 ps). The parts and the result RAM add up to 72,110 cells and 25,519 um\ :sup:`2`, against 70,708 cells and 25,410 um\ :sup:`2` for the unit in one run, because logic is not shared or merged across the part boundaries. The phase control, the start, abort and setting copies and the gating of the angle fields stay in ctg_aoa itself and were not synthesized alone.
 
 The shipped ctg_cube has 56,293 cells with +612 ps on commit a9c213f, and the shipped ctg_seq 51,988 cells with +1,360 ps on commit 3f7f309 (43,290 at FULL 0).
 
