@@ -317,6 +317,47 @@ Each property below is proved by SymbiYosys at small sizes and checked in simula
 
 The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof.
 
+Cover points
+------------
+
+Each point is a cover property of a bound checker, listed with its case in ``dv/coverage/cover_points.tsv``, and ``make coverage`` fails when one was never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Case
+     - State reached
+   * - ``c_fetch_during_acquisition``
+     - ``ctg_cube_checker``
+     - BR6
+     - a Doppler fetch of one frame during the acquisition of the next
+   * - ``c_reads_at_limit``
+     - ``ctg_cube_checker``
+     - DR5
+     - the angle fetch queue with 16 reads outstanding
+   * - ``c_list_held_by_slave``
+     - ``ctg_cube_checker``
+     - BR2
+     - a list burst waiting while the slave holds a list address
+   * - ``c_pause_in_doppler``
+     - ``ctg_seq_checker``
+     - BR7
+     - BACKEND_PAUSE set in DOPPLER
+   * - ``c_abort_in_backend``
+     - ``ctg_seq_checker``
+     - BR8 and BR11
+     - ABORT while the back end runs
+   * - ``c_cube_drop``
+     - ``ctg_seq_checker``
+     - BR3 and BR7
+     - a frame dropped on a held buffer
+   * - ``c_detections``
+     - ``ctg_seq_checker``
+     - latency target
+     - the DETECTIONS interrupt
+
 Sign-off
 --------
 
