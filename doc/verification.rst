@@ -357,7 +357,7 @@ The relation is the mean and standard deviation of 10 log10(P model / P float) o
 
 Over all frames the model's map stayed within the tolerance of the rounded float map in every cell. Its deviation from the rounded float map, less the expected offset and over the predicted standard deviation, had an rms of 0.69 to 1.70 per frame and never exceeded 4.1. The low-level cases show why the band is needed. Their cube samples are a few LSBs, so the roundings add power (the model's map is up to 1.1 dB above float on average), and in the top-level chapter settings most of the map lies below one LSB. There the tests near a threshold are decided by the integer formats, so these cases check the list only where the margin exceeds several dB. The fine-level case and ``model_backend_os_list_overflow`` check it at a fraction of a dB.
 
-With the float check the Python cases of ``make -C dv/unit/model test`` took about 2.5 min on this machine instead of about 80 s, and the suite passed 41 Python cases and 120 C++ tests.
+With the float check the Python cases of ``make -C dv/unit/model test`` took about 2.5 min on this machine instead of about 80 s, and the suite passed 41 Python cases and 120 C++ tests (commit fe09549).
 
 Top-level back-end cases
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -479,7 +479,7 @@ Writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6
 Model tests and SQNR
 --------------------
 
-``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. The back-end tests (``test_backend.cpp``) use hand-made maps for every CFAR mode, the range edge doubling, the Doppler wrap, the OS rank, the tie rule example of :doc:`backend` with bins Nc - 1 and 0, a plateau, and the list at M and M + 1, and they check the Doppler transform of single tones, the decoding of exponents above 8, the window and scale rounding, the saturation of the Doppler scale and of the RD word, the write-back into a memory image and the record and header bytes. ``test_frame.cpp`` checks the chirps that crossed short against a separate walk of the detection rule: the averages and hit counts after K = 1, 37, 90 and 127 kept samples and the closing zero, the next chirp starting from them, the marker and the closing chirp leaving them alone, a chirp without a buffer half keeping the whole chirp's update, the packet flags and byte 40, and a skipped chirp moving only the DC estimate. ``make -C dv/unit/model test`` ran 120 C++ tests and 41 NumPy cases, all passing, on commit fb86a64.
+``dv/unit/model`` tests the model against figures worked out by hand or by separate code: the LFSR dither (values from a separate Python implementation), schedule arithmetic at default sizes, with switching profiles and with overrun, the MMIC outputs cycle by cycle, register round trips and validity rules, the halfband impulse response and band edges, the DC estimate recurrence, the interference rules, the BFP exponent rules and round trip, packet and cube layouts, the FFT against a float64 FFT at every size, and scene determinism. The back-end tests (``test_backend.cpp``) use hand-made maps for every CFAR mode, the range edge doubling, the Doppler wrap, the OS rank, the tie rule example of :doc:`backend` with bins Nc - 1 and 0, a plateau, and the list at M and M + 1, and they check the Doppler transform of single tones, the decoding of exponents above 8, the window and scale rounding, the saturation of the Doppler scale and of the RD word, the write-back into a memory image and the record and header bytes. ``test_frame.cpp`` checks the chirps that crossed short against a separate walk of the detection rule: the averages and hit counts after K = 1, 37, 90 and 127 kept samples and the closing zero, the next chirp starting from them, the marker and the closing chirp leaving them alone, a chirp without a buffer half keeping the whole chirp's update, the packet flags and byte 40, and a skipped chirp moving only the DC estimate. ``make -C dv/unit/model test`` ran 120 C++ tests and 41 NumPy cases, all passing, on commit fb86a64 and again on commit fe09549.
 
 The chapter example
 ~~~~~~~~~~~~~~~~~~~
@@ -558,7 +558,7 @@ Model and NumPy checks
 
 of the float beam. The terms are the two roundings per channel, the phase truncated to 1/1,024 turn, the twiddle table and the beam rounding. The peak's float power must be within the two beams' tolerances of the float maximum. With ``--expect`` it also requires the given detections to peak at the nearest vector of the scene target, computed in Python from the same grid.
 
-``run_checks.py`` runs ten angle cases through ``ctg_model`` and ``check_angle.py``: three moving targets with S = 12 and 32 x 8 vectors, the TDM correction with six slots at Doppler bins 7 and -6 of 16 (each target sits on a grid direction, and the slot phase without the steps would move it by 0.78 and 0.67 of a grid step), peaks in the corners of a 16 x 4 grid, and random scenes at five sizes from S = 1 with 16 x 1 vectors to S = 12 with 32 x 16 vectors (tables 5 and 6 both in use) and S = 12 with Nc = 256, each with calibration and steps drawn at random. Two cases must fail and do: a wrong BEAM_SHIFT given to the check, and the six-slot scene with every STEP\ :sub:`t` at zero, whose targets then peak one vector off. ``make -C dv/unit/model test`` ran 113 C++ tests and 29 NumPy cases, all passing.
+``run_checks.py`` runs ten angle cases through ``ctg_model`` and ``check_angle.py``: three moving targets with S = 12 and 32 x 8 vectors, the TDM correction with six slots at Doppler bins 7 and -6 of 16 (each target sits on a grid direction, and the slot phase without the steps would move it by 0.78 and 0.67 of a grid step), peaks in the corners of a 16 x 4 grid, and random scenes at five sizes from S = 1 with 16 x 1 vectors to S = 12 with 32 x 16 vectors (tables 5 and 6 both in use) and S = 12 with Nc = 256, each with calibration and steps drawn at random. Two cases must fail and do: a wrong BEAM_SHIFT given to the check, and the six-slot scene with every STEP\ :sub:`t` at zero, whose targets then peak one vector off. ``make -C dv/unit/model test`` ran 120 C++ tests and 41 NumPy cases with these, all passing, on commit fe09549.
 
 Top-level cases
 ~~~~~~~~~~~~~~~
