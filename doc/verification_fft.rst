@@ -35,6 +35,10 @@ For every block we check:
      - reset while results leave and in the middle of an input block, then new blocks
    * - ``target3``
      - -6 dBFS tones at N = 1,024, see below
+   * - ``reference_float``, ``model_agrees``
+     - the reference alone, against float64 and bit for bit against the model's ``StreamingFft``
+   * - ``size_check_min``, ``size_check_max``, ``size_check_order``
+     - ``parameter_guard.sh`` elaborates the core with LOG2_MIN = 3, LOG2_MAX = 11 and LOG2_MIN above LOG2_MAX, and passes only when the core's size check refuses them
 
 Random full-scale signs reach the butterfly and twiddle saturation of the one-bit stages, and the log counts how often the reference saturated in each step.
 
@@ -48,7 +52,7 @@ Tone SQNR
 
 The figure is the SQNR of the design's output as the range datapath hands it to the cube conversion, X\ :sub:`k` 2\ :sup:`e_k` with each bin's own exponent, against a direct float64 DFT of the same 16-bit input, summed over all bins. Tones have amplitude 16422 (32767 at -6 dB, rounded half up) and a random phase, and one third each are bin-centred, within 0.05 bin and at a random frequency. The Hann rows apply the periodic Hann window by the window step of :doc:`fft` and use the unwindowed hint. The target is a minimum of 72 dB for every tone, and the case fails below it or when any block differs from the reference.
 
-.. list-table:: ``make target3``, 1,200 tones per window, minimum / median in dB
+.. list-table:: ``make target3`` on commit 040747c, 1,200 tones per window, minimum / median in dB
    :header-rows: 1
 
    * - Window
