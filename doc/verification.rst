@@ -265,7 +265,7 @@ Cases and results
 
 ``run_checks.py`` runs the check on the three back-end scenes above and in eight cases of its own, with one scene per CFAR setting. Six use the sizes and CFAR settings of the random top-level cases of the CI set (``backend_size_*`` and ``backend_cfar_*``): one profile in every slot, D = 1, RANGE_SHIFT = LOG2_FFT, random transmitters, noise at -60 dBFS with two weak targets and scales near each arm's mean. These scenes are drawn by ``run_checks.py`` with the same recipe, so they are of the same kind as the harness's but not its samples. The top-level cases check their own samples as described below. One case has the settings of the top-level ``backend_chapter_example`` (N = 1,024 at 25 Msps, 51.2 us of sampling and 5 us between chirps, Hann windows, reset CFAR settings) and requires exactly three model detections at the cells (8, 216), (9, 10) and (9, 164), each also detected in float. It runs in ``make test`` with the model suite, not in ``make long``. The fine-level case keeps the map well above its LSB (noise at -40 dBFS, S = 4, Nc = 32, N = 256, CA in range and GO in Doppler). Three further cases must fail and do: a wrong Doppler guard given to the check on the fine-level scene (8 differences outside the band), a missing sample file and an unparsed configuration line.
 
-The relation is the mean and standard deviation of 10 log10(P model / P float) over the cells above 16 LSBs. The band is the median band of an arm test over the cells within 3 dB of its threshold, given from the lowest to the highest over the arms and frames of a case.
+The table is from ``make -C dv/unit/model test``, and its cells, detections and differences were the same on commit fe09549. The relation is the mean and standard deviation of 10 log10(P model / P float) over the cells above 16 LSBs. The band is the median band of an arm test over the cells within 3 dB of its threshold, given from the lowest to the highest over the arms and frames of a case.
 
 .. list-table::
    :header-rows: 1

@@ -276,7 +276,7 @@ The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is 
    * - ``backend_registers_and_tables``
      - reset values, ten invalid back-end settings at APPLY, tables 2 and 3 idle and during DOPPLER
      - reset values, CONFIG_REFUSED and no generation, SLVERR past the last entry and during DOPPLER with INDEX unmoved
-   * - ``backend_size_s1_nc256``, ``_s12_nc16``, ``_n1024``
+   * - ``backend_size_s1_nc256``, ``backend_size_s12_nc16``, ``backend_size_n1024``
      - random scene, one frame at S = 1 with Nc = 256, S = 12 with Nc = 16 (both N = 128) and N = R = 1,024, random range selection, Doppler window, DOPPLER_SHIFT and NCI_SHIFT (``backend_size_default`` at the default frame)
      - write-back, RD map, list and order as above
    * - ``backend_cfar_arm_modes``, ``backend_cfar_os_ranks``, ``backend_cfar_limits``
