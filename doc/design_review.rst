@@ -44,7 +44,7 @@ First review
      - medium
      - S = 1, Nc = 256, R = 512. A corner-turn ring of one bin pair holds one segment and every pair waits for its fetch.
      - The ring is used whole as 3,072 / Nc segment slots with look-ahead across bin pairs.
-     - ``backend_size_s1_nc256`` and the ``budget`` case of the ctg_dfft unit suite (DOPPLER in 1.0105 times its FFT cycles at S = 1, Nc = 256 and R = 64, commit a328f22). R = 512 was not run.
+     - ``backend_size_s1_nc256`` and the ``budget`` case of the ctg_dfft unit suite (DOPPLER in 1.0105 times its FFT cycles at S = 1, Nc = 256 and R = 64, commit 0c8b758). R = 512 was not run.
    * - DR7
      - high
      - Gr + Tr = 16 at default sizes. The next pair's FFT outputs land in the NCI rows while CFAR still drains them.
@@ -187,7 +187,7 @@ The specification of the back end (registers, list format, arithmetic and unit c
      - low
      - The DOPPLER time bound had no number that a test could check.
      - 1.05 R S 16 Nc / 2 + (Gr + Tr + 4) Nc + 4,096 cycles.
-     - The ``budget`` and ``budget_default`` cases of the ctg_dfft unit suite, where DOPPLER took 1.0002 to 1.0494 times its FFT cycles at five sizes, each within the bound and with no FFT cycle starved by the fetch (commit a328f22), and the ``throughput`` cases of the ctg_cfar unit suite, which require one cell taken every cycle.
+     - The ``budget`` and ``budget_default`` cases of the ctg_dfft unit suite, where DOPPLER took 1.0002 to 1.0494 times its FFT cycles at five sizes, each within the bound and with no FFT cycle starved by the fetch (commit 0c8b758), and the ``throughput`` cases of the ctg_cfar unit suite, which require one cell taken every cycle.
    * - BR16
      - low
      - At Nc = 16 one exponent beat holds two segments, so a byte-level order check flagged a harmless read.

@@ -71,4 +71,4 @@ The figure is the SQNR of the design's output as the range datapath hands it to 
      - 80.18 / 81.19
      - 79.97 / 81.30
 
-All 2,400 blocks match the reference bit for bit. The worst unity tone is f = 679.0266 with bin exponents from -5 to 8, and the worst Hann tone is f = 2.0000. The 50 tones of the CI set (``fft10_target3``) give 82.62 dB at minimum with unity and 80.38 dB with Hann, with all 100 blocks bit-exact, on commit a328f22.
+All 2,400 blocks match the reference bit for bit. The worst unity tone is f = 679.0266 with bin exponents from -5 to 8, and the worst Hann tone is f = 2.0000. The 50 tones of the CI set (``fft10_target3``) give 82.62 dB at minimum with unity and 80.38 dB with Hann, with all 100 blocks bit-exact, on commit 1a17e40.
