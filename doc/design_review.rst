@@ -177,7 +177,7 @@ The specification of the back end (registers, list format, arithmetic and unit c
      - low
      - After an abort or core reset in LIST, memory can hold an older header over a mix of records.
      - Software takes a list only after its DETECTIONS event, which the specification states. No hardware change.
-     - Specification only.
+     - No check. The rule binds software.
    * - BR14
      - low
      - When LIST_OVERFLOW was raised was not defined.
@@ -222,7 +222,7 @@ The angle-estimation plan was reviewed after its specification was written and w
      - medium
      - Tables 4 and 7 depend on S, Nc and the slot map, which a new generation can change while a frame of the old one is queued.
      - Software reloads them with RUN clear and the back end drained, as :doc:`interface` states. The tables stay outside the generation.
-     - Specification only.
+     - No check. The reload is a rule for software.
    * - AR4
      - low
      - The ordering rule forbade every read after a write-back, which the angle fetch must do.
@@ -242,7 +242,7 @@ The angle-estimation plan was reviewed after its specification was written and w
      - low
      - The 16-bit saturation after calibration and phase correction clips a near-full-scale sample differently in each slot and moves the angle.
      - :doc:`backend` states the headroom that DOPPLER_SHIFT must give. No hardware change.
-     - Specification only.
+     - No check. The headroom is a rule for software.
 
 Faults found after the reviews
 ------------------------------
