@@ -34,7 +34,7 @@ Both resets are asserted at time zero as an edge, so asynchronous resets act bef
    * - AXI checks
      - INCR bursts, the fixed cache, protection, lock and QoS values, no 4 KB crossing, stable payloads until ready, ``wlast`` and strobes inside the transfer. Reads with ID 0, ``arsize`` 5, at most eight beats and at most 16 outstanding (the memory accepts up to 32, so an excess shows), ``rready`` high outside reset
    * - ``RdMonitor``
-     - ``dv/harness/ctg_rd_cell_monitor.sv``, bound into ``ctg_cfar`` by port name, hands every cell transferred on ``dfft_cfar_cell`` to C++ through DPI. It is compiled into the full build only while ``rtl/full.f`` lists ``ctg_cfar.sv``, and a test that needs it fails when it is absent.
+     - ``dv/harness/ctg_rd_cell_monitor.sv``, bound into ``ctg_cfar`` by port name, hands every cell transferred on ``dfft_cfar_cell`` to C++ through DPI. ``dv/tests/backend.mk`` compiles it into every full build (``CTG_RD_MONITOR``), and a test that needs it fails on a build without it.
 
 Every test is a named function in one binary per build. A test passes when it ends without a failure and without a failed check. The cycle watchdog (50 million core cycles by default) and every wait with a time-out end a hung test as a failure.
 
