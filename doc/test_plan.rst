@@ -250,6 +250,21 @@ These cases drive the handshakes of the two bus ports to their limits and take t
    * - ``ports_list_write_errors``
      - SLVERR on the list burst that holds one random record of frame 1, and DECERR on its header.
      - Both lists equal to the model, frame 1's header with BAD from the record, DETECTIONS raised for both frames, and AXI_ERR_INFO naming the list client with SLVERR.
+   * - ``ports_angle_fetch_read_errors``
+     - Angle fetch errors (see below) at S = 2, Nc = 64, a 5 by 3 grid: SLVERR on the mantissa beat of one slot of one detection, and DECERR on the exponent-plane beat of one slot of another or the same detection.
+     - As below.
+   * - ``ports_angle_fetch_burst_errors``
+     - The same at S = 5, Nc = 16, an 8 by 2 grid, where each detection's exponent bytes are read as one request of ceil(S / 2) beats: SLVERR on every beat of one detection's exponent burst and DECERR on every beat of another's.
+     - As below.
+   * - ``ports_angle_fetch_last_beat_error``
+     - The same at S = 4, Nc = 32, a 4 by 4 grid, SLVERR on the last beat of the last angle-fetch read of the frame.
+     - As below.
+
+The three angle-fetch cases run two frames of 32 bins with AOA on, random steering words, calibration near unity, random TDM steps and M = 1,024, over a scene with four more targets inside the map. BACKEND_PAUSE holds both back ends until both front ends are done, so the model's list of frame 0 is known before its angle fetch. The errors go to frame 0. The memory gives each error on the planned beat of the planned read as the read is taken, with the beat's true data on ``m_axi_rdata``, and a single-beat error is placed only on a beat whose zeros change the detection's angle fields in the model. The memory log must show the angle fetch after the last write-back response of the frame, in list order, each detection reading exactly its S mantissa beats and the exponent-plane beats that hold its S bytes. Expected:
+
+* Frame 0's write-back and RD map equal to the model. Its list equal to the model with zeros in place of the 32 bytes of each failed beat of a detection's own fetch (mantissa bytes of the record half, or the exponent bytes the beat holds), the other fields of the records unchanged, and BAD in the header.
+* ERR_COUNT[AXI_ERROR] equal to the failed beats, ERR_STATUS.AXI_ERROR and IRQ_STATUS.ERROR set, AXI_ERR_INFO naming client 3 with the response of the first failed beat, and ``irq`` (IRQ_ENABLE.ERROR alone) low until that beat, high after it and low again 4 cycles after IRQ_STATUS.ERROR is cleared. No other error is counted.
+* Frame 1 exact: write-back, RD map, list with its angle fields and LIST_* registers equal to the model, no BAD in its header, and FRAME_STATUS of frame 1 valid without BAD.
 
 The register-port cases run on both builds with a script that times each of AW, W and AR to the core cycle, each transfer held valid until it is taken. They use FRAME_PERIOD, FRAME_LIMIT and SYNC_TIMEOUT, which are full-width read-write registers of both builds, and the unmapped address 0xFF0. Every write must be answered in order after both of its handshakes with its own response, and B and R must hold until taken.
 

@@ -105,6 +105,10 @@ void AxiMemory::inject_read_error(uint64_t first, uint64_t last, unsigned respon
   read_errors_.push_back(ErrorRule{first, last, response, count});
 }
 
+void AxiMemory::inject_burst_read_error(size_t position, unsigned beat, unsigned response) {
+  burst_read_errors_.push_back(BurstErrorRule{read_base_ + position, beat, response});
+}
+
 void AxiMemory::hold_response(unsigned id, uint64_t first, uint64_t last, int64_t core_cycles) {
   holds_.push_back(HoldRule{id, first, last, core_cycles});
 }
@@ -236,6 +240,8 @@ bool AxiMemory::read_error_ahead() const {
   const uint64_t lane_base = ((burst.address & ~(step - 1)) + step * burst.sent) & ~uint64_t(31);
   for (const ErrorRule& rule : read_errors_)
     if (rule.remaining != 0 && lane_base + 31 >= rule.first && lane_base <= rule.last) return true;
+  for (const BurstErrorRule& rule : burst_read_errors_)
+    if (!rule.used && rule.log_index == burst.log_index && rule.beat == burst.sent) return true;
   return false;
 }
 
@@ -417,6 +423,12 @@ void AxiMemory::rise() {
         --rule.remaining;
         ++read_error_responses_;
         break;
+      }
+      for (BurstErrorRule& rule : burst_read_errors_) {
+        if (rresp_ != 0 || rule.used || rule.log_index != burst.log_index || rule.beat != burst.sent) continue;
+        rresp_ = rule.response;
+        rule.used = true;
+        ++read_error_responses_;
       }
     }
     top_->m_axi_rid = burst.id;

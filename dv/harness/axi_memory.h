@@ -109,6 +109,9 @@ class AxiMemory {
   // The next count read beats whose 32 bytes touch [first, last] get this
   // response; a beat index of a burst can be chosen by its address
   void inject_read_error(uint64_t first, uint64_t last, unsigned response, int count = 1);
+  // Beat `beat` of the read burst at `position` in reads() gets this
+  // response, whatever other bursts read the same address
+  void inject_burst_read_error(size_t position, unsigned beat, unsigned response);
   int64_t read_error_responses() const { return read_error_responses_; }
 
   // Error responses as the master took them, in handshake order
@@ -257,6 +260,13 @@ class AxiMemory {
 
   std::vector<ErrorRule> errors_;
   std::vector<ErrorRule> read_errors_;
+  struct BurstErrorRule {
+    size_t log_index;
+    unsigned beat;
+    unsigned response;
+    bool used = false;
+  };
+  std::vector<BurstErrorRule> burst_read_errors_;
   std::vector<HoldRule> holds_;
   int64_t id_response_latency_[16] = {};
   std::vector<WriteBurst> bursts_;

@@ -64,12 +64,16 @@ constexpr uint32_t kCfarScale = 0x31C;
 constexpr uint32_t kListDepth = 0x320;
 constexpr uint32_t kListABase = 0x328;  // low word, then [7:0] of the high word
 constexpr uint32_t kListBBase = 0x330;
+constexpr uint32_t kAoaCtrl = 0x340;
+constexpr uint32_t kAoaGrid = 0x344;
 
 // Tables of TABLE_ADDR[23:16]
 constexpr unsigned kTableRangeWindow = 0;
 constexpr unsigned kTableTaper = 1;
 constexpr unsigned kTableDopplerWindow = 2;
 constexpr unsigned kTableCfarWeights = 3;
+constexpr unsigned kTableCalibration = 4;
+constexpr unsigned kTableTdmStep = 7;
 
 constexpr uint32_t profile(unsigned p, unsigned field) { return kProfile + 16 * p + 4 * field; }
 constexpr uint32_t slot(unsigned t, unsigned word) { return kSlot + 16 * t + 4 * word; }
@@ -138,6 +142,7 @@ constexpr uint32_t kBeQueuedB = 1u << 9;
 constexpr unsigned kClientFrontEnd = 0;
 constexpr unsigned kClientDoppler = 1;
 constexpr unsigned kClientList = 2;
+constexpr unsigned kClientAngle = 3;  // read errors only
 
 // IDENTIFICATION
 constexpr uint32_t kIdValue = 0x43544731;

@@ -8,7 +8,10 @@ PORTS_FULL_TESTS := \
 	ports_random_handshakes_angles \
 	ports_doppler_fetch_read_errors \
 	ports_write_back_write_errors \
-	ports_list_write_errors
+	ports_list_write_errors \
+	ports_angle_fetch_read_errors \
+	ports_angle_fetch_burst_errors \
+	ports_angle_fetch_last_beat_error
 
 # The random handshakes at larger sizes, over a minute each
 PORTS_LONG_TESTS := ports_random_handshakes_s12_nc16 ports_random_handshakes_default

@@ -1,4 +1,8 @@
 #include <algorithm>
+#include <cmath>
+#include <deque>
+#include <map>
+#include <memory>
 #include <set>
 
 #include "backend_check.h"
@@ -431,6 +435,509 @@ void list_errors(TestContext& ctx) {
   check_errors(ctx, dut, reg::kClientList, planned);
 }
 
+// ANGLE FETCH ERRORS
+
+// Angles on over an az x el grid with random unit steering words, random
+// calibration near unity and random TDM steps, and M large enough that the
+// list never overflows
+void angles_on(std::mt19937_64& random, model::BackendConfig& backend, unsigned az_count, unsigned el_count) {
+  backend.aoa_enable = true;
+  backend.az_count = az_count;
+  backend.el_count = el_count;
+  backend.beam_shift = 16 + unsigned(random() % 4);
+  backend.list_depth = 1024;
+  auto unit = [&random](double gain) {
+    const double phase = 2.0 * M_PI * double(random() % 4096) / 4096.0;
+    return model::complex_word(int(std::lround(gain * std::cos(phase))), int(std::lround(gain * std::sin(phase))));
+  };
+  for (uint32_t& word : backend.calibration) word = unit(16384.0 * (0.5 + 0.7 * double(random() % 1000) / 1000.0));
+  for (unsigned a = 0; a < backend.vectors(); ++a)
+    for (unsigned v = 0; v < 16 * backend.num_slots; ++v)
+      backend.steering[size_t(a) * model::kVirtualChannels + v] = unit(32767.0);
+  for (uint16_t& step : backend.tdm_step) step = uint16_t(random());
+}
+
+// AOA_CTRL, AOA_GRID, table 4 whole, tables 5 and 6 for the vectors and
+// channels in use and table 7 whole; every table write must be taken
+void program_angles(Device& device, const model::BackendConfig& backend) {
+  device.host.write(reg::kAoaCtrl, (backend.aoa_enable ? 1u : 0u) | (backend.beam_shift << 8));
+  device.host.write(reg::kAoaGrid, backend.az_count | (backend.el_count << 16));
+  unsigned refused = 0;
+  auto put = [&](uint32_t word) { refused += device.host.write_response(reg::kTableData, word) != reg::kOkay; };
+  device.host.write(reg::kTableAddr, reg::kTableCalibration << 16);
+  for (uint32_t word : backend.calibration) put(word);
+  for (unsigned a = 0; a < backend.vectors(); ++a) {
+    device.host.write(reg::kTableAddr,
+                      (model::Angle::steering_table(a) << 16) | model::Angle::steering_index(a, 0));
+    for (unsigned v = 0; v < 16 * backend.num_slots; ++v) put(backend.steering_word(a, v));
+  }
+  device.host.write(reg::kTableAddr, reg::kTableTdmStep << 16);
+  for (uint16_t step : backend.tdm_step) put(step);
+  if (refused) throw Failure(format("%u angle table writes refused before the run", refused));
+}
+
+// Beats that the angle fetch reads for a detection: the half record of its
+// bin in every slot, and the exponent-plane beats that hold its S bytes
+std::set<uint64_t> fetch_beats(const model::BackendConfig& backend, unsigned buffer,
+                               const model::Detection& detection) {
+  std::set<uint64_t> beats;
+  for (unsigned t = 0; t < backend.num_slots; ++t) {
+    beats.insert(backend.record_address(buffer, detection.row / 2, t, detection.doppler_bin) +
+                 32 * (detection.row % 2));
+    beats.insert(backend.exponent_address(buffer, detection.row / 2, t, detection.doppler_bin) & ~uint64_t(31));
+  }
+  return beats;
+}
+
+// The detection's angle fields from the Doppler cube with zeros in place
+// of the 32 bytes of each failed beat of its own fetch
+model::Detection zeroed_angles(const model::BackendConfig& backend, const BackendFrame& frame, size_t position,
+                               const std::set<uint64_t>& failed) {
+  model::Cube cube = frame.result.doppler;
+  const uint64_t mant = backend.cube_mant[frame.buffer];
+  const uint64_t exp = backend.cube_exp[frame.buffer];
+  const uint64_t records = cube.records.size();
+  for (uint64_t beat : failed) {
+    if (beat >= mant && beat < mant + records * model::kRecordBytes) {
+      model::Record& record = cube.records[(beat - mant) / model::kRecordBytes];
+      std::fill_n(record.bytes.begin() + (beat - mant) % model::kRecordBytes, 32, uint8_t(0));
+    } else if (beat >= exp && beat < exp + records) {
+      for (uint64_t index = beat - exp; index < std::min(records, beat - exp + 32); ++index)
+        cube.records[index].exponents = 0;
+    } else {
+      throw Failure(format("failed beat 0x%010llx outside the frame's cube", (unsigned long long)beat));
+    }
+  }
+  std::vector<model::Detection> one{frame.result.list.at(position)};
+  model::Angle::apply(backend, cube, one);
+  return one.front();
+}
+
+// A planned error of the angle fetch: the mantissa beat or the exponent
+// beat of one slot of a detection, every beat of a detection's first
+// exponent request, or the last beat of the last request of the frame
+enum class FetchFault { kMantissaBeat, kExponentBeat, kExponentRequest, kLastBeat };
+struct FetchError {
+  FetchFault fault;
+  size_t detection = 0;
+  unsigned slot = 0;
+  unsigned response = reg::kSlverr;
+  bool placed = false;
+};
+
+// Follows the angle fetch of one frame in the memory's logs. The fetch
+// starts once every write-back response of the frame has returned, and it
+// reads the detections in list order, each detection's beats before the
+// next one's. Each planned error is given to its read as the read is taken,
+// so the error lands on that read whatever other reads share the address.
+class AngleFetchWatch {
+ public:
+  struct Read {
+    size_t position;   // in the memory's read log
+    size_t detection;  // list position
+    uint64_t address;
+    unsigned length;
+    bool exponent;
+  };
+
+  AngleFetchWatch(Device& device, const model::BackendConfig& backend, const BackendFrame& frame,
+                  std::vector<FetchError> plan)
+      : device_(device), backend_(backend), frame_(frame), plan_(std::move(plan)) {
+    const size_t records = size_t(backend.pairs()) * backend.num_slots * backend.chirps();
+    mant_ = {backend.cube_mant[frame.buffer], backend.cube_mant[frame.buffer] + records * model::kRecordBytes};
+    exp_ = {backend.cube_exp[frame.buffer], backend.cube_exp[frame.buffer] + records};
+    write_backs_ = 2 * records;
+    if (!frame.result.list.empty()) due_ = fetch_beats(backend, frame.buffer, frame.result.list.front());
+  }
+
+  void step() {
+    harness::AxiMemory& memory = device_.memory;
+    const std::vector<harness::WriteBurst>& bursts = memory.bursts();
+    if (!started_) {
+      for (; burst_scan_ < bursts.size(); ++burst_scan_)
+        if (bursts[burst_scan_].id == reg::kClientDoppler && in_cube(bursts[burst_scan_].address))
+          pending_.push_back(burst_scan_);
+      while (!pending_.empty() && bursts[pending_.front()].response_cycle >= 0) {
+        last_response_ = std::max(last_response_, bursts[pending_.front()].response_cycle);
+        pending_.pop_front();
+        ++answered_;
+      }
+      if (answered_ < write_backs_) return;
+      started_ = true;
+    }
+    const std::vector<harness::ReadBurstLog>& reads = memory.reads();
+    for (; read_scan_ < reads.size(); ++read_scan_) {
+      const harness::ReadBurstLog& read = reads[read_scan_];
+      if (!in_cube(read.address) || read.address_cycle <= last_response_) continue;
+      take(read_scan_, read);
+    }
+  }
+
+  // After the frame's list: every detection fetched, every error placed
+  // and given exactly on its beat
+  void check(TestContext& ctx) const {
+    for (const std::string& fault : faults_) ctx.check(false, fault);
+    ctx.check(started_, format("the write-back of frame %u never completed in the memory log", frame_.frame));
+    ctx.check(detection_ == frame_.result.list.size(),
+              format("angle fetch of frame %u: %zu of %zu detections fetched whole", frame_.frame, detection_,
+                     frame_.result.list.size()));
+    for (const FetchError& error : plan_)
+      ctx.check(error.placed, format("planned error of detection %zu not placed on a read", error.detection));
+    std::multiset<uint64_t> planned;
+    for (const auto& entry : failed_) planned.insert(entry.second.begin(), entry.second.end());
+    std::multiset<uint64_t> given;
+    for (const auto& error : device_.memory.given_errors())
+      if (!error.write) given.insert(error.address);
+    ctx.check(given == planned, format("%zu read errors given, %zu planned on the angle fetch of frame %u",
+                                       given.size(), planned.size(), frame_.frame));
+  }
+
+  const std::map<size_t, std::set<uint64_t>>& failed() const { return failed_; }
+  const std::vector<Read>& reads() const { return reads_; }
+  size_t planned_beats() const {
+    size_t beats = 0;
+    for (const auto& entry : failed_) beats += entry.second.size();
+    return beats;
+  }
+
+ private:
+  bool in_cube(uint64_t address) const {
+    return (address >= mant_.first && address < mant_.second) || (address >= exp_.first && address < exp_.second);
+  }
+
+  void take(size_t position, const harness::ReadBurstLog& read) {
+    const std::vector<model::Detection>& list = frame_.result.list;
+    if (detection_ >= list.size()) {
+      faults_.push_back(format("angle read at 0x%010llx after every detection of frame %u was fetched",
+                               (unsigned long long)read.address, frame_.frame));
+      return;
+    }
+    const bool exponent = read.address >= exp_.first;
+    reads_.push_back(Read{position, detection_, read.address, read.length, exponent});
+    for (unsigned beat = 0; beat < read.length; ++beat)
+      if (!due_.erase(read.address + 32ull * beat))
+        faults_.push_back(format("angle read of beat 0x%010llx is not due for detection %zu (row %u, bin %u)",
+                                 (unsigned long long)(read.address + 32ull * beat), detection_,
+                                 list[detection_].row, list[detection_].doppler_bin));
+
+    const model::Detection& detection = list[detection_];
+    for (FetchError& error : plan_) {
+      if (error.placed) continue;
+      if (error.fault == FetchFault::kLastBeat) {
+        if (detection_ + 1 == list.size() && due_.empty()) place(error, position, read, read.length - 1);
+        continue;
+      }
+      if (error.detection != detection_) continue;
+      if (error.fault == FetchFault::kMantissaBeat && !exponent &&
+          read.address == backend_.record_address(frame_.buffer, detection.row / 2, error.slot, detection.doppler_bin) +
+                              32 * (detection.row % 2)) {
+        place(error, position, read, 0);
+      } else if (error.fault == FetchFault::kExponentBeat && exponent) {
+        const uint64_t beat =
+            backend_.exponent_address(frame_.buffer, detection.row / 2, error.slot, detection.doppler_bin) &
+            ~uint64_t(31);
+        if (beat >= read.address && beat < read.address + 32ull * read.length)
+          place(error, position, read, unsigned((beat - read.address) / 32));
+      } else if (error.fault == FetchFault::kExponentRequest && exponent) {
+        for (unsigned beat = 0; beat < read.length; ++beat) place(error, position, read, beat);
+      }
+    }
+    if (due_.empty() && ++detection_ < list.size()) due_ = fetch_beats(backend_, frame_.buffer, list[detection_]);
+  }
+
+  void place(FetchError& error, size_t position, const harness::ReadBurstLog& read, unsigned beat) {
+    device_.memory.inject_burst_read_error(position, beat, error.response);
+    failed_[detection_].insert(read.address + 32ull * beat);
+    error.placed = true;
+  }
+
+  Device& device_;
+  model::BackendConfig backend_;
+  const BackendFrame frame_;
+  std::vector<FetchError> plan_;
+  std::pair<uint64_t, uint64_t> mant_;
+  std::pair<uint64_t, uint64_t> exp_;
+  size_t write_backs_ = 0;
+  size_t burst_scan_ = 0;
+  std::deque<size_t> pending_;
+  size_t answered_ = 0;
+  int64_t last_response_ = -1;
+  bool started_ = false;
+  size_t read_scan_ = 0;
+  size_t detection_ = 0;
+  std::set<uint64_t> due_;
+  std::vector<Read> reads_;
+  std::map<size_t, std::set<uint64_t>> failed_;
+  std::vector<std::string> faults_;
+};
+
+// Slots of a detection whose beat, zeroed, changes its angle fields in the
+// model, so that a fetch that used the beat's data would be seen
+std::vector<unsigned> telling_slots(const model::BackendConfig& backend, const BackendFrame& frame, size_t position,
+                                    bool exponent) {
+  const model::Detection& detection = frame.result.list[position];
+  std::vector<unsigned> slots;
+  for (unsigned t = 0; t < backend.num_slots; ++t) {
+    const uint64_t beat =
+        exponent ? backend.exponent_address(frame.buffer, detection.row / 2, t, detection.doppler_bin) & ~uint64_t(31)
+                 : backend.record_address(frame.buffer, detection.row / 2, t, detection.doppler_bin) +
+                       32 * (detection.row % 2);
+    if (zeroed_angles(backend, frame, position, {beat}).bytes() != detection.bytes()) slots.push_back(t);
+  }
+  return slots;
+}
+
+using FetchPlanner = std::function<std::vector<FetchError>(std::mt19937_64& random, TestContext& ctx,
+                                                           const model::BackendConfig& backend,
+                                                           const BackendFrame& frame)>;
+
+// Targets on range bins inside the map, so that the list holds several
+// detections
+void add_map_targets(std::mt19937_64& random, PortCase& setup, unsigned count) {
+  const double bin_hz = 50.0e6 / setup.config.decimation() / setup.config.fft_size();
+  for (unsigned k = 0; k < count; ++k) {
+    scene::Target target;
+    target.range_m = (2 + random() % (setup.config.bin_count - 4)) * bin_hz * scene::kLightSpeed /
+                     (2.0 * setup.scene.slope_hz_per_s);
+    target.velocity_mps = -20.0 + 40.0 * double(random() % 1000) / 1000.0;
+    target.azimuth_deg = -40.0 + 80.0 * double(random() % 1000) / 1000.0;
+    target.elevation_deg = -10.0 + 20.0 * double(random() % 1000) / 1000.0;
+    target.amplitude_dbfs = -15.0 - 15.0 * double(random() % 1000) / 1000.0;
+    setup.scene.targets.push_back(target);
+  }
+}
+
+// The order checks of the back end with the angle fetch reading the cube
+// after the write-back: reads issued up to the frame's last write-back
+// response are the Doppler fetch's, each segment read before its write-back
+// began and every mantissa beat read. The list follows the last write-back
+// response and the header the last record response.
+void check_order_with_angles(TestContext& ctx, Device& device, const BackendFrame& expected,
+                             const model::BackendConfig& config) {
+  const uint64_t mant = config.cube_mant[expected.buffer];
+  const uint64_t exp = config.cube_exp[expected.buffer];
+  const uint64_t segment_bytes = uint64_t(config.chirps()) * model::kRecordBytes;
+  const size_t segments = size_t(config.pairs()) * config.num_slots;
+  const uint64_t mant_end = mant + segment_bytes * segments;
+  const uint64_t exp_end = exp + uint64_t(config.chirps()) * segments;
+
+  std::vector<int64_t> first_write(segments, INT64_MAX);
+  int64_t last_write_back_response = -1;
+  int64_t first_list_address = INT64_MAX;
+  int64_t header_address = -1;
+  int64_t last_record_response = -1;
+  size_t outstanding = 0;
+  for (const harness::WriteBurst& burst : device.memory.bursts()) {
+    const bool in_mant = burst.address >= mant && burst.address < mant_end;
+    if (burst.id == reg::kClientDoppler && (in_mant || (burst.address >= exp && burst.address < exp_end))) {
+      if (burst.response_cycle < 0) ++outstanding;
+      last_write_back_response = std::max(last_write_back_response, burst.response_cycle);
+      if (in_mant) {
+        const size_t segment = size_t((burst.address - mant) / segment_bytes);
+        first_write[segment] = std::min(first_write[segment], burst.address_cycle);
+      }
+    } else if (burst.id == reg::kClientList && burst.address >= expected.list_base &&
+               burst.address < expected.list_base + 32 + 32 * 1024) {
+      first_list_address = std::min(first_list_address, burst.address_cycle);
+      if (burst.address == expected.list_base)
+        header_address = burst.address_cycle;
+      else
+        last_record_response = std::max(last_record_response, burst.response_cycle);
+    }
+  }
+
+  std::vector<int64_t> last_read(segments, -1);
+  std::vector<uint8_t> covered(segments * config.chirps() * 2, 0);
+  for (const harness::ReadBurstLog& read : device.memory.reads()) {
+    if (read.address < mant || read.address >= mant_end || read.address_cycle > last_write_back_response) continue;
+    for (unsigned beat = 0; beat < read.length; ++beat) {
+      const uint64_t offset = read.address - mant + 32ull * beat;
+      if (offset >= mant_end - mant) break;
+      const size_t segment = size_t(offset / segment_bytes);
+      last_read[segment] = std::max(last_read[segment], read.address_cycle);
+      covered[offset / 32] = 1;
+    }
+  }
+  size_t late_reads = 0;
+  for (size_t segment = 0; segment < segments; ++segment)
+    late_reads += first_write[segment] != INT64_MAX && last_read[segment] >= first_write[segment];
+  const size_t unread = size_t(std::count(covered.begin(), covered.end(), 0));
+  ctx.note(format("frame %u order: %zu segments, %zu read by the Doppler fetch after their write-back began, %zu "
+                  "mantissa beats not read; last write-back response %lld, first list address %lld, last record "
+                  "response %lld, header %lld",
+                  expected.frame, segments, late_reads, unread, (long long)last_write_back_response,
+                  (long long)first_list_address, (long long)last_record_response, (long long)header_address));
+  ctx.check(late_reads == 0 && unread == 0 && outstanding == 0,
+            format("frame %u: %zu segments read after their write-back began, %zu mantissa beats never read, %zu "
+                   "write-back bursts without a response",
+                   expected.frame, late_reads, unread, outstanding));
+  ctx.check(first_list_address > last_write_back_response && header_address > last_record_response,
+            format("frame %u: list address in cycle %lld against the last write-back response in %lld, header in "
+                   "%lld against the last record response in %lld",
+                   expected.frame, (long long)first_list_address, (long long)last_write_back_response,
+                   (long long)header_address, (long long)last_record_response));
+}
+
+// Two frames with angles on, their back ends held by BACKEND_PAUSE until
+// both front ends are done, so the model's list of frame 0 is known before
+// its angle fetch. The planned errors go to frame 0's angle fetch. Frame 0
+// is compared with the model that takes each failed beat as zero, with BAD
+// in its header; its write-back and map are compared in full. Frame 1 must
+// be exact. The errors must be counted, recorded for client 3 and raise
+// IRQ_STATUS.ERROR and irq.
+void angle_fetch_errors(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned az_count,
+                        unsigned el_count, const FetchPlanner& planner) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  dut.adc.set_time_start(random() >> 4);
+  PortCase setup = port_case(random, slots, log2_chirps, 7, 32);
+  add_map_targets(random, setup, 4);
+  angles_on(random, setup.backend, az_count, el_count);
+  const std::string rule = setup.backend.check();
+  if (!rule.empty()) throw Failure("setting breaks a rule of the model: " + rule);
+  ctx.note(format("S %u, Nc %u, R 32, %u x %u vectors, BEAM_SHIFT %u", slots, 1u << log2_chirps, az_count, el_count,
+                  setup.backend.beam_shift));
+
+  // irq with only IRQ_ENABLE.ERROR set, from the start
+  auto irq_rise = std::make_shared<int64_t>(-1);
+  Sim& sim = bench.sim;
+  sim.on_core_rise([&dut, &sim, irq_rise] {
+    if (*irq_rise < 0 && dut.top().irq) *irq_rise = sim.core_cycle();
+  });
+
+  dut.memory.storage().clear_counts();
+  dut.memory.clear_log();
+  harness::RdMonitor::instance().clear();
+  const FullRun run = full_frames(bench, setup.config, setup.scene, 2, 0, reg::kBackendPause, [&](Device& device) {
+    program_backend(device, setup.backend);
+    write_backend_tables(device, setup.backend);
+    program_angles(device, setup.backend);
+    device.host.write(reg::kIrqEnable, reg::kIrqError);
+  });
+  const BackendFrame clean = backend_frame(setup.backend, run.expected, 0);
+  const BackendFrame next = backend_frame(setup.backend, run.expected, 1);
+  ctx.note(format("model: %zu and %zu detections in frames 0 and 1", clean.result.list.size(),
+                  next.result.list.size()));
+  if (clean.result.list.empty()) throw Failure("frame 0 lists no detection, the case needs one");
+  const uint32_t paused = dut.host.read(reg::kBeStatus);
+  ctx.check((paused & reg::kBePhaseMask) == reg::kBePhaseIdle && dut.memory.reads().empty(),
+            format("BE_STATUS 0x%x and %zu reads under BACKEND_PAUSE", paused, dut.memory.reads().size()));
+
+  auto watch = std::make_shared<AngleFetchWatch>(dut, setup.backend, clean, planner(random, ctx, setup.backend, clean));
+  sim.on_core_rise([watch] { watch->step(); });
+  dut.host.write(reg::kCtrl, reg::kRun);
+
+  // Frame 0 with zeros in place of the failed beats
+  const uint32_t count = wait_list(dut, 0, setup.budget);
+  BackendFrame failed = clean;
+  failed.facts.bad = true;
+  size_t changed = 0;
+  for (const auto& [position, beats] : watch->failed()) {
+    model::Detection& detection = failed.result.list[position];
+    detection = zeroed_angles(setup.backend, clean, position, beats);
+    const bool differs = detection.bytes() != clean.result.list[position].bytes();
+    changed += differs;
+    std::string addresses;
+    for (uint64_t beat : beats) addresses += format(" 0x%010llx", (unsigned long long)beat);
+    ctx.note(format("detection %zu (row %u, bin %u): failed beats%s; model angle az %u el %u power %u, %s", position,
+                    detection.row, detection.doppler_bin, addresses.c_str(), detection.azimuth, detection.elevation,
+                    detection.beam_power, differs ? "changed by the zeros" : "the same as with the data"));
+  }
+  failed.list = model::Backend::list_writes(setup.backend, failed.buffer, failed.result, failed.facts);
+  ctx.check(count == clean.result.list.size(),
+            format("LIST_COUNT %u for frame 0, model %zu", count, clean.result.list.size()));
+  compare_write_back(ctx, dut, clean);
+  size_t cell = compare_rd_map(ctx, clean, 0);
+  compare_list(ctx, dut, failed, false);
+  check_order_with_angles(ctx, dut, clean, setup.backend);
+
+  // The next frame exact
+  wait_list(dut, 1, setup.budget);
+  compare_write_back(ctx, dut, next);
+  compare_rd_map(ctx, next, cell);
+  compare_list(ctx, dut, next, true);
+  check_order_with_angles(ctx, dut, next, setup.backend);
+  check_idle(ctx, dut);
+
+  watch->check(ctx);
+  ctx.note(format("%zu angle reads of frame 0, %zu beats given an error, %zu detections whose angle fields the zeros "
+                  "change",
+                  watch->reads().size(), watch->planned_beats(), changed));
+  check_errors(ctx, dut, reg::kClientAngle, watch->planned_beats());
+  for (unsigned e : {reg::err::kChirpOverrun, reg::err::kFifoOverflow, reg::err::kFrameDropped,
+                     reg::err::kFrameAborted, reg::err::kListOverflow, reg::err::kConfigRefused}) {
+    const uint32_t errors = read_err_count(dut, e);
+    ctx.check(errors == 0, format("ERR_COUNT[%u] reads %u, none expected", e, errors));
+  }
+  const FrameReport report = read_frame_report(dut);
+  ctx.check(report.number == 1 && report.has(reg::kFrameValid) && !report.has(reg::kFrameBad),
+            format("FRAME_STATUS 0x%x, FRAME_NUMBER %u: frame 1 valid and not BAD expected", report.status,
+                   report.number));
+
+  // irq rises after the first error beat and falls with IRQ_STATUS.ERROR
+  const auto& given = dut.memory.given_errors();
+  const int64_t first = given.empty() ? -1 : given.front().cycle;
+  ctx.note(format("first error beat in cycle %lld, irq high from cycle %lld", (long long)first,
+                  (long long)*irq_rise));
+  ctx.check(first >= 0 && *irq_rise > first, "irq not raised after the first error beat, or raised before it");
+  ctx.check(dut.top().irq, "irq low before IRQ_STATUS.ERROR is cleared");
+  dut.host.write(reg::kIrqStatus, reg::kIrqError);
+  sim.run_core_cycles(4);
+  ctx.check(!dut.top().irq, "irq still high 4 cycles after the write that clears IRQ_STATUS.ERROR");
+}
+
+// Detections of frame 0 in random order
+std::vector<size_t> shuffled(std::mt19937_64& random, size_t count) {
+  std::vector<size_t> order(count);
+  for (size_t n = 0; n < count; ++n) order[n] = n;
+  std::shuffle(order.begin(), order.end(), random);
+  return order;
+}
+
+// One beat: SLVERR on the mantissa beat of one slot and DECERR on the
+// exponent beat of one slot, each of a random detection whose angle fields
+// the zeroed beat changes
+std::vector<FetchError> plan_single_beats(std::mt19937_64& random, TestContext& ctx,
+                                          const model::BackendConfig& backend, const BackendFrame& frame) {
+  std::vector<FetchError> plan;
+  for (const auto& [exponent, response] : {std::pair<bool, unsigned>{false, reg::kSlverr}, {true, reg::kDecerr}}) {
+    for (size_t position : shuffled(random, frame.result.list.size())) {
+      const std::vector<unsigned> slots = telling_slots(backend, frame, position, exponent);
+      if (slots.empty()) continue;
+      const unsigned slot = slots[random() % slots.size()];
+      plan.push_back(
+          FetchError{exponent ? FetchFault::kExponentBeat : FetchFault::kMantissaBeat, position, slot, response});
+      ctx.note(format("%s on the %s beat of slot %u of detection %zu", response == reg::kSlverr ? "SLVERR" : "DECERR",
+                      exponent ? "exponent" : "mantissa", slot, position));
+      break;
+    }
+  }
+  if (plan.size() != 2) throw Failure("no detection whose angle fields a zeroed beat of each plane changes");
+  return plan;
+}
+
+// A whole burst: SLVERR on every beat of one detection's exponent request
+// and DECERR on every beat of another's
+std::vector<FetchError> plan_exponent_requests(std::mt19937_64& random, TestContext& ctx,
+                                               const model::BackendConfig&, const BackendFrame& frame) {
+  const std::vector<size_t> order = shuffled(random, frame.result.list.size());
+  if (order.size() < 2) throw Failure("frame 0 lists fewer than two detections, the case needs two");
+  ctx.note(format("SLVERR on every beat of the exponent request of detection %zu, DECERR on that of detection %zu",
+                  order[0], order[1]));
+  return {FetchError{FetchFault::kExponentRequest, order[0], 0, reg::kSlverr},
+          FetchError{FetchFault::kExponentRequest, order[1], 0, reg::kDecerr}};
+}
+
+// The last beat of the frame's last fetch request
+std::vector<FetchError> plan_last_beat(std::mt19937_64&, TestContext& ctx, const model::BackendConfig&,
+                                       const BackendFrame& frame) {
+  ctx.note(format("SLVERR on the last beat of the last angle read of frame 0 (detection %zu)",
+                  frame.result.list.size() - 1));
+  return {FetchError{FetchFault::kLastBeat, 0, 0, reg::kSlverr}};
+}
+
 }  // namespace
 
 // R beats back to back in long runs
@@ -460,6 +967,16 @@ CTG_TEST(ports_write_back_write_errors) { write_back_errors(ctx); }
 
 // SLVERR on a list record and DECERR on the list header
 CTG_TEST(ports_list_write_errors) { list_errors(ctx); }
+
+// SLVERR and DECERR on single beats of the angle fetch, S = 2 and Nc = 64
+CTG_TEST(ports_angle_fetch_read_errors) { angle_fetch_errors(ctx, 2, 6, 5, 3, plan_single_beats); }
+
+// SLVERR and DECERR on every beat of exponent requests of ceil(S / 2)
+// beats, S = 5 and Nc = 16
+CTG_TEST(ports_angle_fetch_burst_errors) { angle_fetch_errors(ctx, 5, 4, 8, 2, plan_exponent_requests); }
+
+// SLVERR on the last beat of the frame's last angle read, S = 4 and Nc = 32
+CTG_TEST(ports_angle_fetch_last_beat_error) { angle_fetch_errors(ctx, 4, 5, 4, 4, plan_last_beat); }
 
 #endif
 
