@@ -279,7 +279,7 @@ A cycle after ``seq_out_start`` the writer latches COUNT, the overwrite count, t
 
 Records are read from ctg_cfar in order into an eight-entry ``ctg_fifo_sync``. The list entry and the angle fields of the same position arrive together two cycles after the read, and both are registered with the entry's valid before they enter the FIFO, so ``cfar_out_rd_valid`` loads one flop instead of the FIFO's write enables. A record therefore enters the FIFO three cycles after its read. A read is issued only while the FIFO and the three stages of reads in flight leave room for its answer, because an answer cannot be held. Each beat is formed from the FIFO head: the range bin FIRST_BIN + i, the Doppler bin, the power, the two edge flags, the estimate and the angle fields, whose packed layout is that of bytes 12 to 31. With AOA_CTRL.ENABLE clear the writer puts zeros there whatever ctg_aoa returns.
 
-Beats leave through a two-entry write buffer. An entry is written only when it is empty at the start of the cycle, so ``out_cube_list_w_ready`` moves only the buffer's read side and full flags, not the record FIFO or the beat counters. With one entry offered and the other free, a beat can enter and another leave in the same cycle, so beats still go out back to back. The header beat takes the same path.
+Beats leave through a two-entry ``ctg_skid_buffer`` whose entries drive the port. A beat enters only while an entry is free, which the buffer's state shows a cycle ahead, so ``out_cube_list_w_ready`` moves only the buffer's pointers and full flags, not the record FIFO or the beat counters. The buffer keeps its state once per 48 data bits, and the ready reaches three flop pins in each of the six groups of the 257-bit beat. With one entry offered and the other free, a beat can enter and another leave in the same cycle, so beats still go out back to back. A beat is offered in the cycle after it enters the buffer. The header beat takes the same path.
 
 Header
 ~~~~~~
@@ -313,8 +313,8 @@ Every input of the writer that reached more than 32 flops in the same cycle is n
      - Change
    * - ``out_cube_list_w_ready``
      - 2, 2,476
-     - 1, 5
-     - two-entry write buffer
+     - 6, 18
+     - two-entry ``ctg_skid_buffer``
    * - ``cfar_out_rd_valid``
      - 1, 2,138
      - 1, 1

@@ -13,11 +13,12 @@ prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top ctg_out_list_formal ctg_pkg.sv ctg_fifo_sync_model.sv ctg_out_list.sv ctg_out_list_formal.sv
+read_slang --top ctg_out_list_formal ctg_pkg.sv ctg_fifo_sync_model.sv ctg_skid_buffer.sv ctg_out_list.sv ctg_out_list_formal.sv
 prep -top ctg_out_list_formal
 
 [files]
 ../../rtl/pkg/ctg_pkg.sv
 ctg_fifo_sync_model.sv
+../../rtl/common/ctg_skid_buffer.sv
 ../../rtl/out/ctg_out_list.sv
 ctg_out_list_formal.sv

@@ -261,10 +261,27 @@ module ctg_out_list_formal
   assign pushing          = u_dut.burst_push_q;
 
   // The write buffer holds record beats until the header address is loaded, and then the
-  // header beat alone.
-  assign buffered = 2'(u_dut.w_full_q[0]) + 2'(u_dut.w_full_q[1]);
-  assign buffered_lasts = 2'(u_dut.w_full_q[0] && u_dut.w_entry_q[0].last)
-      + 2'(u_dut.w_full_q[1] && u_dut.w_entry_q[1].last);
+  // header beat alone. Its group 0 gives the flags and holds the last bit, which is bit 0 of
+  // every entry. The entry written last sits below the write pointer.
+  localparam int unsigned W_GROUPS = ($bits(ctg_cube_list_w_t) + 47) / 48;
+
+  logic [1:0] w_held;
+  logic       w_full;
+  logic       w_write;
+  logic       w_read;
+  logic       w_newest_last;
+  logic       w_oldest_last;
+
+  assign w_held        = u_dut.w_held;
+  assign w_full        = u_dut.u_w_buffer.full_q[0];
+  assign w_write       = u_dut.u_w_buffer.write_q[0];
+  assign w_read        = u_dut.u_w_buffer.read_q[0];
+  assign w_newest_last = u_dut.u_w_buffer.entry_q[!w_write][0];
+  assign w_oldest_last = u_dut.u_w_buffer.entry_q[w_read][0];
+
+  assign buffered = 2'(w_held[0]) + 2'(w_held[1]);
+  assign buffered_lasts = 2'(w_held[0] && u_dut.u_w_buffer.entry_q[0][0])
+      + 2'(w_held[1] && u_dut.u_w_buffer.entry_q[1][0]);
   assign header_buffered = u_dut.aw_header_q && buffered != '0;
   assign record_beats_buffered = u_dut.aw_header_q ? 2'd0 : buffered;
   assign record_lasts_buffered = u_dut.aw_header_q ? 2'd0 : buffered_lasts;
@@ -293,14 +310,14 @@ module ctg_out_list_formal
           || (u_dut.beats_sent_q <= u_dut.count_q && record_beats_q <= count_q));
       h_start : assert (u_dut.start_q == start_q
           && (!start_q || (state == STATE_IDLE && u_dut.list_base_q == start_base_q)));
-      h_w_order : assert ((u_dut.w_full_q == 2'b00 || u_dut.w_full_q == 2'b11)
-          ? u_dut.w_read_q == u_dut.w_write_q
-          : (u_dut.w_full_q[u_dut.w_read_q] && u_dut.w_write_q != u_dut.w_read_q));
-      h_w_burst_open : assert (u_dut.aw_header_q || buffered == '0
-          || u_dut.w_entry_q[!u_dut.w_write_q].last || queued != '0);
+      h_w_order : assert ((!w_full || w_read == w_write)
+          && u_dut.u_w_buffer.full_q == {W_GROUPS{w_full}}
+          && u_dut.u_w_buffer.write_q == {W_GROUPS{w_write}}
+          && u_dut.u_w_buffer.read_q == {W_GROUPS{w_read}});
+      h_w_burst_open : assert (u_dut.aw_header_q || buffered == '0 || w_newest_last
+          || queued != '0);
       h_w_header : assert (!u_dut.aw_header_q || (buffered <= 2'd1
-          && (!header_buffered || (u_dut.w_entry_q[u_dut.w_read_q].last && header_aw_q
-          && !header_beat_q))));
+          && (!header_buffered || (w_oldest_last && header_aw_q && !header_beat_q))));
       h_w_header_open : assert (!header_buffered
           || (open_q == OPEN_W'(1) && answerable_q == '0 && !header_answered_q));
       h_w_idle : assert (state != STATE_IDLE || u_dut.aw_header_q || buffered == '0);

@@ -121,13 +121,9 @@ module ctg_out_list
   logic                                   drained;
 
   // Write data buffer
-  logic              [               1:0] w_full_q;
-  ctg_cube_list_w_t  [               1:0] w_entry_q;
-  logic                                   w_write_q;  // entry written next
-  logic                                   w_read_q;  // entry offered
   logic                                   w_room;
-  logic                                   w_load;
-  logic                                   w_take;
+  logic                                   w_valid;
+  logic              [               1:0] w_held;
   logic                                   w_empty;
   ctg_cube_list_w_t                       beat;
 
@@ -503,48 +499,27 @@ module ctg_out_list
   end
 
   // WRITE DATA
-  // Beats leave through a two-entry buffer. An entry is written only when it is empty at the
-  // start of the cycle, so the ready of ctg_cube moves the read side and the full flags
-  // alone, and beats still leave back to back.
+  // Beats leave through a ctg_skid_buffer, whose entries drive the port, so the ready of
+  // ctg_cube moves only the buffer's pointers and flags, and beats still leave back to back.
   assign beat.data = header_beat_valid ? header_q : record_beat;
   assign beat.last = header_beat_valid || beat_q == burst_len;
-  assign w_room    = !w_full_q[w_write_q];
-  assign w_load    = w_room && (header_beat_valid || record_beat_valid);
-  assign w_take    = w_full_q[w_read_q] && out_cube_list_w_ready;
-  assign w_empty   = w_full_q == '0;
+  assign w_valid   = header_beat_valid || record_beat_valid;
+  assign w_empty   = w_held == '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_full_q  <= '0;
-      w_write_q <= 1'b0;
-      w_read_q  <= 1'b0;
-    end else begin
-      for (int e = 0; e < 2; e++) begin
-        if (w_load && w_write_q == 1'(e)) begin
-          w_full_q[e] <= 1'b1;
-        end else if (w_take && w_read_q == 1'(e)) begin
-          w_full_q[e] <= 1'b0;
-        end
-      end
-      if (w_load) begin
-        w_write_q <= !w_write_q;
-      end
-      if (w_take) begin
-        w_read_q <= !w_read_q;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < 2; e++) begin : g_w_entry
-    always_ff @(posedge clk) begin
-      if (w_load && w_write_q == 1'(e)) begin
-        w_entry_q[e] <= beat;
-      end
-    end
-  end
-
-  assign out_cube_list_w_valid = w_full_q[w_read_q];
-  assign out_cube_list_w       = w_entry_q[w_read_q];
+  ctg_skid_buffer #(
+      .WIDTH($bits(ctg_cube_list_w_t))
+  ) u_w_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (w_valid),
+      .in_ready (w_room),
+      .in_data  (beat),
+      .out_valid(out_cube_list_w_valid),
+      .out_ready(out_cube_list_w_ready),
+      .out_data (out_cube_list_w),
+      .held     (w_held)
+  );
 
   // Fields and levels the writer does not use
   logic unused_list;
