@@ -302,7 +302,7 @@ The writer does not wait for the write responses of an aborted list. ctg_seq end
 Inputs and loads
 ~~~~~~~~~~~~~~~~
 
-Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port. The counts after for ``out_cube_list_aw_ready`` and ``out_cube_list_w_ready`` are from ``make loads LOADS_UNIT=ctg_out_list`` at commits ae0d92a and a08e8dc. Every input of the writer reaches 18 flop pins or fewer at a08e8dc.
+Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port. The counts after for ``out_cube_list_aw_ready`` and ``out_cube_list_w_ready`` are from ``make loads LOADS_UNIT=ctg_out_list`` at commits ae0d92a and 2af7ed8. Every input of the writer reaches 18 flop pins or fewer at 2af7ed8.
 
 .. list-table:: Inputs of ctg_out_list, before and after
    :header-rows: 1
