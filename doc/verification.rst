@@ -357,7 +357,7 @@ The table is from ``make -C dv/unit/model test``, and its cells, detections and 
 
 Over all frames the model's map stayed within the tolerance of the rounded float map in every cell. Its deviation from the rounded float map, less the expected offset and over the predicted standard deviation, had an rms of 0.69 to 1.70 per frame and never exceeded 4.1. The low-level cases show why the band is needed. Their cube samples are a few LSBs, so the roundings add power (the model's map is up to 1.1 dB above float on average), and in the top-level chapter settings most of the map lies below one LSB. There the tests near a threshold are decided by the integer formats, so these cases check the list only where the margin exceeds several dB. The fine-level case and ``model_backend_os_list_overflow`` check it at a fraction of a dB.
 
-With the float check the Python cases of ``make -C dv/unit/model test`` took about 2.5 min on this machine instead of about 80 s, and the suite passed 41 Python cases and 120 C++ tests (commit fe09549).
+With the float check the Python cases of ``make -C dv/unit/model test`` took about 2.5 min instead of about 80 s at commit b884560. On commit fe09549 the suite passed 41 Python cases and 120 C++ tests.
 
 Top-level back-end cases
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -474,7 +474,7 @@ The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBF
 
 In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores.
 
-Writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6 s of wall time per CI case, 26 s over the eight cases, on a machine with a load of about 20 on 8 cores. A CI case writes 0.5 to 4.1 MB and keeps 0.3 to 2.4 MB after a pass. ``backend_chapter_example`` writes 36 MB, of which 34 MB are samples, and took 6 to 9 min on the same machine, 7 s of it in the two scripts.
+At commit ab8b153 writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6 s of wall time per CI case, 26 s over the eight cases, on a machine with a load of about 20 on 8 cores. A CI case writes 0.5 to 4.1 MB and keeps 0.3 to 2.4 MB after a pass. ``backend_chapter_example`` writes 36 MB, of which 34 MB are samples, and took 6 to 9 min on the same machine, 7 s of it in the two scripts.
 
 Model tests and SQNR
 --------------------
@@ -486,7 +486,7 @@ The chapter example
 
 ``test_backend_chapter.cpp`` runs the 77 GHz example of the chapter "Automotive Radar", sections 20.3 and 20.9, through the scene generator, the front-end model and the back-end model. The chapter gives the carrier, the ramp rate of 1,000 GHz/s, three targets at 30 m closing at 36.1 and 22.2 m/s and opening at 5.56 m/s (Doppler shifts of 18.5, 11.4 and -2.8 kHz), and 256 chirps per frame. We chose the rest: one slot with one transmitter (S = 1, Nc = 256), decimation by 2 to 25 Msps, N = 512, a ramp of 1,100 and an idle time of 150 ADC cycles (a 25 us chirp period, so the Doppler axis spans +-20 kHz), targets at -20 dBFS, noise at -30 dBFS, Hann windows in range and Doppler, and CA arms in both directions. The expected cells come from the physics: range bin round(2 S R / c / (f\ :sub:`s` / N)) = 4, and Doppler bins round(f\ :sub:`d` T\ :sub:`c` Nc) mod Nc = 137, 183 and 18, where the scene's IF turns at f\ :sub:`d` = 2 f\ :sub:`0` v / c with v negative for a closing target. The test requires exactly these three detections and no other. ``run_checks.py`` runs the same scene through ``check_backend.py`` with the cells computed in Python.
 
-``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase. SQNR is taken on X\ :sub:`k` 2\ :sup:`e_k`, each bin at its own exponent as the range datapath hands it to the cube conversion, with the energy summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The last column gives, for comparison, the worst tone of the row after alignment to one block exponent E, the output of the earlier revision. All figures are minimum / median in dB, from the rectangular window, as measured by ``make sweep``.
+``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase. SQNR is taken on X\ :sub:`k` 2\ :sup:`e_k`, each bin at its own exponent as the range datapath hands it to the cube conversion, with the energy summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The last column gives, for comparison, the worst tone of the row after alignment to one block exponent E, the output of the earlier revision. All figures are minimum / median in dB, from the rectangular window, as measured by ``make sweep`` on commit 040747c and again, with the same figures, on commit 720f706.
 
 .. list-table::
    :header-rows: 1
@@ -676,7 +676,7 @@ Parallel work follows ``nproc``, so the same command suits a two-core and an eig
 - ``make mutants`` runs ``MUTANT_JOBS`` copies side by side (``nproc`` by default), and each copy builds with ``nproc / MUTANT_JOBS`` jobs.
 - ``make formal`` runs ``FORMAL_JOBS`` tasks at a time (2 by default).
 
-The top-level harness is built with ``-O1`` and ``--output-groups 0``. The C++ of the head harness took 100 CPU seconds at ``-O1`` against 173 s at ``-O2``, and ``apply_at_boundary_sweep`` ran about 15 % slower at ``-O1``, so ``-O1`` gives the shorter total for the CI set and for every mutant build. Without output groups Verilator writes one file per part of the model, and a one-line mutant changes one of them. A mutant copy then compiles that file again and takes the rest from the cache. With the cache filled, a mutant's head build took 14 s with two build jobs against 75 s without the cache.
+The top-level harness is built with ``-O1`` and ``--output-groups 0``. At commit 878c128 the C++ of the head harness took 100 CPU seconds at ``-O1`` against 173 s at ``-O2``, and ``apply_at_boundary_sweep`` ran about 15 % slower at ``-O1``, so ``-O1`` gives the shorter total for the CI set and for every mutant build. Without output groups Verilator writes one file per part of the model, and a one-line mutant changes one of them. A mutant copy then compiles that file again and takes the rest from the cache. With the cache filled, a mutant's head build took 14 s with two build jobs against 75 s without the cache.
 
 Long runs at default frame sizes are kept out of CI in ``make long``, ``target1``, ``target2``, ``target3`` and ``target4``.
 
@@ -825,7 +825,7 @@ The report is written to ``$(BUILD)/coverage/report.txt`` and the merged counter
 Build settings
 ~~~~~~~~~~~~~~
 
-The counter set-up of a model sits in its slow code, which runs once. In the head harness one such file took the compiler 39 s at ``-O1`` against 6 s at ``-O0``. An ``-O`` level given through ``-CFLAGS`` reaches the slow code as well, so the wrapper moves it to the fast code and compiles the slow code without optimization. The top-level harness gives its level to the fast code itself. The set-up is then left in one function. Splitting every function at 1,000 statements, which had kept the set-up small, made the full harness run ``full_write_stall_random`` in 16.5 s of CPU time against 13.6 s without the split (best of three runs), and saved 48 s of its 255 s build.
+The counter set-up of a model sits in its slow code, which runs once. The figures of this section were measured at commit 218535e. In the head harness one such file took the compiler 39 s at ``-O1`` against 6 s at ``-O0``. An ``-O`` level given through ``-CFLAGS`` reaches the slow code as well, so the wrapper moves it to the fast code and compiles the slow code without optimization. The top-level harness gives its level to the fast code itself. The set-up is then left in one function. Splitting every function at 1,000 statements, which had kept the set-up small, made the full harness run ``full_write_stall_random`` in 16.5 s of CPU time against 13.6 s without the split (best of three runs), and saved 48 s of its 255 s build.
 
 The instrumented models take about twice the CPU time of the plain ones for the same case (``full_write_stall_random``, 13.6 s against 7.1 s). The full harness built at ``-O2`` took 651 s of CPU time against 264 s at ``-O1`` and ran that case no faster in three runs, so ``-O1`` is kept.
 
