@@ -237,7 +237,7 @@ The angle-estimation plan was reviewed after its specification was written and w
      - low
      - The value of an error beat in the angle path was not defined.
      - An error beat reaches the back end as all zero.
-     - The ctg_aoa unit suite (error beats). No top-level case compares angles of a frame with an error beat.
+     - The ctg_aoa unit suite (error beats), and ``ports_angle_fetch_read_errors``, ``ports_angle_fetch_burst_errors`` and ``ports_angle_fetch_last_beat_error`` (CI), which compare the list of a frame with failed angle-fetch beats with the model given zeros for the bytes of those beats.
    * - AR7
      - low
      - The 16-bit saturation after calibration and phase correction clips a near-full-scale sample differently in each slot and moves the angle.
