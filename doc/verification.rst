@@ -19,7 +19,7 @@ Everything here lives under ``dv/``:
    * - ``dv/unit/model``
      - tests of the model and the scene generator, and the SQNR sweep
 
-``make -C dv/unit/model test`` builds into ``build/model``, runs the C++ tests and the NumPy checks, and closes with one line of totals. ``make -C dv/unit/model sweep`` prints the SQNR table. The harness links ``build/model/libctg_model.a``, which holds both libraries.
+``make -C dv/unit/model test`` builds into ``build/model``, runs the C++ tests and the NumPy checks, and closes with one line of totals. ``make -C dv/unit/model sweep`` prints the SQNR table. The library ``libctg_model.a`` holds both libraries, and the top-level harness builds its own copy in its build folder (``build/harness/model``) and links it.
 
 Scene generator
 ---------------
@@ -787,7 +787,7 @@ As a check of the harnesses, we applied faults to copies of the tree, and each p
 
 The list writer's fault was a real one. After an abort in LIST the writer left LIST_DRAIN when its burst queue showed no valid head, while a length could still sit in the queue's read stage, so it went idle with a burst addressed and not sent. With no more records the burst was never sent and the abort never ended. The drain now waits for the queue's level, and the queue is cleared in idle. ``review_list_abort_second_burst_addressed`` hangs at ABORT offsets 142 and 143 on the writer before the fix, and passes every offset after it.
 
-The cube buffer checker was reported to fire in the abort-over-backlog cases and in CFAR cases on the tree of commit 614cbe3, and was withdrawn then with the proofs. We could not make it fire again: the four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases pass with it at seed 1 on that commit and on the current tree (several at seeds 2 to 4 too), and so does the whole CI set. The checker's rules match the owner table of :doc:`interface` (Cube writes) one for one, so the report stays unexplained.
+The cube buffer checker was reported to fire in the abort-over-backlog cases and in CFAR cases on the tree of commit 614cbe3, and was withdrawn then with the proofs. We could not make it fire again: the four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases pass with it at seed 1 on that commit and on the tree where this paragraph was written (commit 40aa6c5), several at seeds 2 to 4 too, and the whole CI set passes with it, last in the ``.ci/run`` of commit 89d9caa. The checker's rules match the owner table of :doc:`interface` (Cube writes) one for one, so the report stays unexplained.
 
 What is not proved:
 

@@ -41,7 +41,7 @@ Every test is a named function in one binary per build. A test passes when it en
 Running
 -------
 
-The binaries build into ``build/harness`` with ``verilator --cc --exe --build --build-jobs JOBS --assert`` (``nproc`` jobs by default). They link the model library that ``dv/unit/model`` builds. Each test runs in its own process under a wall-clock limit of one hour (``TEST_TIMEOUT``), and the runner closes with one line of totals.
+The binaries build into ``build/harness`` with ``verilator --cc --exe --build --build-jobs JOBS --assert`` (``nproc`` jobs by default). They link the model library, which ``dv/unit/model`` builds into ``build/harness/model`` for them. Each test runs in its own process under a wall-clock limit of one hour (``TEST_TIMEOUT``), and the runner closes with one line of totals.
 
 .. list-table::
    :header-rows: 1
