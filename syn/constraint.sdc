@@ -80,26 +80,47 @@ set core_inputs [ctg_ports_except $inputs [concat $adc_port_patterns $reset_port
 set core_outputs [ctg_ports_except $outputs $adc_port_patterns]
 
 # PORT DELAYS
-# The SoC is assumed to launch and capture every port in a flop clocked at the block boundary,
-# with only top-level wiring between. Its clock-to-output or setup plus that wiring takes at
-# most 30% of the period, which leaves 70% to the block. At least 5% of the period passes
-# before an input changes. The neighbour's hold time on an output is taken as covered by the
-# wiring, so the output minimum is zero.
+# The SoC is assumed to launch and capture every port in a flop on the same balanced clock
+# tree as the block, with only top-level wiring between. Its clock-to-output or setup plus
+# that wiring takes at most 30% of the period, which leaves 70% to the block. At least 5% of
+# the period passes before an input changes. The neighbour's hold time on an output is taken
+# as covered by the wiring, so the output minimum is zero.
+# Each port delay is taken from the clock at one register of the block (-reference_pin), so
+# that after clock tree synthesis the neighbour's flop sees the tree's insertion delay as the
+# block's own flops do. Taken from the clock port, every input would miss hold by the whole
+# insertion delay, which no SoC with a balanced tree sees. Before clock tree synthesis the
+# register's clock is ideal and the delays are those of the clock port. Macros are not used
+# as the reference, because their clock pins sit at a different depth of the tree.
 set io_max 0.30
 set io_min 0.05
 
-if {$has_adc_clock} {
-  set_input_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_inputs
-  set_input_delay -clock adc_clk -min [expr {$io_min * $adc_period}] $adc_inputs
-  set_output_delay -clock adc_clk -max [expr {$io_max * $adc_period}] $adc_outputs
-  set_output_delay -clock adc_clk -min 0.0 $adc_outputs
+proc ctg_reference_pin {clock} {
+  foreach pin [all_registers -clock [get_clocks $clock] -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![string match fake* [get_property $cell ref_name]]} {
+      return $pin
+    }
+  }
+  error "constraint.sdc: no register clocked by $clock for the port delays"
 }
 
+proc ctg_port_delays {clock period io_max io_min inputs outputs} {
+  set reference [ctg_reference_pin $clock]
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -reference_pin $reference -max [expr {$io_max * $period}] $inputs
+    set_input_delay -clock $clock -reference_pin $reference -min [expr {$io_min * $period}] $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -reference_pin $reference -max [expr {$io_max * $period}] $outputs
+    set_output_delay -clock $clock -reference_pin $reference -min 0.0 $outputs
+  }
+}
+
+if {$has_adc_clock} {
+  ctg_port_delays adc_clk $adc_period $io_max $io_min $adc_inputs $adc_outputs
+}
 if {$has_core_clock} {
-  set_input_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_inputs
-  set_input_delay -clock core_clk -min [expr {$io_min * $core_period}] $core_inputs
-  set_output_delay -clock core_clk -max [expr {$io_max * $core_period}] $core_outputs
-  set_output_delay -clock core_clk -min 0.0 $core_outputs
+  ctg_port_delays core_clk $core_period $io_max $io_min $core_inputs $core_outputs
 }
 
 # The reset ports take delays like every other port. The exception under RESETS removes
