@@ -45,31 +45,71 @@ PortCase port_case(std::mt19937_64& random, unsigned slots = 2, unsigned log2_ch
   return setup;
 }
 
+// A powered bench with a random ADC time base, then the case's set-up, drawn
+// from the seed in that order
+struct PortBench {
+  Bench bench;
+  std::mt19937_64& random;
+  Device& dut;
+  PortCase setup;
+
+  explicit PortBench(TestContext& ctx, unsigned slots = 2, unsigned log2_chirps = 4, unsigned log2_fft = 7,
+                     unsigned bins = 64)
+      : bench(ctx.seed),
+        random(bench.sim.random()),
+        dut(powered(bench)),
+        setup(port_case(random, slots, log2_chirps, log2_fft, bins)) {}
+
+ private:
+  static Device& powered(Bench& bench) {
+    bench.power_on();
+    Device& dut = bench.dut();
+    dut.adc.set_time_start(bench.sim.random()() >> 4);
+    return dut;
+  }
+};
+
 // Two frames of one APPLY (buffers A and B) through the back end, with
-// counts and logs cleared first
-FullRun run_frames(Bench& bench, const PortCase& setup) {
-  Device& dut = bench.dut();
-  dut.memory.storage().clear_counts();
-  dut.memory.clear_log();
+// counts and logs cleared first. Anything else is programmed before APPLY.
+FullRun run_frames(PortBench& port, uint32_t ctrl_extra = 0, const std::function<void(Device&)>& extra = {}) {
+  port.dut.memory.storage().clear_counts();
+  port.dut.memory.clear_log();
   harness::RdMonitor::instance().clear();
-  return full_frames(bench, setup.config, setup.scene, 2, 0, 0, [&](Device& device) {
-    program_backend(device, setup.backend);
-    write_backend_tables(device, setup.backend);
+  return full_frames(port.bench, port.setup.config, port.setup.scene, 2, 0, ctrl_extra, [&](Device& device) {
+    program_backend(device, port.setup.backend);
+    write_backend_tables(device, port.setup.backend);
+    if (extra) extra(device);
   });
 }
 
 // CHECKS
 
-// Both frames compared in full: write-back, RD map, list and memory order
+void check_order_with_angles(TestContext& ctx, Device& device, const BackendFrame& expected,
+                             const model::BackendConfig& config);
+
+// One frame compared in full once its list is reported: write-back, RD map
+// from cell on, list (with the LIST_* registers when asked) and memory
+// order, with the angle fetch's reads left out of the fetch order when
+// angles are on. Returns the first RD cell of the next frame.
+size_t compare_frame(TestContext& ctx, Device& device, const PortCase& setup, const BackendFrame& expected,
+                     size_t cell, bool registers) {
+  compare_write_back(ctx, device, expected);
+  cell = compare_rd_map(ctx, expected, cell);
+  compare_list(ctx, device, expected, registers);
+  if (setup.backend.aoa_enable)
+    check_order_with_angles(ctx, device, expected, setup.backend);
+  else
+    check_backend_order(ctx, device, expected, setup.backend);
+  return cell;
+}
+
+// Both frames compared in full, frame 1 with BAD in its header when asked
 void compare_frames(TestContext& ctx, Device& device, const PortCase& setup, const FullRun& run, bool bad_second) {
   size_t cell = 0;
   for (uint32_t frame = 0; frame < 2; ++frame) {
     const BackendFrame expected = backend_frame(setup.backend, run.expected, frame, frame == 1 && bad_second);
     wait_list(device, frame, setup.budget);
-    compare_write_back(ctx, device, expected);
-    cell = compare_rd_map(ctx, expected, cell);
-    compare_list(ctx, device, expected, frame == 1);
-    check_backend_order(ctx, device, expected, setup.backend);
+    cell = compare_frame(ctx, device, setup, expected, cell, frame == 1);
   }
 }
 
@@ -90,6 +130,19 @@ void check_idle(TestContext& ctx, Device& device) {
                    (long long)device.memory.outstanding_reads(), (long long)device.memory.outstanding_writes()));
 }
 
+// Both frames run and compared, and the back end idle afterwards
+void run_compared(TestContext& ctx, PortBench& port, bool bad_second) {
+  const FullRun run = run_frames(port);
+  compare_frames(ctx, port.dut, port.setup, run, bad_second);
+  check_idle(ctx, port.dut);
+}
+
+// The same with no error counted
+void run_clean(TestContext& ctx, PortBench& port) {
+  run_compared(ctx, port, false);
+  check_no_error(ctx, port.dut);
+}
+
 // A repeating stimulus on the core clock, from now until the device is
 // destroyed: action(cycle) in every core cycle
 void every_cycle(Device& device, std::function<void(int64_t)> action) {
@@ -103,21 +156,15 @@ void every_cycle(Device& device, std::function<void(int64_t)> action) {
 // bandwidth above one beat a cycle, so the fetch's outstanding bursts
 // return as long runs of beats in consecutive cycles
 void read_bunches(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  PortBench port(ctx);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
   dut.memory.set_bandwidth(40.0e9);
   const int64_t phase = draw(random, 0, 2599);
   every_cycle(dut, [&dut, phase](int64_t cycle) {
     if ((cycle + phase) % 2600 == 0) dut.memory.hold_read_data(2000);
   });
-  const FullRun run = run_frames(bench, setup);
-  compare_frames(ctx, dut, setup, run, false);
-  check_idle(ctx, dut);
-  check_no_error(ctx, dut);
+  run_clean(ctx, port);
   const int64_t longest = dut.memory.longest_read_run();
   ctx.note(format("%lld read beats, longest run of R beats in consecutive cycles %lld, at most %lld reads outstanding",
                   (long long)dut.memory.read_beats(), (long long)longest, (long long)dut.memory.max_outstanding_reads()));
@@ -130,22 +177,16 @@ void read_bunches(TestContext& ctx) {
 // run, with extra latency for the write-back and the list, so that tens of
 // responses of all three clients leave in consecutive cycles
 void response_bunches(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  PortBench port(ctx);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
   dut.memory.set_id_response_latency(reg::kClientDoppler, draw(random, 200, 900));
   dut.memory.set_id_response_latency(reg::kClientList, draw(random, 200, 900));
   const int64_t phase = draw(random, 0, 1999);
   every_cycle(dut, [&dut, phase](int64_t cycle) {
     if ((cycle + phase) % 2000 == 0) dut.memory.hold_responses(1500);
   });
-  const FullRun run = run_frames(bench, setup);
-  compare_frames(ctx, dut, setup, run, false);
-  check_idle(ctx, dut);
-  check_no_error(ctx, dut);
+  run_clean(ctx, port);
   const int64_t longest = dut.memory.longest_response_run();
   ctx.note(format("%zu write bursts, longest run of B handshakes in consecutive cycles %lld", dut.memory.bursts().size(),
                   (long long)longest));
@@ -157,29 +198,19 @@ void response_bunches(TestContext& ctx) {
 // awready, wready and arready high only in every other cycle for the whole
 // run
 void readies_toggle(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  PortBench port(ctx);
+  Device& dut = port.dut;
   dut.memory.toggle_readies(true, true, true);
-  const FullRun run = run_frames(bench, setup);
-  compare_frames(ctx, dut, setup, run, false);
-  check_idle(ctx, dut);
-  check_no_error(ctx, dut);
+  run_clean(ctx, port);
 }
 
 // AW and W held low together, and AR alone, for 2,000 to 7,680 cycles
 // (20 us) at a time with gaps of 500 to 4,000 cycles, each channel on its
 // own random plan over the whole run
 void readies_long_low(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  PortBench port(ctx);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
   struct Plan {
     int64_t next = 0;
     int64_t stalls = 0;
@@ -196,16 +227,13 @@ void readies_long_low(TestContext& ctx) {
     plan.cycles += length;
     plan.next = cycle + length + draw(*draws, 500, 4000);
   };
-  write_plan->next = bench.sim.core_cycle() + draw(random, 0, 4000);
-  read_plan->next = bench.sim.core_cycle() + draw(random, 0, 4000);
+  write_plan->next = port.bench.sim.core_cycle() + draw(random, 0, 4000);
+  read_plan->next = port.bench.sim.core_cycle() + draw(random, 0, 4000);
   every_cycle(dut, [&dut, write_plan, read_plan, step](int64_t cycle) {
     step(*write_plan, cycle, [&dut](int64_t length) { dut.memory.stall_writes(length); });
     step(*read_plan, cycle, [&dut](int64_t length) { dut.memory.stall_read_addresses(length); });
   });
-  const FullRun run = run_frames(bench, setup);
-  compare_frames(ctx, dut, setup, run, false);
-  check_idle(ctx, dut);
-  check_no_error(ctx, dut);
+  run_clean(ctx, port);
   ctx.note(format("AW and W held low %lld times for %lld cycles in all, AR %lld times for %lld cycles",
                   (long long)write_plan->stalls, (long long)write_plan->cycles, (long long)read_plan->stalls,
                   (long long)read_plan->cycles));
@@ -214,18 +242,10 @@ void readies_long_low(TestContext& ctx) {
 // RANDOM HANDSHAKES
 
 void random_handshakes(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned log2_fft, unsigned bins) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random, slots, log2_chirps, log2_fft, bins);
-  const std::shared_ptr<HandshakeDraws> draws = vary_memory_handshakes(dut, random);
-  const FullRun run = run_frames(bench, setup);
-  compare_frames(ctx, dut, setup, run, false);
-  check_idle(ctx, dut);
-  check_no_error(ctx, dut);
-  note_handshakes(ctx, dut, *draws);
+  PortBench port(ctx, slots, log2_chirps, log2_fft, bins);
+  const std::shared_ptr<HandshakeDraws> draws = vary_memory_handshakes(port.dut, port.random);
+  run_clean(ctx, port);
+  note_handshakes(ctx, port.dut, *draws);
 }
 
 // ERROR RESPONSES
@@ -328,12 +348,10 @@ void compare_write_back_outside(TestContext& ctx, Device& device, const BackendF
 // specified, so its segments' write-back and frame 1's map and records are
 // not compared; frame 0 is compared in full.
 void fetch_errors(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  PortBench port(ctx);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
+  const PortCase& setup = port.setup;
   const Beat mantissa = random_mantissa_beat(random, setup.backend);
   const Beat exponent = random_exponent_beat(random, setup.backend);
   dut.memory.inject_read_error(mantissa.first, mantissa.first + 31, reg::kSlverr);
@@ -341,14 +359,11 @@ void fetch_errors(TestContext& ctx) {
   ctx.note(format("SLVERR on the read beat at 0x%010llx (pair %u, slot %u), DECERR on 0x%010llx (pair %u, slot %u)",
                   (unsigned long long)mantissa.first, mantissa.pair, mantissa.slot, (unsigned long long)exponent.first,
                   exponent.pair, exponent.slot));
-  const FullRun run = run_frames(bench, setup);
+  const FullRun run = run_frames(port);
 
   const BackendFrame clean = backend_frame(setup.backend, run.expected, 0);
   wait_list(dut, 0, setup.budget);
-  compare_write_back(ctx, dut, clean);
-  compare_rd_map(ctx, clean, 0);
-  compare_list(ctx, dut, clean, false);
-  check_backend_order(ctx, dut, clean, setup.backend);
+  compare_frame(ctx, dut, setup, clean, 0, false);
 
   const BackendFrame failed = backend_frame(setup.backend, run.expected, 1, true);
   const uint32_t count = wait_list(dut, 1, setup.budget);
@@ -370,12 +385,10 @@ void fetch_errors(TestContext& ctx) {
 // of frame 1's write-back. The data is written whatever the response, so
 // both frames are compared in full, frame 1 with BAD in its header.
 void write_back_errors(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
+  PortBench port(ctx);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
+  const PortCase& setup = port.setup;
   const Beat record = random_mantissa_beat(random, setup.backend);
   const Beat exponent = random_exponent_beat(random, setup.backend);
   const uint64_t exponent_byte =
@@ -384,9 +397,7 @@ void write_back_errors(TestContext& ctx) {
   dut.memory.inject_error(exponent_byte, exponent_byte, reg::kDecerr, 1, int(reg::kClientDoppler));
   ctx.note(format("SLVERR on the write-back burst touching 0x%010llx, DECERR on the exponent write at 0x%010llx",
                   (unsigned long long)record.first, (unsigned long long)exponent_byte));
-  const FullRun run = run_frames(bench, setup);
-  compare_frames(ctx, dut, setup, run, true);
-  check_idle(ctx, dut);
+  run_compared(ctx, port, true);
   check_errors(ctx, dut, reg::kClientDoppler, 2);
 }
 
@@ -394,13 +405,11 @@ void write_back_errors(TestContext& ctx) {
 // on its header. The header carries BAD for the record, DETECTIONS still
 // follows the header's response, and both lists equal the model.
 void list_errors(TestContext& ctx) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  const PortCase setup = port_case(random);
-  const FullRun run = run_frames(bench, setup);
+  PortBench port(ctx);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
+  const PortCase& setup = port.setup;
+  const FullRun run = run_frames(port);
 
   // Frame 1 is still in its front end or DOPPLER here, so its list is known
   // before it is written
@@ -422,15 +431,7 @@ void list_errors(TestContext& ctx) {
   }
   dut.memory.inject_error(base, base + 31, reg::kDecerr, 1, int(reg::kClientList));
 
-  size_t cell = 0;
-  for (uint32_t frame = 0; frame < 2; ++frame) {
-    const BackendFrame target = frame == 0 ? backend_frame(setup.backend, run.expected, 0) : expected;
-    wait_list(dut, frame, setup.budget);
-    compare_write_back(ctx, dut, target);
-    cell = compare_rd_map(ctx, target, cell);
-    compare_list(ctx, dut, target, frame == 1);
-    check_backend_order(ctx, dut, target, setup.backend);
-  }
+  compare_frames(ctx, dut, setup, run, true);
   check_idle(ctx, dut);
   check_errors(ctx, dut, reg::kClientList, planned);
 }
@@ -787,12 +788,10 @@ void check_order_with_angles(TestContext& ctx, Device& device, const BackendFram
 // IRQ_STATUS.ERROR and irq.
 void angle_fetch_errors(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned az_count,
                         unsigned el_count, const FetchPlanner& planner) {
-  Bench bench(ctx.seed);
-  std::mt19937_64& random = bench.sim.random();
-  bench.power_on();
-  Device& dut = bench.dut();
-  dut.adc.set_time_start(random() >> 4);
-  PortCase setup = port_case(random, slots, log2_chirps, 7, 32);
+  PortBench port(ctx, slots, log2_chirps, 7, 32);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
+  PortCase& setup = port.setup;
   add_map_targets(random, setup, 4);
   angles_on(random, setup.backend, az_count, el_count);
   const std::string rule = setup.backend.check();
@@ -802,17 +801,12 @@ void angle_fetch_errors(TestContext& ctx, unsigned slots, unsigned log2_chirps, 
 
   // irq with only IRQ_ENABLE.ERROR set, from the start
   auto irq_rise = std::make_shared<int64_t>(-1);
-  Sim& sim = bench.sim;
+  Sim& sim = port.bench.sim;
   sim.on_core_rise([&dut, &sim, irq_rise] {
     if (*irq_rise < 0 && dut.top().irq) *irq_rise = sim.core_cycle();
   });
 
-  dut.memory.storage().clear_counts();
-  dut.memory.clear_log();
-  harness::RdMonitor::instance().clear();
-  const FullRun run = full_frames(bench, setup.config, setup.scene, 2, 0, reg::kBackendPause, [&](Device& device) {
-    program_backend(device, setup.backend);
-    write_backend_tables(device, setup.backend);
+  const FullRun run = run_frames(port, reg::kBackendPause, [&](Device& device) {
     program_angles(device, setup.backend);
     device.host.write(reg::kIrqEnable, reg::kIrqError);
   });
@@ -848,17 +842,11 @@ void angle_fetch_errors(TestContext& ctx, unsigned slots, unsigned log2_chirps, 
   failed.list = model::Backend::list_writes(setup.backend, failed.buffer, failed.result, failed.facts);
   ctx.check(count == clean.result.list.size(),
             format("LIST_COUNT %u for frame 0, model %zu", count, clean.result.list.size()));
-  compare_write_back(ctx, dut, clean);
-  size_t cell = compare_rd_map(ctx, clean, 0);
-  compare_list(ctx, dut, failed, false);
-  check_order_with_angles(ctx, dut, clean, setup.backend);
+  const size_t cell = compare_frame(ctx, dut, setup, failed, 0, false);
 
   // The next frame exact
   wait_list(dut, 1, setup.budget);
-  compare_write_back(ctx, dut, next);
-  compare_rd_map(ctx, next, cell);
-  compare_list(ctx, dut, next, true);
-  check_order_with_angles(ctx, dut, next, setup.backend);
+  compare_frame(ctx, dut, setup, next, cell, true);
   check_idle(ctx, dut);
 
   watch->check(ctx);
