@@ -794,7 +794,7 @@ What is not proved:
 - Nc = 16, where two segments share an exponent beat, in the ring proof. The fetch proof has tasks at Nc = 16 with S = 2 and 3.
 - The crossing rules under ABORT and commit, which are asserted in simulation only (see :doc:`test_plan`, Formal properties).
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
-- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but the checker has no assertion of the limit of 64 or of the write-idle flags, so those are seen only through the top-level cases (BR1 and BR5 of :doc:`design_review`).
+- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but the checker has no assertion of the limit of 64 or of the write-idle flags. No top-level case reaches the limit (BR5 of :doc:`design_review`), and the write-idle flags are seen only at the ports, through ``review_br1_last_write_back_queued`` and the order checks of the back-end cases.
 
 Coverage
 --------
