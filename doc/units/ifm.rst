@@ -79,7 +79,7 @@ Every other ``ifm_seq_*`` output is registered. The first two taps are formed fr
 Pipeline
 --------
 
-Beats and descriptors first enter input registers: one beat, refilled in the cycle it is taken (``adc_ifm_ready`` is high when the register is empty or is being taken), and one descriptor, taken from the FIFO only while the register is empty (``tmg_ifm_desc_ready`` is the inverted valid flop). The flush level is registered too. Every admission decision is therefore formed from flops of this unit, so no path runs from the descriptor FIFO through this unit into the beat FIFO's output register, and the flush reaches the unit one cycle late.
+Beats and descriptors first enter input registers. The beat register is refilled in the cycle it is taken, and a spare register behind it holds a beat that arrives while the beat register is held. A beat in the spare moves into the beat register as soon as that is free, ahead of the port. ``adc_ifm_ready`` is a flop of its own that is high exactly while the spare is empty, so the ready reaches the beat FIFO of ctg_adc straight from a flop and no path runs from the admission logic of this unit into the FIFO's output register. The FIFO offers at most one beat every second cycle, so the spare costs no rate. One descriptor is held, taken from its FIFO only while the register is empty (``tmg_ifm_desc_ready`` is the inverted valid flop). The flush level is registered too. Every admission decision is therefore formed from flops of this unit, so no path runs from the descriptor FIFO through this unit into the beat FIFO's output register, and the flush reaches the unit one cycle late.
 
 A beat is accepted into four stages: input register, magnitudes, envelope, and hit decision. The hit decision updates the lane's running average in the same cycle, because the next sample of the lane may follow in the next cycle. The threshold test e > max(MIN, (a FACTOR) >> 4) is evaluated as e > MIN and 16 e > a FACTOR, so the loop through a holds one 16 x 8 multiply and one compare, with the average update beside it.
 
@@ -144,12 +144,12 @@ The unit keeps descriptors and chirps paired through flushes and lost beats:
 
 ctg_adc closes a chirp that lost beats with a zero beat and sends a marker for one that lost its first beat, so the last two rules only act after a reset or a flush.
 
-A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open, no beat or status is held (output buffer and status register included), both input registers are empty and neither crossing FIFO offers a beat or a descriptor. ctg_seq ends an abort only on it, after the ADC side has stopped writing, so nothing of the aborted run is left to pair with a descriptor of the next run.
+A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open, no beat or status is held (output buffer and status register included), both input registers and the spare are empty and neither crossing FIFO offers a beat or a descriptor. ctg_seq ends an abort only on it, after the ADC side has stopped writing, so nothing of the aborted run is left to pair with a descriptor of the next run.
 
 Reduced size
 ------------
 
-The parameter LANES of ``ctg_ifm`` (16 by default, which the builds use) builds only the first LANES lanes, so that a synthesis or layout run of the unit alone stays small. Every submodule is kept. The input register, the detection, the delay line RAM, the blanking and the output FIFO and buffer carry only the lanes built, and the other lanes of ``ifm_rfft_beat`` and ``ifm_seq_hits`` read zero.
+The parameter LANES of ``ctg_ifm`` (16 by default, which the builds use) builds only the first LANES lanes, so that a synthesis or layout run of the unit alone stays small. Every submodule is kept. The input and spare registers, the detection, the delay line RAM, the blanking and the output FIFO and buffer carry only the lanes built, and the other lanes of ``ifm_rfft_beat`` and ``ifm_seq_hits`` read zero.
 
 Checker
 -------
@@ -162,7 +162,8 @@ Checker
 * a descriptor leaves the input register only when one is held;
 * a chirp starts only with the line drained;
 * a drop happens only inside a chirp;
-* when a flush ends, both input registers are empty and neither crossing FIFO offers anything;
+* a beat is taken from the crossing only while the spare is empty, and the spare is held only behind a held beat;
+* when a flush ends, both input registers and the spare are empty and neither crossing FIFO offers anything;
 * the taper table is never read in the cycle after a write;
 * the taper table is not written in a cycle where a lane reads it;
 * both copies of each bank hold the port value of the cycle before.

@@ -72,6 +72,11 @@ module ctg_ifm
   logic                                          flush_q;
   logic                                          beat_valid_q;
   lane_beat_t                                    beat_q;
+  logic                                          spare_valid_q;
+  lane_beat_t                                    spare_q;
+  lane_beat_t                                    port_beat;
+  logic                                          beat_push;
+  logic                                          beat_load;
   logic                                          desc_valid_q;
   ctg_desc_t                                     desc_next_q;
   logic                                          close_next;
@@ -162,22 +167,42 @@ module ctg_ifm
     end
   end
 
-  assign adc_ifm_ready = !beat_valid_q || beat_take;
+  // A beat that arrives while the input register is held waits in a spare register, so
+  // adc_ifm_ready is a flop of its own, equal to an empty spare. The crossing FIFO offers a
+  // beat at most every second cycle, and the input register is free again by then whenever
+  // the unit is not waiting, so the spare costs no rate.
+  assign beat_push = adc_ifm_valid && adc_ifm_ready;
+  assign beat_load = !beat_valid_q || beat_take;
 
+  always_comb begin
+    port_beat.first = adc_ifm_beat.first;
+    port_beat.last  = adc_ifm_beat.last;
+    port_beat.i     = adc_ifm_beat.i[LANES-1:0];
+    port_beat.q     = adc_ifm_beat.q[LANES-1:0];
+  end
+
+  (* keep *)
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else if (adc_ifm_ready) begin
-      beat_valid_q <= adc_ifm_valid;
+      beat_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+      adc_ifm_ready <= 1'b1;
+    end else begin
+      if (beat_load) begin
+        beat_valid_q <= spare_valid_q || beat_push;
+      end
+      spare_valid_q <= !beat_load && (spare_valid_q || beat_push);
+      adc_ifm_ready <= beat_load || (!spare_valid_q && !beat_push);
     end
   end
 
+  // The spare loads in every cycle while empty, so the input valid reaches no data enable.
   always_ff @(posedge core_clk) begin
-    if (adc_ifm_ready) begin
-      beat_q.first <= adc_ifm_beat.first;
-      beat_q.last  <= adc_ifm_beat.last;
-      beat_q.i     <= adc_ifm_beat.i[LANES-1:0];
-      beat_q.q     <= adc_ifm_beat.q[LANES-1:0];
+    if (beat_load) begin
+      beat_q <= spare_valid_q ? spare_q : port_beat;
+    end
+    if (!spare_valid_q) begin
+      spare_q <= port_beat;
     end
   end
 
@@ -663,7 +688,7 @@ module ctg_ifm
     end else begin
       ifm_seq_idle <= !in_chirp_q && !detect_busy && !tail_busy && !pipe_busy
                       && (out_level == '0) && (out_held == '0) && (status_level == '0)
-                      && !status_valid_q && !beat_valid_q
+                      && !status_valid_q && !beat_valid_q && !spare_valid_q
                       && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid;
       ifm_seq_busy <= ((in_chirp_q || detect_busy) && chirp_enable) || table_busy;
     end

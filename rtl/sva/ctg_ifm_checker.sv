@@ -14,6 +14,7 @@ module ctg_ifm_checker
     input logic         [               9:0] blank_cfg1_q,
     input logic                              flush_q,
     input logic                              beat_valid_q,
+    input logic                              spare_valid_q,
     input logic                              beat_first,
     input logic                              beat_take,
     input logic                              desc_valid_q,
@@ -40,6 +41,7 @@ module ctg_ifm_checker
     input logic                              drop_chirp,
     input logic                              in_chirp_q,
     input logic                              adc_ifm_valid,
+    input logic                              adc_ifm_ready,
     input logic                              tmg_ifm_desc_valid
 );
 
@@ -81,6 +83,16 @@ module ctg_ifm_checker
   assert property (@(posedge core_clk) disable iff (!core_rst_n) released_q <= status_level)
   else $error("a last beat left without a queued status");
 
+  // INPUT SPARE
+  a_spare_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    adc_ifm_valid && adc_ifm_ready |-> !spare_valid_q)
+  else $error("beat taken from the crossing while the spare is held");
+
+  a_spare_behind_beat :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) spare_valid_q |-> beat_valid_q)
+  else $error("spare held with the input register empty");
+
   // FRAMING
   a_descriptor_with_first :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -111,7 +123,7 @@ module ctg_ifm_checker
   a_flush_ends_empty :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) $fell(
       flush_q
-  ) |-> !beat_valid_q && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid)
+  ) |-> !beat_valid_q && !spare_valid_q && !desc_valid_q && !adc_ifm_valid && !tmg_ifm_desc_valid)
   else $error("flush ended with a beat or descriptor of the flushed run waiting");
 
   // SETTINGS COPIES
@@ -165,6 +177,7 @@ bind ctg_ifm ctg_ifm_checker #(
     .blank_cfg1_q(blank_cfg1_q),
     .flush_q(flush_q),
     .beat_valid_q(beat_valid_q),
+    .spare_valid_q(spare_valid_q),
     .beat_first(beat_first),
     .beat_take(beat_take),
     .desc_valid_q(desc_valid_q),
@@ -191,5 +204,6 @@ bind ctg_ifm ctg_ifm_checker #(
     .drop_chirp(drop_chirp),
     .in_chirp_q(in_chirp_q),
     .adc_ifm_valid(adc_ifm_valid),
+    .adc_ifm_ready(adc_ifm_ready),
     .tmg_ifm_desc_valid(tmg_ifm_desc_valid)
 );
