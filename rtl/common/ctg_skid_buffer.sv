@@ -1,6 +1,7 @@
 // Two-entry buffer whose ready, valid and data outputs all come from flops.
 module ctg_skid_buffer #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH      = 8,
+    parameter int unsigned GROUP_BITS = 48  // data bits per copy of the state
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -17,8 +18,8 @@ module ctg_skid_buffer #(
   // The state is kept once per group of up to GROUP_BITS data bits, and every group forms its
   // own push and pop from the ports and its own state. The input valid and the output ready
   // therefore drive one gate per group and reach two flops per group, and no control flop
-  // drives more than one group. Group 0 gives the ready, the valid and the flags.
-  localparam int unsigned GROUP_BITS = 48;
+  // drives more than one group. Group 0 gives the ready, the valid and the flags. A wide
+  // payload takes wider groups where the handshake inputs must reach fewer flops.
   localparam int unsigned GROUPS = (WIDTH + GROUP_BITS - 1) / GROUP_BITS;
 
   logic [       1:0][WIDTH-1:0] entry_q;

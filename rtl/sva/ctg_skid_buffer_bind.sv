@@ -1,7 +1,8 @@
 // Checker bind for ctg_skid_buffer.
 
 bind ctg_skid_buffer ctg_skid_buffer_checker #(
-    .WIDTH(WIDTH)
+    .WIDTH     (WIDTH),
+    .GROUP_BITS(GROUP_BITS)
 ) u_skid_buffer_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -1,7 +1,8 @@
 // Checker bound to ctg_skid_buffer.
 module ctg_skid_buffer_checker #(
-    parameter  int unsigned WIDTH  = 8,
-    localparam int unsigned GROUPS = (WIDTH + 47) / 48
+    parameter  int unsigned WIDTH      = 8,
+    parameter  int unsigned GROUP_BITS = 48,
+    localparam int unsigned GROUPS     = (WIDTH + GROUP_BITS - 1) / GROUP_BITS
 ) (
     input logic              clk,
     input logic              rst_n,
