@@ -27,6 +27,12 @@ if command -v ccache > /dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
+
+# Copies build as make test coverage does, through the coverage wrapper and in the same folders
+# below their own root, so that they find the objects of the instrumented test run in the cache.
+# No counters are written, because CTG_COVERAGE_DIR is left unset.
+export VERILATOR=$root/dv/coverage/verilator_cov.sh
+unset CTG_COVERAGE_DIR
 export out root case_limit build_jobs
 
 run_one() {
@@ -95,7 +101,7 @@ run_one() {
   fi
   CCACHE_BASEDIR=$copy TEST_TIMEOUT=$case_limit timeout $((case_limit + 1800)) \
     make --no-print-directory -C "$copy/$suite" mutant-case CASE="$name" JOBS="$build_jobs" \
-    BUILD="$copy/build/$(echo "$suite" | tr '/' '_')" > "$copy/test.log" 2>&1
+    BUILD="$copy/build/coverage/$(echo "$suite" | tr '/' '_')" > "$copy/test.log" 2>&1
   rc=$?
   local failure closing reason
   failure=$(grep -E '^FAIL ' "$copy/test.log" | head -1)

@@ -22,6 +22,11 @@ MODEL_CPP := $(MODEL)/angle.cpp $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/c
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2 -CFLAGS -I$(MODEL)
+
+# Sources reach Verilator relative to this folder, so that the generated C++ is the same in
+# every copy of the tree and the mutant copies find it in the compiler cache.
+relative = $(patsubst $(ROOT)/%,../../../%,$(1))
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Each test is name:arguments
@@ -80,13 +85,13 @@ build: $(BUILD)/run $(BUILD)/reduced/run
 $(BUILD)/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_aoa_tb \
-	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
+	  $(call relative,$(RTL_SV) $(CHECKER_SV)) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(BUILD)/reduced/run: ctg_aoa_test.cpp ctg_aoa_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) $(REDUCED_PARAMS) --Mdir $(@D) -o run --top-module ctg_aoa_tb \
-	  $(RTL_SV) $(CHECKER_SV) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
+	  $(call relative,$(RTL_SV) $(CHECKER_SV)) ctg_aoa_tb.sv $(abspath ctg_aoa_test.cpp) $(MODEL_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 lint:

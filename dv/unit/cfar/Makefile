@@ -21,6 +21,11 @@ MODEL_CPP := $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp $(MODEL)/
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2 -CFLAGS -I$(MODEL)
+
+# Sources reach Verilator relative to this folder, so that the generated C++ is the same in
+# every copy of the tree and the mutant copies find it in the compiler cache.
+relative = $(patsubst $(ROOT)/%,../../../%,$(1))
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Each test is name:arguments
@@ -90,7 +95,7 @@ build: $(BUILD)/run
 $(BUILD)/run: ctg_cfar_test.cpp ctg_cfar_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL_CPP) $(wildcard $(MODEL)/*.h)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_cfar_tb \
-	  $(RTL_SV) $(CHECKER_SV) ctg_cfar_tb.sv $(abspath ctg_cfar_test.cpp) $(MODEL_CPP) \
+	  $(call relative,$(RTL_SV) $(CHECKER_SV)) ctg_cfar_tb.sv $(abspath ctg_cfar_test.cpp) $(MODEL_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 # Constants of the shared package that these units do not use are waived there.

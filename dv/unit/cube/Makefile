@@ -18,6 +18,11 @@ CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_check
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O2
+
+# Sources reach Verilator relative to this folder, so that the generated C++ is the same in
+# every copy of the tree and the mutant copies find it in the compiler cache.
+relative = $(patsubst $(ROOT)/%,../../../%,$(1))
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Each test is name:arguments
@@ -56,7 +61,7 @@ build: $(BUILD)/run
 $(BUILD)/run: ctg_cube_test.cpp ctg_cube_tb.sv $(RTL_SV) $(CHECKER_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_cube_tb \
-	  $(RTL_SV) $(CHECKER_SV) ctg_cube_tb.sv $(abspath ctg_cube_test.cpp) \
+	  $(call relative,$(RTL_SV) $(CHECKER_SV)) ctg_cube_tb.sv $(abspath ctg_cube_test.cpp) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 # Constants of the shared package that this unit does not use are waived there.

@@ -24,6 +24,11 @@ TB_CPP := $(abspath ctg_dfft_test.cpp) $(MODEL)/fft.cpp $(MODEL)/bfp.cpp
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17 -I$(MODEL)"
+
+# Sources reach Verilator relative to this folder, so that the generated C++ is the same in
+# every copy of the tree and the mutant copies find it in the compiler cache.
+relative = $(patsubst $(ROOT)/%,../../../%,$(1))
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Each test is name:arguments
@@ -69,7 +74,7 @@ $(BUILD)/run: ctg_dfft_test.cpp ctg_dfft_tb.sv $(RTL_SV) $(CHECKER_SV) $(MODEL)/
 	@mkdir -p $(@D)
 	@rm -f $@
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_dfft_tb \
-	  $(RTL_SV) $(CHECKER_SV) ctg_dfft_tb.sv $(TB_CPP) \
+	  $(call relative,$(RTL_SV) $(CHECKER_SV)) ctg_dfft_tb.sv $(TB_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 # Constants of the shared package that this unit does not use are waived there.

@@ -22,6 +22,11 @@ TB_H := fft_reference.h fft_stimulus.h
 
 VFLAGS := --cc --exe --build --build-jobs $(JOBS) --no-timing --assert \
 	--x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17"
+
+# Sources reach Verilator relative to this folder, so that the generated C++ is the same in
+# every copy of the tree and the mutant copies find it in the compiler cache.
+relative = $(patsubst $(ROOT)/%,../../../%,$(1))
+
 RUN_FLAGS := +verilator+rand+reset+2
 
 # Each test is name:binary:arguments, with the sizes of each build
@@ -87,7 +92,7 @@ $(BUILD)/core%/run: $(TB_CPP) $(TB_H) $(TB_SV) $(RTL_SV) $(CHECKER_SV)
 	@rm -f $@
 	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -o run --top-module ctg_fft_core_tb -GLOG2_MAX=$* \
 	  -CFLAGS -DCTG_LOG2_MAX=$* -CFLAGS -I$(abspath .) \
-	  $(RTL_SV) $(CHECKER_SV) $(TB_SV) $(TB_CPP) \
+	  $(call relative,$(RTL_SV) $(CHECKER_SV)) $(TB_SV) $(TB_CPP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 # The model's FFT is compiled here, so this folder does not depend on its build.
