@@ -138,11 +138,24 @@ mapfile -t others < <(for name in "${names[@]}"; do
 done | sort -s -t$'\t' -k1,1nr | cut -f2)
 names=("${builds[@]}" "${others[@]}")
 
+# times.tsv gets the wall seconds and the CPU seconds (user and system) of each job. The CPU time
+# comes from the job's own shell, which prints its children's times when it exits.
+cpu_seconds() {
+  sed -n 2p "$1" 2> /dev/null | awk '{
+    total = 0
+    for (field = 1; field <= 2; field++) {
+      split($field, part, "m"); sub(/s$/, "", part[2]); total += part[1] * 60 + part[2]
+    }
+    printf "%.0f", total
+  }'
+}
+
 finish() {
   local pid=$1 rc=$2 name=${name_of_pid[$1]}
   exit_code[$name]=$rc
   state[$name]=done
-  printf '%s\t%s\t%s\n' "$name" "$rc" "$(($(date +%s) - ${started_at[$name]}))" >> "$logs/times.tsv"
+  printf '%s\t%s\t%s\t%s\n' "$name" "$rc" "$(($(date +%s) - ${started_at[$name]}))" \
+    "$(cpu_seconds "$logs/cases/$name.cpu")" >> "$logs/times.tsv"
 }
 
 running=0
@@ -157,7 +170,8 @@ while [ $remaining -gt 0 ]; do
         continue
       fi
       [ -n "${data_of[$name]}" ] && mkdir -p "${data_of[$name]}"
-      bash -c "${command_of[$name]}" > "$logs/cases/$name.log" 2>&1 &
+      bash -c "trap 'times > $logs/cases/$name.cpu' EXIT; ${command_of[$name]}" \
+        > "$logs/cases/$name.log" 2>&1 &
       name_of_pid[$!]=$name
       started_at[$name]=$(date +%s)
       state[$name]=running
