@@ -24,10 +24,24 @@ for sby_file in *.sby; do
   done
 done
 
+# LONGEST FIRST
+# Tasks start in the order of their seconds in scripts/test_seconds.tsv, so that a long task does
+# not start last while the other slots idle. A task not listed there counts as 60 s.
+declare -A seconds_of
+seconds_file=$here/../../scripts/test_seconds.tsv
+if [ -f "$seconds_file" ]; then
+  while IFS=$'\t' read -r name seconds; do
+    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && seconds_of[$name]=$seconds
+  done < "$seconds_file"
+fi
+mapfile -t ordered < <(for run in "${runs[@]}"; do
+  printf '%s\t%s\n' "${seconds_of[formal_${run%%:*}_${run#*:}]:-60}" "$run"
+done | sort -s -t$'\t' -k1,1nr | cut -f2)
+
 # RUNS
 # Each task logs to its own folder. A time-out or an error counts as a failure.
 declare -A process
-for run in "${runs[@]}"; do
+for run in "${ordered[@]}"; do
   proof=${run%%:*}
   task=${run#*:}
   while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do wait -n; done
