@@ -619,7 +619,7 @@ Where :doc:`backend` and :doc:`interface` leave a point open we chose a reading 
 Latency
 ~~~~~~~
 
-Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt and count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high. LATENCY_CYCLES, read afterwards, must not exceed that figure. Both CFAR arms are off and the scene is noise alone at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The memory model runs at 8 GB/s with 150 ns read latency. These cases also compare the Doppler cube and the RD map with the model before the list, and on a differing list they print the cells that the RTL listed and the model did not find, and the reverse.
+Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 20,000 core cycles from the last ADC sample of a frame to its detection interrupt. The latency cases enable only the DETECTIONS interrupt and count from the core cycle of the ADC edge that samples the last window sample of the frame to the first core cycle with ``irq`` high. LATENCY_CYCLES, read afterwards, must not exceed that figure. Both CFAR arms are off and the scene is noise alone at -35 dBFS, so nearly every ninth cell is a local maximum and the list fills. The AR1 cases use a lattice of peaks over noise instead, which gives 1,024 detections in a map of 4,096 cells. The memory model runs at 8 GB/s with 150 ns read latency. These cases also compare the Doppler cube and the RD map with the model before the list, and on a differing list they print the cells that the RTL listed and the model did not find, and the reverse.
 
 .. list-table::
    :header-rows: 1
@@ -635,34 +635,48 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - R = 128, S = 4, Nc = 16, 16 x 4 vectors
      - 222
      - 123,347
-     - 100,312 (81.3 %)
-     - 100,273
-     - 69,161 / 28,533 / 424
+     - 100,319 (81.3 %)
+     - 100,280
+     - 69,161 / 28,534 / 428
    * - ``angle_dr5_fetch_queue``
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors
      - 1,024
      - 182,202
-     - 165,003 (90.6 %)
-     - 164,964
-     - 134,697 / 16,495 / 1,761
+     - 165,010 (90.6 %)
+     - 164,971
+     - 134,697 / 16,496 / 1,765
    * - ``angle_latency_s12_nc64``
      - R = 64, S = 12, Nc = 64, 32 x 8 vectors
      - 472
      - 1,250,029
-     - 1,125,165 (90.0 %)
-     - 1,125,125
-     - 397,149 / 725,172 / 841
+     - 1,125,173 (90.0 %)
+     - 1,125,133
+     - 397,149 / 725,174 / 845
    * - ``angle_target4_default``
      - default frame (S = 12, Nc = 64, N = R = 512, D = 2), 32 x 8 vectors
      - 1,024
      - 5,210,451
-     - 4,730,916 (90.8 %)
-     - 4,730,845
-     - 3,149,661 / 1,573,044 / 1,761
+     - 4,730,924 (90.8 %)
+     - 4,730,853
+     - 3,149,661 / 1,573,046 / 1,765
+   * - ``angle_ar1_fetch_s12_one_vector``
+     - R = 128, S = 12, Nc = 32, one vector
+     - 1,024
+     - 459,296
+     - 458,146 (99.7 %)
+     - 458,106
+     - 396,829 / 57,355 / 1,765
+   * - ``angle_ar1_fetch_s12_nc16_one_vector``
+     - R = N = 256, S = 12, Nc = 16, one vector
+     - 1,024
+     - 459,296
+     - 456,406 (99.4 %)
+     - 456,366
+     - 396,841 / 54,195 / 1,765
 
-The table is from seed 1 on commit 17f502f, the default frame from ``make target4`` and the other three cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. All four cases meet the bound at seed 1. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three also met it at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run on 17f502f. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times in the order of the table, so the angle fetch is hidden behind the MACs.
+The table is from seed 1 on commit 720f706, whose RTL is that of commit 89d9caa, the default frame from ``make target4`` (703 s) and the other cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. Every case meets the bound at seed 1. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times for the first four rows, so the angle fetch is hidden behind the MACs there. In the two AR1 rows the fetch takes 56.0 and 52.9 cycles a detection against 6 MAC cycles, and the margin to the bound is 1,150 and 2,890 cycles.
 
-On commit b99bc6f, with the registered read beat and write response of the cube port, ``angle_target4_reduced`` took 100,319 cycles (81.3 %) and ``angle_dr5_fetch_queue`` 165,010 (90.6 %) at seed 1, and the AR1 cases 458,146 at Nc = 32 (99.7 %) and 456,406 at Nc = 16 (99.4 %) against 459,296. The default frame and ``angle_latency_s12_nc64`` were not run after 17f502f, and no latency case was run after b99bc6f, whose RTL differs from this tree in the table port of ctg_seq and the write-data path of the cube write arbiter.
+The figures moved little with the RTL. On commit 17f502f the first four rows gave 100,312, 165,003, 1,125,165 and 4,730,916 cycles, and on commit b99bc6f, with the registered read beat and write response of the cube port, the first two and the AR1 rows gave the figures of the table. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three rows also met the bound at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run after 89e4be2.
 
 Continuous integration
 ----------------------

@@ -349,9 +349,9 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
    * - CI set of the head build, seed 4, at 1974fa8
      - all pass
    * - ``target1_default_frame``, seed 1, at 1974fa8
-     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations, and FRAME_TIME equal to ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c.
+     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations, and FRAME_TIME equal to ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c, and at 720f706 (131 s, with FRAME_TIME equal to ``time_ns``).
    * - ``target2_stream_stall``, seed 1, at 1974fa8
-     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s). Again 768 of 768 chirps equal to the model at 040747c.
+     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s). Again 768 of 768 chirps equal to the model at 040747c, and at 720f706 with 768 stalls of 7,680 core cycles (136 s).
    * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, at commit 436f182 (range FFT with its per-bin rounding in both model and RTL, cube path before the back end)
      - all pass, with 16 stalls per run and 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
    * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
