@@ -688,7 +688,7 @@ Parallel work follows ``nproc``, so the same command suits a two-core and an eig
 - ``make test`` finds every suite under ``dv/unit`` by its Makefile and runs each suite and each top-level case of the CI set as a job, one slot per core (``SUITE_JOBS``). The model library and both harness builds start first, then the suites and cases longest first by ``scripts/test_seconds.tsv``, so that no long job starts while the other cores idle.
 - Verilator builds use ``JOBS`` jobs (``nproc`` by default) and compile through ccache (``OBJCACHE=ccache``).
 - ``make mutants`` runs ``MUTANT_JOBS`` copies side by side (``nproc`` by default), and each copy builds with ``nproc / MUTANT_JOBS`` jobs.
-- ``make formal`` runs ``FORMAL_JOBS`` tasks at a time (2 by default).
+- ``make formal`` runs ``FORMAL_JOBS`` tasks at a time (2 by default), longest first.
 
 The top-level harness is built with ``-O1`` and ``--output-groups 0``. At commit 878c128 the C++ of the head harness took 100 CPU seconds at ``-O1`` against 173 s at ``-O2``, and ``apply_at_boundary_sweep`` ran about 15 % slower at ``-O1``, so ``-O1`` gives the shorter total for the CI set and for every mutant build. Without output groups Verilator writes one file per part of the model, and a one-line mutant changes one of them. A mutant copy then compiles that file again and takes the rest from the cache. With the cache filled, a mutant's head build took 14 s with two build jobs against 75 s without the cache.
 
@@ -708,7 +708,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default), and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4, whose RTL is that of this tree, they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4, whose RTL is that of this tree, they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
