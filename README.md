@@ -77,20 +77,20 @@ Targets are the customer's figures. Each figure names the make target that measu
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over one default frame, 0 deviations, FRAME_TIME equal to `time_ns` at the first ramp (commit 040747c) | `make target1` |
-| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls of 7,680 core cycles, 768 of 768 per-chirp checksums equal to the model (commit 040747c) | `make target2` |
-| 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, 192 joined pairs, longest joined stall 79.0 us (commit 89e4be2) | `make long` (`target2_stream_stall_random`) |
-| 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs, the random one with 192 joined pairs and a longest joined stall of 79.0 us (commit 89e4be2) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
+| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over one default frame, 0 deviations, FRAME_TIME equal to `time_ns` at the first ramp (commit 8f6c0b4, 157 s for the case) | `make target1` |
+| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls of 7,680 core cycles, 768 of 768 per-chirp checksums equal to the model, no CHIRP_OVERRUN (commit 8f6c0b4, 119 s for the case) | `make target2` |
+| 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, 192 joined pairs, longest joined stall 79.0 us (commit 8f6c0b4) | `make long` (`target2_stream_stall_random`) |
+| 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs, 768 write stalls each, the random one with 192 joined pairs and a longest joined stall of 79.0 us (commit 8f6c0b4) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
 | Crossing backlog: a 300 us output stall over chirps 3.4 us apart, 10 frames, with interference mitigation on, alone and with either domain's reset in the middle, and an abort over a backlog | every frame ends, no chirp carries another chirp's samples | every frame ends as the specification's crossing rules say, and every chirp delivered equals the model, in 15 cases of both builds (commit 0856ea2) | `make test` (`review_descriptor_fifo_full*`, `stream_descriptor_fifo_full*`, `*abort_marker_backlog*`, `review_overflow_frame_ends`, `stream_stall_lost_beats`) |
 | ABORT and commit at the crossing: ABORT inside a chirp window while markers are owed under a 300 us stall, then RUN as soon as ABORT_BUSY reads 0; APPLY while older descriptors wait in the FIFO | nothing of the aborted run delivered, every chirp with the generation its descriptor carries | every chirp of the next run equal to the model, no old beat delivered, GENERATION.ENGINE and COMMITTED held while older chirps wait, in 4 cases of both builds (owed-marker cases at seeds 1 to 5 or more, commit cases at seeds 1 to 5) | `make test` (`*_abort_owed_marker_then_run`, `*_commit_over_descriptor_backlog`) |
 | List writer under ABORT: ABORT at each of 51 offsets across the start of an 11-record list in bursts of 8, 1 and 2 beats, W paced | every abort ends, the next list exact | 51 of 51 aborts end in 307 to 322 cycles with nothing outstanding, next frame's list and header equal to the model; on the writer before its drain fix offsets 142 and 143 hang | `make test` (`review_list_abort_second_burst_addressed`) |
-| 3. Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, range output X_k 2^e_k of the FFT core against a direct float64 DFT computed in C++ by its unit testbench | at least 72 dB | 1,200 tones: minimum 81.92 dB, median 85.04 dB, 2,400 of 2,400 blocks equal to the bit-true reference (commit 040747c) | `make target3` |
-| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.97 dB, median 81.30 dB (commit 040747c) | `make target3` |
-| 3. Same against NumPy float64, one tone at 2.154 MHz over 256 lane transforms, on the model's 18-bit output, which the RTL reaches only through its stream being equal to the model | at least 72 dB | 85.95 dB with the window at unity, 81.41 dB with Hann, 16 of 16 chirps equal to the model in each (commit 040747c) | `make -C dv/tests target3` (`target3_sqnr`) |
-| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.31 dB, median 85.03 dB, none below 72 dB; with Hann every -6 dBFS cell at 80.1 dB or more (commit 040747c) | `make sweep` |
-| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,916 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms; 725 s of wall time for the case and about 2 min for the harness build, on eight shared cores (commit 17f502f) | `make target4` |
-| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,010 against 182,202 (90.6%) (commit b99bc6f); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,165 against 1,250,029 (90.0%) (commit 17f502f) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
-| Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 458,146 against 459,296 (99.7%), 56.0 fetch cycles a detection with exponent bursts; at Nc 16 (R 256) 456,406 against 459,296 (99.4%), 52.9 fetch cycles a detection (commit b99bc6f, with the registered cube port, which added 826 cycles to the Nc 32 case). With 2, 4, 8, 16 and 32 vectors 98.1%, 95.4%, 90.3%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit 89e4be2) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
+| 3. Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, range output X_k 2^e_k of the FFT core against a direct float64 DFT computed in C++ by its unit testbench | at least 72 dB | 1,200 tones: minimum 81.92 dB, median 85.04 dB, 2,400 of 2,400 blocks equal to the bit-true reference (commit 8f6c0b4) | `make target3` |
+| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.97 dB, median 81.30 dB (commit 8f6c0b4) | `make target3` |
+| 3. Same against NumPy float64, one tone at 2.154 MHz over 256 lane transforms, on the model's 18-bit output, which the RTL reaches only through its stream being equal to the model | at least 72 dB | 85.95 dB with the window at unity, 81.41 dB with Hann, 16 of 16 chirps equal to the model in each (commit 8f6c0b4) | `make -C dv/tests target3` (`target3_sqnr`) |
+| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.31 dB, median 85.03 dB, none below 72 dB; with Hann every -6 dBFS cell at 80.1 dB or more (commit 8f6c0b4) | `make sweep` |
+| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,924 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms, 8 cycles more than on 17f502f; 797 s of wall time for the case and about 1.5 min for the harness build, on eight shared cores (commit 8f6c0b4) | `make target4` |
+| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,010 against 182,202 (90.6%); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,173 against 1,250,029 (90.0%) (commit 8f6c0b4, each 7 or 8 cycles more than on 17f502f) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
+| Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 458,146 against 459,296 (99.7%), 56.0 fetch cycles a detection with exponent bursts; at Nc 16 (R 256) 456,406 against 459,296 (99.4%), 52.9 fetch cycles a detection (commit 8f6c0b4, the same cycles as on b99bc6f, where the registered cube port added 826 cycles to the Nc 32 case). With 2, 4, 8, 16 and 32 vectors 98.3%, 95.5%, 90.4%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit 8f6c0b4; on 89e4be2 the first three were 98.1%, 95.4% and 90.3%) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
 | The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit 7a97e51) | `make long` (`backend_chapter_example`) |
 | Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
