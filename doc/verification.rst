@@ -472,7 +472,7 @@ Every map cell of every frame lay within the tolerance of the rounded float map,
 
 The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler components exceed 16 bits (the largest is 37,558). All 16 are exact, and so is the one map cell at 2\ :sup:`24` - 1. No value was near a limit, so no cell or decision was left out, and the case passes. Before the float chain saturated, the check refused this frame, with the same counts and figures. This case, ``backend_size_s1_nc256`` and ``backend_cfar_arm_modes`` were run again for the saturation on the working tree at commit ab8b153 with seed 1, each with the check before and after the change. The other two have no clipped component, but 5 map cells of ``backend_size_s1_nc256`` and 3 to 6 in every frame of ``backend_cfar_arm_modes`` are clamped for certain. Their cells compared, detections, differences and relations did not change. The band narrowed only at tests that read a clamped cell, most in frame 2 of ``backend_cfar_arm_modes``, where the largest range-arm band went from 35.9 to 23.3 dB, its median from 3.098 to 3.079 dB, and one decision fewer lay within the band.
 
-In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores.
+In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores. It gave the same figures again with seed 1 on commit 8f6c0b4, in 363 s with a load of about 24 on 8 cores.
 
 At commit ab8b153 writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6 s of wall time per CI case, 26 s over the eight cases, on a machine with a load of about 20 on 8 cores. A CI case writes 0.5 to 4.1 MB and keeps 0.3 to 2.4 MB after a pass. ``backend_chapter_example`` writes 36 MB, of which 34 MB are samples, and took 6 to 9 min on the same machine, 7 s of it in the two scripts.
 

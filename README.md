@@ -91,8 +91,8 @@ Targets are the customer's figures. Each figure names the make target that measu
 | 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,924 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms, 8 cycles more than on 17f502f; 797 s of wall time for the case and about 1.5 min for the harness build, on eight shared cores (commit 8f6c0b4) | `make target4` |
 | Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,010 against 182,202 (90.6%); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,173 against 1,250,029 (90.0%) (commit 8f6c0b4, each 7 or 8 cycles more than on 17f502f) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
 | Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 458,146 against 459,296 (99.7%), 56.0 fetch cycles a detection with exponent bursts; at Nc 16 (R 256) 456,406 against 459,296 (99.4%), 52.9 fetch cycles a detection (commit 8f6c0b4, the same cycles as on b99bc6f, where the registered cube port added 826 cycles to the Nc 32 case). With 2, 4, 8, 16 and 32 vectors 98.3%, 95.5%, 90.4%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit 8f6c0b4; on 89e4be2 the first three were 98.1%, 95.4% and 90.3%) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
-| The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit 7a97e51) | `make long` (`backend_chapter_example`) |
-| Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
+| The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit 8f6c0b4, the same figures as on 7a97e51) | `make long` (`backend_chapter_example`) |
+| Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363, and again on 8f6c0b4 with 0 differences) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
 | Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12), in the `.ci/run` of commit 736ca34; M17 left the table when its line was removed and M33 was drawn in its place | `make mutants` |
 | Formal proofs at small sizes | every property proved, a bounded proof with its depth | 25 of 25 tasks pass in 359 s with two jobs in the `.ci/run` of commit 736ca34 on eight shared cores: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
