@@ -421,7 +421,16 @@ A buffer is held while it is writing, kept for software (``kept_q``) or held by 
 
 Writing ends with the frame, so it relies on the end selection of ``ctg_seq_frames``. A done report wins over every other end in its cycle. A cancelled frame ends only once its cancel is registered and the front end has drained, and when a done frame or a dropped frame's record takes that cycle, it waits for the next cycle in which the front end is drained. We rely on ctg_cube to report a frame done only after its last front-end write response, one cycle before its front-end idle level can rise.
 
-``ctg_seq_cube_checker`` is bound to ``ctg_seq`` in the full build and checks the owner changes of the interface, each against the event that allows it. ``dv/formal/ctg_seq_cube.sby`` proves the same rules on ``ctg_seq_abort``, ``ctg_seq_frames``, ``ctg_seq_cube`` and ``ctg_seq_backend`` together, with every other input free.
+``ctg_seq_cube_checker`` is bound to ``ctg_seq`` in the full build. It checks every owner change of the interface against the event that allows it, and that each of these events makes its change:
+
+* a done frame goes to the back end, or is kept or freed as CUBE_HOLD stands in the cycle of its last write response,
+* a buffer that leaves the back end is kept or freed as CUBE_HOLD stands in the cycle of the release,
+* DETECTIONS releases the buffer of the frame in LIST,
+* an abort empties the queue in its first cycle and ends with no buffer in the back end,
+* CUBE_RELEASE or CUBE_HOLD cleared frees a kept buffer,
+* a frame takes only its own buffer, and only when it is not skipped.
+
+The checker also holds each buffer's cube and back-end settings to those of the frame's generation at the take, unchanged until the next take. ``dv/formal/ctg_seq_cube.sby`` proves the owner rules, without the settings, on ``ctg_seq_abort``, ``ctg_seq_frames``, ``ctg_seq_cube`` and ``ctg_seq_backend`` together, with every other input free.
 
 Back end
 --------

@@ -3,7 +3,7 @@ module ctg_seq_cube_formal
   import ctg_pkg::*;
   import ctg_seq_pkg::*;
 #(
-    parameter int unsigned NUMBER_W = 3  // frame numbers seen by the harness
+    parameter int unsigned NUMBER_W = FRAME_W  // frame numbers seen by the harness
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,9 +41,8 @@ module ctg_seq_cube_formal
     input logic list_write_idle
 );
 
-  // Frame numbers, generations, chirps and unit reports are free. Only the parity of a
-  // frame number picks its buffer, so a few number bits are enough to tell the frames in
-  // flight apart.
+  // Frame numbers, generations, chirps and unit reports are free. The numbers keep their
+  // full width, because the proof takes no longer with it than with three bits.
 
   logic                  started_q = 1'b0;
 
@@ -313,6 +312,7 @@ module ctg_seq_cube_formal
   logic                              flush_now;
   ctg_phase_e                        phase;
   logic                              list_buffer;
+  logic [1:0]                        queued;
 
   logic [1:0]                        writing_q;
   logic [1:0]                        held_q;
@@ -327,6 +327,7 @@ module ctg_seq_cube_formal
   logic                              list_phase_q;
   logic [1:0]                        out_done_q;
   logic                              list_buffer_q;
+  logic [1:0]                        queued_q;
   logic [1:0][NUMBER_W-1:0]          owner_q;
   logic [1:0]                        owner_enable_q;
   logic [1:0]                        cancelled_q;
@@ -338,6 +339,10 @@ module ctg_seq_cube_formal
   assign flush_now   = abort_end || (fe_empty && !abort_busy);
   assign phase       = ctg_phase_e'(be_status[1:0]);
   assign list_buffer = be_status[4];
+
+  for (genvar b = 0; b < 2; b++) begin : g_queued
+    assign queued[b] = be_held[b] && !(phase != PHASE_IDLE && list_buffer == b[0]);
+  end
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     assign start_here[b]  = frames_cube_start && frames_cube_start_buffer == b[0];
@@ -375,6 +380,7 @@ module ctg_seq_cube_formal
       list_phase_q   <= 1'b0;
       out_done_q     <= '0;
       list_buffer_q  <= 1'b0;
+      queued_q       <= '0;
       reset_seen_q   <= '1;
     end else begin
       writing_q      <= writing;
@@ -390,6 +396,7 @@ module ctg_seq_cube_formal
       list_phase_q   <= phase == PHASE_LIST;
       out_done_q     <= {out_done_q[0], out_done};
       list_buffer_q  <= list_buffer;
+      queued_q       <= queued;
       reset_seen_q   <= '0;
     end
   end
@@ -412,7 +419,8 @@ module ctg_seq_cube_formal
     always_comb begin
       if (started_q && rst_n) begin
         a_free_after_reset : assert (!reset_seen_q[b] || !cube_frames_held[b]);
-        a_start_on_free : assert (!start_here[b] || (frame_start && !cube_frames_held[b]));
+        a_start_on_free : assert (!start_here[b] || (frame_start && !frame_skipped
+            && frame_number[0] == b[0] && !cube_frames_held[b]));
         a_free_taken : assert (!(frame_start && !frame_skipped && frame_number[0] == b[0]
             && !cube_frames_held[b]) || start_here[b]);
         a_writer_not_backend : assert (!(writing[b] && be_held[b]));
@@ -425,6 +433,18 @@ module ctg_seq_cube_formal
         a_kept_ends_by_rule : assert (!kept_fell || release_q[b]);
         a_aborted_frame_frees : assert (!(writing_fell && flush_q[b] && !done_q[b])
             || !cube_frames_held[b]);
+
+        // Each event changes the owner as the interface says.
+        a_done_to_backend : assert (!(done_q[b] && owner_enable_q[b] && !abort_q)
+            || (be_held[b] && !writing[b]));
+        a_done_to_kept_or_free : assert (!(done_q[b] && !(owner_enable_q[b] && !abort_q))
+            || (!writing[b] && !be_held[b] && cube_frames_held[b] == hold_q));
+        a_backend_release_to_owner : assert (!be_held_fell
+            || (!writing[b] && cube_frames_held[b] == hold_q));
+        a_detections_releases : assert (!(be_irq_detections && list_phase_q
+            && list_buffer_q == b[0]) || !be_held[b]);
+        a_abort_discards_queued : assert (!(abort_q && queued_q[b]) || !be_held[b]);
+        a_release_frees_kept : assert (!(kept_q[b] && release_q[b]) || !cube_frames_held[b]);
       end
     end
   end
@@ -433,6 +453,7 @@ module ctg_seq_cube_formal
   always_comb begin
     if (started_q && rst_n) begin
       a_detections_after_done : assert (!be_irq_detections || (out_done_q[1] && list_phase_q));
+      a_abort_end_backend_empty : assert (!abort_end || be_held == '0);
     end
   end
 
@@ -443,6 +464,19 @@ module ctg_seq_cube_formal
       c_kept_after_backend : cover (kept[0] && be_held_q[0]);
       c_aborted_release : cover (writing_q[1] && flush_q[1] && !cube_frames_held[1]);
       c_detections_release : cover (be_held_q[1] && !cube_frames_held[1]);
+      c_done_kept : cover (done_q[0] && !owner_enable_q[0] && hold_q && kept[0]);
+      c_queued_discarded : cover (abort_q && queued_q[1] && !be_held[1]);
+      c_kept_released : cover (kept_q[0] && release_q[0] && !cube_frames_held[0]);
+
+      // Situations around a hand-over
+      c_abort_in_doppler : cover (abort_start && phase == PHASE_DOPPLER && writing[1]);
+      c_abort_in_aoa : cover (abort_start && phase == PHASE_AOA);
+      c_abort_in_list : cover (abort_start && phase == PHASE_LIST && queued[0]);
+      c_adc_reset_while_writing : cover (adc_reset_enter && writing[0] && be_held[1]);
+      c_drop_as_hold_clears : cover (frame_start && !frame_skipped && !frame_number[0]
+          && kept[0] && !cube_hold);
+      c_claim_as_backend_lets_go : cover (be_held_q[1] && !be_held[1] && start_here[1]);
+      c_claim_as_release_frees : cover (kept_q[0] && !kept[0] && start_here[0]);
     end
   end
 

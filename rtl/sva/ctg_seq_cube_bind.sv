@@ -27,5 +27,9 @@ bind ctg_seq ctg_seq_cube_checker u_seq_cube_checker (
     .cube_release_mask(regs_cube_release_mask),
     .be_phase(be_status[1:0]),
     .be_buffer(be_status[4]),
-    .be_irq_detections(be_irq_detections)
+    .be_irq_detections(be_irq_detections),
+    .cfg_bank({cfg_bank1, cfg_bank0}),
+    .be_bank(shadow_be_bank),
+    .buffer_cfg(seq_cube_buffer),
+    .buffer_be_cfg(g_cube.buffer_be_cfg)
 );

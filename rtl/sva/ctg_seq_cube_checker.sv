@@ -1,6 +1,7 @@
 // Checker of the cube buffer hand-over in ctg_seq (full build).
 module ctg_seq_cube_checker
   import ctg_pkg::*;
+  import ctg_seq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,13 @@ module ctg_seq_cube_checker
     input logic [1:0] cube_release_mask,
     input logic [1:0] be_phase,
     input logic       be_buffer,
-    input logic       be_irq_detections
+    input logic       be_irq_detections,
+
+    // SETTINGS LATCHED PER BUFFER
+    input ctg_fe_cfg_t      [1:0] cfg_bank,
+    input ctg_seq_be_bank_t [1:0] be_bank,
+    input ctg_cube_cfg_t    [1:0] buffer_cfg,
+    input ctg_be_cfg_t      [1:0] buffer_be_cfg
 );
 
   // The reset only disables the properties here and is never sampled by a flop.
@@ -61,11 +68,19 @@ module ctg_seq_cube_checker
   logic                    abort_q;
   logic                    list_phase_q;
   logic                    list_buffer_q;
+  logic [1:0]              queued_q;
 
   assign kept       = cube_frames_held & ~writing & ~be_held;
   assign cancel_now = abort_start || adc_reset_enter || frame_aborted;
   assign flush_now  = abort_end || (fe_empty && !abort_busy);
   assign list_phase = ctg_phase_e'(be_phase) == PHASE_LIST;
+
+  // A buffer held by the back end and not the one in its phase waits in the queue.
+  logic [1:0] queued;
+
+  for (genvar b = 0; b < 2; b++) begin : g_queued
+    assign queued[b] = be_held[b] && !(ctg_phase_e'(be_phase) != PHASE_IDLE && be_buffer == b[0]);
+  end
 
   // FRAME OF EACH BUFFER
   for (genvar b = 0; b < 2; b++) begin : g_buffer
@@ -110,8 +125,9 @@ module ctg_seq_cube_checker
     // OWNERSHIP
     a_start_on_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-      start_here |-> frame_start && !cube_frames_held[b])
-    else $error("a frame took a cube buffer that was held");
+      start_here |-> frame_start && !frame_skipped && frame_number[0] == b[0]
+          && !cube_frames_held[b])
+    else $error("a cube buffer was taken by a skipped frame, another parity or while held");
 
     a_free_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,7 +168,80 @@ module ctg_seq_cube_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       writing_q[b] && !writing[b] && flush_q[b] |-> !cube_frames_held[b])
     else $error("an aborted frame did not release its buffer");
+
+    // SETTINGS OF THE OWNING FRAME
+    // A buffer's cube addresses and back-end settings are those of the frame that took it,
+    // from its generation's bank, and change at no other time.
+    ctg_cube_cfg_t taken_cfg_q;
+    ctg_be_cfg_t   taken_be_cfg_q;
+    ctg_cube_cfg_t buffer_cfg_q;
+    ctg_be_cfg_t   buffer_be_cfg_q;
+    logic          start_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_cfg_q     <= '0;
+        taken_be_cfg_q  <= '0;
+        buffer_cfg_q    <= '0;
+        buffer_be_cfg_q <= '0;
+        start_q         <= 1'b0;
+      end else begin
+        taken_cfg_q              <= cfg_bank[frames_cube_start_parity].cube;
+        taken_be_cfg_q           <= be_bank[frames_cube_start_parity].cfg;
+        taken_be_cfg_q.list_base <= be_bank[frames_cube_start_parity].list_base[b];
+        buffer_cfg_q             <= buffer_cfg[b];
+        buffer_be_cfg_q          <= buffer_be_cfg[b];
+        start_q                  <= start_here;
+      end
+    end
+
+    a_settings_of_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      start_q |-> buffer_cfg[b] == taken_cfg_q && buffer_be_cfg[b] == taken_be_cfg_q)
+    else $error("a cube buffer did not latch the settings of the frame that took it");
+
+    a_settings_steady :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !start_q |-> buffer_cfg[b] == buffer_cfg_q && buffer_be_cfg[b] == buffer_be_cfg_q)
+    else $error("a cube buffer's settings changed without a frame taking it");
+
+    // EVENTS TO OWNER CHANGES
+    // The rules above let an owner change only at its event. These make each event change
+    // the owner as the interface says, so a buffer that stays held is caught too.
+    a_done_to_backend :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_q[b] && backend_entry_q[b] |-> be_held[b] && !writing[b])
+    else $error("a done frame with BACKEND.ENABLE did not go to the back end");
+
+    a_done_to_kept_or_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_q[b] && !backend_entry_q[b] |-> !writing[b] && !be_held[b]
+          && cube_frames_held[b] == hold_q)
+    else $error("a done frame without the back end was not kept under CUBE_HOLD or freed");
+
+    a_backend_release_to_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      be_held_q[b] && !be_held[b] |-> !writing[b] && cube_frames_held[b] == hold_q)
+    else $error("a buffer left by the back end was not kept under CUBE_HOLD or freed");
+
+    a_detections_releases :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      be_irq_detections && list_phase_q && list_buffer_q == b[0] |-> !be_held[b])
+    else $error("DETECTIONS was raised and the back end kept the frame's buffer");
+
+    a_abort_discards_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_q && queued_q[b] |-> !be_held[b])
+    else $error("a queued buffer outlived the first cycle of an abort");
+
+    a_release_frees_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kept_q[b] && release_q[b] |-> !cube_frames_held[b])
+    else $error("a kept buffer stayed held after CUBE_RELEASE or CUBE_HOLD clear");
   end
+
+  a_abort_end_backend_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_end |-> be_held == '0)
+  else $error("an abort ended with a buffer held by the back end");
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +252,7 @@ module ctg_seq_cube_checker
       abort_q       <= 1'b0;
       list_phase_q  <= 1'b0;
       list_buffer_q <= 1'b0;
+      queued_q      <= '0;
     end else begin
       writing_q     <= writing;
       be_held_q     <= be_held;
@@ -171,6 +261,7 @@ module ctg_seq_cube_checker
       abort_q       <= abort_busy;
       list_phase_q  <= list_phase;
       list_buffer_q <= be_buffer;
+      queued_q      <= queued;
     end
   end
 
