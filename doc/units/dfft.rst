@@ -72,7 +72,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``dfft_cube_wb_valid``, ``dfft_cube_wb_ready``
      - out, in
      - 1
-     - write-back handshake, record from one of two registers
+     - write-back handshake, record from one of two registers. The valid is low in the cycle after each transfer.
    * - ``dfft_cube_wb``
      - out
      - ``ctg_cube_wb_t``
@@ -157,7 +157,7 @@ Output side
 
 Result pair i of a channel holds bins d = rev(2i) and d + Nc/2. The Doppler scale takes three cycles: the input register, s = e - DOPPLER_SHIFT with the shift, then the rounding and sat\ :sub:`16`. A left shift is clamped at 16 and a right shift at 18, which changes no result. The scaled pair is written into the staging and enters the integration in the same cycle.
 
-The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. Records leave through a ``ctg_skid_buffer`` of two entries with a write and a read pointer, and the encoder is stalled only when the entry to be written is still full. ``dfft_cube_wb_ready`` therefore moves only the buffer's state and the done flop, and the records still go out back to back. Map cells leave the integration queue through a buffer of the same kind. A staging slot is free again when its last group has been read.
+The write-back staging has one RAM per receiver, 512 words of 64 bits, used as 512 / Nc segment slots. A word holds bins d and d + Nc/2 side by side, 16-bit I and Q each, so a core pair writes one whole word and no write mask is needed. Bin d of channel (b, r) sits in the RAM of receiver r, in the half d[L-1] of the word at row s Nc + b Nc/2 + (d mod Nc/2). The write-back reads one group, bin b of record d of all 16 receivers, from one row of the 16 RAMs. Each RAM takes its own registered copy of the write, so a result lands one cycle after the scale presents it, which is before the segment-done pulse lets the group reads of its segment start. Each receiver has its own registered read enable and row, a group reaches the queue three cycles after its read is issued, and the room check of the queue counts three reads in flight. The half of the group read is picked with a one-hot pick per receiver. Groups are read for d from 0, bin 2p before 2p + 1, only while the queue behind the read has room, and pass through ctg_bfp_encoder. The even group waits in a register for the odd one, and the pair forms the record and its exponent byte. Records leave through a ``ctg_skid_buffer`` of two entries with a write and a read pointer, and the encoder is stalled only when the entry to be written is still full. A record taken at the port is popped from the buffer in the next cycle, by a register that holds the transfer, and ``dfft_cube_wb_valid`` is low in that cycle so the record is not offered twice. ``dfft_cube_wb_ready`` therefore reaches only that register and the done flop, not the buffer state that is kept for every 48 bits of the record. A record is offered at most every other cycle, which costs no throughput because a record takes two encoder groups and so is formed at most every other cycle. ctg_cube takes three write cycles for each record in any case. Map cells leave the integration queue through a buffer of the same kind. A staging slot is free again when its last group has been read.
 
 The integration squares I and Q in one cycle, adds them in the next and adds the power to the row word in the third, A = 0 + power for the first channel of a row (t = 0, r = 0) and A + power otherwise. Each buffer holds the two rows of a pair in two banks by d[L-1], so a core pair updates both banks in one cycle. A bin of a row is updated again Nc/2 cycles later at the earliest (8 at Nc = 16), after the previous write, so the read-modify-write needs no bypass. There are three buffers. When the last channel of slot S - 1 has been added, the pair is handed to the drain, which reads row 2p + 1 and then row 2p, shifts each word by NCI_SHIFT, clamps it to 24 bits and queues the cell. The buffer is free again when its last word has been read. Accumulation and drain always use different buffers, so each RAM has one reader at a time.
 

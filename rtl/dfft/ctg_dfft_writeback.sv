@@ -82,6 +82,8 @@ module ctg_dfft_writeback
   wb_entry_t                                                    record_entry;
   wb_entry_t                                                    record_head;
   logic                                                         record_room;
+  logic                                                         record_valid;
+  logic                                                         record_taken_q;  // popped now
   logic                                                         record_pop;
   logic                                                         record_last;
   logic      [            PAIR_W-1:0]                           record_pair_q;
@@ -287,9 +289,12 @@ module ctg_dfft_writeback
   end
 
   // RECORD BUFFER
-  // Two entries hold records for the cube port. The port's ready moves only the read pointer,
-  // the entry flags and the done flop, and a record is written while its entry is free, so
-  // the ready never reaches the record registers or the encoder.
+  // Two entries hold records for the cube port, and a record is written while its entry is
+  // free, so the ready never reaches the record registers or the encoder. A record taken at
+  // the port is popped from the buffer in the next cycle, and the port's valid is held low
+  // in that cycle so the popped record is not offered twice. The ready then reaches two
+  // flops instead of the state the buffer keeps for every 48 bits. A record needs two encoder
+  // groups, so records are formed at most every other cycle and the later pop keeps the rate.
   assign record_last = (record_pair_q == '0) && (record_slot_q == num_slots - 1'b1)
       && (record_loop_q == last_loop);
   assign record_entry = '{
@@ -313,13 +318,22 @@ module ctg_dfft_writeback
       .in_valid(encoder_out_valid && odd_q && !abort),
       .in_ready(record_room),
       .in_data(record_entry),
-      .out_valid(dfft_cube_wb_valid),
-      .out_ready(dfft_cube_wb_ready),
+      .out_valid(record_valid),
+      .out_ready(record_taken_q),
       .out_data(record_head),
       .held(record_held)
   );
 
+  assign dfft_cube_wb_valid = record_valid && !record_taken_q;
   assign record_pop = dfft_cube_wb_valid && dfft_cube_wb_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_taken_q <= 1'b0;
+    end else begin
+      record_taken_q <= record_pop;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

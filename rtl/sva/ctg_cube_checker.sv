@@ -54,7 +54,14 @@ module ctg_cube_checker
     input logic aoa_cube_rd_req_valid,
     input logic aoa_cube_rd_req_ready,
     input logic seq_be_abort,
-    input logic [$clog2(BUFFER_RECORDS + 1)-1:0] buffer_level
+    input logic [$clog2(BUFFER_RECORDS + 1)-1:0] buffer_level,
+    input logic [($bits(ctg_record_t) + 47) / 48-1:0] record_stage_valid,
+    input ctg_record_t record_stage,
+    input logic record_buffer_ready,
+    input logic [($bits(ctg_cube_wb_t) + 47) / 48-1:0] wb_stage_valid,
+    input ctg_cube_wb_t wb_stage,
+    input logic wb_buffer_ready,
+    input logic wb_stage_clear
 );
 
   localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3;
@@ -173,6 +180,69 @@ module ctg_cube_checker
       |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !bfp_cube_chirp_ready
           && !bfp_cube_record_ready && !m_axi_bready)
   else $error("port active in reset or in the cycle after release");
+
+  // PORT STAGES
+  // Each stage holds what its port took in the last cycle until the buffer behind takes it,
+  // and every valid copy agrees with copy 0.
+  logic record_port_take;
+  logic wb_port_take;
+
+  assign record_port_take = bfp_cube_record_valid && bfp_cube_record_ready;
+  assign wb_port_take = dfft_cube_wb_valid && dfft_cube_wb_ready;
+
+  a_record_stage_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_port_take |=> record_stage_valid[0] && record_stage == $past(
+      bfp_cube_record
+  ))
+  else $error("record taken at the port missing from the port stage");
+
+  a_record_stage_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_stage_valid[0] && !record_buffer_ready |=> record_stage_valid[0] && $stable(
+      record_stage
+  ))
+  else $error("record in the port stage lost or changed before the buffer took it");
+
+  a_record_stage_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !record_port_take && (!record_stage_valid[0] || record_buffer_ready)
+      |=> !record_stage_valid[0])
+  else $error("port stage holds a record that was not taken");
+
+  a_wb_stage_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_port_take && !wb_stage_clear |=> wb_stage_valid[0] && wb_stage == $past(
+      dfft_cube_wb
+  ))
+  else $error("write-back record taken at the port missing from the port stage");
+
+  a_wb_stage_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_stage_valid[0] && !wb_buffer_ready && !wb_stage_clear
+      |=> wb_stage_valid[0] && $stable(
+      wb_stage
+  ))
+  else $error("write-back record in the port stage lost or changed before the buffer took it");
+
+  a_wb_stage_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!wb_port_take || wb_stage_clear) && (!wb_stage_valid[0] || wb_buffer_ready || wb_stage_clear)
+      |=> !wb_stage_valid[0])
+  else $error("port stage holds a write-back record that was not taken");
+
+  for (genvar g = 1; g < $bits(record_stage_valid); g++) begin : g_record_stage_copy
+    a_record_stage_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        record_stage_valid[g] == record_stage_valid[0])
+    else $error("record port stage copies disagree");
+  end
+
+  for (genvar g = 1; g < $bits(wb_stage_valid); g++) begin : g_wb_stage_copy
+    a_wb_stage_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_stage_valid[g] == wb_stage_valid[0])
+    else $error("write-back port stage copies disagree");
+  end
 
   // ABORT
   // The unit registers the abort, so a request or record first offered in the cycle after

@@ -30,6 +30,7 @@ bind ctg_dfft ctg_dfft_checker u_dfft_checker (
     .writeback_queue_copies(u_writeback.u_queue.chunk_out_valid),
     .writeback_read_enables(u_writeback.read_enable_q),
     .writeback_read_rows(u_writeback.read_row_q),
+    .writeback_record_push(u_writeback.u_record_buffer.in_valid && u_writeback.record_room),
     .ring_read_enables(u_ring.read_enable_q),
     .ring_read_rows(u_ring.read_row_q),
     .ring_write_enables(u_ring.write_enable_q),

@@ -32,6 +32,7 @@ module ctg_dfft_checker
     input logic [15:0] writeback_queue_copies,  // out valid of every chunk
     input logic [NUM_RX-1:0] writeback_read_enables,
     input logic [NUM_RX-1:0][STAGE_ROW_W-1:0] writeback_read_rows,
+    input logic writeback_record_push,
     input logic [1:0][1:0][RING_COLUMNS-1:0] ring_read_enables,
     input logic [1:0][1:0][RING_COLUMNS-1:0][RING_ROW_W-1:0] ring_read_rows,
     input logic [1:0][1:0][RING_COLUMNS-1:0] ring_write_enables,
@@ -215,6 +216,18 @@ module ctg_dfft_checker
   a_done_not_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dfft_seq_done |-> !dfft_seq_idle)
   else $error("done while idle");
+
+  // WRITE-BACK RECORDS
+  // The output buffer pops a record a cycle after the port takes it, which keeps the rate
+  // only while records are written into it at most every other cycle.
+  a_record_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_record_push |=> !writeback_record_push)
+  else $error("write-back records formed in consecutive cycles");
+
+  c_record_offered_after_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dfft_cube_wb_valid && dfft_cube_wb_ready ##2 dfft_cube_wb_valid && dfft_cube_wb_ready);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
