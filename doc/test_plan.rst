@@ -229,6 +229,9 @@ These cases drive the handshakes of the two bus ports to their limits and take t
    * - ``ports_write_responses_bunched``
      - Every write response held back for 1,500 cycles in every 2,000 over the whole run, and 200 to 900 cycles of extra latency for the write-back and list clients.
      - As above, and a run of at least 16 B handshakes in consecutive cycles.
+   * - ``ports_write_responses_held_to_limit``
+     - One slot of 64 loops with 128 bins, noise at -35 dBFS and both CFAR arms off, so each frame lists several hundred records in more than 64 list bursts. Every write response is held back until one write ID has 64 bursts taken and not answered, or no write address has been taken for 500 cycles with bursts open. The held responses then leave in consecutive cycles, and the next hold begins once every burst open at the release is answered, over the whole run.
+     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires the write-back and the list to reach the 50 and 60 open bursts at which :doc:`units/cube` stops granting them, and at least one release on a stopped write address channel.
    * - ``ports_readies_toggle_every_cycle``
      - ``m_axi_awready``, ``wready`` and ``arready`` high only in every other cycle over the whole run.
      - As above.
@@ -243,7 +246,10 @@ These cases drive the handshakes of the two bus ports to their limits and take t
      - The list with its angle fields equal to the model byte for byte, and no error but LIST_OVERFLOW.
    * - ``ports_doppler_fetch_read_errors``
      - SLVERR on one random mantissa beat and DECERR on one random exponent-plane beat of frame 1's Doppler fetch.
-     - Frame 0 equal to the model. Frame 1 completes with BAD in its header and COUNT equal to LIST_COUNT, its write-back written once and equal to the model outside the segments whose input a failed beat carried (the data of a failed beat is not specified, so those segments, the map and the records of frame 1 are not compared). ERR_COUNT[AXI_ERROR] is 2, ERR_STATUS.AXI_ERROR and IRQ_STATUS.ERROR are set, and AXI_ERR_INFO names the Doppler client with the response of the first failed beat.
+     - Frame 0 equal to the model. Frame 1 completes with BAD in its header and COUNT equal to LIST_COUNT, its write-back written once and equal to the model outside the segments whose input a failed beat carried. At Nc = 16 an exponent-plane beat holds the bytes of two segments, and the ports cannot tell which segment's read took the error, so those segments, the map and the records of frame 1 are not compared here. ERR_COUNT[AXI_ERROR] is 2, ERR_STATUS.AXI_ERROR and IRQ_STATUS.ERROR are set, and AXI_ERR_INFO names the Doppler client with the response of the first failed beat.
+   * - ``ports_doppler_fetch_errors_zeroed``
+     - The same at S = 2, Nc = 32 and 32 bins, where each exponent-plane beat holds the bytes of one segment, over a scene with four more targets inside the map. BACKEND_PAUSE holds both back ends until both front ends are done, and each failed beat is drawn among those whose zeros change frame 1's write-back in the model.
+     - Frame 0 equal to the model. Frame 1's write-back, RD map, list and header equal to the model that takes each failed beat as zero in the range cube, with BAD in the header, each failed beat read exactly once, and the counts and status as above.
    * - ``ports_write_back_write_errors``
      - SLVERR on the write-back burst of one random record and DECERR on one random exponent write of frame 1's write-back.
      - Both frames equal to the model, frame 1's header with BAD. The counts and status as above, AXI_ERR_INFO naming the Doppler client with the first response given.

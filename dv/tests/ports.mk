@@ -2,11 +2,13 @@
 PORTS_FULL_TESTS := \
 	ports_read_data_back_to_back \
 	ports_write_responses_bunched \
+	ports_write_responses_held_to_limit \
 	ports_readies_toggle_every_cycle \
 	ports_readies_low_long \
 	ports_random_handshakes \
 	ports_random_handshakes_angles \
 	ports_doppler_fetch_read_errors \
+	ports_doppler_fetch_errors_zeroed \
 	ports_write_back_write_errors \
 	ports_list_write_errors \
 	ports_angle_fetch_read_errors \

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <deque>
 #include <map>
@@ -248,6 +249,102 @@ void random_handshakes(TestContext& ctx, unsigned slots, unsigned log2_chirps, u
   note_handshakes(ctx, port.dut, *draws);
 }
 
+// WRITE RESPONSES HELD TO THE LIMIT
+
+// Bursts taken and not answered per write ID, seen at the port: addresses
+// counted at the AW handshake, answers at the B handshake of the logged
+// burst. Every response is held back until one ID has 64 open or no write
+// address has been taken for 500 cycles with some open. The held responses
+// then leave in consecutive cycles, and the next hold begins once every
+// burst open at the release is answered.
+struct HeldResponses {
+  static constexpr unsigned kIds = 4;
+  static constexpr int64_t kLimit = 64;
+  static constexpr int64_t kIdle = 500;
+  std::array<int64_t, kIds> taken{};
+  std::array<int64_t, kIds> answered{};
+  std::array<int64_t, kIds> most{};
+  std::array<int64_t, kIds> released{};  // taken at the last release
+  std::array<std::deque<size_t>, kIds> open;
+  size_t scan = 0;
+  int64_t last_address = 0;
+  bool holding = true;
+  int64_t at_limit = 0;
+  int64_t at_idle = 0;
+
+  int64_t outstanding(unsigned id) const { return taken[id] - answered[id]; }
+  int64_t total() const {
+    int64_t sum = 0;
+    for (unsigned id = 0; id < kIds; ++id) sum += outstanding(id);
+    return sum;
+  }
+
+  void step(harness::AxiMemory& memory, int64_t cycle) {
+    const std::vector<harness::WriteBurst>& bursts = memory.bursts();
+    for (; scan < bursts.size(); ++scan) open[bursts[scan].id % kIds].push_back(scan);
+    for (unsigned id = 0; id < kIds; ++id)
+      while (!open[id].empty() && bursts[open[id].front()].response_cycle >= 0) {
+        open[id].pop_front();
+        ++answered[id];
+      }
+    for (unsigned id = 0; id < kIds; ++id) most[id] = std::max(most[id], outstanding(id));
+    if (!holding) {
+      holding = true;
+      for (unsigned id = 0; id < kIds; ++id) holding = holding && answered[id] >= released[id];
+      if (!holding) return;
+    }
+    bool full = false;
+    for (unsigned id = 0; id < kIds; ++id) full = full || outstanding(id) >= kLimit;
+    const bool idle = total() > 0 && cycle - last_address >= kIdle;
+    if (full || idle) {
+      holding = false;
+      released = taken;
+      at_limit += full;
+      at_idle += !full;
+      return;
+    }
+    memory.hold_responses(2);
+  }
+};
+
+// Two frames of one slot of 64 loops with 128 bins, noise at -35 dBFS and
+// both CFAR arms off, so that every local maximum of the noise is listed and
+// each list takes more than 64 bursts, with every write response held as
+// above over the whole run
+void responses_held_to_limit(TestContext& ctx) {
+  PortBench port(ctx, 1, 6, 7, 128);
+  Device& dut = port.dut;
+  port.setup.scene.noise_dbfs = -35.0;
+  port.setup.backend.range_mode = model::kCfarOff;
+  port.setup.backend.doppler_mode = model::kCfarOff;
+  port.setup.backend.list_depth = 1024;
+  auto held = std::make_shared<HeldResponses>();
+  dut.memory.on_write_address([held](unsigned id, uint64_t, int64_t cycle) {
+    ++held->taken[id % HeldResponses::kIds];
+    held->last_address = cycle;
+  });
+  every_cycle(dut, [&dut, held](int64_t cycle) { held->step(dut.memory, cycle); });
+  run_clean(ctx, port);
+
+  size_t list_bursts = 0;
+  for (const harness::WriteBurst& burst : dut.memory.bursts()) list_bursts += burst.id == reg::kClientList;
+  ctx.note(format("responses released %lld times with an ID at 64 open and %lld times after 500 cycles without a "
+                  "write address; at most %lld, %lld and %lld bursts open for the front end, the write-back and "
+                  "the list, %zu list bursts",
+                  (long long)held->at_limit, (long long)held->at_idle, (long long)held->most[0],
+                  (long long)held->most[1], (long long)held->most[2], list_bursts));
+  const char* names[] = {"front end", "write-back", "list"};
+  for (unsigned id = 0; id < 3; ++id)
+    ctx.check(held->most[id] <= HeldResponses::kLimit,
+              format("%lld bursts of the %s taken and not answered, at most 64 allowed", (long long)held->most[id],
+                     names[id]));
+  ctx.check(held->at_idle > 0 && held->most[1] >= 50 && held->most[2] >= 60,
+            format("the stimulus must hold the write-back and the list at their grant limits (50 and 60 open): %lld "
+                   "and %lld seen, %lld releases on a stopped AW",
+                   (long long)held->most[1], (long long)held->most[2], (long long)held->at_idle));
+  ctx.check(held->total() == 0, format("%lld write bursts unanswered at the end", (long long)held->total()));
+}
+
 // ERROR RESPONSES
 
 // AXI_ERROR with its count, AXI_ERR_INFO naming the first error given and
@@ -344,9 +441,10 @@ void compare_write_back_outside(TestContext& ctx, Device& device, const BackendF
 }
 
 // SLVERR on one random mantissa beat and DECERR on one random exponent-plane
-// beat of frame 1's Doppler fetch. The data of a failed beat is not
-// specified, so its segments' write-back and frame 1's map and records are
-// not compared; frame 0 is compared in full.
+// beat of frame 1's Doppler fetch. An exponent-plane beat at Nc = 16 holds
+// two segments' bytes and the ports cannot tell which segment's read took
+// the error, so the failed segments' write-back and frame 1's map and
+// records are not compared; frame 0 is compared in full.
 void fetch_errors(TestContext& ctx) {
   PortBench port(ctx);
   std::mt19937_64& random = port.random;
@@ -377,6 +475,75 @@ void fetch_errors(TestContext& ctx) {
                 (list.header.status & harness::ListHeader::kBad) != 0,
             format("frame 1 header with frame %u, COUNT %u and BAD %d; frame 1, LIST_COUNT %u and BAD expected",
                    list.header.frame, list.header.count, (list.header.status & harness::ListHeader::kBad) != 0, count));
+  check_idle(ctx, dut);
+  check_errors(ctx, dut, reg::kClientDoppler, 2);
+}
+
+BackendFrame fetched_with_zeros(const model::BackendConfig& backend, const Expected& front, uint32_t frame,
+                                const std::set<uint64_t>& failed);
+void add_map_targets(std::mt19937_64& random, PortCase& setup, unsigned count);
+
+// SLVERR on one random mantissa beat and DECERR on one random
+// exponent-plane beat of frame 1's Doppler fetch at Nc = 32, where an
+// exponent-plane beat holds the bytes of one segment, so each failed beat
+// feeds one read of one segment. BACKEND_PAUSE holds both back ends until
+// the model is known, so that each beat is one whose zeros change the
+// model's write-back. Frame 1's write-back, map and list are compared with
+// the model that takes both beats as zero.
+void fetch_errors_zeroed(TestContext& ctx) {
+  PortBench port(ctx, 2, 5, 7, 32);
+  std::mt19937_64& random = port.random;
+  Device& dut = port.dut;
+  const PortCase& setup = port.setup;
+  add_map_targets(random, port.setup, 4);
+  const FullRun run = run_frames(port, reg::kBackendPause);
+
+  const BackendFrame plain = backend_frame(setup.backend, run.expected, 1, true);
+  auto changes = [&](const std::set<uint64_t>& beats) {
+    const BackendFrame zeroed = fetched_with_zeros(setup.backend, run.expected, 1, beats);
+    size_t changed = 0;
+    for (size_t n = 0; n < zeroed.write_back.size(); ++n)
+      changed += zeroed.write_back[n].data != plain.write_back[n].data;
+    return changed;
+  };
+  auto telling = [&](std::vector<Beat> candidates) {
+    std::shuffle(candidates.begin(), candidates.end(), random);
+    for (const Beat& beat : candidates)
+      if (changes({beat.first}) > 0) return beat;
+    throw Failure("no beat found whose zeros change frame 1's write-back in the model");
+  };
+  std::vector<Beat> mantissas;
+  std::vector<Beat> exponents;
+  for (unsigned pair = 0; pair < setup.backend.pairs(); ++pair)
+    for (unsigned slot = 0; slot < setup.backend.num_slots; ++slot) {
+      const unsigned loop = draw(random, 0, setup.backend.chirps() - 1);
+      mantissas.push_back(Beat{setup.backend.record_address(1, pair, slot, loop) + 32 * draw(random, 0, 1), pair, slot});
+      exponents.push_back(Beat{setup.backend.exponent_address(1, pair, slot, 0) & ~uint64_t(31), pair, slot});
+    }
+  const Beat mantissa = telling(mantissas);
+  const Beat exponent = telling(exponents);
+  dut.memory.inject_read_error(mantissa.first, mantissa.first + 31, reg::kSlverr);
+  dut.memory.inject_read_error(exponent.first, exponent.first + 31, reg::kDecerr);
+  const BackendFrame failed = fetched_with_zeros(setup.backend, run.expected, 1, {mantissa.first, exponent.first});
+  ctx.note(format("SLVERR on the read beat at 0x%010llx (pair %u, slot %u), DECERR on 0x%010llx (pair %u, slot %u); "
+                  "in the model their zeros change %zu and %zu of the %zu write-back records and exponent bytes",
+                  (unsigned long long)mantissa.first, mantissa.pair, mantissa.slot, (unsigned long long)exponent.first,
+                  exponent.pair, exponent.slot, changes({mantissa.first}), changes({exponent.first}),
+                  failed.write_back.size()));
+  dut.host.write(reg::kCtrl, reg::kRun);
+
+  wait_list(dut, 0, setup.budget);
+  const size_t cell = compare_frame(ctx, dut, setup, backend_frame(setup.backend, run.expected, 0), 0, false);
+  wait_list(dut, 1, setup.budget);
+  compare_frame(ctx, dut, setup, failed, cell, true);
+
+  // Each failed beat is read once, by its own segment's fetch
+  for (uint64_t beat : {mantissa.first, exponent.first}) {
+    size_t reads = 0;
+    for (const harness::ReadBurstLog& read : dut.memory.reads())
+      reads += beat >= read.address && beat < read.address + 32ull * read.length;
+    ctx.check(reads == 1, format("beat 0x%010llx read %zu times, once expected", (unsigned long long)beat, reads));
+  }
   check_idle(ctx, dut);
   check_errors(ctx, dut, reg::kClientDoppler, 2);
 }
@@ -490,13 +657,12 @@ std::set<uint64_t> fetch_beats(const model::BackendConfig& backend, unsigned buf
   return beats;
 }
 
-// The detection's angle fields from the Doppler cube with zeros in place
-// of the 32 bytes of each failed beat of its own fetch
-model::Detection zeroed_angles(const model::BackendConfig& backend, const BackendFrame& frame, size_t position,
-                               const std::set<uint64_t>& failed) {
-  model::Cube cube = frame.result.doppler;
-  const uint64_t mant = backend.cube_mant[frame.buffer];
-  const uint64_t exp = backend.cube_exp[frame.buffer];
+// Zeros in place of the 32 bytes of each failed beat of a cube: the
+// mantissa bytes of a record half, or the exponent bytes the beat holds
+void zero_beats(model::Cube& cube, const model::BackendConfig& backend, unsigned buffer,
+                const std::set<uint64_t>& failed) {
+  const uint64_t mant = backend.cube_mant[buffer];
+  const uint64_t exp = backend.cube_exp[buffer];
   const uint64_t records = cube.records.size();
   for (uint64_t beat : failed) {
     if (beat >= mant && beat < mant + records * model::kRecordBytes) {
@@ -509,9 +675,33 @@ model::Detection zeroed_angles(const model::BackendConfig& backend, const Backen
       throw Failure(format("failed beat 0x%010llx outside the frame's cube", (unsigned long long)beat));
     }
   }
+}
+
+// The detection's angle fields from the Doppler cube with zeros in place
+// of each failed beat of its own fetch
+model::Detection zeroed_angles(const model::BackendConfig& backend, const BackendFrame& frame, size_t position,
+                               const std::set<uint64_t>& failed) {
+  model::Cube cube = frame.result.doppler;
+  zero_beats(cube, backend, frame.buffer, failed);
   std::vector<model::Detection> one{frame.result.list.at(position)};
   model::Angle::apply(backend, cube, one);
   return one.front();
+}
+
+// The frame's back end from the range cube as its Doppler fetch took it,
+// with zeros in place of each failed beat, and BAD in its header
+BackendFrame fetched_with_zeros(const model::BackendConfig& backend, const Expected& front, uint32_t frame,
+                                const std::set<uint64_t>& failed) {
+  BackendFrame result = backend_frame(backend, front, frame, true);
+  std::vector<std::vector<model::Record>> records;
+  for (const model::ChirpResult& chirp : front.chirps)
+    if (chirp.status.frame == frame) records.push_back(chirp.records);
+  model::Cube cube = model::cube_from_chirps(backend, records);
+  zero_beats(cube, backend, result.buffer, failed);
+  result.result = model::Backend::frame(backend, cube);
+  result.write_back = model::Backend::write_back(backend, result.buffer, result.result.doppler);
+  result.list = model::Backend::list_writes(backend, result.buffer, result.result, result.facts);
+  return result;
 }
 
 // A planned error of the angle fetch: the mantissa beat or the exponent
@@ -934,6 +1124,9 @@ CTG_TEST(ports_read_data_back_to_back) { read_bunches(ctx); }
 // B responses bunched and delayed
 CTG_TEST(ports_write_responses_bunched) { response_bunches(ctx); }
 
+// Every write response held until an ID has 64 bursts open or AW stops
+CTG_TEST(ports_write_responses_held_to_limit) { responses_held_to_limit(ctx); }
+
 // awready, wready and arready toggling every cycle
 CTG_TEST(ports_readies_toggle_every_cycle) { readies_toggle(ctx); }
 
@@ -949,6 +1142,9 @@ CTG_TEST(ports_random_handshakes_default) { random_handshakes(ctx, 12, 6, 9, 512
 
 // SLVERR and DECERR on read beats of the Doppler fetch
 CTG_TEST(ports_doppler_fetch_read_errors) { fetch_errors(ctx); }
+
+// The same at Nc = 32, frame 1 compared with the failed beats as zero
+CTG_TEST(ports_doppler_fetch_errors_zeroed) { fetch_errors_zeroed(ctx); }
 
 // SLVERR and DECERR on write-back responses
 CTG_TEST(ports_write_back_write_errors) { write_back_errors(ctx); }
