@@ -124,9 +124,11 @@ An access lands two cycles after ctg_seq_table let it through with the unit idle
 Fetch
 -----
 
-List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. At Nc = 16 a beat holds the bytes of two consecutive segments, so the same order is used with an exponent request of ceil(S / 2) beats. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts at Nc = 32 and S + 1 at Nc = 16, or one more at a 4 KB boundary, instead of 2 S. Requests leave through a two-entry buffer. An entry is written only when it is empty at the start of the cycle, so ``aoa_cube_rd_req_ready`` moves only the buffer's read side and full flags, not the list queue, the credits or the issue state, and requests still leave back to back. A stop drops the entry not yet offered and holds the offered one until ctg_cube takes it. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must be pushed into the queue of its own request's plane in turn.
+List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. At Nc = 16 a beat holds the bytes of two consecutive segments, so the same order is used with an exponent request of ceil(S / 2) beats. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts at Nc = 32 and S + 1 at Nc = 16, or one more at a 4 KB boundary, instead of 2 S. Requests leave through a two-entry buffer. An entry is written only when it is empty at the start of the cycle, so ``aoa_cube_rd_req_ready`` moves only the buffer's read side and full flags, not the list queue, the credits or the issue state, and requests still leave back to back. A stop drops the entry not yet offered and holds the offered one until ctg_cube takes it. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must leave the beat register for its own request's plane in turn.
 
-A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent entries (EXPONENT_QUEUE_DEPTH), one per exponent beat, hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes one credit per beat at once, S at Nc = 32 and ceil(S / 2) at Nc = 16, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. A credit returns only when the correction takes the last slot of its entry, about ten cycles after its beat arrives at the port. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
+A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent entries (EXPONENT_QUEUE_DEPTH), one per exponent beat, hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes one credit per beat at once, S at Nc = 32 and ceil(S / 2) at Nc = 16, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. An exponent credit returns only when the correction takes the last slot of its entry. A mantissa credit returns when the correction takes the slot, and the issue may use it in the same cycle. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
+
+A mantissa beat that finds the mantissa queue empty is offered to the correction from the beat register, and it enters the queue only when the correction does not take it in that cycle. Otherwise a slot would wait one more cycle in the queue's output register. Each group of 32 mantissa bits picks the beat register or the queue head with its own kept copy of the queue's empty state, which the checker compares with the queue level.
 
 The exponent byte of record index (p S + t) Nc + d sits at byte d mod 32 of its beat, except at Nc = 16, where an odd segment p S + t uses the upper 16 bytes. The nibble is the bin's half of the byte. The byte place goes into a small queue with each exponent request and is used for every beat of the request when it returns. At Nc = 16 bit 4 of the place is the half of slot 0, which is the parity of p S.
 
@@ -259,34 +261,41 @@ The testbench memory has no read limit of its own, so up to D + 32 = 48 beats ca
 
 The fixed cost of a phase is the first list read, the first fetch latency, the correction and the MAC pipeline, and the read-back, about 40 cycles plus one memory latency. In the full-build DR5 case (R = 1,024, 1,024 detections) AOA_CYCLES read 16,493 against 16,384 MAC cycles.
 
-The full-build cases of target 4 on small grids were run with ``make -C dv/tests run-case`` on commit 603040f (seed 1).
+The full-build cases of target 4 on small grids were run with ``make -C dv/tests run-case`` (seed 1) on commit 8f6c0b4 and again with the two changes of the mantissa credit loop described below.
 
 .. list-table:: Target 4 with one steering vector, S = 12 and 1,024 detections
    :header-rows: 1
 
    * - Case
      - Nc
-     - AOA_CYCLES
-     - Per detection
-     - Reads outstanding (mean)
-     - Latency (cycles)
+     - AOA_CYCLES before, after
+     - Per detection before, after
+     - Latency before (cycles)
+     - Latency after (cycles)
      - Bound
    * - angle_ar1_fetch_s12_one_vector
      - 32
-     - 56,535
-     - 55.2
-     - 15.4
-     - 457,320 (99.6 %)
+     - 57,355, 56,534
+     - 56.0, 55.2
+     - 458,146 (99.7 %)
+     - 457,325 (99.6 %)
      - 459,296
    * - angle_ar1_fetch_s12_nc16_one_vector
      - 16
-     - 53,422
-     - 52.2
-     - 14.9
-     - 455,627 (99.2 %)
+     - 54,195, 53,188
+     - 52.9, 51.9
+     - 456,406 (99.4 %)
+     - 455,399 (99.2 %)
      - 459,296
 
-At Nc = 16 ctg_cube issued 13,344 reads, 13.0 a detection. With single exponent beats the same case took 90.1 cycles a detection and 494,433 cycles (107.7 %). By the estimate in this section the mantissa credits now set the rate at Nc = 16, and the 16 reads of ctg_cube come close behind.
+At these sizes the mantissa credits set the rate. A credit is held from the issue of its request to the take of its slot, about 75 cycles at Nc = 32 before the changes (56.0 cycles a detection times D / S). About 61 of them pass between the address and the last data at the memory port, and most of the rest in the request and beat registers of ctg_cube and the fetch. Two cycles of the loop were spent in the fetch itself, and both are removed:
+
+* The issue uses a credit in the cycle that the correction returns it, rather than a cycle later from the credit register. This alone gave 457,736 and 455,902 cycles.
+* A mantissa beat that finds the queue empty goes to the correction from the beat register (see Fetch), rather than a cycle later from the queue's output register.
+
+Together they take 0.8 and 1.0 cycles off each detection. ``make synth-unit SYNTH_UNIT=ctg_aoa_fetch`` gives 27,151 cells before and 27,696 after at the shipped size, 545 more for the select of the 256 mantissa bits, its eight kept copies and the level arithmetic, and 7,922 and 8,023 at the reduced size (QUEUE_DEPTH 2, MANTISSA_W 16), all with positive setup slack at WC and hold slack at BC. The reduced unit after the changes has 70,121 cells, +922.4 ps of setup at WC (a rotation product of the correction) and +5.4 ps of hold at BC, and the worst path from the beat register, through the take of the correction into the credits, has +1,638.6 ps. A third change was tried and left out: the exponent burst was issued first in each detection, so that it leaves while the fetch waits for mantissa credits. It gave exactly the same cycle counts in both cases, on top of the first change alone and of both. ctg_cube kept 15.2 reads outstanding on average at Nc = 32 and 14.7 at Nc = 16 before the changes, and keeps 15.4 and 15.0 after them, so its limit of 16 is now close to setting the rate too.
+
+At Nc = 16 ctg_cube issued 13,344 reads, 13.0 a detection. With single exponent beats the same case took 90.1 cycles a detection and 494,433 cycles (107.7 %).
 
 Storage
 -------

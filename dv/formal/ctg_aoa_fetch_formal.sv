@@ -34,6 +34,7 @@ module ctg_aoa_fetch_formal
   localparam int unsigned DETECTION_BEATS = RUN_SLOTS + DETECTION_EXPONENTS;
   localparam int unsigned DETECTION_REQUESTS = BURST ? RUN_SLOTS + 1 : 2 * RUN_SLOTS;
   localparam int unsigned NUMBER_W = 12;
+  localparam int unsigned MANTISSA_GROUPS = AXI_DATA_W / 32;  // select copies of the fetch
 
   typedef logic [NUMBER_W-1:0] number_t;
 
@@ -595,6 +596,7 @@ module ctg_aoa_fetch_formal
         h_issue_head : assert (list_level != '0 || (issue_slot == '0 && !u_dut.issue_exponent_q));
         h_pending_level : assert (detection_q + pending_level == issued_detections);
         h_mantissa_level : assert (taken_slots + mantissa_level == mantissas_received);
+        h_mantissa_empty : assert (u_dut.mantissa_empty_q == {MANTISSA_GROUPS{mantissa_level == '0}});
         h_exponent_level : assert (taken_entries + exponent_level == exponents_received);
         h_exponent_second : assert (u_dut.exponent_second_q == (PAIRS && slot_q != '0
             && ((slot_q + number_t'(take_odd)) & number_t'(1)) != '0));

@@ -43,6 +43,8 @@ module ctg_aoa_fetch
   localparam int unsigned BEAT_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned EXPONENT_LEVEL_W = $clog2(EXPONENT_QUEUE_DEPTH + 1);
   localparam int unsigned PENDING_LEVEL_W = $clog2(DETECTION_QUEUE_DEPTH + 1);
+  localparam int unsigned GROUP_W = 32;  // mantissa bits per select copy
+  localparam int unsigned GROUPS = (MANTISSA_W + GROUP_W - 1) / GROUP_W;
 
   logic                                       clear;
 
@@ -92,7 +94,13 @@ module ctg_aoa_fetch
   logic                                       beat_valid_q;
   logic               [       AXI_DATA_W-1:0] beat_data_q;
   logic                                       beat_take;
+  logic                                       mantissa_beat;
+  logic                                       mantissa_direct;  // beat stage to the correction
   logic                                       mantissa_push;
+  logic                                       mantissa_pop;
+  logic               [     BEAT_LEVEL_W-1:0] mantissa_level_next;
+  logic               [           GROUPS-1:0] mantissa_empty_q;  // select copies, queue empty
+  logic               [       MANTISSA_W-1:0] mantissa_head;
   logic                                       exponent_push;
   logic                                       tag_valid;
   ctg_aoa_exp_tag_t                           tag_head;
@@ -196,7 +204,11 @@ module ctg_aoa_fetch
   assign issue_exponents = exponent_pairs
       ? (EXPONENT_CREDIT_W'(num_slots) + EXPONENT_CREDIT_W'(1)) >> 1
       : exponent_burst ? EXPONENT_CREDIT_W'(num_slots) : EXPONENT_CREDIT_W'(1);
-  assign credit_ok = issue_exponent_q ? (exponent_credit_q >= issue_exponents) : (mantissa_credit_q != '0);
+  // A mantissa credit that the correction returns is used in the same cycle, because the
+  // credits set the fetch rate on small grids and a registered return adds a cycle to every
+  // round trip.
+  assign credit_ok = issue_exponent_q ? (exponent_credit_q >= issue_exponents)
+      : (mantissa_credit_q != '0 || correct_slot_take);
   assign pending_room = pending_level != PENDING_LEVEL_W'(DETECTION_QUEUE_DEPTH);
   assign request_issue = request_room && list_valid && !stop && credit_ok
       && (!issue_first || pending_room);
@@ -357,7 +369,7 @@ module ctg_aoa_fetch
   // receive state walks the same sequence, with the slot counting the slots of a burst. At
   // Nc = 16 a beat whose first slot is in the lower half also holds the next slot, if any.
   assign beat_take = beat_valid_q && !stop;
-  assign mantissa_push = beat_take && !receive_exponent_q;
+  assign mantissa_beat = beat_take && !receive_exponent_q;
   assign exponent_push = beat_take && receive_exponent_q;
   assign receive_after_burst = exponent_burst && (receive_slot_q != '0);
   assign receive_upper = tag_head.byte_index[4] ^ receive_slot_q[0];
@@ -400,6 +412,18 @@ module ctg_aoa_fetch
           first: tag_head.high ? first_byte[7:4] : first_byte[3:0]
       };
 
+  // MANTISSA QUEUE
+  // A mantissa beat that finds the queue empty is offered to the correction from the beat
+  // stage, and enters the queue only if the correction does not take it in that cycle. The
+  // credit loop is then one cycle shorter, which sets the fetch rate on small grids. Each
+  // 32-bit group of the offered word picks the stage or the queue head with its own kept
+  // copy of the queue's empty state, so no single net selects the whole beat.
+  assign mantissa_direct = mantissa_beat && (mantissa_level == '0);
+  assign mantissa_push = mantissa_beat && !(mantissa_direct && correct_slot_take);
+  assign mantissa_pop = mantissa_valid && correct_slot_take;
+  assign mantissa_level_next = clear ? '0
+      : mantissa_level + BEAT_LEVEL_W'(mantissa_push) - BEAT_LEVEL_W'(mantissa_pop);
+
   ctg_fifo_sync #(
       .WIDTH(MANTISSA_W),
       .DEPTH(QUEUE_DEPTH)
@@ -412,9 +436,26 @@ module ctg_aoa_fetch
       .in_data  (beat_data_q[MANTISSA_W-1:0]),
       .out_valid(mantissa_valid),
       .out_ready(correct_slot_take),
-      .out_data (fetch_slot_mantissas),
+      .out_data (mantissa_head),
       .level    (mantissa_level)
   );
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_mantissa_group
+    localparam int unsigned LOW = g * GROUP_W;
+    localparam int unsigned BITS = (MANTISSA_W - LOW < GROUP_W) ? MANTISSA_W - LOW : GROUP_W;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mantissa_empty_q[g] <= 1'b1;
+      end else begin
+        mantissa_empty_q[g] <= mantissa_level_next == '0;
+      end
+    end
+
+    assign fetch_slot_mantissas[LOW+:BITS] = mantissa_empty_q[g] ? beat_data_q[LOW+:BITS]
+        : mantissa_head[LOW+:BITS];
+  end
 
   // An entry of two slots is popped with its second slot.
   assign exponent_pop = correct_slot_take && (!exponent_head.pair || exponent_second_q);
@@ -447,7 +488,7 @@ module ctg_aoa_fetch
 
   assign fetch_slot_exponent = exponent_second_q ? exponent_head.second : exponent_head.first;
 
-  assign fetch_slot_valid = mantissa_valid && exponent_valid;
+  assign fetch_slot_valid = (mantissa_valid || mantissa_direct) && exponent_valid;
 
   // IDLE
   // A request already presented is held until ctg_cube takes it, also under a stop.

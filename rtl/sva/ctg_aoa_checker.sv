@@ -27,7 +27,10 @@ module ctg_aoa_checker
     input logic                                                            cfar_rd_valid,
     input logic                                                            pending_push,
     input logic                                                            pending_in_ready,
+    input logic                                                            mantissa_beat,
     input logic                                                            mantissa_push,
+    input logic                                                            mantissa_queue_empty,
+    input logic             [   (8*MACS+31)/32-1:0]                        mantissa_select_empty,
     input logic                                                            mantissa_in_ready,
     input logic                                                            exponent_push,
     input logic                                                            exponent_in_ready,
@@ -100,6 +103,19 @@ module ctg_aoa_checker
   a_mantissa_room :
   assert property (@(posedge clk) disable iff (!rst_n) mantissa_push |-> mantissa_in_ready)
   else $error("mantissa beat without room");
+
+  // A mantissa beat leaves the stage for the queue or, with the queue empty, straight for
+  // the correction, whose word each group picks by its own copy of the empty state.
+  a_mantissa_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mantissa_beat && !mantissa_push |-> mantissa_queue_empty)
+  else $error("mantissa beat taken past a queue that holds older beats");
+
+  a_mantissa_select :
+  assert property (@(posedge clk) disable iff (!rst_n) mantissa_select_empty == {$bits(
+      mantissa_select_empty
+  ) {mantissa_queue_empty}})
+  else $error("mantissa select copy differs from the queue's empty state");
 
   a_exponent_room :
   assert property (@(posedge clk) disable iff (!rst_n) exponent_push |-> exponent_in_ready && tag_valid)
@@ -222,7 +238,8 @@ module ctg_aoa_checker
 
   // BEAT ORDER
   // Every request taken in the phase waits here with its plane and length until its last
-  // beat is pushed, and each of its beats must be pushed into the queue of the same plane.
+  // beat leaves the beat stage, and each of its beats must leave for the queue of the same
+  // plane, a mantissa also straight for the correction.
   localparam int unsigned FLIGHT_DEPTH = MANTISSA_QUEUE_DEPTH + EXPONENT_QUEUE_DEPTH;
   localparam int unsigned FLIGHT_PTR_W = $clog2(FLIGHT_DEPTH);
   localparam int unsigned FLIGHT_LEVEL_W = $clog2(FLIGHT_DEPTH + 1);
@@ -236,7 +253,7 @@ module ctg_aoa_checker
   logic [FLIGHT_PTR_W-1:0] flight_read_q;
   logic [FLIGHT_LEVEL_W-1:0] flight_level_q;
 
-  assign beat_push  = mantissa_push || exponent_push;
+  assign beat_push  = mantissa_beat || exponent_push;
   assign flight_pop = beat_push && (flight_count_q == flight_beats_q[flight_read_q] - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,7 +296,7 @@ module ctg_aoa_checker
 
   a_beat_plane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_push |-> !(mantissa_push && exponent_push)
+      beat_push |-> !(mantissa_beat && exponent_push)
       && exponent_push == flight_plane_q[flight_read_q])
   else $error("angle beat pushed into the queue of the other plane");
 
