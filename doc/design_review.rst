@@ -34,7 +34,7 @@ First review
      - high
      - A tone 6 dB below full scale at 1,024 points gives about 71 dB with one bit of scaling per stage, below the 72 dB target.
      - Data-dependent scaling chosen by a model sweep before the RTL (:doc:`fft`).
-     - ``make target3`` on the range output with each bin's own exponent (minimum 81.9 dB over 1,200 tones) and ``make sweep`` on the model (minimum 81.3 dB over 4,200 tones), both on commit 040747c. Aligning the output to one block exponent had set a floor of 71.2 dB, so the range datapath now rounds each bin once from its own exponent (:doc:`fft`).
+     - ``make target3`` on the range output with each bin's own exponent (minimum 81.9 dB over 1,200 tones) and ``make sweep`` on the model (minimum 81.3 dB over 4,200 tones), both on commits 040747c and 720f706. Aligning the output to one block exponent had set a floor of 71.2 dB, so the range datapath now rounds each bin once from its own exponent (:doc:`fft`).
    * - DR5
      - high
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors, 1,024 detections. A one-deep angle prefetch pays 150 ns per detection and misses the latency bound.
