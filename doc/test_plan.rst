@@ -231,7 +231,7 @@ These cases drive the handshakes of the two bus ports to their limits and take t
      - As above, and a run of at least 16 B handshakes in consecutive cycles.
    * - ``ports_write_responses_held_to_limit``
      - One slot of 64 loops with 128 bins, noise at -35 dBFS and both CFAR arms off, so each frame lists several hundred records in more than 64 list bursts. Every write response is held back until one write ID has 64 bursts taken and not answered, or no write address has been taken for 500 cycles with bursts open. The held responses then leave in consecutive cycles, and the next hold begins once every burst open at the release is answered, over the whole run.
-     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires the write-back and the list to reach the 50 and 60 open bursts at which :doc:`units/cube` stops granting them, and at least one release on a stopped write address channel.
+     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires the write-back and the list to reach the 48 and 60 open bursts at which :doc:`units/cube` stops granting them, and at least one release on a stopped write address channel.
    * - ``ports_readies_toggle_every_cycle``
      - ``m_axi_awready``, ``wready`` and ``arready`` high only in every other cycle over the whole run.
      - As above.
