@@ -137,7 +137,7 @@ The specification of the back end (registers, list format, arithmetic and unit c
      - medium
      - The 8-bit outstanding counts of the back-end write clients could wrap with 1,024 single-beat list bursts and late responses.
      - Each client has at most 64 bursts accepted and unanswered, and ctg_cube stops taking its requests there.
-     - Not covered in full. The cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but no assertion checks the limit of 64, no proof covers the counts (the write-arbiter proof stops at the four granted bursts that await data), and no top-level case holds 64 responses.
+     - ``ports_write_responses_held_to_limit`` (CI) holds every write response until a client has 64 bursts open, and checks at the port that no client exceeds 64. The cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but no assertion checks the limit, and no proof covers the counts (the write-arbiter proof stops at the four granted bursts that await data).
    * - BR6
      - medium
      - With DOPPLER of one frame overlapping the acquisition of the next and a 20 us write stall per chirp, a shared write buffer filled and chirps overran.

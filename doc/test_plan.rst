@@ -28,7 +28,7 @@ Back end
 Review findings of the back end
 -------------------------------
 
-Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR5, BR9, BR13, BR15 and BR16 have no case here.
+Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR9, BR13, BR15 and BR16 have no case here, and BR5 is run by ``ports_write_responses_held_to_limit`` (Memory and register ports).
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +323,10 @@ Each property below is proved by SymbiYosys at small sizes and checked in simula
      - ``ctg_seq_cube``, full proof
      - ``a_kept_by_hold``, ``a_kept_ends_by_rule``, ``a_aborted_frame_frees``, ``a_free_after_reset``
      - ``review_br3_early_release_kept_hold``, ``full_adc_reset_mid_frame``, ``review_abort_marker_backlog_*``
+   * - Every owner event makes its change: a done frame goes to the back end or is kept or freed under CUBE_HOLD, a buffer leaving the back end likewise, DETECTIONS and CUBE_RELEASE free, and an abort empties the queue at once and ends with the back end empty.
+     - ``ctg_seq_cube``, full proof
+     - ``a_done_to_backend``, ``a_done_to_kept_or_free``, ``a_backend_release_to_owner``, ``a_detections_releases``, ``a_release_frees_kept``, ``a_abort_discards_queued``, ``a_abort_end_backend_empty``
+     - ``review_br8_done_during_abort``, ``review_br3_release_during_doppler``, ``review_br10_queued_frame_keeps_geometry``, and every full-build case
    * - No corner-turn ring slot is written again before the feed has made all 16 Nc reads of its segment, no slot is read before its 2 Nc words are written, both banks read the same slot, and a Doppler phase that ends without an abort leaves no segment unread, so every fetched segment is read exactly once.
      - ``ctg_dfft_ring``, full proof
      - ``a_refill_after_reads``, ``a_read_after_fill``, ``a_all_read_at_end``
@@ -336,7 +340,7 @@ Each property below is proved by SymbiYosys at small sizes and checked in simula
      - ``a_header_after_records``, ``a_no_record_after_header``, ``a_beat_addressed``, ``a_done_after_header_answer``, ``a_no_done_after_abort``, ``a_idle_bursts_sent``, ``a_detections_after_done``
      - ``review_br2_list_queued_last_record_slverr``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
 
-The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof.
+The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof. Neither has the rule that each buffer keeps the settings of the frame that took it, which ``ctg_seq_cube_checker`` asserts in simulation (``a_settings_of_owner``, ``a_settings_steady``).
 
 Cover points
 ------------

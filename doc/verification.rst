@@ -708,7 +708,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4, whose RTL is that of this tree, they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4 they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
@@ -746,10 +746,10 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - abc pdr, full proof (289 s)
      - ``ctg_cube_write_arb_checker`` (new), bound in the full build
    * - ``ctg_seq_cube``
-     - ``ctg_seq_frames``, ``ctg_seq_cube``, ``ctg_seq_backend`` and ``ctg_seq_abort`` together, frame numbers of three bits, every other input free
-     - a frame takes its buffer exactly when the buffer is free and the frame is not skipped, the front end never writes a buffer that the back end holds, a buffer goes to the back end only in the cycle after its frame's last write response with BACKEND.ENABLE latched and no abort, the back end lets it go only with DETECTIONS of its frame or in an abort, a buffer is kept for software only under CUBE_HOLD after a done frame or a back end and leaves that hold only by CUBE_RELEASE or CUBE_HOLD cleared, an aborted frame frees its buffer, a core reset frees both
-     - abc pdr, full proof (5 s)
-     - ``ctg_seq_cube_checker``, bound to ``ctg_seq`` in the full build
+     - ``ctg_seq_frames``, ``ctg_seq_cube``, ``ctg_seq_backend`` and ``ctg_seq_abort`` together, full 32-bit frame numbers, every other input free
+     - a frame takes its buffer exactly when the buffer is free and the frame is not skipped, the front end never writes a buffer that the back end holds, a buffer goes to the back end only in the cycle after its frame's last write response with BACKEND.ENABLE latched and no abort, the back end lets it go only with DETECTIONS of its frame or in an abort, a buffer is kept for software only under CUBE_HOLD after a done frame or a back end and leaves that hold only by CUBE_RELEASE or CUBE_HOLD cleared, an aborted frame frees its buffer, a core reset frees both, every owner event makes its change (a done frame goes to the back end or is kept or freed under CUBE_HOLD, DETECTIONS and CUBE_RELEASE free, an abort empties the queue at once and ends with the back end empty)
+     - abc pdr, full proof (5 s at commit 8f6c0b4, 2 s with the owner-event properties at commit f7e26e0)
+     - ``ctg_seq_cube_checker``, bound to ``ctg_seq`` in the full build, which also asserts in simulation only that each buffer keeps the settings of the frame that took it
    * - ``ctg_dfft_ring``
      - ``ctg_dfft_fetch`` and ``ctg_dfft_feed`` at Nc = 256 (12 ring slots) with S = 1, 3 and 12, any R, one ring slot picked freely
      - a slot is written again only after the feed has made all 16 Nc reads of its segment, a slot is read only once all 2 Nc words of its segment are written, both banks read the same slot, and a phase that ends without an abort leaves no segment unread
@@ -758,7 +758,7 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
    * - ``ctg_aoa_fetch``
      - ``ctg_aoa_fetch`` with the FIFO model, Nc = 32 and Nc = 16 with S = 2 and 3 (exponent bursts, two segments to a beat at Nc = 16) and Nc = 64 with S = 1, up to 64 detections, beat data free
      - every read names the detection at the head of the list order and the slot, plane, half and beat count due next, detections reach the correction in list order, and a tracked mantissa beat and exponent beat each reach the correction with the detection and slot that asked for them
-     - smtbmc bitwuzla, 1-step induction with helpers, full proof (17 to 198 s a task)
+     - smtbmc bitwuzla, 1-step induction with helpers, full proof (17 to 198 s a task at commit 8f6c0b4, and 21 to 119 s with the shorter credit loop of the fetch and its helper at commit f7e26e0)
      - ``ctg_aoa_order_checker``, which follows every beat to its read
    * - ``ctg_out_list``
      - ``ctg_out_list`` with the FIFO model, against a model of its client in ``ctg_cube``, up to 1,024 records at any base
@@ -808,7 +808,7 @@ What is not proved:
 - Nc = 16, where two segments share an exponent beat, in the ring proof. The fetch proof has tasks at Nc = 16 with S = 2 and 3.
 - The crossing rules under ABORT and commit, which are asserted in simulation only (see :doc:`test_plan`, Formal properties).
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
-- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but the checker has no assertion of the limit of 64 or of the write-idle flags. No top-level case reaches the limit (BR5 of :doc:`design_review`), and the write-idle flags are seen only at the ports, through ``review_br1_last_write_back_queued`` and the order checks of the back-end cases.
+- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but the checker has no assertion of the limit of 64 or of the write-idle flags. The limit is checked at the port by ``ports_write_responses_held_to_limit`` (BR5 of :doc:`design_review`), and the write-idle flags are seen only at the ports, through ``review_br1_last_write_back_queued`` and the order checks of the back-end cases.
 
 Coverage
 --------
