@@ -39,7 +39,7 @@ First review
      - high
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors, 1,024 detections. A one-deep angle prefetch pays 150 ns per detection and misses the latency bound.
      - A fetch queue with up to 16 reads outstanding across detections.
-     - ``angle_dr5_fetch_queue`` (165,010 cycles against a bound of 182,202, 90.6 %, commits b99bc6f and 720f706)
+     - ``angle_dr5_fetch_queue`` (165,010 cycles against a bound of 182,202, 90.6 %, commits b99bc6f and 720f706, and 165,008 on commit f7e26e0)
    * - DR6
      - medium
      - S = 1, Nc = 256, R = 512. A corner-turn ring of one bin pair holds one segment and every pair waits for its fetch.
@@ -212,7 +212,7 @@ The angle-estimation plan was reviewed after its specification was written and w
      - medium
      - With a small steering grid, 2 S single-beat reads at 16 outstanding and 150 ns take longer than the MACs (S = 12 with one vector and 1,024 detections), so the text's claim that the fetch is hidden was false and target 4 can be missed there.
      - :doc:`backend` gives the cost of a detection as the larger of its MAC cycles and its fetch time. The beat queues of the fetch hold 16 mantissa beats, so the 16 cube reads stay outstanding, and at Nc = 32 the exponents of a detection are read as one burst of S beats (14 reads instead of 24 at S = 12).
-     - ``angle_ar1_fetch_s12_one_vector`` (CI) at R = 128, S = 12, Nc = 32, one vector and 1,024 detections: 458,146 cycles against a bound of 459,296 (99.7 %, commits b99bc6f and 720f706), and 506,828 before the exponent bursts. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``) meets it at 1 to 32 vectors, at 98.3 % of the bound at most (commits 89e4be2 and 720f706). ``angle_ar1_fetch_s12_nc16_one_vector`` (CI) at R = 256, Nc = 16 missed it with the exponents read as 2 S single beats (494,433 against 459,296, 107.7 %). The fetch now reads them as one burst of ceil(S / 2) beats, two segments to a beat, and the case meets the bound (456,406, 99.4 %, commits b99bc6f and 720f706). The margin stays thin, which the README lists as a known issue.
+     - ``angle_ar1_fetch_s12_one_vector`` (CI) at R = 128, S = 12, Nc = 32, one vector and 1,024 detections: 458,146 cycles against a bound of 459,296 (99.7 %, commits b99bc6f and 720f706), 457,323 (99.6 %) on commit f7e26e0 with the shorter credit loop of the fetch, and 506,828 before the exponent bursts. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``) meets it at 1 to 32 vectors, at 98.3 % of the bound at most (commits 89e4be2 and 720f706). ``angle_ar1_fetch_s12_nc16_one_vector`` (CI) at R = 256, Nc = 16 missed it with the exponents read as 2 S single beats (494,433 against 459,296, 107.7 %). The fetch now reads them as one burst of ceil(S / 2) beats, two segments to a beat, and the case meets the bound (456,406, 99.4 %, commits b99bc6f and 720f706, and 455,397, 99.2 %, on commit f7e26e0). The margin stays thin, which the README lists as a known issue.
    * - AR2
      - medium
      - The terms of target 4 were not defined where software and tests read them.

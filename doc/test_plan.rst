@@ -64,7 +64,7 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
    * - AR1
      - ``angle_ar1_fetch_s12_one_vector``, and outside CI ``angle_ar1_fetch_s12_vector_sweep``
      - N = R = 128, S = 12, Nc = 32, both CFAR arms off, one steering vector (2 to 32 in the sweep), a lattice of peaks over noise that gives exactly 1,024 detections, memory at 8 GB/s and 150 ns.
-     - Latency within the bound of target 4 and the list equal to the model. The CI case takes 99.7 % of the bound (commits b99bc6f and 720f706) and the sweep 89.0 % to 98.3 % (commit 720f706, 98.1 % at most on 89e4be2), so both pass. The same lattice at Nc = 16 and R = N = 256 (``angle_ar1_fetch_s12_nc16_one_vector``, CI) took 107.7 % with the exponents read as single beats, and takes 99.4 % with the exponent bursts (commits b99bc6f and 720f706).
+     - Latency within the bound of target 4 and the list equal to the model. The CI case takes 99.7 % of the bound (commits b99bc6f and 720f706) and 99.6 % with the shorter credit loop of the fetch (commit f7e26e0) and the sweep 89.0 % to 98.3 % (commit 720f706, 98.1 % at most on 89e4be2), so both pass. The same lattice at Nc = 16 and R = N = 256 (``angle_ar1_fetch_s12_nc16_one_vector``, CI) took 107.7 % with the exponents read as single beats, and takes 99.4 % with the exponent bursts (commits b99bc6f and 720f706) and 99.2 % on commit f7e26e0.
    * - BR1
      - ``review_br1_last_write_back_queued``
      - S = 4, Nc = 16, R = 64. AW held low for 20,000 cycles once the second-to-last write-back burst is taken.

@@ -678,6 +678,8 @@ The table is from seed 1 on commit 720f706, whose RTL is that of commit 89d9caa,
 
 The figures moved little with the RTL. On commit 17f502f the first four rows gave 100,312, 165,003, 1,125,165 and 4,730,916 cycles, and on commit b99bc6f, with the registered read beat and write response of the cube port, the first two and the AR1 rows gave the figures of the table. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three rows also met the bound at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run after 89e4be2.
 
+On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and the cube's record and write-back ports gained a register stage, the AR1 rows took 457,323 (99.6 %) and 455,397 cycles (99.2 %), with 55.2 and 51.9 fetch cycles a detection, and the reduced and DR5 rows 100,316 and 165,008 cycles, at seed 1. The default frame, ``angle_latency_s12_nc64`` and the vector sweep were not run on that commit.
+
 Continuous integration
 ----------------------
 
