@@ -386,7 +386,7 @@ Each point is a cover property of a bound checker, listed with its case in ``dv/
 Sign-off
 --------
 
-A release needs the criteria below. The status column gives the last measurement of each, from the README's figures.
+A release needs the criteria below. The status column gives the last measurement of each, from the README and from :doc:`verification`.
 
 .. list-table::
    :header-rows: 1

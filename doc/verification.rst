@@ -975,4 +975,4 @@ Run time
 
 For comparison, a plain ``make test`` took 24 min 4 s of wall time and 31 min of CPU time on two cores at commit ec6389b, and the earlier ``make coverage``, which built the CI set again and ran its cases one after another, took 47 min 31 s at commit 983f3aa. One instrumented run with the cases side by side now replaces the two.
 
-All these runs are older than this tree's CI set of 136 cases. The whole ``.ci/run`` of commit 89d9caa, with lint, elab, formal and mutants besides, took 30 min 51 s of wall time and 170 min of CPU time on eight cores, and this tree was not timed on two cores.
+All these runs are older than the CI set of 136 cases of commit 89d9caa, which has since grown to 141 cases (commit d5b67ad). The whole ``.ci/run`` of commit 89d9caa, with lint, elab, formal and mutants besides, took 30 min 51 s of wall time and 170 min of CPU time on eight cores, and this tree was not timed on two cores.
