@@ -1,7 +1,7 @@
 Test plan
 =========
 
-This plan names, for each rule of the design review and of :doc:`interface` that a test must show, the case that forces it, its configuration and what it expects. The results are in :doc:`verification`, :doc:`verification_tests` and :doc:`verification_fft`, and the cases of the front end and of the first back-end findings (DR1, DR7, DR8, the list header after the last record response, ties across the Doppler wrap, the list at M and M + 1, and the chapter example) are described there.
+Each rule of the design review and of :doc:`interface` that a test must show has a case here that forces it, with its configuration and the expected outcome. The front-end cases and those of the first back-end findings (DR1, DR7, DR8, the list header after the last record response, ties across the Doppler wrap, the list at M and M + 1, and the chapter example) are described with their results in :doc:`verification_tests`, and the other results are in :doc:`verification` and :doc:`verification_fft`.
 
 Back end
 --------
