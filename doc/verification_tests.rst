@@ -376,8 +376,8 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - all pass, 43 to 105 s each with other jobs on the machine. At seed 1 frame 0 listed 5 detections in each case, read with 4, 6 and 5 requests a detection (S = 2 at Nc = 64, S = 5 at Nc = 16 with one exponent request of 3 beats, S = 4 at Nc = 32 with one of 4 beats). Each detection given a failed beat (2, 2 and 1) had angle fields in the model that the zeros change, the list matched the model with the beats taken as zero, and ``irq`` rose 5 cycles after the first failed beat
    * - ``ports_write_responses_held_to_limit`` and ``ports_doppler_fetch_errors_zeroed``, seeds 1, 2 and 3, on the RTL of 8f6c0b4
      - all pass, 100 to 125 s and 89 to 112 s with other jobs on the machine. With every write response held, at most 64, 50 and 60 bursts were taken and not answered for the front end, the write-back and the list at each seed, with 128 releases at an ID with 64 open, 458 after 500 cycles without a write address, and 180 to 207 list bursts over the two frames. In the Doppler case each failed beat changed 32 or 33 of frame 1's 2,048 write-back records and exponent bytes in the model, and the write-back, map and list matched that model
-   * - the 14 memory-port cases of the CI set, seed 1, on the RTL of 60d0c05, and the seven register-port cases with ``registers_reset_and_map`` on the head build at the same commit
-     - all pass, 27 to 129 s each for the memory port with other jobs on the machine
+   * - the 14 memory-port cases of the CI set, seed 1, on the RTL of 60d0c05 and of 936cca0 (cube port stages, write-back grants up to 48 open bursts), the three angle-fetch error cases and ``ports_random_handshakes_angles`` also on 6f22ef3 (angle fetch credit loop), and the seven register-port cases with ``registers_reset_and_map`` on the head build at 60d0c05
+     - all pass, 27 to 129 s each for the memory port with other jobs on the machine. On 936cca0 the held write responses reached 64, 48 and 60 open bursts for the front end, the write-back and the list
    * - the seven register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6, at fbee5e0 and at f204925, whose cube port registers the read beat and the write response
