@@ -123,7 +123,7 @@ The decoder sign-extends each mantissa to 16 bits and shifts it left by E. The e
 Record builder
 --------------
 
-Bins are encoded one per cycle. The encoder's input stage loads whenever it can take a group, so ``rfft_bfp_bin_valid`` reaches only its valid flop. The even group of each pair waits in its own register, and the odd group completes the record in one of two output entries of a ``ctg_skid_buffer``, written and read in turn by two pointers. The encoder is stalled only while the entry to be written is still full and the next group is odd, which the entry flags tell a cycle ahead, so ``bfp_out_record_ready`` moves only the buffer's state, kept once per 48 data bits, and the chirp state and never reaches the encoder (37 flop pins in ``make loads``). Records can leave back to back under back-pressure and one record per two cycles leaves at full input rate. A record is presented three cycles after its odd bin is accepted.
+Bins are encoded one per cycle. The encoder's input stage loads whenever it can take a group, so ``rfft_bfp_bin_valid`` reaches only its valid flop. The even group of each pair waits in its own register, and the odd group completes the record in one of two output entries of a ``ctg_skid_buffer``, written and read in turn by two pointers. The encoder is stalled only while the entry to be written is still full and the next group is odd, which the entry flags tell a cycle ahead, so ``bfp_out_record_ready`` moves only the buffer's state and the chirp state and never reaches the encoder. The buffer keeps its state once per 72 data bits, eight groups for the 531-bit record. Records can leave back to back under back-pressure and one record per two cycles leaves at full input rate. A record is presented three cycles after its odd bin is accepted.
 
 The pair index counts records from the first flag, so it runs 0 to R / 2 - 1 within a chirp. The record takes its first flag from the even bin and its last flag from the odd bin.
 

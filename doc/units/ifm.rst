@@ -95,7 +95,7 @@ Five more stages follow the tap:
 
 Results go into a 16-entry ``ctg_fifo_sync`` toward ctg_rfft. Nothing inside the unit is stalled by ``ifm_rfft_ready``. Instead, beats are accepted, and the line drains after a chirp, only while the FIFO holds three beats or fewer. That leaves room for everything in the ten stages between input and FIFO.
 
-The FIFO is read into a two-entry output buffer (``ctg_skid_buffer``) that drives ``ifm_rfft_valid`` and ``ifm_rfft_beat``. The FIFO is read whenever the entry to be written next is free, which the entry flags show, so ``ifm_rfft_ready`` never reaches the FIFO, and beats still leave in consecutive cycles. It reaches the buffer's state, kept once per 48 data bits, and the count of chirps whose last beat has left, 39 flop pins in ``make loads``. The buffer adds one cycle to the path and two beats of room that the FIFO level does not count, so the admission limit stays on the safe side.
+The FIFO is read into a two-entry output buffer (``ctg_skid_buffer``) that drives ``ifm_rfft_valid`` and ``ifm_rfft_beat``. The FIFO is read whenever the entry to be written next is free, which the entry flags show, so ``ifm_rfft_ready`` never reaches the FIFO, and beats still leave in consecutive cycles. It reaches the buffer's state, kept once per 72 data bits (eight groups for a beat of all lanes), and the count of chirps whose last beat has left. The buffer adds one cycle to the path and two beats of room that the FIFO level does not count, so the admission limit stays on the safe side.
 
 Chirps
 ------

@@ -208,7 +208,7 @@ Storage
 
 Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a word holds that sample of two neighbouring lanes, so a beat writes whole words. Samples n and n + N/2 differ in one bit of n, so they sit in different banks for every N and one cycle reads both. In the bit-reverse buffer, bin k sits in bank (k[L-1], k[0]) at row k[L-2:1] with the exponent of its pair. A core output pair (k, k + N/2) goes to two banks of the same parity, and two neighbouring bins k, k + 1 are read from banks of different parity. The cube conversion then writes bins 2p and 2p + 1 of a lane as one transpose word, and the output reads that word twice, once per bin.
 
-No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. The four-bin output buffer of the transpose is read into a two-entry output stage (``ctg_skid_buffer``) that drives ``rfft_bfp_valid`` and ``rfft_bfp_bin``, so ``rfft_bfp_ready`` reaches the stage's state, kept once per 48 data bits (33 flop pins in ``make loads``) instead of every lane's read slot. Bins still leave in consecutive cycles, one cycle later, and a status is offered only once the stage is empty too. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
+No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. The four-bin output buffer of the transpose is read into a two-entry output stage (``ctg_skid_buffer``) that drives ``rfft_bfp_valid`` and ``rfft_bfp_bin``, so ``rfft_bfp_ready`` reaches the stage's state, kept once per 72 data bits (eight groups for a bin), instead of every lane's read slot. Bins still leave in consecutive cycles, one cycle later, and a status is offered only once the stage is empty too. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
 
 Reduced size
 ------------

@@ -177,8 +177,10 @@ module ctg_bfp
           data: {encoder_mantissa, even_mantissa_q}
       };
 
+  // Groups of 72 bits keep the buffer's state eight times for a record.
   ctg_skid_buffer #(
-      .WIDTH(ENTRY_W)
+      .WIDTH(ENTRY_W),
+      .GROUP_BITS(72)
   ) u_record_buffer (
       .clk(clk),
       .rst_n(rst_n),

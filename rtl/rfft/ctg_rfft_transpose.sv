@@ -399,9 +399,10 @@ module ctg_rfft_transpose
   // OUTPUT STAGE
   // Two entries behind the buffer, read from flops, so rfft_bfp_ready reaches only the entry
   // flags and the read pick instead of every lane's read slot, and bins still leave in
-  // consecutive cycles.
+  // consecutive cycles. Groups of 72 bits keep the stage's state eight times for a bin.
   ctg_skid_buffer #(
-      .WIDTH($bits(ctg_bin_t))
+      .WIDTH($bits(ctg_bin_t)),
+      .GROUP_BITS(72)
   ) u_out_stage (
       .clk(core_clk),
       .rst_n(core_rst_n),
