@@ -6,7 +6,7 @@ ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit
 Ports
 -----
 
-Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-data payloads come from registers. The handshake outputs are small functions of flops. The abort levels, the buffer settings, the drop notice and the chirp status are registered at the port before any use. The record and write-back ports are registered in a port stage in front of a two-entry input buffer, and the Doppler request port meets a two-entry input buffer. On the AXI side the address and write-data channels leave through two-entry output buffers, and the read data and the write response are registered at the port (see AXI port stages). Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-data payloads come from registers. The handshake outputs are small functions of flops. The abort levels, the buffer settings, the drop notice and the chirp status are registered at the port before any use, and the record, write-back and Doppler request ports each meet a two-entry input buffer. On the AXI side the address and write-data channels leave through two-entry output buffers, and the read data and the write response are registered at the port (see AXI port stages). Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -189,14 +189,14 @@ Responses
 
 The front end writes with one ID, so its responses return in issue order. A tag queue of 64 entries keeps the buffer bit and the frame-last mark of each front-end burst, and a front-end burst is granted only while the tag queue has room. At most 64 front-end bursts are therefore outstanding. The frame-last mark sits on the exponent write of the frame's last record, which is the last front-end burst of the frame, so ``cube_seq_frame_done`` follows its response. An error response is reported with its client and response, and for the front end with the buffer from the tag. The write still counts as returned.
 
-Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back is granted while fewer than 48 of its bursts are open and the list while fewer than 60 are, so with what their queues, port stage, input buffer and intake stages can hold neither client ever has more than 64 bursts taken and not answered. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
+Each client has an 8-bit count of bursts granted and not yet answered, indexed by ID. The write-back is granted while fewer than 50 of its bursts are open and the list while fewer than 60 are, so with what their queues, input buffer and intake stages can hold neither client ever has more than 64 bursts taken and not answered. ``cube_seq_write_idle`` is formed from these counts and the client's queues. No angle writes exist in this release, so bit 3 stays high.
 
 Write arbiter
 ~~~~~~~~~~~~~
 
 Three clients share the write channels: the front end (ID 0), the Doppler write-back (ID 1) and the detection list (ID 2). The arbiter grants one burst per cycle at most, with fixed priority front end, write-back, list, and only while the address buffer has a free entry. A grant moves the burst into the two-entry address buffer in front of AWVALID and puts its client into a four-entry order queue, and the data beats are then taken from the head client's data queue into the two-entry data buffer in front of WVALID until WLAST. Beats therefore follow address order and bursts never interleave. Because the order entry is made at the grant, the data of a burst is offered whether or not its address has been taken, so a slave that waits for WVALID before AWREADY cannot lock the port.
 
-Write-back records take the same shapes as front-end records. A record first passes a port stage and a two-entry input buffer (see Input buffers), then an intake of two stages forms the index ((p S + t) Nc + d), the product p S in the first stage and the shifts and adds in the second, and a second instance of the issue stage makes the record burst and the strobed exponent beat into the write-back queues. The list writer's address and data go into queues of their own, and its beats get every strobe. Every flop queue of the unit loads the free entry at its write pointer in every cycle and moves only its pointer and level on a push, so a valid offered to a queue reaches a few flops. The writer must not hold an address back until its data is taken.
+Write-back records take the same shapes as front-end records. A record first enters a two-entry input buffer (see Input buffers), then an intake of two stages forms the index ((p S + t) Nc + d), the product p S in the first stage and the shifts and adds in the second, and a second instance of the issue stage makes the record burst and the strobed exponent beat into the write-back queues. The list writer's address and data go into queues of their own, and its beats get every strobe. Every flop queue of the unit loads the free entry at its write pointer in every cycle and moves only its pointer and level on a push, so a valid offered to a queue reaches a few flops. The writer must not hold an address back until its data is taken.
 
 Read path
 ~~~~~~~~~
@@ -206,11 +206,7 @@ A read request names a buffer, a plane, a place (p, t, k) and a number of beats.
 Input buffers
 ~~~~~~~~~~~~~
 
-The intakes of front-end records, write-back records and Doppler read requests form their ready from the stages behind them. Each of these ports therefore meets a ``ctg_skid_buffer`` of two entries, whose ready and valid come from its entry flags. The free entry at the write pointer loads the buffer's input data in every cycle, so its input valid reaches only the flags and the pointer. The buffer keeps that state once per 48 data bits, so for the 531-bit record and the 542-bit write-back record the valid would still reach three or four flop pins in each of 12 groups.
-
-The record and write-back ports are therefore registered in a port stage first. The stage holds one entry, and its valid is kept in 12 copies, one per 48 data bits, so the port's valid reaches one flop per copy. A stage loads the port's data whenever it is empty or its entry moves into the buffer in that cycle, which the buffer's ready shows. The port's ready is high in the same case, so it is still formed from flops (the stage valid and the buffer's full flag), and the producer is held back only while the stage and both buffer entries are full. A steady stream still passes at one transfer per cycle. A record reaches its intake a cycle later than through the buffer alone.
-
-The stages and buffers count in the idle levels (the record path in ``cube_seq_idle``, the write-back path in bit 1 of ``cube_seq_write_idle``, the request buffer in ``cube_seq_read_idle``). The write-back stage and buffer and the request buffer are emptied by the registered abort (see Abort and resets). The angle fetch's requests go straight to the read path, whose first stage loads whenever it can take a request.
+The intakes of front-end records, write-back records and Doppler read requests form their ready from the stages behind them. Each of these ports therefore meets a ``ctg_skid_buffer`` of two entries first, whose ready and valid come from its entry flags. The free entry at the write pointer loads the port's data in every cycle, so the port's valid reaches only the flags and the pointer. The buffer keeps its flags and pointers once per group of data bits, and each group takes the valid through a gate of its own, so the valid reaches three flop pins per group, four where an abort also clears the buffer. The record buffer (531 bits) takes groups of 64 bits and the write-back buffer (542 bits) groups of 80 bits, so the record valid reaches 9 groups and the write-back valid 7, and each reaches fewer than 32 flops. The request buffer keeps the default of 48 bits. The producer is held back only while both entries are full, so a steady stream still passes at one transfer per cycle, one cycle later than before. The buffers count in the idle levels (the record buffer in ``cube_seq_idle``, the write-back buffer in bit 1 of ``cube_seq_write_idle``, the request buffer in ``cube_seq_read_idle``). The write-back and request buffers are emptied by the registered abort (see Abort and resets). The angle fetch's requests go straight to the read path, whose first stage loads whenever it can take a request.
 
 Dropped frames
 ~~~~~~~~~~~~~~
@@ -226,14 +222,14 @@ While ``seq_fe_flush`` and ``seq_fe_abort`` are both high, front-end records are
 
 Both abort levels are registered at the port, once for each block they clear, so every block acts in the cycle after the level rises or falls, the same cycle as the back-end units. A record or request taken in the cycle the level rises is therefore dropped a cycle later, and ``cube_seq_idle``, ``cube_seq_read_idle`` and ``cube_seq_write_idle`` are formed from the blocks' own state, so they stay low until the work taken in that cycle has been dropped or answered. For the same reason a request or write-back record first offered in the cycle after ``seq_be_abort`` falls would still be dropped. The back-end units are halted until their next start then, which comes two cycles later at the earliest, and the checker asserts that nothing new is offered in that cycle.
 
-While ``seq_be_abort`` is high the read pipeline, the splitter, the write-back port stage and the input buffers of write-back records and Doppler requests are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the address buffer stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
+While ``seq_be_abort`` is high the read pipeline, the splitter and the input buffers of write-back records and Doppler requests are emptied, new read requests and write-back records are taken and dropped, and no read burst is started. A burst already in the address buffer stays there until it is taken, and every outstanding read still returns its beats to the client. The write-back record in the issue stage completes its bursts, so no address is left without its data. List bursts already taken are written.
 
 A core reset clears every flop. AWVALID, WVALID and ARVALID are low while ``rst_n`` is low and in the first cycle after release, and the chirp and record readies and ``bready`` stay low for that cycle too. Writes in flight are lost with the interconnect, which shares the reset.
 
 Timing
 ~~~~~~
 
-The abort levels are registered once per block they clear (three copies of the front-end level, six of ``seq_be_abort``). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The record and write-back valids reach only the valid copies of their port stage, the Doppler request valid its input buffer, the list valids only their queue pointers and levels, and the angle request valid the first stage's valid flop, and the drop notice is registered. The AXI inputs are taken at the port stages below.
+The abort levels are registered once per block they clear (three copies of the front-end level, five of ``seq_be_abort``). The chirp status and its valid load only the slot. The buffer settings change only when a frame takes its buffer, thousands of cycles before its first record or back-end request, so they are registered too: the chirp count and slot count once for the record intake, the write-back intake and the read path each, and the plane bases once. Each of these inputs then reaches at most three flops in the same cycle. The record, write-back and Doppler request valids reach only their input buffers, the list valids only their queue pointers and levels, and the angle request valid the first stage's valid flop, and the drop notice is registered. The AXI inputs are taken at the port stages below.
 
 No stage holds more than one multiply or one wide add. The chirp start index is a shift and a 21-bit add, the per-record index one 21-bit add, and each plane address one 40-bit add from registered operands. On the read and write-back paths the 9 x 4 product p S has a stage of its own, the index a stage of its own, and the plane address a 40-bit add from flops. The splitter's next address is a 40-bit add from its own flops. The write buffer output is registered in the FIFO before the issue stage uses it. The burst issue sees only flops: the address buffer's free entry, the order queue and the read count.
 
@@ -285,7 +281,7 @@ The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`
      - 7
      - 1
 
-The record and write-back valids reach 36 and 48 pins, through the state that their ``ctg_skid_buffer`` keeps for every group of its wide payload.
+On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins, through the state that their ``ctg_skid_buffer`` kept for every 48 bits of its wide payload. With 64-bit and 80-bit groups they reach 27 and 28 pins.
 
 Reduced size
 ~~~~~~~~~~~~
@@ -364,7 +360,7 @@ Verification
      - 3, 32, 64
      - records back to back with the port always ready: the write rate (not part of the CI set)
 
-All twelve cases of the CI set passed in the last run. The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus those in the address buffer and a last beat still in the read-data port register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
+All twelve cases of the CI set passed in the last run. The checker also asserts that no client has more than 64 write bursts granted and not answered, and that each back-end write client has at most 64 bursts accepted at its port and not answered at B (two per write-back record, one per list address), with nothing accepted at that count. The write-back count is checked only from the client's first write-idle cycle after an abort, because records taken around an abort can be dropped. The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus those in the address buffer and a last beat still in the read-data port register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
 Open points
 -----------

@@ -165,10 +165,10 @@ module ctg_cube
 
   localparam int unsigned ARB_CLIENTS = 3;
   // Grants stop early enough that the bursts granted and those still queued inside ctg_cube
-  // never exceed BE_OUTSTANDING_MAX per client. A write-back record can sit in the port stage,
-  // the two entries of the input buffer, the two intake stages and the issue stage, two
-  // bursts each, besides the address queue.
-  localparam int unsigned WB_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH - 12;
+  // never exceed BE_OUTSTANDING_MAX per client. A write-back record can sit in the two entries
+  // of the input buffer, the two intake stages and the issue stage, two bursts each, besides
+  // the address queue.
+  localparam int unsigned WB_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH - 10;
   localparam int unsigned LIST_COUNT_LIMIT = BE_OUTSTANDING_MAX - CHANNEL_DEPTH;
 
   logic            [    ARB_CLIENTS-1:0] arb_aw_valid;
@@ -226,7 +226,7 @@ module ctg_cube
   // sequencer flop drives the write buffer, the intakes and the read path together. The
   // blocks act a cycle after the sequencer, in the same cycle as the back-end units.
   logic [2:0] discard_q;  // record intake, write buffer, burst issue
-  logic [5:0] be_abort_q;  // write-back intake and issue, read path, input buffers, port stage
+  logic [4:0] be_abort_q;  // write-back intake, write-back issue, read path, their input buffers
 
   // An ADC-domain reset raises the flush too, but complete chirps are still written then,
   // so only an abort discards.
@@ -243,7 +243,7 @@ module ctg_cube
     end
   end
 
-  for (genvar copy = 0; copy < 6; copy++) begin : g_be_abort_copy
+  for (genvar copy = 0; copy < 5; copy++) begin : g_be_abort_copy
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -256,122 +256,62 @@ module ctg_cube
 
   // INPUT BUFFERS
   // The record, write-back and Doppler request intakes form their ready from the stages
-  // behind them, so each port first meets a two-entry buffer whose ready and valid come from
-  // flops. The write-back and request buffers empty under the registered abort, which drops
-  // what the intakes behind them would have dropped.
-  localparam int unsigned RECORD_IN_W = $bits(ctg_record_t);
-  localparam int unsigned WB_W = $bits(ctg_cube_wb_t);
-  localparam int unsigned STAGE_GROUP_BITS = 48;
-  localparam int unsigned RECORD_GROUPS = (RECORD_IN_W + STAGE_GROUP_BITS - 1) / STAGE_GROUP_BITS;
-  localparam int unsigned WB_GROUPS = (WB_W + STAGE_GROUP_BITS - 1) / STAGE_GROUP_BITS;
+  // behind them, so each port first meets a two-entry buffer. Its ready and valid come from
+  // flops, and the port's valid reaches only the entry flags and pointer. The write-back and
+  // request buffers empty under the registered abort, which drops what the intakes behind
+  // them would have dropped.
+  logic                   record_in_valid;
+  logic                   record_in_ready;
+  ctg_record_t            record_in;
+  logic             [1:0] record_in_held;
+  logic                   wb_in_valid;
+  logic                   wb_in_ready;
+  ctg_cube_wb_t           wb_in;
+  logic             [1:0] wb_in_held;
+  logic                   rd_req_in_valid;
+  ctg_cube_rd_req_t       rd_req_in;
+  logic             [1:0] rd_req_in_held;
+  logic                   record_port_ready;
+  logic                   wb_port_ready;
+  logic                   rd_req_port_ready;
 
-  logic                                 record_in_valid;
-  logic                                 record_in_ready;
-  ctg_record_t                          record_in;
-  logic             [              1:0] record_in_held;
-  logic                                 wb_in_valid;
-  logic                                 wb_in_ready;
-  ctg_cube_wb_t                         wb_in;
-  logic             [              1:0] wb_in_held;
-  logic                                 rd_req_in_valid;
-  ctg_cube_rd_req_t                     rd_req_in;
-  logic             [              1:0] rd_req_in_held;
-  logic                                 record_port_ready;
-  logic                                 wb_port_ready;
-  logic                                 rd_req_port_ready;
-  logic             [RECORD_GROUPS-1:0] record_stage_valid_q;  // one copy per 48 bits
-  logic             [  RECORD_IN_W-1:0] record_stage_q;
-  logic             [    WB_GROUPS-1:0] wb_stage_valid_q;  // one copy per 48 bits
-  logic             [         WB_W-1:0] wb_stage_q;
-
-  // PORT STAGES
-  // The record and write-back ports are registered in front of their buffers, with the
-  // stage valid kept once per 48 data bits as the buffer keeps its state, so the port's
-  // valid reaches one flop per group instead of the buffer state of every group. A stage
-  // loads whenever it is empty or its entry moves into the buffer. The buffer's ready comes
-  // from its entry flags, so the port's ready is still formed from flops, and a steady
-  // stream still passes at one transfer per cycle.
-  for (genvar g = 0; g < RECORD_GROUPS; g++) begin : g_record_stage
-    localparam int unsigned LOW = g * STAGE_GROUP_BITS;
-    localparam int unsigned BITS = (RECORD_IN_W - LOW < STAGE_GROUP_BITS) ? RECORD_IN_W - LOW : STAGE_GROUP_BITS;
-
-    logic load;
-
-    assign load = !record_stage_valid_q[g] || record_port_ready;
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        record_stage_valid_q[g] <= 1'b0;
-      end else if (load) begin
-        record_stage_valid_q[g] <= bfp_cube_record_valid && active_q;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (load) record_stage_q[LOW+:BITS] <= bfp_cube_record[LOW+:BITS];
-    end
-  end
-
-  assign bfp_cube_record_ready = active_q && (!record_stage_valid_q[0] || record_port_ready);
-
-  // Records offered during the abort are taken and dropped, as the intake does.
-  for (genvar g = 0; g < WB_GROUPS; g++) begin : g_wb_stage
-    localparam int unsigned LOW = g * STAGE_GROUP_BITS;
-    localparam int unsigned BITS = (WB_W - LOW < STAGE_GROUP_BITS) ? WB_W - LOW : STAGE_GROUP_BITS;
-
-    logic load;
-
-    assign load = !wb_stage_valid_q[g] || wb_port_ready;
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wb_stage_valid_q[g] <= 1'b0;
-      end else if (be_abort_q[5]) begin
-        wb_stage_valid_q[g] <= 1'b0;
-      end else if (load) begin
-        wb_stage_valid_q[g] <= dfft_cube_wb_valid && active_q;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (load) wb_stage_q[LOW+:BITS] <= dfft_cube_wb[LOW+:BITS];
-    end
-  end
-
-  assign dfft_cube_wb_ready = active_q && (!wb_stage_valid_q[0] || wb_port_ready);
-
-  // BUFFERS
+  // The record and write-back buffers keep their state once per 64 and 80 data bits, so the
+  // port's valid reaches 9 and 7 groups, three and four flop pins each.
   ctg_skid_buffer #(
-      .WIDTH(RECORD_IN_W)
+      .WIDTH($bits(ctg_record_t)),
+      .GROUP_BITS(64)
   ) u_record_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(record_stage_valid_q[0]),
+      .in_valid(bfp_cube_record_valid && active_q),
       .in_ready(record_port_ready),
-      .in_data(record_stage_q),
+      .in_data(bfp_cube_record),
       .out_valid(record_in_valid),
       .out_ready(record_in_ready),
       .out_data(record_in),
       .held(record_in_held)
   );
 
+  assign bfp_cube_record_ready = record_port_ready && active_q;
+
   ctg_skid_buffer #(
-      .WIDTH(WB_W)
+      .WIDTH($bits(ctg_cube_wb_t)),
+      .GROUP_BITS(80)
   ) u_wb_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .clear(be_abort_q[3]),
-      .in_valid(wb_stage_valid_q[0]),
+      .in_valid(dfft_cube_wb_valid && active_q),
       .in_ready(wb_port_ready),
-      .in_data(wb_stage_q),
+      .in_data(dfft_cube_wb),
       .out_valid(wb_in_valid),
       .out_ready(wb_in_ready),
       .out_data(wb_in),
       .held(wb_in_held)
   );
+
+  assign dfft_cube_wb_ready = wb_port_ready && active_q;
 
   // A request is not taken at the port over a front-end backlog, and one already taken waits
   // in the buffer until the backlog clears.
@@ -834,9 +774,9 @@ module ctg_cube
   logic wb_path_empty;
   logic list_path_empty;
 
-  assign fe_path_empty = in_idle && !record_stage_valid_q[0] && (record_in_held == '0) && (buffer_level == '0) && issue_idle && (aw_level == '0)
+  assign fe_path_empty = in_idle && (record_in_held == '0) && (buffer_level == '0) && issue_idle && (aw_level == '0)
       && (w_level == '0) && (tag_level == '0);
-  assign wb_path_empty = !wb_stage_valid_q[0] && (wb_in_held == '0) && wb_in_idle && wb_issue_idle && (wb_aw_level == '0) && (wb_w_level == '0);
+  assign wb_path_empty = (wb_in_held == '0) && wb_in_idle && wb_issue_idle && (wb_aw_level == '0) && (wb_w_level == '0);
   assign list_path_empty = (list_aw_level == '0) && (list_w_level == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -53,11 +53,5 @@ bind ctg_cube ctg_cube_checker u_cube_checker (
     .aoa_cube_rd_req_ready(aoa_cube_rd_req_ready),
     .seq_be_abort(seq_be_abort),
     .buffer_level(buffer_level),
-    .record_stage_valid(record_stage_valid_q),
-    .record_stage(record_stage_q),
-    .record_buffer_ready(record_port_ready),
-    .wb_stage_valid(wb_stage_valid_q),
-    .wb_stage(wb_stage_q),
-    .wb_buffer_ready(wb_port_ready),
-    .wb_stage_clear(be_abort_q[5])
+    .wb_write_idle(cube_seq_write_idle[1])
 );

@@ -55,13 +55,7 @@ module ctg_cube_checker
     input logic aoa_cube_rd_req_ready,
     input logic seq_be_abort,
     input logic [$clog2(BUFFER_RECORDS + 1)-1:0] buffer_level,
-    input logic [($bits(ctg_record_t) + 47) / 48-1:0] record_stage_valid,
-    input ctg_record_t record_stage,
-    input logic record_buffer_ready,
-    input logic [($bits(ctg_cube_wb_t) + 47) / 48-1:0] wb_stage_valid,
-    input ctg_cube_wb_t wb_stage,
-    input logic wb_buffer_ready,
-    input logic wb_stage_clear
+    input logic wb_write_idle
 );
 
   localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3;
@@ -180,69 +174,6 @@ module ctg_cube_checker
       |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !bfp_cube_chirp_ready
           && !bfp_cube_record_ready && !m_axi_bready)
   else $error("port active in reset or in the cycle after release");
-
-  // PORT STAGES
-  // Each stage holds what its port took in the last cycle until the buffer behind takes it,
-  // and every valid copy agrees with copy 0.
-  logic record_port_take;
-  logic wb_port_take;
-
-  assign record_port_take = bfp_cube_record_valid && bfp_cube_record_ready;
-  assign wb_port_take = dfft_cube_wb_valid && dfft_cube_wb_ready;
-
-  a_record_stage_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_port_take |=> record_stage_valid[0] && record_stage == $past(
-      bfp_cube_record
-  ))
-  else $error("record taken at the port missing from the port stage");
-
-  a_record_stage_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_stage_valid[0] && !record_buffer_ready |=> record_stage_valid[0] && $stable(
-      record_stage
-  ))
-  else $error("record in the port stage lost or changed before the buffer took it");
-
-  a_record_stage_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !record_port_take && (!record_stage_valid[0] || record_buffer_ready)
-      |=> !record_stage_valid[0])
-  else $error("port stage holds a record that was not taken");
-
-  a_wb_stage_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_port_take && !wb_stage_clear |=> wb_stage_valid[0] && wb_stage == $past(
-      dfft_cube_wb
-  ))
-  else $error("write-back record taken at the port missing from the port stage");
-
-  a_wb_stage_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_stage_valid[0] && !wb_buffer_ready && !wb_stage_clear
-      |=> wb_stage_valid[0] && $stable(
-      wb_stage
-  ))
-  else $error("write-back record in the port stage lost or changed before the buffer took it");
-
-  a_wb_stage_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!wb_port_take || wb_stage_clear) && (!wb_stage_valid[0] || wb_buffer_ready || wb_stage_clear)
-      |=> !wb_stage_valid[0])
-  else $error("port stage holds a write-back record that was not taken");
-
-  for (genvar g = 1; g < $bits(record_stage_valid); g++) begin : g_record_stage_copy
-    a_record_stage_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        record_stage_valid[g] == record_stage_valid[0])
-    else $error("record port stage copies disagree");
-  end
-
-  for (genvar g = 1; g < $bits(wb_stage_valid); g++) begin : g_wb_stage_copy
-    a_wb_stage_copy :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_stage_valid[g] == wb_stage_valid[0])
-    else $error("write-back port stage copies disagree");
-  end
 
   // ABORT
   // The unit registers the abort, so a request or record first offered in the cycle after
@@ -416,6 +347,77 @@ module ctg_cube_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     b_take |-> outstanding_q[m_axi_bid[1:0]] != '0 && m_axi_bid < AXI_ID_W'(NUM_CLIENTS))
   else $error("write response without an outstanding burst");
+
+  // WRITE BURST LIMIT
+  // A back-end write client has at most 64 bursts accepted at its port and not yet answered
+  // at B, a write-back record being two bursts and a list address one, and nothing more is
+  // accepted at that count. Records taken around an abort can be dropped inside the unit,
+  // so the write-back count is checked only from the cycle the client's write-idle flag is
+  // seen after the last abort, which sets it to its exact value again.
+  localparam int unsigned OPEN_MAX = 64;
+
+  logic       wb_take;
+  logic       list_take;
+  logic       wb_answer;
+  logic       list_answer;
+  logic [7:0] wb_open_q;
+  logic [7:0] list_open_q;
+  logic       wb_exact_q;
+
+  assign wb_take     = dfft_cube_wb_valid && dfft_cube_wb_ready;
+  assign list_take   = out_cube_list_aw_valid && out_cube_list_aw_ready;
+  assign wb_answer   = b_take && m_axi_bid == AXI_ID_W'(CLIENT_DOPPLER);
+  assign list_answer = b_take && m_axi_bid == AXI_ID_W'(CLIENT_LIST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_open_q   <= '0;
+      list_open_q <= '0;
+      wb_exact_q  <= 1'b1;
+    end else begin
+      list_open_q <= list_open_q + 8'(list_take) - 8'(list_answer);
+      if (wb_write_idle) begin
+        wb_open_q <= 8'(wb_take) << 1;
+      end else begin
+        wb_open_q <= wb_open_q + (8'(wb_take) << 1) - 8'(wb_answer);
+      end
+      if (seq_be_abort) begin
+        wb_exact_q <= 1'b0;
+      end else if (wb_write_idle) begin
+        wb_exact_q <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_granted_limit
+    a_granted_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        outstanding_q[c] <= OUTSTANDING_W'(OPEN_MAX))
+    else $error("more than 64 write bursts of one client granted and not answered");
+  end
+
+  a_list_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) list_open_q <= 8'(OPEN_MAX))
+  else $error("more than 64 list bursts accepted and not answered");
+
+  a_list_stop_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) list_open_q >= 8'(OPEN_MAX) |-> !list_take)
+  else $error("list burst accepted with 64 open");
+
+  a_wb_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_exact_q |-> wb_open_q <= 8'(OPEN_MAX))
+  else $error("more than 64 write-back bursts accepted and not answered");
+
+  a_wb_stop_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_exact_q && wb_open_q > 8'(OPEN_MAX - 2) |-> !wb_take)
+  else $error("write-back record accepted with more than 62 bursts open");
+
+  c_wb_open_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_exact_q && wb_open_q == 8'(OPEN_MAX));
+
+  c_list_open_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) list_open_q == 8'(OPEN_MAX));
 
   a_response_tagged :
   assert property (@(posedge clk) disable iff (!rst_n)
