@@ -710,7 +710,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4 they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4 they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s. At commit b7b8a05, after the changes to the cube buffer proof, the angle fetch and the list writer, they passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
@@ -725,47 +725,47 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
    * - ``ctg_fifo_sync``
      - ``ctg_fifo_sync``, 4 bits wide, depth 4 and depth 3
      - order kept with nothing lost or duplicated, level equal to pushes less pops, no push when full, no output when empty, ``in_ready`` exactly when not full and not cleared, a held word offered within one cycle
-     - abc pdr, full proof (3 s a task)
+     - abc pdr, full proof (1 to 2 s a task)
      - ``ctg_fifo_sync_checker``: ``a_order_kept`` and ``a_output_within_bound`` added, the rest existed
    * - ``ctg_fifo_async``
      - ``ctg_fifo_async``, 1 bit wide, depth 4, both clocks free (multiclock)
      - order kept with nothing lost or duplicated, at most depth + 1 words held (storage and read register), no output when empty, ``wr_overflow`` exactly on a refused write, each pointer equal to the count of words written or moved to the read register
-     - smtbmc yices, bounded to 36 steps (99 s)
+     - smtbmc yices, bounded to 36 steps (39 s)
      - ``ctg_fifo_async_checker``: ``a_order_kept`` added, the full, empty and pointer rules existed
    * - ``ctg_sync_toggle``
      - ``ctg_sync_toggle``, both clocks free (multiclock)
      - no pulse without an event, each event delivered within three destination edges
-     - abc pdr, full proof (8 s)
+     - abc pdr, full proof (1 s)
      - ``ctg_sync_toggle_checker`` (new), with the same three rules stated on the toggle and its copy behind the edge detector, so they also hold through the single-side resets of the unit test
    * - ``ctg_cube_read``
      - ``ctg_cube_read`` at its built sizes
      - no read burst across a 4 KB boundary, at most eight beats, at most 16 bursts outstanding, the count equal to the bursts given to the slave and not yet ended
-     - abc pdr, full proof (4 s)
+     - abc pdr, full proof (2 s)
      - ``ctg_cube_checker``: ``a_read_burst_shape`` and ``a_reads_bounded`` existed
    * - ``ctg_cube_write_arb``
      - ``ctg_cube_write_arb`` with three clients
      - write addresses in grant order, write data in address order and never interleaved, at most four granted bursts awaiting data, one client granted at a time, a grant only to an eligible client, ``w_ready`` only to the client whose burst is due
-     - abc pdr, full proof (289 s)
+     - abc pdr, full proof (127 s)
      - ``ctg_cube_write_arb_checker`` (new), bound in the full build
    * - ``ctg_seq_cube``
      - ``ctg_seq_frames``, ``ctg_seq_cube``, ``ctg_seq_backend`` and ``ctg_seq_abort`` together, full 32-bit frame numbers, every other input free
      - a frame takes its buffer exactly when the buffer is free and the frame is not skipped, the front end never writes a buffer that the back end holds, a buffer goes to the back end only in the cycle after its frame's last write response with BACKEND.ENABLE latched and no abort, the back end lets it go only with DETECTIONS of its frame or in an abort, a buffer is kept for software only under CUBE_HOLD after a done frame or a back end and leaves that hold only by CUBE_RELEASE or CUBE_HOLD cleared, an aborted frame frees its buffer, a core reset frees both, every owner event makes its change (a done frame goes to the back end or is kept or freed under CUBE_HOLD, DETECTIONS and CUBE_RELEASE free, an abort empties the queue at once and ends with the back end empty)
-     - abc pdr, full proof (5 s at commit 8f6c0b4, 2 s with the owner-event properties at commit f7e26e0)
+     - abc pdr, full proof (3 s)
      - ``ctg_seq_cube_checker``, bound to ``ctg_seq`` in the full build, which also asserts in simulation only that each buffer keeps the settings of the frame that took it
    * - ``ctg_dfft_ring``
      - ``ctg_dfft_fetch`` and ``ctg_dfft_feed`` at Nc = 256 (12 ring slots) with S = 1, 3 and 12, any R, one ring slot picked freely
      - a slot is written again only after the feed has made all 16 Nc reads of its segment, a slot is read only once all 2 Nc words of its segment are written, both banks read the same slot, and a phase that ends without an abort leaves no segment unread
-     - smtbmc bitwuzla, k-induction of depth 3, full proof (26 to 52 s a task)
+     - smtbmc bitwuzla, k-induction of depth 3, full proof (17 to 31 s a task)
      - ``ctg_dfft_ring_checker``, with a word and a read count per slot
    * - ``ctg_aoa_fetch``
      - ``ctg_aoa_fetch`` with the FIFO model, Nc = 32 and Nc = 16 with S = 2 and 3 (exponent bursts, two segments to a beat at Nc = 16) and Nc = 64 with S = 1, up to 64 detections, beat data free
      - every read names the detection at the head of the list order and the slot, plane, half and beat count due next, detections reach the correction in list order, and a tracked mantissa beat and exponent beat each reach the correction with the detection and slot that asked for them
-     - smtbmc bitwuzla, 1-step induction with helpers, full proof (17 to 198 s a task at commit 8f6c0b4, and 21 to 119 s with the shorter credit loop of the fetch and its helper at commit f7e26e0)
+     - smtbmc bitwuzla, 1-step induction with helpers, full proof (13 to 86 s a task)
      - ``ctg_aoa_order_checker``, which follows every beat to its read
    * - ``ctg_out_list``
-     - ``ctg_out_list`` with the FIFO model, against a model of its client in ``ctg_cube``, up to 1,024 records at any base
+     - ``ctg_out_list`` with the FIFO model and its ``ctg_skid_buffer`` on the write data, against a model of its client in ``ctg_cube``, up to 1,024 records at any base
      - the header is addressed only once every record beat is written and every record burst answered, no record burst follows the header, no beat without its address, the done pulse comes once, only after the header's response and never after an abort, and the writer is idle only with every addressed burst sent
-     - smtbmc yices, k-induction of depth 8, full proof (15 s)
+     - smtbmc yices, k-induction of depth 8, full proof (6 s)
      - ``ctg_list_order_checker``, bound to the full top against the responses of ``m_axi``
 
 Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, the first read of a ring slot (at Nc = 32, step 73), the second detection taken by the correction (step 20), or an abort during the list header, so the assumptions leave the interesting states reachable.
