@@ -378,6 +378,8 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - all pass, 100 to 125 s and 89 to 112 s with other jobs on the machine. With every write response held, at most 64, 50 and 60 bursts were taken and not answered for the front end, the write-back and the list at each seed, with 128 releases at an ID with 64 open, 458 after 500 cycles without a write address, and 180 to 207 list bursts over the two frames. In the Doppler case each failed beat changed 32 or 33 of frame 1's 2,048 write-back records and exponent bytes in the model, and the write-back, map and list matched that model
    * - the 14 memory-port cases of the CI set, seed 1, on the RTL of 60d0c05 and of 936cca0 (cube port stages, write-back grants up to 48 open bursts), the three angle-fetch error cases and ``ports_random_handshakes_angles`` also on 6f22ef3 (angle fetch credit loop), and the seven register-port cases with ``registers_reset_and_map`` on the head build at 60d0c05
      - all pass, 27 to 129 s each for the memory port with other jobs on the machine. On 936cca0 the held write responses reached 64, 48 and 60 open bursts for the front end, the write-back and the list
+   * - ``ports_random_handshakes_default``, seeds 2 to 5, on the RTL of 8f6c0b4, one seed at a time with other jobs on the machine
+     - seeds 2 and 4 pass, in 1,164 s and 2,540 s. Seeds 3 and 5 fail, in 1,663 s and 909 s, with 5 and 1 chirps counted as CHIRP_OVERRUN, so the frames that hold them differ from the model of clean chirps (see the known issues). At seed 3 a run with a passive port probe and the same draws showed W refused in every cycle for 31 us in one stretch and for about 62 us of 91 us before the first such chirp, at a chirp every 11.1 us. Seed 2 writes the same log line for line before and after the set-up helpers of the memory-port cases
    * - the seven register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6, at fbee5e0 and at f204925, whose cube port registers the read beat and the write response
