@@ -34,7 +34,7 @@ First review
      - high
      - A tone 6 dB below full scale at 1,024 points gives about 71 dB with one bit of scaling per stage, below the 72 dB target.
      - Data-dependent scaling chosen by a model sweep before the RTL (:doc:`fft`).
-     - ``make target3`` on the range output with each bin's own exponent (minimum 81.9 dB over 1,200 tones) and ``make sweep`` on the model (minimum 81.3 dB over 4,200 tones), both on commits 040747c and 720f706. Aligning the output to one block exponent had set a floor of 71.2 dB, so the range datapath now rounds each bin once from its own exponent (:doc:`fft`).
+     - ``make target3`` on the range output with each bin's own exponent (minimum 81.9 dB over 1,200 tones) and ``make sweep`` on the model (minimum 81.3 dB over 4,200 tones), on commits 040747c and 720f706 and again on 8f6c0b4. Aligning the output to one block exponent had set a floor of 71.2 dB, so the range datapath now rounds each bin once from its own exponent (:doc:`fft`).
    * - DR5
      - high
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors, 1,024 detections. A one-deep angle prefetch pays 150 ns per detection and misses the latency bound.
@@ -137,7 +137,7 @@ The specification of the back end (registers, list format, arithmetic and unit c
      - medium
      - The 8-bit outstanding counts of the back-end write clients could wrap with 1,024 single-beat list bursts and late responses.
      - Each client has at most 64 bursts accepted and unanswered, and ctg_cube stops taking its requests there.
-     - ``ports_write_responses_held_to_limit`` (CI) holds every write response until a client has 64 bursts open, and checks at the port that no client exceeds 64. The cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but no assertion checks the limit, and no proof covers the counts (the write-arbiter proof stops at the four granted bursts that await data).
+     - ``ports_write_responses_held_to_limit`` (CI) holds every write response until a client has 64 bursts open, and checks at the port that no client exceeds 64. Since commit e43d619 the cube checker asserts the limit in every full-build case: ``a_granted_limit`` (at most 64 bursts of a client granted and unanswered), ``a_list_open_limit`` and ``a_wb_open_limit`` (at most 64 bursts accepted at the list or write-back port and unanswered) and ``a_list_stop_at_limit`` and ``a_wb_stop_at_limit`` (nothing accepted that would pass 64). The case passes with them at seed 1 on commit 04e819e, where the front end, the write-back and the list reach 64, 50 and 60 open bursts. No proof covers the counts, because the write-arbiter proof stops at the four granted bursts that await data.
    * - BR6
      - medium
      - With DOPPLER of one frame overlapping the acquisition of the next and a 20 us write stall per chirp, a shared write buffer filled and chirps overran.
@@ -212,11 +212,11 @@ The angle-estimation plan was reviewed after its specification was written and w
      - medium
      - With a small steering grid, 2 S single-beat reads at 16 outstanding and 150 ns take longer than the MACs (S = 12 with one vector and 1,024 detections), so the text's claim that the fetch is hidden was false and target 4 can be missed there.
      - :doc:`backend` gives the cost of a detection as the larger of its MAC cycles and its fetch time. The beat queues of the fetch hold 16 mantissa beats, so the 16 cube reads stay outstanding, and at Nc = 32 the exponents of a detection are read as one burst of S beats (14 reads instead of 24 at S = 12).
-     - ``angle_ar1_fetch_s12_one_vector`` (CI) at R = 128, S = 12, Nc = 32, one vector and 1,024 detections: 458,146 cycles against a bound of 459,296 (99.7 %, commits b99bc6f and 720f706), 457,323 (99.6 %) on commit f7e26e0 with the shorter credit loop of the fetch, and 506,828 before the exponent bursts. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``) meets it at 1 to 32 vectors, at 98.3 % of the bound at most (commits 89e4be2 and 720f706). ``angle_ar1_fetch_s12_nc16_one_vector`` (CI) at R = 256, Nc = 16 missed it with the exponents read as 2 S single beats (494,433 against 459,296, 107.7 %). The fetch now reads them as one burst of ceil(S / 2) beats, two segments to a beat, and the case meets the bound (456,406, 99.4 %, commits b99bc6f and 720f706, and 455,397, 99.2 %, on commit f7e26e0). The margin stays thin, which the README lists as a known issue.
+     - ``angle_ar1_fetch_s12_one_vector`` (CI) at R = 128, S = 12, Nc = 32, one vector and 1,024 detections: 458,146 cycles against a bound of 459,296 (99.7 %, commits b99bc6f and 720f706), 457,323 (99.6 %) on commit f7e26e0 with the shorter credit loop of the fetch, and 506,828 before the exponent bursts. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``) meets it at 1 to 32 vectors, at 98.3 % of the bound at most (commits 89e4be2 and 720f706). ``angle_ar1_fetch_s12_nc16_one_vector`` (CI) at R = 256, Nc = 16 missed it with the exponents read as 2 S single beats (494,433 against 459,296, 107.7 %). The fetch now reads them as one burst of ceil(S / 2) beats, two segments to a beat, and the case meets the bound (456,406, 99.4 %, commits b99bc6f and 720f706, and 455,397, 99.2 %, on commit f7e26e0). The margin stays thin and is listed as a known issue.
    * - AR2
      - medium
      - The terms of target 4 were not defined where software and tests read them.
-     - The README states the bound with its terms and the make target that measures it.
+     - The measured results state the bound with its terms and the make target that measures it.
      - ``angle_target4_reduced``, ``angle_dr5_fetch_queue``, ``make target4``
    * - AR3
      - medium

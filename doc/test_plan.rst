@@ -231,7 +231,7 @@ These cases drive the handshakes of the two bus ports to their limits and take t
      - As above, and a run of at least 16 B handshakes in consecutive cycles.
    * - ``ports_write_responses_held_to_limit``
      - One slot of 64 loops with 128 bins, noise at -35 dBFS and both CFAR arms off, so each frame lists several hundred records in more than 64 list bursts. Every write response is held back until one write ID has 64 bursts taken and not answered, or no write address has been taken for 500 cycles with bursts open. The held responses then leave in consecutive cycles, and the next hold begins once every burst open at the release is answered, over the whole run.
-     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires the write-back and the list to reach the 48 and 60 open bursts at which :doc:`units/cube` stops granting them, and at least one release on a stopped write address channel.
+     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires at least one release on a stopped write address channel and at least 48 open bursts of the write-back and 60 of the list. :doc:`units/cube` stops granting them at 50 and 60 open bursts since commit e43d619 (48 for the write-back from 6ca84a6 to e43d619). The cube checker asserts the same limit of 64 inside the unit (see Formal properties). At seed 1 on commit 04e819e the case passes with the front end, the write-back and the list at 64, 50 and 60 open bursts.
    * - ``ports_readies_toggle_every_cycle``
      - ``m_axi_awready``, ``wready`` and ``arready`` high only in every other cycle over the whole run.
      - As above.
@@ -340,7 +340,7 @@ Each property below is proved by SymbiYosys at small sizes and checked in simula
      - ``a_header_after_records``, ``a_no_record_after_header``, ``a_beat_addressed``, ``a_done_after_header_answer``, ``a_no_done_after_abort``, ``a_idle_bursts_sent``, ``a_detections_after_done``
      - ``review_br2_list_queued_last_record_slverr``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
 
-The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof. Neither has the rule that each buffer keeps the settings of the frame that took it, which ``ctg_seq_cube_checker`` asserts in simulation (``a_settings_of_owner``, ``a_settings_steady``).
+The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof. Neither has the rule that each buffer keeps the settings of the frame that took it, which ``ctg_seq_cube_checker`` asserts in simulation (``a_settings_of_owner``, ``a_settings_steady``), nor the limit of 64 write bursts per client of BR5, which ``ctg_cube_checker`` asserts in every full-build case since commit e43d619 (``a_granted_limit``, ``a_list_open_limit``, ``a_wb_open_limit``, ``a_list_stop_at_limit``, ``a_wb_stop_at_limit``).
 
 Cover points
 ------------
@@ -386,7 +386,7 @@ Each point is a cover property of a bound checker, listed with its case in ``dv/
 Sign-off
 --------
 
-A release needs the criteria below. The status column gives the last measurement of each, from the README and from :doc:`verification`.
+A release needs the criteria below. The status column gives the last measurement of each, from the measured results and from :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -400,4 +400,4 @@ A release needs the criteria below. The status column gives the last measurement
    * - The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
      - Met for the head build on commit a639d21 (``make gate``). The full netlist of commit 89e4be2 was not simulated.
    * - Every block through ``make pnr`` with every net routed, no routing violation and no negative setup or hold slack at both corners.
-     - Not met. ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass, ctg_out stopped in clock tree synthesis (commit d6bd583) and its second attempt (commit 6e1a1e0) ended without a result, and the other units were not run.
+     - Not met. ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass. ctg_out has no result in three attempts (commits d6bd583, 6e1a1e0 and 8f6c0b4), and the layout of ctg_tmg on commit 9e3eea3 was lost in detailed routing. The other units were not run (see :doc:`synthesis`, Units after routing).

@@ -563,7 +563,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first fourteen run in the CI set and the rest with ``make long``. The times are those of a sequential run at seed 1 when each case was written (commits e8bfe04 to 212fc9f), and the two AR1 cases give their job time in the instrumented CI run of commit 5e6e701 on eight shared cores. At commit 978cce5 every case but ``angle_target4_default`` also passed at seeds 2 to 5. These commits are older than the angle fetch and the cube port of this tree, where the CI cases passed at seed 1 in the ``.ci/run`` of commit 89d9caa.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first fourteen run in the CI set and the rest with ``make long``. The times are those of a sequential run at seed 1 when each case was written (commits e8bfe04 to 212fc9f), and the two AR1 cases give their job time in the instrumented CI run of commit 5e6e701 on eight shared cores. At commit 978cce5 every case but ``angle_target4_default`` also passed at seeds 2 to 5. These commits predate the current angle fetch and cube port, and the CI cases last passed together at seed 1 in the ``.ci/run`` of commit 89d9caa.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +678,7 @@ The table is from seed 1 on commit 720f706, whose RTL is that of commit 89d9caa,
 
 The figures moved little with the RTL. On commit 17f502f the first four rows gave 100,312, 165,003, 1,125,165 and 4,730,916 cycles, and on commit b99bc6f, with the registered read beat and write response of the cube port, the first two and the AR1 rows gave the figures of the table. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three rows also met the bound at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run after 89e4be2.
 
-On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and the cube's record and write-back ports gained a register stage, the AR1 rows took 457,323 (99.6 %) and 455,397 cycles (99.2 %), with 55.2 and 51.9 fetch cycles a detection, and the reduced and DR5 rows 100,316 and 165,008 cycles, at seed 1. The default frame, ``angle_latency_s12_nc64`` and the vector sweep were not run on that commit.
+On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and the cube's record and write-back ports gained a register stage, the AR1 rows took 457,323 (99.6 %) and 455,397 cycles (99.2 %), with 55.2 and 51.9 fetch cycles a detection, and the reduced and DR5 rows 100,316 and 165,008 cycles, at seed 1. The default frame, ``angle_latency_s12_nc64`` and the vector sweep were not run on that commit. Commit e43d619 removed the port stage of the record and write-back ports again, and none of the latency cases has been run since.
 
 Continuous integration
 ----------------------
@@ -803,14 +803,16 @@ As a check of the harnesses, we applied faults to copies of the tree, and each p
 
 The list writer's fault was a real one. After an abort in LIST the writer left LIST_DRAIN when its burst queue showed no valid head, while a length could still sit in the queue's read stage, so it went idle with a burst addressed and not sent. With no more records the burst was never sent and the abort never ended. The drain now waits for the queue's level, and the queue is cleared in idle. ``review_list_abort_second_burst_addressed`` hangs at ABORT offsets 142 and 143 on the writer before the fix, and passes every offset after it.
 
-The cube buffer checker was reported to fire in the abort-over-backlog cases and in CFAR cases on the tree of commit 614cbe3, and was withdrawn then with the proofs. We could not make it fire again: the four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases pass with it at seed 1 on that commit and on the tree where this paragraph was written (commit 40aa6c5), several at seeds 2 to 4 too, and the whole CI set passes with it, last in the ``.ci/run`` of commit 89d9caa. The checker's rules match the owner table of :doc:`interface` (Cube writes) one for one, so the report stays unexplained.
+The cube buffer checker was reported to fire in the abort-over-backlog cases and in CFAR cases on commit 614cbe3, and was withdrawn then with the proofs. We could not make it fire again. The four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases passed with it at seed 1 on that commit and on commit 40aa6c5, several at seeds 2 to 4 too, and the whole CI set passed with it in the ``.ci/run`` of commit 89d9caa. The checker's rules match the owner table of :doc:`interface` (Cube writes) one for one.
+
+Commit 0d5d12b then strengthened the checker and the proof. Every owner event must make its change, a frame takes only its own buffer, each buffer keeps the settings of the frame that took it, and the proof takes full 32-bit frame numbers and covers ABORT in each phase. The proof passes on commits f7e26e0 and b7b8a05 (859b569, 21f430b). In simulation the stronger checker has run in the memory-port cases at seed 1 on commit 936cca0, the angle-fetch cases on 6f22ef3 and the latency cases on f7e26e0, all passing. The abort-over-backlog and CFAR cases have not been reported with it, so the earlier firing stays unexplained.
 
 What is not proved:
 
 - Nc = 16, where two segments share an exponent beat, in the ring proof. The fetch proof has tasks at Nc = 16 with S = 2 and 3.
 - The crossing rules under ABORT and commit, which are asserted in simulation only (see :doc:`test_plan`, Formal properties).
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
-- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, but the checker has no assertion of the limit of 64 or of the write-idle flags. The limit is checked at the port by ``ports_write_responses_held_to_limit`` (BR5 of :doc:`design_review`), and the write-idle flags are seen only at the ports, through ``review_br1_last_write_back_queued`` and the order checks of the back-end cases.
+- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, and since commit e43d619 ``a_granted_limit``, ``a_list_open_limit``, ``a_wb_open_limit``, ``a_list_stop_at_limit`` and ``a_wb_stop_at_limit`` assert the limit of 64 for every client (BR5 of :doc:`design_review`). ``ports_write_responses_held_to_limit`` checks the same limit at the port. The write-idle flags have no assertion of their own and are seen only at the ports, through ``review_br1_last_write_back_queued`` and the order checks of the back-end cases.
 
 Coverage
 --------
@@ -848,7 +850,7 @@ The instrumented models take about twice the CPU time of the plain ones for the 
 Results
 ~~~~~~~
 
-The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which was then on the known-issue list. The figures are points hit against points counted. They are older than the RTL of this tree and were not measured again per unit. In the ``.ci/run`` of commit 736ca34 the same target ran 136 top-level cases and the 7 unit suites with every unit at 90 % or more (lowest ctg_adc, 92.9 % of lines), 98.5 % of lines and 98.4 % of branches overall and 7 of 7 cover points hit, and the ``.ci/run`` of commit 89d9caa passed it again.
+The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which was then on the known-issue list. The figures are points hit against points counted. They predate most of the current RTL, and the per-unit figures were not taken again. In the ``.ci/run`` of commit 736ca34 the same target ran 136 top-level cases and the 7 unit suites with every unit at 90 % or more (lowest ctg_adc, 92.9 % of lines), 98.5 % of lines and 98.4 % of branches overall and 7 of 7 cover points hit, and the ``.ci/run`` of commit 89d9caa passed it again.
 
 .. list-table::
    :header-rows: 1
@@ -975,4 +977,4 @@ Run time
 
 For comparison, a plain ``make test`` took 24 min 4 s of wall time and 31 min of CPU time on two cores at commit ec6389b, and the earlier ``make coverage``, which built the CI set again and ran its cases one after another, took 47 min 31 s at commit 983f3aa. One instrumented run with the cases side by side now replaces the two.
 
-All these runs are older than the CI set of 136 cases of commit 89d9caa, which has since grown to 141 cases (commit d5b67ad). The whole ``.ci/run`` of commit 89d9caa, with lint, elab, formal and mutants besides, took 30 min 51 s of wall time and 170 min of CPU time on eight cores, and this tree was not timed on two cores.
+All these runs are older than the CI set of 136 cases of commit 89d9caa, which has since grown to 141 cases (commit d5b67ad). The whole ``.ci/run`` of commit 89d9caa, with lint, elab, formal and mutants besides, took 30 min 51 s of wall time and 170 min of CPU time on eight cores, and no later tree was timed on two cores.
