@@ -109,14 +109,14 @@ For every steering vector a = 0 to AZ_COUNT x EL_COUNT - 1, with W\ :sub:`a,v` f
 
 The peak is the a with the largest B\ :sub:`a`, the smallest such a when several are equal. Its azimuth index is a mod AZ_COUNT and its elevation index a div AZ_COUNT, so vector a sits at azimuth az and elevation el with a = el AZ_COUNT + az. The record carries az, el, B of the peak, and the powers B >> 8 of the vectors at (az - 1, el), (az + 1, el), (az, el - 1) and (az, el + 1), a neighbour outside the grid giving 0.
 
-The MACs take 32 channels a cycle, so each detection costs ceil(16 S / 32) cycles per steering vector. The fetch reads 2 S single beats per detection, or at Nc = 32 and 16 S single mantissa beats and one exponent request of S or ceil(S / 2) beats, and runs ahead across detections. Two limits set its rate:
+The MACs take 32 channels a cycle, so each detection costs ceil(16 S / 32) cycles per steering vector. The fetch reads 2 S single beats per detection, or at Nc = 32 and Nc = 16 S single mantissa beats and one exponent request of S or ceil(S / 2) beats, and it runs ahead across detections. Two limits set its rate:
 
 * ctg_cube keeps at most 16 reads outstanding. A read holds its place for T = L + 1 cycles, from its issue into the address register to the arrival of its beat, with L the memory latency in cycles from the address handshake to the data. The arriving beat hands the place to the next read in the same cycle. This limit gives 2 S T / 16 cycles per detection.
 * The fetch holds a credit for each read from the request to the cycle after the correction takes the slot, about T + 9 cycles, and has D credits for a mantissa queue of D entries (BEAT_QUEUE_DEPTH, 16) and 32 for the exponent queue. This limit gives S (T + 9) / D cycles per detection.
 
-The fetch of a detection takes the larger of the two. The memory's 8 GB/s would carry the 2 S beats in 3.1 S cycles, so latency, not bandwidth, sets both. With 150 ns (L = 59 and T = 60 in the testbench memory) and S = 12 the first limit is 90 cycles. The second is 51.8 cycles with D = 16 and would be 103.5 cycles with D = 8, so from D = 10 the 16 reads set the rate of single reads. With single reads and D = 12, ``angle_ar1_fetch_s12_one_vector`` took 90.1 cycles a detection with 15.7 reads outstanding on average.
+The fetch of a detection takes the larger of the two. The memory's 8 GB/s would carry the 2 S beats in 3.1 S cycles, so latency, not bandwidth, sets both. With 150 ns (L = 59 and T = 60 in the testbench memory) and S = 12 the first limit is 90 cycles. The second is 51.8 cycles with D = 16 and would be 103.5 cycles with D = 8, so from D = 10 the 16 reads set the rate of single reads.
 
-At Nc = 32 the exponent bytes of the S slots of a detection sit at one byte of S consecutive exponent-plane beats, so one request brings them all. ctg_cube cuts it into bursts of at most eight beats, one more where it crosses a 4 KB boundary, and a burst holds its place for about T + 1.5 (beats - 1) cycles at 8 GB/s. At S = 12 a detection then holds 14 places for 855 cycles in all, which gives 53.4 cycles per detection. ``angle_ar1_fetch_s12_one_vector`` measures 55.2 cycles a detection, 14 reads a detection and 15.5 outstanding on average, and a latency of 457,310 cycles against the bound of 459,296 (99.6%). The register on the read beats in front of the fetch costs 0.4 cycles a detection (456,902 cycles without it). With 2, 4, 8, 16 and 32 vectors the same list takes 98.0, 95.3, 90.2, 89.0 and 89.3% of the bound (``angle_ar1_fetch_s12_vector_sweep``). A detection therefore costs the larger of V ceil(16 S / 32) and its fetch time for V = AZ_COUNT x EL_COUNT vectors. Where the 16 reads set the fetch, it is hidden only where V ceil(16 S / 32) is at least 7.5 S (V of 8 or more at S = 1, 15 or more at S = 12), or about 4.5 S at Nc = 32. Smaller grids with many detections make the AOA phase longer than its MAC cycles.
+At Nc = 32 the exponent bytes of the S slots of a detection sit at one byte of S consecutive exponent-plane beats, so one request brings them all. ctg_cube cuts it into bursts of at most eight beats, one more where it crosses a 4 KB boundary, and a burst holds its place for about T + 1.5 (beats - 1) cycles at 8 GB/s. At S = 12 a detection then holds 14 places for 855 cycles in all, which gives 53.4 cycles per detection. The AR1 cases measure this rate (see :doc:`verification`, Latency). A detection therefore costs the larger of V ceil(16 S / 32) and its fetch time for V = AZ_COUNT x EL_COUNT vectors. Where the 16 reads set the fetch, it is hidden only where V ceil(16 S / 32) is at least 7.5 S (V of 8 or more at S = 1, 15 or more at S = 12), or about 4.5 S at Nc = 32. Smaller grids with many detections make the AOA phase longer than its MAC cycles.
 
 At Nc = 16 the exponent byte of segment p S + t sits at EXP + (p S + t) 16 + d, so two consecutive segments share a beat, the even one in the lower 16 bytes and the odd one in the upper 16. The S bytes of a detection then fill ceil(S / 2) consecutive beats from the beat of slot 0, whatever the parity of p S, and the fetch asks for them as one request in the order of Nc = 32. A beat that starts with a slot in its lower half also carries the next slot. At S = 12 a detection takes 13 requests and 18 beats instead of 24 single beats. The 16 reads then allow about 49 cycles a detection, and the mantissa credits S (T + 10) / D of about 52 cycles set the rate.
 

@@ -3,7 +3,7 @@ Streaming FFT and range transform
 
 One streaming FFT core serves the range FFT (ctg_rfft, up to 1,024 points) and the Doppler FFT (ctg_dfft, up to 256 points). It is a radix-2\ :sup:`2` decimation-in-frequency pipeline that takes and gives two samples per ``core_clk`` cycle, so a block of N points passes in N / 2 cycles and blocks follow each other with no gap. The size can change from block to block, from 2\ :sup:`LOG2_MIN` to 2\ :sup:`LOG2_MAX` points.
 
-Words between stages are 18-bit signed I and Q. The input block is normalized from its known maximum, the large early stages scale by one bit, and the stages whose sub-blocks hold 64 points or fewer normalize every sub-block on its own maximum (convergent block floating point). Each sub-block carries its own exponent, and the output keeps it: every output pair leaves with the exponent of its last-stage sub-block, and the consumer rounds once to its own format. The rest of this note defines that arithmetic bit for bit, then the core's ports and timing, then the range datapath around the core.
+Words between stages are 18-bit signed I and Q. The input block is normalized from its known maximum, the large early stages scale by one bit, and the stages whose sub-blocks hold 64 points or fewer normalize every sub-block on its own maximum (convergent block floating point). Each sub-block carries its own exponent, and the output keeps it. Every output pair leaves with the exponent of its last-stage sub-block, and the consumer rounds once to its own format.
 
 Notation
 --------
@@ -138,7 +138,7 @@ Design figures
 
 ``make target3`` runs the RTL core at N = 1,024 on -6 dBFS tones and compares X\ :sub:`k` 2\ :sup:`e_k` of every bin with a float64 DFT of the same 16-bit input. SQNR is the signal energy over the error energy summed over all N bins. Tones are e\ :sup:`j(2 pi f n / N + phi)` with amplitude 16422 (32767 at -6 dB, rounded half up) and a random phase phi. One third are bin-centred, one third lie within 0.05 bin of a bin centre and one third are at a random frequency. The Hann rows apply a periodic Hann window (entries floor(32768 (1/2 - cos(2 pi n / N) / 2) + 1/2)) by the window step of the range datapath and compare with float64 of the windowed input.
 
-.. list-table:: ``make target3``, N = 1,024, -6 dBFS, 1,200 tones per window, minimum / median in dB
+.. list-table:: ``make target3``, N = 1,024, -6 dBFS, 1,200 tones per window, minimum / median in dB (commits 040747c, 720f706 and 8f6c0b4)
    :header-rows: 1
 
    * - Window
@@ -164,7 +164,7 @@ The earlier output format aligned every bin to E with a second rounding to 18 bi
 Core ports and timing
 ---------------------
 
-``ctg_fft_core`` has parameters LOG2_MIN (at least 4) and LOG2_MAX (at most 10). The range FFT builds it with 7 and 10, and the Doppler FFT is meant to build it with 4 and 8. Types come from ``ctg_fft_pkg``: ``ctg_fft_sample_t`` is a 16-bit signed re and im, ``ctg_fft_word_t`` an 18-bit signed re and im.
+``ctg_fft_core`` has parameters LOG2_MIN (at least 4) and LOG2_MAX (at most 10). The range FFT builds it with 7 and 10, and the Doppler FFT with 4 and 8. Types come from ``ctg_fft_pkg``: ``ctg_fft_sample_t`` is a 16-bit signed re and im, ``ctg_fft_word_t`` an 18-bit signed re and im.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +257,6 @@ ctg_rfft runs the core for each lane of a chirp in turn, lane 0 first, with N = 
 
    so cube\ :sub:`k` is the unscaled DFT divided by 2\ :sup:`RANGE_SHIFT`, rounded half up once and saturated to 16 bits. Any -d of 18 or more gives 0, and any non-zero X\ :sub:`k` with d of 16 or more saturates, so a converter can clamp the shift to those ranges.
 
-The range datapath hands X\ :sub:`k` and e\ :sub:`k` to the cube conversion unchanged, so the accuracy target is measured on X\ :sub:`k` 2\ :sup:`e_k` against float64. An earlier revision aligned every bin to the block exponent E before the conversion. That second rounding to 18 bits set a floor of 71.6 dB for a few tones at -6 dBFS, below the 72 dB target, while the core's own error stays near 83 dB for the same tones.
+The range datapath hands X\ :sub:`k` and e\ :sub:`k` to the cube conversion unchanged, so the accuracy target is measured on X\ :sub:`k` 2\ :sup:`e_k` against float64. An earlier revision aligned every bin to the block exponent E before the conversion, and that second rounding set a floor below the 72 dB target (see Design figures).
 
 Bin i of lane r is I and Q of lane r in the i-th ``ctg_bin_t`` of the chirp sent to ctg_bfp. Unit behaviour (buffering, overrun, flush, ports) is in :doc:`units/rfft`.
