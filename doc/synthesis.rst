@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-We synthesize with the OpenROAD flow scripts on ASAP7 at the WC corner, with ``core_clk`` at 2,604 ps (384 MHz) and ``adc_clk`` at 20,000 ps (50 MHz). One configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve the builds and every unit run on its own. Yosys reads the sources through slang, RAMs above 4,096 bits go to the fakeram and fakeregfile macros through the RAM wrappers, and ABC maps all logic against the core period, including the ADC-domain logic.
+We synthesize with the OpenROAD flow scripts on ASAP7 at the WC corner, with ``core_clk`` at 2,604 ps (384 MHz) and ``adc_clk`` at 20,000 ps (50 MHz). One configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve both builds and every unit run on its own. Yosys reads the sources through slang, RAMs above 4,096 bits go to the fakeram and fakeregfile macros through the RAM wrappers, and ABC maps all logic against the core period, the ADC-domain logic included.
 
 .. list-table::
    :header-rows: 1
@@ -21,14 +21,16 @@ We synthesize with the OpenROAD flow scripts on ASAP7 at the WC corner, with ``c
    * - ``make pnr PNR_UNIT=ctg_bfp``
      - one unit through the whole flow: placement and repair, clock tree synthesis, global and detailed routing, fill and the flow's final report with OpenRCX extraction, then OpenSTA with the extracted parasitics and propagated clocks at WC and BC
 
-Clock tree synthesis and routing are run only by ``make pnr``, and DRC and LVS sign-off by no target. A unit run gives its ports the budgets of the SoC boundary (30% of the period on each side), so its reports also give the worst slack between registers.
+Clock tree synthesis and routing are run only by ``make pnr``, and DRC and LVS sign-off by no target. A unit run gives its ports the budgets of the SoC boundary, 30% of the period on each side with at least 5% before an input changes, so its reports also give the worst slack between registers. Every port delay is taken from the clock pin of one register of the unit (see Port delays).
+
+Timing before placement uses ideal clocks, no wires and the data pins of every flop and macro. The paths from the reset synchronizers, which nothing buffers before placement, are left out of every figure below and counted in the reports. The fanout that a path report gives counts the loads of one hierarchical segment of a net, so across kept units it understates the load.
 
 Head build
 ----------
 
-``make synth`` on the tree at the halfband change (commit 80dc4d6) took 4,903 s on a shared machine. The build has 898,540 cells and 209,031 um\ :sup:`2`, against 1,014,773 cells and 223,060 um\ :sup:`2` before the change.
+The head build was last synthesized on commit a639d21 (``make synth``, 2,634 s of synthesis with six cores, ``syn/reports/synth_head.txt``). The netlist has 849,421 cells, 206,119 um\ :sup:`2` and 338 macros. The first run, on commit 80dc4d6, had 898,540 cells.
 
-.. list-table::
+.. list-table:: Units of the head build at a639d21
    :header-rows: 1
 
    * - Unit
@@ -36,68 +38,77 @@ Head build
      - Area (um\ :sup:`2`)
      - Macros
    * - ctg_adc
-     - 387,216
-     - 52,792
+     - 377,606
+     - 52,307
      - 0
    * - ctg_rfft
-     - 295,716
-     - 116,439
+     - 262,728
+     - 114,419
      - 282
    * - ctg_ifm
-     - 117,280
-     - 16,957
+     - 114,675
+     - 16,735
      - 24
    * - ctg_seq
-     - 40,064
-     - 5,945
+     - 40,631
+     - 5,995
      - 0
    * - ctg_tmg
-     - 23,685
-     - 3,638
+     - 23,350
+     - 3,646
      - 0
    * - ctg_out
-     - 19,910
-     - 11,314
+     - 15,834
+     - 11,076
      - 32
    * - ctg_bfp
-     - 14,659
-     - 1,942
+     - 14,585
+     - 1,938
      - 0
    * - top level
-     - 10
-     - 1.9
+     - 12
+     - 2.0
      - 0
 
-The area of a unit includes its macros. The halfband stages of ctg_adc hold no multiplier now. Their shared filter costs about 6,900 cells per lane component (13,864 cells for the two components of one lane in the reduced run below), so about 222,000 of the 387,216 cells of ctg_adc, and the sample lines, the beat FIFO and DC removal make up the rest. Of its 43,000 flops, 24,576 are the sample lines and 8,224 the crossing FIFO.
+The area of a unit includes its macros. ctg_adc holds 32 lane components, each with its own halfband filter and sample lines. The shared filter of a lane component costs about 6,900 cells (13,864 cells for the two components of one lane in the placed run below).
 
-Timing of the synthesized head build, before placement:
-
-.. list-table::
+.. list-table:: Head build at a639d21, timing before placement
    :header-rows: 1
 
    * - Clock group
-     - Worst setup slack, WC (ps)
-   * - adc_clk
-     - +11,982
-   * - core_clk to adc_clk
-     - +2,421
-   * - adc_clk to core_clk
-     - +2,261
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
    * - core_clk
-     - -3,210,708
+     - -6,803.1
+     - +318.0
+     - +47.7
+     - -2.0
+   * - adc_clk
+     - +12,014.4
+     - +13,054.0
+     - +67.2
+     - +30.8
+   * - core_clk to adc_clk
+     - +2,414.9
+     - +2,519.1
+     -
+     -
+   * - adc_clk to core_clk
+     - +2,319.1
+     - +2,475.6
+     -
+     -
 
-The core_clk figure comes from the range FFT's unbuffered nets of several thousand loads, as before the change (this tree predates the fanout cuts in the range FFT). Of the 28,421 failing core_clk endpoints, 647 pass through no net of fanout over 32. They are all in the read side of ``ctg_fifo_async``: 520 in the beat FIFO of ctg_adc and 127 in the descriptor FIFO of ctg_tmg, worst -631 ps, from the read gate state (``u_rd_gate.state[0]``) through the read load to the pointer and the 514 data flops of the output register. The descriptor FIFO passes after placement in the ctg_tmg run below (+1,949 ps between registers), and the beat FIFO was not placed. Hold at BC misses by 2 ps on core_clk.
+core_clk fails at 962 endpoints, all on one path. It starts at the output-valid copies of the beat FIFO in ctg_adc (``rd_out_valid_copy_q``), passes through the admission logic of ctg_ifm and ends at the output register of the descriptor FIFO in ctg_tmg, with no net of fanout over 32 on the way. Hold misses by 2.0 ps at BC at the register-file macros, as in every netlist (see Clock tree and hold repair).
 
-The head build was synthesized again on commit a639d21, the tree with every unit's timing changes of the full build (``make synth``, 2,634 s with six cores, ``syn/reports/synth_head.txt``): 849,421 cells, 206,119 um\ :sup:`2` and 338 macros, with ctg_adc at 377,606 cells, ctg_rfft 262,728, ctg_ifm 114,675, ctg_seq 40,631, ctg_tmg 23,350, ctg_out 15,834 and ctg_bfp 14,585. adc_clk keeps +12,014 ps, core_clk to adc_clk +2,415 ps and adc_clk to core_clk +2,319 ps. core_clk fails at 962 endpoints only, all from ``rd_out_valid_copy_q`` of the beat FIFO in ctg_adc through ctg_ifm's admission to the output register of the descriptor FIFO in ctg_tmg, worst -6,803 ps, with no net of fanout over 32 on the path. ctg_ifm now registers its beat, descriptor and flush inputs (commit 077b493), so that path ends in ctg_ifm, but the head build was not synthesized after the change. Hold misses by 2.0 ps at BC on core_clk as before.
+The RTL on that path has changed since a639d21. ctg_ifm registers its beat, descriptor and flush inputs since commit 077b493, and the crossing FIFOs load their output register only while it is empty since commit ac1c780. The full build at 89e4be2 holds both changes and no longer fails there. ``adc_ifm_ready`` comes from a flop of ctg_ifm since commit 09875b8, and the output buffers keep their state per 72 data bits since commit 574d9cb (the group width became a parameter in 3a8e059). The head build has not been synthesized since a639d21, so none of these changes has a whole-build figure in the head build.
 
 Full build
 ----------
 
-``make synth SYNTH_BUILD=full`` ran four times. The first run (commit aa695f8) was stopped by the kernel's out-of-memory killer after 63 minutes, in technology mapping of ctg_adc, when other jobs on the same 23 GiB machine took the rest of the memory. The second run, on commit 5871d11, finished in 8,209 s on a shared machine. That tree has the CFAR change below but predates the other timing changes.
-
-A third run, on commit 7f5c1ca, took 11,630 s of synthesis and 3 h 22 min in all with a peak of 7.6 GB, on a machine shared with the test runs of the abort and proof changes (``syn/reports/synth_full.txt``). That tree has the registered table writes and the registered inputs of ctg_ifm, but not the abort, handshake and setting registers of the section below. It has 1,951,950 cells, 609,526 um\ :sup:`2` and 1,190 macros. adc_clk keeps +11,885 ps, core_clk to adc_clk +2,415 ps and adc_clk to core_clk +2,314 ps. The table-write paths of ctg_seq_table no longer appear. core_clk fails at 980 endpoints only, worst -13,590 ps, all on two nets that enable the read registers of the crossing FIFOs: 151 endpoints from ``desc_valid_q`` of ctg_ifm through the read advance of the descriptor FIFO in ctg_tmg, and 829 from ctg_ifm_blank through the read advance of the beat FIFO. Each path has five cells, and one NAND2x1 in it has an output slew of 120 ns, because that one gate drives the enables of every read-register bit across the FIFO's hierarchy and nothing buffers it before placement (the fanout column counts one hierarchical segment only). The fix is to bring the ready into each FIFO's read side in registered copies per group of read-register bits, as the output valid already is. It is not made on this tree. Hold misses by 2.0 ps at BC on core_clk, as in the head build.
-
-A fourth run, on commit 89e4be2, took 10,858 s of synthesis and 3 h 8 min in all with a peak of 7.7 GB, on eight cores shared with the unit work and CI runs of the next commits (``syn/reports/synth_full.txt``). That tree has every input register of the sections below up to Registered inputs of every unit, including the crossing FIFO's read side (ac1c780) and the first skid buffer copies (103aeea), but not the inputs registered last, the skid buffer state per 48 bits or the registered cube port. It has 1,981,184 cells, 614,621 um\ :sup:`2` and 1,190 macros.
+The full build was last synthesized on commit 89e4be2 (``make synth SYNTH_BUILD=full``, 10,858 s of synthesis and 3 h 8 min in all, peak 7.7 GB, on eight shared cores, ``syn/reports/synth_full.txt``). The netlist has 1,981,184 cells, 614,621 um\ :sup:`2` and 1,190 macros. Of the earlier runs, the one on aa695f8 was stopped by the out-of-memory killer in technology mapping, the one on 5871d11 failed core_clk by up to -13,892 ps at 26,823 endpoints, and the one on 7f5c1ca by up to -13,590 ps at 980 endpoints. Those paths were table writes, a cube write buffer, the Doppler write-back and the read advance of the crossing FIFOs, and the RTL has registered all of them since.
 
 .. list-table:: Full build at 89e4be2, timing before placement, ideal clocks, data pins
    :header-rows: 1
@@ -128,7 +139,9 @@ A fourth run, on commit 89e4be2, took 10,858 s of synthesis and 3 h 8 min in all
      - 
      - 
 
-core_clk fails at 17 endpoints only, against 980 at 7f5c1ca and 26,823 at 5871d11, and all 17 are the output-valid copies of the beat FIFO's read side in ctg_adc (``rd_out_valid_copy_q``, one per 32-bit group). The path starts at the blanking state of ctg_ifm (``u_blank.tail_count_q``), forms ``adc_ifm_ready`` through eight gates and two buffers in ctg_ifm, and ends through two gates of the FIFO. The logic takes about 600 ps. The rest is the slew of the ready net as it crosses into ctg_adc, 13.3 ns at the first gate there, because nothing buffers a net across the kept units before placement, and of the one gate that drives all 17 copies (2.5 ns). The table-write, descriptor and read-advance paths of the earlier runs are gone. The fix is in ctg_ifm: its ready to the beat FIFO must come from a flop, which the FIFO's read rate of one word every two core cycles leaves room for. It is not made on this tree. The 8,933 paths from the unbuffered reset synchronizers are left out as before, and hold misses by 2.0 ps at BC on core_clk at the register-file macros, as in every netlist (see Clock tree and hold repair).
+core_clk fails at 17 endpoints only, the output-valid copies of the beat FIFO's read side in ctg_adc (``rd_out_valid_copy_q``, one per 32-bit group). The path starts at the blanking state of ctg_ifm (``u_blank.tail_count_q``) and forms ``adc_ifm_ready`` through eight gates and two buffers. The logic takes about 600 ps. The rest is the slew of the ready net as it enters ctg_adc, 13.3 ns at the first gate there, because nothing buffers a net across kept units before placement, and that of the one gate that drives all 17 copies (2.5 ns). Since commit 09875b8 ``adc_ifm_ready`` comes from a flop of its own in ctg_ifm, with a spare beat register behind the input register, so the path is gone from the RTL. The full build has not been synthesized since 89e4be2, so its core_clk figure on the current RTL is not known. Hold misses by 2.0 ps at BC at the register-file macros.
+
+The run at 89e4be2 also predates the inputs registered last (9d54c4e, 36e2f85, 36992fa, ae0d92a, 3f7f309 and 0e720be), the skid buffer groups (3a8e059, 574d9cb and e43d619) and the port stage of the cube's record and write-back ports, which 6ca84a6 added and e43d619 removed again. These changes were checked by unit synthesis and load counts only.
 
 .. list-table:: Units of the full build at 89e4be2
    :header-rows: 1
@@ -186,101 +199,10 @@ core_clk fails at 17 endpoints only, against 980 at 7f5c1ca and 26,823 at 5871d1
      - 4.0
      - 0
 
-The table below is from the second run, on commit 5871d11.
+Units synthesized alone
+-----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um\ :sup:`2`)
-     - Macros
-   * - ctg_aoa
-     - 626,737
-     - 220,128
-     - 435
-   * - ctg_adc
-     - 388,888
-     - 52,669
-     - 0
-   * - ctg_dfft
-     - 283,400
-     - 127,952
-     - 320
-   * - ctg_rfft
-     - 256,016
-     - 113,878
-     - 282
-   * - ctg_cfar
-     - 157,538
-     - 36,058
-     - 57
-   * - ctg_ifm
-     - 115,906
-     - 16,808
-     - 24
-   * - ctg_seq
-     - 51,876
-     - 7,638
-     - 0
-   * - ctg_cube
-     - 45,061
-     - 26,101
-     - 72
-   * - ctg_tmg
-     - 23,683
-     - 3,616
-     - 0
-   * - ctg_out_list
-     - 14,600
-     - 2,032
-     - 0
-   * - ctg_bfp
-     - 14,200
-     - 1,887
-     - 0
-   * - top level
-     - 35
-     - 4.1
-     - 0
-   * - total
-     - 1,977,940
-     - 608,771
-     - 1,190
-
-Timing of that netlist before placement: adc_clk +11,986 ps, core_clk to adc_clk +2,412 ps, adc_clk to core_clk +2,258 ps, hold +47.7 ps at WC and -2.0 ps at BC on core_clk (the ctg_ifm path below). core_clk fails by up to -13,892 ps at 26,823 endpoints, once the 11,305 paths from the unbuffered reset synchronizers are left out as before.
-
-.. list-table:: Failing core_clk endpoints of the full build at 5871d11, by start and end module
-   :header-rows: 1
-
-   * - Start and end
-     - Endpoints
-     - Worst (ps)
-     - State on the current tree
-   * - ctg_seq_table to the table RAMs of ctg_aoa (steering and calibration), ctg_dfft and ctg_rfft (window), ctg_cfar (range weights), ctg_ifm (taper)
-     - 23,760
-     - -13,569
-     - the window tables are fixed (writes registered per copy, f864599), and ctg_aoa and ctg_cfar register their writes in copies with one set of request registers per owner in ctg_seq_table (below). The taper of ctg_ifm is outside these changes. Not timed in the full build.
-   * - ctg_fifo_async to ctg_fifo_async (descriptor FIFO valid through ctg_ifm's admission to the beat FIFO's output register)
-     - 651
-     - -13,892
-     - changed (output register loaded per 32-bit group, 8c9d24d), not timed in the full build
-   * - ctg_dfft_writeback and ctg_dfft_feed
-     - 2,083
-     - -3,502
-     - fixed (c16f3a2)
-   * - ctg_fifo_sync (the cube's write buffer)
-     - 9
-     - -565
-     - fixed (61b0aa8)
-   * - ctg_rfft_engine to ctg_rfft_buffer
-     - 320
-     - -142
-     - fixed (be90dde)
-
-The first two groups cross units, so the unit runs below cannot show them: a unit's input port is driven ideally there and only carries the 30% budget. In the whole build the table request registers of ctg_seq_table drive the write index and data of every table RAM of every unit, one flop per bit, and the descriptor FIFO's valid reaches the beat FIFO's 514 output flops through ctg_ifm's admission logic in the same cycle. The slew on those nets reaches tens of nanoseconds because nothing buffers them before placement. The fix is the one made for the window tables: each unit registers a table write in copies per RAM group before it reaches the RAMs, and ctg_seq_table keeps its request registers once per owner. It is now made for ctg_aoa and ctg_cfar (see Table writes and unit inputs below) and for the taper of ctg_ifm (commit 077b493, writes registered per group of four entries), and the full build was not synthesized again after the changes, so the whole-build figure on the current tree is not known. Note that the fanout the report gives for a path counts the loads of one hierarchical segment of a net, so across kept units it understates the load, and the count of failing endpoints "without a net of fanout over 32" includes these nets.
-
-The figures of every unit synthesized alone with the full build's sources (``make synth-unit``, OpenSTA before placement at WC, ideal clocks, no wires, ports with the SoC budgets). The first column is the tree of the first attempt (aa695f8), which is also the tree on which the failing paths were found, and the second is the unit after its timing changes.
+Every unit of the full build was synthesized alone with ``make synth-unit``, with its ports at the SoC budgets. The first column is the tree on which the failing paths were found (aa695f8), and the others give the unit after its timing changes.
 
 .. list-table::
    :header-rows: 1
@@ -294,7 +216,7 @@ The figures of every unit synthesized alone with the full build's sources (``mak
      - Worst setup (ps)
      - Failing endpoints
    * - ctg_adc
-     - +1,552, 0 (the head build's -631 ps in the beat FIFO runs from ctg_ifm's ready, which a unit run sees as a port)
+     - +1,552, 0
      - 8c9d24d
      - 378,729
      - 52,353
@@ -382,469 +304,139 @@ The figures of every unit synthesized alone with the full build's sources (``mak
      - +1,047
      - 0
 
-The units add up to 1,968,242 cells, 608,777 um\ :sup:`2` and 1,190 macros, within 0.5% of the whole build above. Hold before placement is positive at both corners in every unit but ctg_ifm, where one flop into a register-file macro's write-data pin misses by 2 ps at BC, as in the head build, and adc_clk and the crossings keep at least +2,328 ps in ctg_adc and ctg_tmg. A path that crosses a unit boundary is checked here only against the port budgets, 30% of the period on each side, with an ideal driver, which is why these runs show no failure where the whole build shows the two cross-unit groups above.
+The units add up to 1,968,242 cells, 608,777 um\ :sup:`2` and 1,190 macros, within 0.5% of the whole build. Hold before placement is positive at both corners in every unit but ctg_ifm, where one flop into a register-file macro's write-data pin misses by 2 ps at BC. adc_clk and the crossings keep at least +2,328 ps in ctg_adc and ctg_tmg. A path that crosses a unit boundary is checked here only against the port budgets with an ideal driver, which is why these runs show no failure where the whole build failed.
 
-The failing paths had one cause in common: a flop that drove the address, write-mask or select pins of many RAM macros, usually because the RAM wrapper packed two narrow words into one macro row and drove both halves' write masks from the word bit of the address. They were removed in the RTL as follows.
+The failing paths had one cause in common. A flop drove the address, write-mask or select pins of many RAM macros, usually because the RAM wrapper packed two narrow words into one macro row and drove both halves' write masks from the word bit of the address. We removed them as follows:
 
-* Common library (ctg_fifo_sync, the RAM wrappers): the synchronous FIFO and the register-file wrapper keep a copy of the read and write addresses per 32-bit group of data, the single-port wrapper picks its read bank with a registered one-hot select per output group, and the asynchronous FIFO loads its wide output register per 32-bit group from its own read-side copies, with the next-pointer availability compared ahead of the load. This removed the 7 failing endpoints of ctg_cube (the write buffer's addresses at fanout 75) and the beat FIFO paths of ctg_adc.
-* ctg_ifm: the detection line takes its interference settings from registers loaded from the selected bank every cycle, so the bank multiplexer leaves the running-average loop.
-* ctg_rfft: each lane pair of the chirp buffer registers its own read rows from the indices of the next cycle (fanout 8 macro pins each), and the window table registers its writes once per copy, so no table port input reaches the write masks.
-* ctg_dfft: the corner-turn ring is built of 52-bit column RAMs with their own controls and write data, the write-back staging holds 64-bit words with no write mask and per-lane read rows. The Doppler phase is one cycle longer.
-* ctg_cfar: each copy of the Doppler row buffer is one RAM per row with its own write address and enable.
-* ctg_aoa: the power RAM rows hold two whole vectors and are written without a mask, and the correction's stage-1 words load every cycle instead of on the take.
+* The synchronous FIFO and the register-file wrapper keep a copy of the read and write addresses per 32-bit group of data, the single-port wrapper picks its read bank with a registered one-hot select per output group, and the asynchronous FIFO loads its wide output register per 32-bit group from its own read-side copies.
+* ctg_ifm takes its interference settings from registers loaded from the selected bank every cycle, so the bank multiplexer leaves the running-average loop.
+* Each lane pair of the chirp buffer in ctg_rfft registers its own read rows, and the window table registers its writes once per copy.
+* The corner-turn ring of ctg_dfft is built of 52-bit column RAMs with their own controls, and the write-back staging holds 64-bit words with no write mask. The Doppler phase is one cycle longer.
+* Each copy of the Doppler row buffer in ctg_cfar is one RAM per row with its own write address and enable.
+* The power RAM rows of ctg_aoa hold two whole vectors and are written without a mask.
 
-Every copy is marked ``(* keep *)`` and was found in the netlists, because Yosys merges equal flops otherwise. The unit suites, the CI cases of both builds, ``make target3`` and ``make target4`` gave the same results after the changes, apart from the longer Doppler phase (see :doc:`units/dfft`).
+Every copy is marked ``(* keep *)``, because Yosys merges equal flops otherwise, and was found in the netlists. The unit suites, the CI cases of both builds, ``make target3`` and ``make target4`` gave the same results after the changes, apart from the longer Doppler phase (see :doc:`units/dfft`).
 
-Table writes and unit inputs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The shipped ctg_cube has 56,293 cells with +612 ps on commit a9c213f, and the shipped ctg_seq 51,988 cells with +1,360 ps on commit 3f7f309 (43,290 at FULL 0).
 
-ctg_seq_table now keeps its request, direction, index and write data registers once per owning unit, so no request flop drives the table ports of two units. ctg_aoa registers every access twice in ctg_aoa_table, first in a copy per group of eight steering lanes, per group of eight calibration RAMs and for the phase steps, then in a copy per steering RAM and per calibration RAM. ctg_cfar registers an access to table 3 once, with the request, direction and index kept twice. Reads take the same stages as writes in both units, so the table rules of :doc:`interface` (Indirect table port) hold at the register port, and a read returns later (5 cycles in ctg_aoa, 3 for the phase step, 4 in ctg_cfar). The checkers compare every copy with the port and assert that an access never meets the datapath at a shared RAM port.
+Input loads
+-----------
 
-A unit run drives its inputs ideally, so it cannot show an input that loads many pins of the unit in the same cycle. We therefore counted the loads of every unit input in the full build's sources. Each unit was read by Yosys (read_slang with CTG_ASAP7_MACROS and the macro models as black boxes), then flattened, optimized, with memories mapped to flops, reduced in width and mapped to generic gates, and a script counted for each input bit the gate, flop and macro pins on its net inside the unit (direct loads) and the flops and macro pins it reaches through logic in the same cycle. The direct loads are what the driving flop in another unit carries in the whole build before placement. The tables give the largest bit of each port.
+A unit run drives its inputs ideally, so it cannot show an input that loads many pins of the unit in the same cycle. ``make loads LOADS_UNIT=...`` (``scripts/unit_loads.sh``) reads one unit with Yosys, macros as black boxes and memories as flops, maps it to generic gates and prints, for the largest bit of each input port, its direct loads and the flops and macro pins it reaches in the same cycle. The direct loads are what the driving flop in another unit carries before placement.
 
-.. list-table:: Inputs of the changed units, before (a639d21) and after
+Every input that reached more than 32 pins on commit a639d21 was then registered inside the receiving unit. The table gives the largest reach of each unit before and after, each counted on the commit before the change and on the commit of the change.
+
+.. list-table:: Inputs registered after a639d21
    :header-rows: 1
 
-   * - Unit and input
-     - Direct loads before
-     - Direct loads after
-     - Same-cycle reach before
-     - Same-cycle reach after
-     - Change
-   * - ctg_aoa ``seq_aoa_table_wdata``
-     - 588
-     - 7
-     - 588
-     - 7
-     - two registered copy stages in ctg_aoa_table
-   * - ctg_aoa ``seq_aoa_table_index``
-     - 133
-     - 7
-     - 11,168
-     - 12
-     - as above
-   * - ctg_aoa ``seq_aoa_table_write``
-     - 50
-     - 6
-     - 7,651
-     - 6
-     - as above
-   * - ctg_aoa ``seq_be_cfg`` (BEAM_SHIFT)
-     - 88
-     - 12
-     - 3,405 (another field)
-     - 3,405 (another field)
-     - a registered copy of BEAM_SHIFT per part, I and Q
-   * - ctg_aoa ``seq_aoa_start``
-     - 36
-     - 22
-     - 3,429
-     - 3,418
-     - the result count clears while idle
-   * - ctg_cfar ``seq_cfar_table_wdata``
-     - 32
-     - 1
-     - 32
-     - 1
-     - access registered once, with two copies of request, direction and index
-   * - ctg_cfar ``seq_cfar_table_index``, ``_req``, ``_write``
-     - 6
-     - 2
-     - 529
-     - 2
-     - as above
-   * - ctg_cfar ``seq_cfar_start``
-     - 248
-     - 37
-     - 450
-     - 180
-     - frame settings and scan counters load while idle, the list clears a cycle after the start
-   * - ctg_dfft ``seq_dfft_start``
-     - 308
-     - 15
-     - 267
+   * - Unit
+     - Inputs registered
+     - Largest reach before
+     - Largest reach after
+     - Commits
+   * - ctg_adc
+     - pins, window and settings, with a copy per lane
+     - 1,664 (``tmg_adc_cfg``)
+     - 16
+     - d97fe04
+   * - ctg_tmg and ctg_adc
+     - the ready of ctg_ifm at the read side of the descriptor and beat FIFOs
+     - every read-register enable
+     - 13
+     - ac1c780
+   * - ctg_ifm
+     - beat, descriptor and flush, taper writes, bank settings, chirp status, output buffer
+     - 1,837 (``adc_ifm_valid``)
      - 11
-     - a registered start copy per part, a cycle later
-   * - ctg_dfft ``cube_dfft_rd_beat_valid``
-     - 381
-     - 37
-     - 389
-     - 45
-     - beat registers load in every cycle
-   * - ctg_out_list ``seq_be_cfg`` (AOA ENABLE)
-     - 160
-     - 5
-     - 1,440
-     - 36
-     - a registered copy of ENABLE per 32-bit group of the angle fields
-
-The registered copies of settings rely on the settings holding from the back end's start (``cfg_q`` of ctg_seq_backend loads only then), long before the angle phase and the list writer use them. ctg_cfar must find itself idle at a start, which its checker asserts. ctg_cfar synthesized alone after the change (commit 431f47d, ``make synth-unit SYNTH_UNIT=ctg_cfar``, 1,610 s on a shared machine) has 156,847 cells, 36,020 um\ :sup:`2` and 57 macros, worst setup slack +265 ps at WC with no failing endpoint, and hold +1.3 ps at BC, the same worst slack as before. ctg_aoa and ctg_dfft were not synthesized again.
-
-Inputs of these units still above 32 were left as they were at that step. ``seq_be_abort`` and the handshakes that stall or drain a unit reach thousands of flops in the same cycle through two or fewer direct loads: ``seq_be_abort`` 11,593 flops in ctg_aoa, 7,837 in ctg_dfft and 1,739 in ctg_cfar, ``dfft_cube_wb_ready`` 7,083, ``out_cube_list_w_ready`` 2,440, ``cfar_out_rd_valid`` 2,130 in ctg_out_list, ``cube_aoa_rd_beat_valid`` 2,462, ``bfp_out_record_ready`` 1,587 and ``dfft_cfar_cell_valid`` 1,323. Registering them moves the cycle of a handshake or of the abort, which needs an output buffer or a registered abort with its own rules. Most of them are registered now (see Abort, handshakes and settings below). The LOG2_CHIRPS bits of ``seq_be_cfg`` drive 49 gates across the parts of ctg_dfft, ``out_aoa_rd_valid`` 53 (the read picks and tile enables of the result RAM) and ``dfft_cfar_cell`` 33.
-
-.. list-table:: Inputs of the other units with more than 32 direct loads or a large same-cycle reach, on a639d21
-   :header-rows: 1
-
-   * - Unit and input
-     - Direct loads
-     - Same-cycle reach
-     - Suggested change
-   * - ctg_adc ``tmg_adc_cfg``
-     - 1,088
-     - 1,600
-     - register a copy of the settings per lane group (adc_clk)
-   * - ctg_adc ``tmg_adc_window``
-     - 518
-     - 1,609
-     - register the window per lane group
-   * - ctg_ifm ``seq_ifm_table_index``, ``_req``, ``_write``
-     - 131
-     - 272
-     - register the taper write per copy, as in the window tables
-   * - ctg_ifm ``cfg_bank0``, ``cfg_bank1``
-     - 35
-     - 256
-     - copy per use
-   * - ctg_ifm ``tmg_ifm_desc_valid``, ``adc_ifm_valid``
-     - 4
-     - 1,026 and 1,837
-     - the descriptor admission group above
-   * - ctg_seq ``tmg_seq_event``
-     - 105
-     - 105
-     - register the event word once
-   * - ctg_rfft ``ifm_rfft_chirp``
-     - 32
-     - 176
-     - register the chirp descriptor once
-   * - ctg_rfft ``ifm_rfft_valid``, ``ifm_rfft_beat``
-     - 16
-     - 2,683
-     - an input register before the chirp buffer
-   * - ctg_cube ``bfp_cube_chirp``
-     - 16
-     - 107
-     - register the chirp record once
-   * - ctg_cube ``seq_cube_buffer``
-     - 3
-     - 105
-     - copy per use
-   * - ctg_cube ``seq_fe_abort``, ``seq_fe_flush``, ``seq_be_abort``
-     - 15 or fewer
-     - 1,835 to 1,975
-     - a registered abort
-   * - ctg_tmg ``tmg_ifm_desc_ready``
-     - 2
-     - 150
-     - a skid stage
-
-The whole build was not synthesized again, so these counts are not timing results.
-
-Abort, handshakes and settings
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The abort, the stall handshakes of the back end and the remaining wide settings are now registered inside the receiving unit. We counted the loads again with a Yosys script on each unit alone, with the same reading and mapping as above (flattened, memories mapped to flops, macros as black boxes). "Reach" counts the flops and macro pins that an input bit reaches through logic in the same cycle, and the tables give the largest bit of each port. The counts differ from the earlier table by a few loads where the script maps differently.
-
-.. list-table:: Inputs changed for the abort, the handshakes and the settings
-   :header-rows: 1
-
-   * - Unit and input
-     - Direct loads before
-     - Direct loads after
-     - Same-cycle reach before
-     - Same-cycle reach after
-     - Change
-   * - ctg_cube ``seq_be_abort``
-     - 15
-     - 3
-     - 2,054
-     - 3
-     - registered once per block it clears (write-back intake and issue, read path)
-   * - ctg_cube ``seq_fe_flush``, ``seq_fe_abort``
-     - 1
-     - 1
-     - 1,885
-     - 3
-     - their AND registered once per block (record intake, write buffer, burst issue)
-   * - ctg_cube ``seq_cube_buffer``
-     - 3
-     - 3
-     - 105
-     - 3
-     - sizes registered for each of the three index blocks, plane bases once
-   * - ctg_cube ``bfp_cube_chirp_valid``, ``bfp_cube_chirp``
-     - 1 and 16
-     - 1
-     - 260 and 111
-     - 1
-     - one-entry chirp slot
-   * - ctg_dfft ``seq_be_abort``
-     - 3
-     - 5
-     - 8,123
-     - 5
-     - registered for the phase control and each stopping part
-   * - ctg_dfft ``dfft_cube_wb_ready``
-     - 2
-     - 1
-     - 7,188
-     - 6
-     - two-entry record buffer
-   * - ctg_dfft ``dfft_cfar_cell_ready``
-     - 2
-     - 1
-     - 524
-     - 6
-     - two-entry cell buffer
-   * - ctg_dfft ``seq_be_cfg`` (LOG2_CHIRPS)
-     - 49
-     - 6
-     - 802
-     - 6
-     - a registered copy per part
-   * - ctg_cfar ``seq_be_abort``
+     - 077b493, 19af5e9, 81a85ed
+   * - ctg_rfft
+     - beat with its valid and the flush, chirp status, bank settings, window table port
+     - 4,836 (``ifm_rfft_valid``)
+     - 12
+     - 57b59a0, 9d54c4e
+   * - ctg_bfp
+     - record output buffer, chirp statuses, encoder input stage
+     - 1,588 (``bfp_out_record_ready``)
+     - 7
+     - bb61f9b, 1ecac82
+   * - ctg_out
+     - stream port, packer status, record bank, discard level
+     - 1,729 (``m_axis_tready``)
      - 20
-     - 3
-     - 1,770
-     - 3
-     - three registered copies
-   * - ctg_cfar ``dfft_cfar_cell_valid``, ``dfft_cfar_cell``
-     - 1 and 33
-     - 1
-     - 1,352 and 33
-     - 1
-     - cell registered at the port
-   * - ctg_aoa ``seq_be_abort``
-     - 3
-     - 5
-     - 14,664
-     - 5
-     - registered for the phase control and once per part
-   * - ctg_aoa ``cube_aoa_rd_beat_valid``
-     - 1
-     - 1
-     - 4,834
-     - 1
-     - beat and valid registered in the fetch
-   * - ctg_aoa ``seq_aoa_start``, ENABLE of ``seq_be_cfg``, ``cfar_out_count``
-     - 22, 6 and 2
-     - 22, 6 and 2
-     - 5,960, 5,946 and 5,942
-     - 24, 10 and 6
-     - a registered start copy for the fetch, the correction and the beamformer
-   * - ctg_aoa ``seq_be_cfg`` (NUM_SLOTS, LOG2_CHIRPS)
-     - 7 and 12
-     - 3 and 2
-     - 1,064 and 902
-     - 3 and 2
-     - a registered copy per part that uses them
-   * - ctg_bfp ``bfp_out_record_ready``
-     - 1
-     - 1
-     - 1,588
-     - 6
-     - two-entry record buffer
-
-Every abort copy is a ``(* keep *)`` flop of its own, because Yosys merges equal flops otherwise, and the counts above were taken on the netlist with the copies in place. The units act on the registered abort a cycle after ``seq_be_abort`` rises and stop acting on it a cycle after it falls, ctg_cube included, so the units and the cube port still meet the abort in the same cycle. Their idle levels are formed from their own state, so ctg_seq_backend, which abandons a phase only after all units have been idle for three cycles in a row, sees no unit idle while work taken in the first cycle of the abort is still in flight. A start must not meet the registered abort. ctg_seq_backend starts a phase two cycles after the abort falls at the earliest, and the checkers of ctg_dfft, ctg_cfar and ctg_aoa assert it, as the checker of ctg_cube asserts that no request or write-back record is first offered in the cycle after the abort falls.
-
-The two-entry output buffers of ctg_dfft (write-back records and map cells) and ctg_bfp (records) stall the producer only when the entry to be written is full, which the entry flags show a cycle ahead, so no record or cell is lost or sent twice and records still leave back to back. ctg_cfar registers each cell at its port and takes it into the scan a cycle later, which adds one cycle to CFAR. ctg_aoa registers each read beat before the receive state, which adds a cycle to the credit loop of the angle fetch, and its parts start a cycle after the phase control, as those of ctg_dfft already did. ctg_cube registers the chirp status in a one-entry slot, and the buffer settings once per block that uses them. The full-build latency cases were run before and after:
-
-.. list-table:: Latency from the last ADC sample to the interrupt, before and after
-   :header-rows: 1
-
-   * - Case
-     - Before (core cycles)
-     - After (core cycles)
-     - AOA_CYCLES before, after
-     - Bound
-   * - angle_target4_reduced
-     - 100,308 (81.3 %)
-     - 100,306 (81.3 %)
-     - 28,534, 28,536
-     - 123,347
-   * - angle_ar1_fetch_s12_one_vector (Nc = 32)
-     - 456,902 (99.5 %)
-     - 457,310 (99.6 %)
-     - 56,123, 56,535
-     - 459,296
-   * - angle_ar1_fetch_s12_nc16_one_vector (Nc = 16, a known failure)
-     - 494,435 (107.7 %)
-     - 494,433 (107.7 %)
-     - 92,236, 92,238
-     - 459,296
-
-The "before" column is the tree at bbf25f0 and the "after" column the tree with every change above. The beat register costs the Nc = 32 case 411 AOA cycles, 0.4 cycles a detection, and leaves it 0.4 % under the bound. ``angle_ar1_fetch_s12_vector_sweep`` was not run again.
-
-Still above 32 after these changes, and not changed here:
-
-* ctg_aoa ``out_aoa_rd_valid`` (53 direct loads, 69 reached) and its index. The read enable and the output stage of the result RAM follow it, and ctg_out_list expects the angle fields two cycles after its read, so registering it needs a change on both sides of that port.
-* ctg_seq ``tmg_seq_event`` (105). ``frame_start`` enables the registers of the frame number, generation and time in ctg_seq itself. The event word is registered there already and the frame registers could load from it a cycle later, with the start given to the frame records a cycle later too.
-* ctg_out_list ``out_cube_list_w_ready`` and ``cfar_out_rd_valid``, which are outside these units.
-* The valids of the intakes of ctg_cube: ``out_cube_list_w_valid`` (1,035), ``bfp_cube_record_valid`` (875), ``dfft_cube_wb_valid`` (548) and ``dfft_cube_rd_req_valid`` (80). Each would need an input register with a skid entry, because the intake's ready is formed in the same cycle.
-* ctg_bfp ``bfp_out_chirp_ready`` (526), ``rfft_bfp_bin_valid`` (520) and ``rfft_bfp_chirp_valid`` (393) in the front-end record path, and the AXI handshakes of ctg_cube, which carry the SoC budgets.
-* ctg_dfft ``dfft_cube_rd_req_ready`` (94) and the NUM_SLOTS bits of ``seq_be_cfg`` (172), the grid counts of ``seq_be_cfg`` in ctg_aoa (182), and ctg_cfar ``seq_cfar_start`` (200 reached, 40 direct) and ``out_cfar_rd_index`` (152).
-
-ctg_cube was synthesized alone after these changes (``make synth-unit SYNTH_UNIT=ctg_cube``, 1,021 s on a shared machine, OpenSTA before placement): 46,705 cells, 26,431 um\ :sup:`2` and 72 macros, worst setup slack +624 ps at WC with no failing endpoint, and worst hold slack +9.8 ps at BC. The worst path runs from ``m_axi_rvalid`` through the burst issue to ``aoa_cube_rd_req_ready``, a port-to-port path that these changes did not touch. The AXI4 inputs of ctg_cube are registered at the port since commit 36992fa, so that path no longer exists. The other units were not synthesized again, so their counts are not timing results, and the whole build was not synthesized on this tree.
-
-Registered inputs of every unit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The inputs left above 32 in the list above, and the read advance of the crossing FIFOs that failed the full build at 7f5c1ca, are now registered inside the receiving unit. The counts come from ``make loads LOADS_UNIT=...`` (``scripts/unit_loads.sh``), which reads and maps a unit as above and prints, for the largest bit of each input port, the direct loads and the flops and macro pins reached in the same cycle. Each row was counted on the commit before the change and on the commit of the change.
-
-.. list-table:: Inputs registered after the abort and handshake changes
-   :header-rows: 1
-
-   * - Unit and input
-     - Before: direct, reach
-     - After: direct, reach
-     - Change and commit
-   * - ctg_tmg and ctg_adc, the ready of ctg_ifm at the descriptor and beat FIFOs
-     - every read-register enable (151 and 829 failing endpoints in the full build)
-     - 1, 13 (``tmg_ifm_desc_ready``)
-     - the output register of ``ctg_fifo_async`` loads only while empty, one word every two core cycles (ac1c780)
-   * - ctg_adc ``tmg_adc_cfg``
-     - 1,088, 1,664
-     - 16, 16
-     - pins, window and settings enter an input register with a copy per lane (d97fe04)
-   * - ctg_adc ``tmg_adc_window``
-     - 518, 1,613
-     - 16, 16
-     - as above
-   * - ctg_ifm ``cfg_bank0``, ``cfg_bank1``
-     - 35, 512
-     - 2, 2
-     - bank settings registered once for the detection and once for the blanking (19af5e9)
-   * - ctg_ifm ``ifm_rfft_chirp_ready``
-     - 2, 774
-     - 2, 2
-     - a status register that loads only while empty (19af5e9)
-   * - ctg_ifm ``ifm_rfft_ready``
-     - 2, 673
-     - 1, 11
-     - a two-entry output buffer (19af5e9, common skid buffer since 81a85ed)
-   * - ctg_rfft ``ifm_rfft_valid``, ``ifm_rfft_beat``
-     - 2, 4,836
-     - 1, 1
-     - an input register for the beat and its valid (57b59a0)
-   * - ctg_rfft ``seq_fe_flush``
-     - 1, 2,737
-     - 1, 1
-     - registered with the beat (57b59a0)
-   * - ctg_rfft ``ifm_rfft_chirp_valid``, ``ifm_rfft_chirp``
-     - 32, 605
-     - 1, 1
-     - a one-entry status slot and registered bank settings (57b59a0)
-   * - ctg_bfp ``bfp_out_chirp_ready``, ``rfft_bfp_bin_valid``, ``rfft_bfp_chirp_valid``
-     - reach 526, 520 and 393
-     - reach 7, 2 and 7
-     - chirp statuses through the record skid buffer, and the encoder's input stage loads whenever it can take a group (1ecac82)
-   * - ctg_seq ``tmg_seq_event``
-     - 106, 106
-     - 1, 1
-     - the frame fields load a cycle after the frame start event (47a5454)
-   * - ctg_cfar ``seq_cfar_start``
-     - 40, 200
-     - 4, 5
-     - the frame starts from a registered start a cycle after the port (ee0cc72)
-   * - ctg_cfar ``out_cfar_rd_index``
-     - 4, 152
-     - 1, 1
-     - the list read strobe and position are registered, the entry still leaving two cycles after the read (ee0cc72)
-   * - ctg_aoa ``out_aoa_rd_valid``
-     - 53, 69
-     - 1, 1
-     - the angle-field read registered at the port, the fields still two cycles after the read (d786d61)
-   * - ctg_aoa grid counts of ``seq_be_cfg``
-     - 182
-     - under 32
-     - a copy for the beamformer and one for the peak search (d786d61)
-   * - ctg_aoa ``aoa_cube_rd_req_ready``
-     - reach 828
-     - reach 5
-     - requests leave through a two-entry buffer written only into an empty entry (d786d61)
-   * - ctg_out_list ``out_cube_list_w_ready``
-     - reach 2,476
-     - reach 5
-     - beats leave through a two-entry write buffer (4ff1190)
-   * - ctg_out_list ``cfar_out_rd_valid``, ``seq_out_start``, ``seq_be_abort``
-     - reach 2,138, 234 and 194
-     - reach 1, 1 and 2
-     - the list entry and angle fields registered before the record FIFO, the start, the abort and the base registered (4ff1190)
-   * - ctg_cube ``out_cube_list_w_valid``, ``bfp_cube_record_valid``, ``dfft_cube_wb_valid``, ``dfft_cube_rd_req_valid``
-     - reach 1,035, 875, 548 and 80
-     - reach 7, 5, 6 and 6
-     - a two-entry skid buffer before each intake (b330a62)
-   * - ctg_dfft NUM_SLOTS of ``seq_be_cfg``, ``dfft_cube_rd_req_ready``
-     - 172 and 94
-     - 9 or fewer and 20
-     - NUM_SLOTS registered once per part, a request formed only while the request register is empty (b330a62)
-
-The wide data of a two-entry buffer first loaded and was read from flag and pointer copies per 32-bit group (103aeea), so no control flop of ``ctg_skid_buffer`` drove the whole width, but the output ready then reached every copy through one gate, 86 to 92 flops for a 514-bit beat. The buffer now keeps its whole state (full flag, write and read pointer) once per 48-bit group, and each group forms its own push and pop from the ports and its own state, so the valid and the ready drive one gate per group and reach two or three flop pins per group: ``ifm_rfft_ready`` 39, ``bfp_out_record_ready`` 37 and ``rfft_bfp_ready`` 33 flop pins in ``make loads``, a few above 32 because each also reaches a chirp counter or state of its unit. Several changes add a cycle at a unit boundary: a chirp takes one ADC cycle more through ctg_adc and a few core cycles more through ctg_ifm and ctg_rfft, and the frame fields of ctg_seq and the CFAR start are a cycle later. The unit notes give each figure. The latency cases of target 4 moved by a few cycles (``angle_target4_reduced`` 100,315, ``angle_ar1_fetch_s12_one_vector`` 457,320 and the known failure at Nc 16 494,437 cycles on 4ff1190).
-
-The last inputs above 32 were then registered too. The before column is commit 89e4be2, and the after column the commit of the change.
-
-.. list-table:: Inputs registered last
-   :header-rows: 1
-
-   * - Unit and input
-     - Before: reach
-     - After: reach
-     - Change and commit
-   * - ctg_rfft ``seq_rfft_table_req``, ``seq_rfft_table_write``
-     - 38
-     - 12
-     - the index and data registers of each window table copy load in every cycle (9d54c4e), which ctg_dfft shares
-   * - ctg_dfft ``seq_dfft_table_req``, ``seq_dfft_table_write``
-     - 42
-     - 1
-     - the table access registered in front of the window table (36e2f85)
-   * - ctg_dfft ``cube_dfft_rd_beat_valid``
-     - 89
-     - 3
-     - the read beat registered at the port, its valid in three copies (36e2f85)
-   * - ctg_cube ``m_axi_rvalid``, ``m_axi_rlast``, ``m_axi_rresp``
-     - 639, 376 and 262
-     - 1
-     - R registered at the port in every cycle, RREADY held high outside reset (36992fa)
-   * - ctg_cube ``m_axi_bvalid``, ``m_axi_bid``
-     - 239 and 235
-     - 1
-     - B registered at the port, BREADY held high outside reset (36992fa)
-   * - ctg_cube ``m_axi_arready``, ``m_axi_awready``, ``m_axi_wready``
-     - 365, 294 and 20
-     - 3, 6 and 21
-     - AR and AW through two-entry output buffers (36992fa), W through the same ``ctg_skid_buffer`` in the arbiter (15 pins with its first hand-written entries, 21 with the shared buffer's state per 48 bits)
-   * - ctg_out_list ``out_cube_list_aw_ready``
-     - 36
-     - 5
-     - the burst length enters its queue a cycle after the address is taken (ae0d92a)
-   * - ctg_seq ``s_axil_wvalid``
-     - 38
+     - 0e720be
+   * - ctg_seq
+     - table requests once per owner, frame event, AXI4-Lite W, stamp decision, frame done
+     - 106 (``tmg_seq_event``)
      - 2
-     - the W data and strobe registers load whenever WREADY is high (3f7f309)
-   * - ctg_seq ``ifm_seq_take_last``, ``cube_seq_frame_done`` (FULL 1)
-     - 64 and 33
-     - 2 and 1
-     - the stamp decision registered per buffer parity, the frame number loaded in every cycle (3f7f309)
-   * - ctg_out ``m_axis_tready``
-     - 1,729
-     - 12
-     - the stream port through a two-entry skid buffer (0e720be, counted on e6c1ba5)
-   * - ctg_out ``bfp_out_record_valid``, ``bfp_out_chirp_valid``, ``seq_fe_flush``
-     - 693, 322 and 258
-     - 20, 7 and 1
-     - the packer's chirp status loads while it waits, the bank is read a cycle later, the discard level registered (0e720be)
-   * - ctg_out ``bfp_out_chirp``, ``bfp_out_record``
-     - 151 and 64
-     - 1 and 4
-     - as above, the exponent byte written from four copies loaded a cycle earlier (0e720be)
+     - 65b062e, 47a5454, 3f7f309
+   * - ctg_cube
+     - abort levels, buffer settings, chirp status, intake buffers, AXI4 R and B, AR, AW and W buffers
+     - 2,054 (``seq_be_abort``)
+     - 21 (``m_axi_wready``)
+     - bcb0366, b330a62, 36992fa
+   * - ctg_dfft
+     - abort and settings per part, start copies, read beat, output buffers, request, window table port
+     - 8,123 (``seq_be_abort``)
+     - 20 (``dfft_cube_rd_req_ready``)
+     - 106f8f6, d8ed2bb, b330a62, 36e2f85
+   * - ctg_cfar
+     - table 3 access, start, abort, cell port, list read
+     - 1,770 (``seq_be_abort``)
+     - 5
+     - 431f47d, 2b6dc07, ee0cc72
+   * - ctg_aoa
+     - table access in two copy stages, abort, read beat, start and setting copies, angle-field read, request buffer
+     - 14,664 (``seq_be_abort``)
+     - 24
+     - 2ea5ed0, c62befc, 8bbbbb4, e41fd04, d786d61
+   * - ctg_out_list
+     - AOA ENABLE copies, write buffer, list entry and angle fields, start, abort, burst length
+     - 2,476 (``out_cube_list_w_ready``)
+     - 36 (AOA ENABLE of ``seq_be_cfg``, ebe62b1)
+     - ebe62b1, 4ff1190, ae0d92a
 
-Nothing seen at the SoC ports changed, but a few cycles moved inside: read beats reach a back-end client two cycles after RVALID instead of one, write responses are taken a cycle later, the packer of ctg_out takes a cycle more per chirp, and the first beat of a list burst that finds the length queue empty leaves a cycle later. The unit notes give each figure. In the last counts of each unit every input reaches 32 flop or macro pins or fewer in the same cycle, except the valid and ready ports that meet a ``ctg_skid_buffer`` with a wide payload, which reach 33 to 48 pins through one gate per 48 data bits (``dfft_cube_wb_valid`` 48, ``ifm_rfft_ready`` 39, ``dfft_cube_wb_ready`` and ``bfp_out_record_ready`` 37, ``bfp_cube_record_valid`` 36 and ``rfft_bfp_ready`` 33).
+Several changes add a cycle at a unit boundary, such as a chirp through ctg_adc, ctg_ifm and ctg_rfft, the frame fields of ctg_seq, the CFAR start and the read beats of the back-end clients. The unit notes give each figure. The settings registered in copies rely on the settings holding from the back end's start, and a start must not meet the registered abort, which the checkers of ctg_dfft, ctg_cfar, ctg_aoa and ctg_cube assert.
+
+The valid and ready of a two-entry ``ctg_skid_buffer`` reach its state, which the buffer keeps once per group of data bits. With groups of 48 bits the ports at the wide buffers reached 33 to 48 pins. Since 3a8e059 the group width is a parameter, and the wide buffers take wider groups.
+
+.. list-table:: Ports at wide skid buffers
+   :header-rows: 1
+
+   * - Unit and input
+     - Reach with 48-bit groups
+     - Reach now
+     - Counted on
+   * - ctg_ifm ``ifm_rfft_ready``
+     - 39
+     - 30 (72-bit groups, 574d9cb)
+     - 04e819e
+   * - ctg_rfft ``rfft_bfp_ready``
+     - 33
+     - 24 (72-bit groups, 574d9cb)
+     - 04e819e
+   * - ctg_bfp ``bfp_out_record_ready``
+     - 37
+     - 25 (72-bit groups, 574d9cb)
+     - 04e819e
+   * - ctg_cube ``bfp_cube_record_valid``
+     - 36
+     - 27 (64-bit groups, e43d619)
+     - 04e819e
+   * - ctg_cube ``dfft_cube_wb_valid``
+     - 48
+     - 28 (80-bit groups, e43d619)
+     - 04e819e
+   * - ctg_dfft ``dfft_cube_wb_ready``
+     - 37
+     - 2 (the record buffer pops a cycle after each transfer, 6ca84a6)
+     - 04e819e
+
+We counted every unit again on commit 04e819e (``make loads``, ctg_seq with FULL 1). No input of any unit reaches more than 32 flop or macro pins in the same cycle. The largest are ``ifm_rfft_ready`` (30), the CFAR settings of ``seq_be_cfg`` in ctg_cfar (29), ``dfft_cube_wb_valid`` (28), ``bfp_cube_record_valid`` (27) and ``bfp_out_record_ready`` (25).
 
 Reduced sizes for layout
-~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------
 
-A unit past about 40,000 cells runs through layout at a reduced size, set by top parameters whose defaults are the shipped size, so that every submodule and the paths between them are placed and routed. Only the defaults are simulated in the CI set, apart from the reduced ctg_aoa cases of its unit suite. The table gives ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` before placement at WC (setup) and BC (hold), with no failing endpoint in any run.
+A unit past about 40,000 cells runs through layout at a reduced size, set by top parameters whose defaults are the shipped size, so that every submodule and the paths between them are placed and routed. Only the defaults are simulated in the CI set, apart from the reduced ctg_aoa cases of its unit suite. The table gives ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` before placement at WC (setup) and BC (hold). No run has a failing endpoint.
 
 .. list-table::
    :header-rows: 1
@@ -913,7 +505,7 @@ A unit past about 40,000 cells runs through layout at a reduced size, set by top
      - +1.8
      - 36e2f85
 
-Three units stay above 40,000 cells at their smallest size. ctg_aoa at MACS 2 still has 19 multipliers (the correction, two MACs, two squares and the phase step), and going lower would change the datapath rather than its size. ctg_rfft keeps the FFT core's rotator with eight 18 x 18 multipliers at every size (36,450 cells for the core alone at 16 points), and below the macro threshold every buffer becomes flops. The lanes, the ring and the staging of ctg_dfft follow the record format. These units therefore run through layout part by part. The parts of ctg_dfft synthesized alone, all with positive slack:
+Three units stay above 40,000 cells at their smallest size. ctg_aoa at MACS 2 still has 19 multipliers (the correction, two MACs, two squares and the phase step), and going lower would change the datapath rather than its size. ctg_rfft keeps the FFT core's rotator with eight 18 x 18 multipliers at every size (36,450 cells for the core alone at 16 points), and below the macro threshold every buffer becomes flops. The lanes, the ring and the staging of ctg_dfft follow the record format. These units therefore run through layout part by part. Every part synthesized alone has positive slack.
 
 .. list-table:: Parts of ctg_dfft synthesized alone (commit 36e2f85)
    :header-rows: 1
@@ -946,7 +538,7 @@ Three units stay above 40,000 cells at their smallest size. ctg_aoa at MACS 2 st
      - 
      - 3,566
 
-The parts of ctg_aoa were synthesized alone in the same way at the smallest size of the unit, with ``make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...`` and NUM_CORES=2 on commit 8f6c0b4. A part's parameters are those that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2. Every part is below 40,000 cells, so none needs a size of its own, and no run has a failing endpoint.
+The parts of ctg_aoa were synthesized with the parameters that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2, with NUM_CORES=2. Every part is below 40,000 cells.
 
 .. list-table:: Parts of ctg_aoa at MACS 2 and MANTISSA_QUEUE_DEPTH 2 (commit 8f6c0b4)
    :header-rows: 1
@@ -1008,14 +600,12 @@ The parts of ctg_aoa were synthesized alone in the same way at the smallest size
      - +2,410.7
      - +30.8
 
-The setup column is the report's worst slack with the port budgets. In the beamformer, the correction and the fetch it is a path from an input port through the part to an output port (AZ_COUNT to ``beam_correct_release``, NUM_SLOTS to ``correct_pending_take``, COUNT to ``aoa_cfar_rd_valid``), which carries both budgets, 60% of the period, although in ctg_aoa the grid counts and the settings come from flops. The column between flops was taken from the same netlists with OpenSTA (worst path from a flop's clock to a flop's data pin). In the whole unit the worst path is between flops, a z word into a beamformer product (+1,029.0 ps). The parts and the result RAM add up to 72,110 cells and 25,519 um\ :sup:`2`, against 70,708 cells and 25,410 um\ :sup:`2` for the unit in one run, because logic is not shared or merged across the part boundaries. The phase control, the start, abort and setting copies and the gating of the angle fields stay in ctg_aoa itself and were not synthesized alone.
-
-The shipped ctg_cube has 56,293 cells with +612 ps on commit a9c213f, and the shipped ctg_seq 51,988 cells with +1,360 ps on commit 3f7f309 (43,290 at FULL 0).
+The setup column is the report's worst slack with the port budgets. In the beamformer, the correction and the fetch it is a path from an input port through the part to an output port, which carries both budgets (60% of the period), although in ctg_aoa the grid counts and the settings come from flops. The column between flops is the worst path from a flop's clock to a flop's data pin in the same netlists. In the whole unit the worst path is between flops, a z word into a beamformer product (+1,029.0 ps). The parts add up to 72,110 cells against 70,708 for the unit in one run, because logic is not shared across the part boundaries. The phase control and the start, abort and setting copies stay in ctg_aoa itself and were not synthesized alone.
 
 Units after placement
 ---------------------
 
-Each unit was run with ``make place`` on one core. The slack is the worst setup slack at WC after the flow's repair_timing, with placement parasitics and ideal clocks.
+``make place`` takes a unit through placement, repair_design, detailed placement and the flow's repair_timing. The runs below used one core each, on trees older than commit f91face, and did not record their commits (``syn/reports/place_*.txt``). The slack is the worst setup slack at WC with placement parasitics and ideal clocks.
 
 .. list-table::
    :header-rows: 1
@@ -1068,64 +658,83 @@ Each unit was run with ``make place`` on one core. The slack is the worst setup 
      - 
      - +18,266
      - 0
-   * - ctg_adc
-     - whole unit
-     - not placed
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ctg_ifm
-     - whole unit
-     - stopped in macro placement
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ctg_rfft
-     - whole unit, commit b871c9b
-     - stopped in macro placement
-     - 
-     - 
-     - 
-     - 
-     - 
 
-The crossings are core_clk to adc_clk and adc_clk to core_clk against their one-period bound. Hold passes at both corners in every placed unit. The worst unit paths start or end at ports: ``bfp_out_record_ready`` to ``rfft_bfp_bin_ready`` in ctg_bfp is combinational through the unit, and ``m_axis_tready`` reaches the prefetch RAM of ctg_out in the same cycle. Both meet their budgets. The worst paths between registers are the chirp-end registers into the frame counters in ctg_seq, the exponent into the mantissa rounding in ctg_bfp, and the read pointer into the output register of the descriptor FIFO in ctg_tmg. In the halfband filter the worst is a pre-added pair into a partial sum, about 1.7 ns of the 20 ns ADC period.
+The crossings are core_clk to adc_clk and adc_clk to core_clk against their one-period bound. Hold passes at both corners in every placed unit. The worst unit paths start or end at ports and meet their budgets, for example ``bfp_out_record_ready`` to ``rfft_bfp_bin_ready`` through ctg_bfp. Between registers the worst are the chirp-end registers into the frame counters in ctg_seq, the exponent into the mantissa rounding in ctg_bfp and the read pointer into the output register of the descriptor FIFO in ctg_tmg. In the halfband filter the worst is a pre-added pair into a partial sum, about 1.7 ns of the 20 ns ADC period.
+
+ctg_adc, ctg_ifm and ctg_rfft were not placed whole. The run of ctg_adc was stopped early in global placement, and those of ctg_ifm and ctg_rfft (commit b871c9b) in macro placement, because global placement could not finish in the time. These units now have reduced sizes for layout, which have not been placed.
 
 Units after routing
 -------------------
 
-``make pnr PNR_UNIT=ctg_bfp`` at commit 0a43f9e took ctg_bfp through the whole flow in 8,856 s on a shared machine: 14,303 synthesized cells, 38,554 placed instances with fill and taps, 2,059 um\ :sup:`2` of cell area at 44% utilization, detailed routing with no violation left and no antenna violation. With the OpenRCX parasitics and the propagated clock tree the worst setup slack is +749 ps at WC and +911 ps at BC (+1,266 ps between registers), and the worst hold slack +35 ps at WC and +43 ps at BC, with no failing endpoint (``syn/reports/pnr_ctg_bfp.txt``). DRC and LVS sign-off were not run.
+``make pnr`` takes a unit through the whole flow and times it with the OpenRCX parasitics and the propagated clock tree at WC and BC. DRC and LVS sign-off were not run for any unit.
 
-``make pnr PNR_UNIT=ctg_out_list`` at commit 9cb57f5 (before the AOA ENABLE copies of commit ebe62b1) took 3,873 s with four cores: 12,406 synthesized cells, 35,816 placed instances, 2,095 um\ :sup:`2` at 44% utilization, no detailed-routing or antenna violation. The worst setup slack is +768 ps at WC and +1,329 ps at BC (+1,380 ps between registers), and the worst hold slack +32 ps at WC and +37 ps at BC (``syn/reports/pnr_ctg_out_list.txt``).
+.. list-table::
+   :header-rows: 1
 
-``make pnr PNR_UNIT=ctg_out`` at commit d6bd583 stopped in clock tree synthesis. After the tree was built, 1,552 endpoints missed hold, the worst -82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros, and the flow's repair stopped at its buffer limit (RSZ-0060) after inserting 4,416 hold buffers. Clock tree synthesis built separate trees for the registers (3,068 sinks, four to five levels) and for the macros (three levels). This was the first attempt at ctg_out, and its logs were not kept.
+   * - Unit
+     - Commit
+     - Cells, placed instances, cell area
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Result
+   * - ctg_bfp
+     - 0a43f9e
+     - 14,303, 38,554, 2,059 um\ :sup:`2`
+     - +749, +911
+     - +35, +43
+     - no routing or antenna violation, 8,856 s on a shared machine (``syn/reports/pnr_ctg_bfp.txt``)
+   * - ctg_out_list
+     - 9cb57f5
+     - 12,406, 35,816, 2,095 um\ :sup:`2`
+     - +768, +1,329
+     - +32, +37
+     - no routing or antenna violation, 3,873 s with four cores, before the AOA ENABLE copies of ebe62b1 (``syn/reports/pnr_ctg_out_list.txt``)
+   * - ctg_out
+     - d6bd583, 6e1a1e0, 8f6c0b4
+     -
+     -
+     -
+     - no result in three attempts (see Clock tree and hold repair)
+   * - ctg_tmg
+     - 9e3eea3
+     -
+     -
+     -
+     - no hold violation after clock tree synthesis, result lost in detailed routing
+
+Both routed units were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. The ctg_tmg run on commit 9e3eea3 also took its port delays from the clock ports and used the settings of the second ctg_out attempt. It reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost.
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register-file macros have one Liberty view for both corners, and it requires 50 ps of hold on every input pin against the write or read clock. A DFFHQNx1 at BC takes 48 ps from clock to output, so a macro input driven straight from a flop misses hold by 2 ps even with ideal clocks, which is the -2 ps at BC in the netlists above. Any clock skew that makes a macro's clock later than that of the flop adds to it. A BUFx2 at BC adds about 18 ps, so a miss of 82 ps takes five hold buffers on every such path.
+The register-file macros have one Liberty view for both corners, and it requires 50 ps of hold on every input pin against the macro clock. A DFFHQNx1 at BC takes 48 ps from clock to output, so a macro input driven straight from a flop misses hold by 2 ps even with ideal clocks. Any skew that makes a macro's clock later than that of the launching flop adds to the miss, and a BUFx2 at BC adds about 18 ps of delay.
 
-By default the flow's clock tree synthesis gives the macro clock pins a tree of their own, drives the registers from a second tree below one buffer, and then inserts delay buffers so that every macro's clock latency meets the average latency of the register tree. The split is meant for macros whose Liberty view gives a clock insertion delay, which the fakeram and fakeregfile views do not. Because the macros are matched to the average register latency, every flop clocked earlier than the average launches into them with that difference added to the 2 ps. The packet buffer's 128 write-data flops each drive 16 macros, so most of the 2,048 write-data pins were affected. We did not have the logs to measure the latencies of the first run, so this cause is inferred from the tree structure it reported.
+The first ``make pnr PNR_UNIT=ctg_out`` (commit d6bd583) ran with the flow's defaults, and clock tree synthesis built one tree for the registers (3,068 sinks) and another for the macros. After the tree was built, 1,552 endpoints missed hold, the worst by 82 ps at the write-data pins of the packet buffer's fakeregfile_128x64 macros. Repair stopped at its buffer limit (RSZ-0060) after 4,416 hold buffers, and the logs were not kept. Every layout since runs with these settings:
 
-The flow version on this machine offers the following settings for the clock tree and hold repair. ``HOLD_SLACK_MARGIN``, ``SKIP_CTS_REPAIR_TIMING``, ``CTS_BUF_DISTANCE`` and ``CTS_ARGS`` exist. There is no ``MAX_REPAIR_BUFFER_COUNT``, and the buffer budget of repair is only the ``-max_buffer_percent`` option of ``repair_timing``, 20% of the instances by default. ``clock_tree_synthesis`` accepts ``-delay_buffer_derate``, but the latency balancing in the OpenROAD sources we read does not use it, so only ``-no_insertion_delay`` turns the split and the delay buffers off. We now run every layout with these changes:
+* ``CTS_ARGS`` adds ``-no_insertion_delay`` to the flow's ``-sink_clustering_enable -repair_clock_nets``, which turns off the delay buffers that the flow adds to bring a separate macro tree to the average register latency.
+* ``HOLD_SLACK_MARGIN`` is 10 ps, so repair after clock tree synthesis and after global routing leaves room for the extracted parasitics.
+* ``syn/run.sh`` skips the flow's repair after clock tree synthesis, which stops at 20% of the instances in buffers, and repairs in the flow's post-CTS hook with ``-max_buffer_percent 40`` before it legalizes the placement again.
 
-* ``CTS_ARGS`` is the flow's default ``-sink_clustering_enable -repair_clock_nets`` with ``-no_insertion_delay``, so the macros are sinks of the one tree with the registers and no delay buffers are inserted.
-* ``HOLD_SLACK_MARGIN`` is 10 ps, so repair after clock tree synthesis and after global routing leaves room for the extracted parasitics of the routed design.
-* ``syn/run.sh`` skips the flow's repair after clock tree synthesis and makes it in the flow's post-CTS hook with ``-max_buffer_percent 40``, then legalizes the placement again as the flow does. The repair after global routing keeps the flow's budget.
+No clock period, latency or exception was changed. The flow version on this machine has no buffer count setting other than ``-max_buffer_percent``.
 
-No clock period, latency or exception was changed. ctg_bfp and ctg_out_list were routed before the change and were not run again with it. The second layout of ctg_out with these settings has not been run, because the whole-build synthesis held most of the machine's memory until the time set aside for it had passed. Whether the settings close hold at the packet buffer is therefore not known.
+The second attempt (commit 6e1a1e0) got through clock tree synthesis and its hold repair (2,219 endpoints, worst -258.5 ps, closed to the margin with 4,547 buffers), global routing and the repair after it (516 endpoints, one left at -8.4 ps). It was in detailed routing, with 10,351 violations after the first iteration, when its machine was shut down, so it has no result and its logs were lost.
+
+Port delays
+~~~~~~~~~~~
+
+The third attempt (commit 8f6c0b4) failed in clock tree synthesis with 1,383 hold endpoints. Every input missed hold, by up to 478 ps, because its minimum delay of 130 ps (5% of the period) was taken from the clock port while the capturing flops saw about 425 ps of clock insertion delay. Hold repair inserted 6,536 buffers, and detailed placement then failed to place 241 instances (DPL-0036). No SoC with a balanced clock tree sees this, because its own flops sit on the same tree.
+
+Since commit 210f029 ``syn/constraint.sdc`` takes every input and output delay from the clock pin of one register of the unit (``-reference_pin``, through the procedures ``ctg_reference_pin`` and ``ctg_port_delays``). The reference is never a macro, because the macro clock pins sit at a different depth of the tree. After clock tree synthesis the SoC's launching and capturing flops then see the insertion delay as the unit's flops do. Before it the register's clock is ideal, and the delays equal those from the clock port, so the figures before clock tree synthesis in this note stand.
+
+We timed the placement of the third attempt after clock tree synthesis with the port delays taken this way. No input then missed hold. The worst hold slack was -179 ps at 630 endpoints, all from registers to the write data of the packet buffer's fakeregfile_128x64 macros. At BC the macro clock pins are reached about 465 ps after the clock root and the register clock pins about 225 ps after it, a skew of 241 ps with ``-no_insertion_delay``. Without that option the worst was -133 ps at 881 endpoints, and ``-balance_levels`` changed nothing. With ``-no_insertion_delay`` the macros therefore sit about 240 ps later on the tree than the registers, and hold repair must make up that skew at the packet buffer. Whether it fits will be known from the next layout of ctg_out, which has not run.
 
 Gate-level checks
 -----------------
 
-``make gate`` runs two simulations of a synthesized netlist, outside CI. It takes ``1_2_yosys.v`` of the head build from the results of ``make synth``, and ``GATE_NETLIST`` names another file. The top that the netlist holds, ``ctg_rsp_head`` or ``ctg_rsp_full``, selects the harness case and the list of control outputs. The target fails when either check fails, when the netlist is missing or holds neither top, when Yosys, Verilator, Icarus Verilog, g++ or GNU time is missing, or when a full-build step would need more memory than the machine has free (see below).
+``make gate`` runs two simulations of a synthesized netlist outside CI. It takes ``1_2_yosys.v`` of the head build from ``make synth``, or the file that ``GATE_NETLIST`` names, and the top in the netlist (``ctg_rsp_head`` or ``ctg_rsp_full``) selects the case and the control outputs. The target fails when either check fails, when the netlist is missing or holds neither top, when a tool is missing, or when a full-build step would need more memory than the machine has free.
 
-* The C++ harness runs one short frame with the netlist in place of the RTL and compares it with the model as the RTL runs do. Verilator reads no UDP table, so Yosys gives every ASAP7 cell the function of its WC Liberty view and flattens the cells into the netlist, and the RAM macros take their models from ``syn/models``. The bound checkers are left out because they bind to RTL modules. The initial state is random, as in the RTL runs.
-* Icarus Verilog runs the same netlist from X with the platform's Verilog cell models (the ``*RVT*.v`` files and ``empty.v``) and the macro models, so no flop and no macro word has a value at time zero. Both resets are asserted from time zero. The ADC reset is released after eight ADC cycles and the core reset 53 ns later, with every input held at a known value, every ready input high and no write response or read data offered. For 4,096 core cycles after the release, every control output in the table below must be 0 or 1 at each falling edge of ``core_clk``. Unknown bits of the data and address outputs are counted and reported but do not fail the check.
+* The C++ harness runs one short frame with the netlist in place of the RTL and compares it with the model as the RTL runs do. Verilator reads no UDP table, so Yosys gives every ASAP7 cell the function of its WC Liberty view and flattens the cells into the netlist, and the RAM macros take their models from ``syn/models``. The bound checkers are left out, because they bind to RTL modules.
+* Icarus Verilog runs the same netlist from X with the platform's Verilog cell models and the macro models. Both resets are asserted from time zero, the ADC reset is released after eight ADC cycles and the core reset 53 ns later, with every input at a known value, every ready input high and no response offered. For 4,096 core cycles after the release, every control output in the table below must be 0 or 1 at each falling edge of ``core_clk``. Unknown bits of data and address outputs are reported but do not fail the check.
 
 .. list-table::
    :header-rows: 1
@@ -1140,27 +749,47 @@ Gate-level checks
      - ``gate_full_short``: one frame of one slot, 16 chirps at N = 128 and D = 1 with the same front-end settings and a random window of 64 bins, through the Doppler transform, both CFAR arms and angle estimation on a random grid of up to 16 x 4 vectors with random tables, and a list depth from 1 to 64. The memory has a read latency of 58 core cycles and is ready in 80% of cycles. The MMIC schedule, every write-back byte, the detection list and its registers, the frame report and ERR_STATUS must equal the model, the memory order of the back end must hold, and ``irq`` must follow IRQ_STATUS.DETECTIONS.
      - the same common outputs and ``irq``, with ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready`` (18 in all)
 
-The full case does not compare the RD map at the CFAR input, because its monitor binds into ``ctg_cfar``, and it runs no float check of the model. Its own memory-order check counts the reads after the last write-back response as the angle fetch, which reads the Doppler cube in place.
+The full case does not compare the RD map at the CFAR input, because its monitor binds into ``ctg_cfar``, and it runs no float check. Both simulations have zero delays and no clock tree, so no path delay or timing check is simulated. ``dv/gate/run.sh --rtl head|full DIR`` builds the same case into the RTL harness with the bound checkers, which gives the reference for a netlist run. ``gate_full_short`` passes on the RTL for seeds 1 to 12 (commit db2812b), and seed 1 of both cases again on commit a9c213f (63,599 and 44,129 core cycles).
 
-Both simulations have zero delays, and the netlist has no clock tree yet. No path delay or timing check is simulated.
+Head netlist of commit a639d21
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The X check starts once the Verilator translation has ended and runs beside the C++ build and the harness run, so the three steps of about 10 GiB or more (flattening, translation and Icarus compile) never overlap. The check at the start of each step sees the memory that the steps already running leave free.
+``make gate`` passed on the netlist of commit a639d21 in 4,460 s on the shared machine with three build jobs, from a clone of that commit with the gate-level files of commit 3c6c0e7. The peak memory of a step is that of its largest process.
 
-``dv/gate/run.sh --rtl head|full DIR`` builds the same case into the RTL harness with the bound checkers and runs it, which gives the reference for a netlist run.
+.. list-table::
+   :header-rows: 1
 
-The full path on the RTL
-~~~~~~~~~~~~~~~~~~~~~~~~
+   * - Step
+     - Wall time (s)
+     - Peak memory (MiB)
+   * - Yosys flattening with the cells' Liberty functions
+     - 375
+     - 9,924
+   * - model library
+     - 13
+     - 146
+   * - Verilator translation
+     - 896
+     - 12,620
+   * - C++ build of the harness
+     - 1,317
+     - 947
+   * - harness run of ``gate_stream_short``
+     - 56
+     - 57
+   * - Icarus compile
+     - 130
+     - 9,574
+   * - Icarus run, 4,096 cycles after reset
+     - 1,673
+     - 3,542
 
-We ran the full path on the RTL of a clone of commit db2812b with these gate-level files, because the full netlist does not fit the machine (see below). ``gate_full_short`` passes on the RTL harness with the bound checkers for seeds 1 to 12. Seed 1 takes 63,599 core cycles and 3.2 s, with 37 detections of which 32 are listed and 5 overwritten, a grid of 11 x 3 vectors, 2,053 write and 224 read bursts and 32 angle-fetch bursts. The twelve seeds list from 2 to 42 records, and four of them overflow the list. Seed 1 of both gate cases passes again on a clone of commit a9c213f, with the same cycle counts (63,599 for ``gate_full_short`` and 44,129 for ``gate_stream_short``).
-
-The X-check testbench was compiled by Icarus Verilog against the port declarations of the full netlist of commit 7f5c1ca, whose ports equal those of ``ctg_rsp_full`` on this tree, with no port warning. With those ports undriven, the check fails as it must, with all 18 control outputs unknown in every cycle. Verilator's lint of the testbench against the RTL of both tops gives no warning on the testbench's connections.
-
-The netlist path of ``run.sh`` was run end to end for both tops on stand-in netlists of two cells with the tops' ports, whose ``irq`` comes from a flop that no reset sets. Every step ran, and both checks failed as they must: the harness case timed out on its first register write and the X check found ``irq`` unknown in every cycle.
+``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets equal the model. In the Icarus run every control output was known at the end of reset and in each of the 4,096 cycles after it. The Icarus run covers reset and an idle device only, with no register access and no frame, and the harness run uses the cells' Liberty functions rather than their Verilog models.
 
 Memory of the full netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full build's netlist of commit 7f5c1ca has 1,951,950 cells (1,950,760 standard cells and 1,190 macros), 2.30 times the 849,421 of the head netlist of commit a639d21. We estimate each step's peak memory from the head run, scaled by the number of cells. The machine has 24,104 MiB, and a layout and other builds run on it at all times.
+The full netlist was not simulated, because it does not fit the machine (24,104 MiB, shared with a layout and other builds at all times). We estimate each step's peak memory from the head run, scaled by the number of cells, here for the netlist of commit 7f5c1ca (1,951,950 cells, 2.30 times the head netlist).
 
 .. list-table::
    :header-rows: 1
@@ -1196,56 +825,13 @@ The full build's netlist of commit 7f5c1ca has 1,951,950 cells (1,950,760 standa
      - 8,137
      - 3,840
 
-The Verilator translation alone needs more than the whole machine, and the flattening and the Icarus compile need nearly all of it, so the full netlist was not simulated. ``run.sh`` computes the same estimates from the cells of the netlist it is given and, for the full top, refuses every step whose estimate is above MemAvailable, before any step runs and again at the start of each step. On the netlist of commit 7f5c1ca it refused the flattening, the Verilator translation and the Icarus compile (MemAvailable 15,683 MiB) and failed without simulating. The head build's steps were measured on this machine and run without that check. The C++ build's estimate is taken per job, times the number of jobs.
-
-Head netlist of commit a639d21
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We ran ``make gate`` on the netlist of commit a639d21 (``make synth``, 2,634 s of synthesis): 849,083 standard cells and 338 register-file macros, 849,421 cells in the synthesis report. The tree was a clone of that commit with the gate-level files of commit 3c6c0e7, so the harness and the model were those of the netlist. It ran on the shared machine with three build jobs and passed in 4,460 s. The peak memory of a step is that of its largest process.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall time (s)
-     - Peak memory (MiB)
-   * - Yosys flattening with the cells' Liberty functions
-     - 375
-     - 9,924
-   * - model library
-     - 13
-     - 146
-   * - Verilator translation
-     - 896
-     - 12,620
-   * - C++ build of the harness
-     - 1,317
-     - 947
-   * - harness run of ``gate_stream_short``
-     - 56
-     - 57
-   * - Icarus compile
-     - 130
-     - 9,574
-   * - Icarus run, 4,096 cycles after reset
-     - 1,673
-     - 3,542
-
-Both checks pass. ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case, which takes 0.8 s. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets of the stream equal the model. In the Icarus run every control output was known at the end of reset and in each of the 4,096 cycles after it. All 128 bits of ``m_axis_tdata`` were still unknown at the end with ``m_axis_tvalid`` low, as expected for data that no chirp has written yet.
-
-An earlier run from a clone of commit f8084d3, with the same harness and model, gave the same results under a heavier load (417 s for the Icarus compile and 2,767 s for the Icarus run). Its Verilator step translated and compiled in one process, which kept its 12.6 GiB through the C++ build and was stopped there, so translation and C++ build are now separate steps.
-
-Limits
-~~~~~~
-
-Only the head build's netlist has been simulated, and each run used seed 1 only. The Icarus run covers reset and an idle device, with no register access and no frame. The harness run uses the Liberty functions of the cells rather than their Verilog models, so it does not check the two against each other.
+``run.sh`` computes the same estimates from the netlist it is given and, for the full top, refuses every step whose estimate is above MemAvailable, before any step runs and again at the start of each step. On the netlist of commit 7f5c1ca it refused the flattening, the Verilator translation and the Icarus compile (MemAvailable 15,683 MiB). The netlist of commit 89e4be2 (1,981,184 cells) would need about the same.
 
 What was not run
 ----------------
 
-* The full build was last synthesized on commit 89e4be2 and the head build on commit a639d21. The inputs registered last, the skid buffer state per 48 bits and the registered cube port were checked by load counts and unit runs only, and the head build has no timing report on its current RTL.
-* Clock tree synthesis and routing passed for ctg_bfp and ctg_out_list only, and stopped in clock tree synthesis for ctg_out. The clock tree and hold repair settings made after that run have not been through a layout. No unit was placed or routed after the timing changes, and DRC and LVS were run for none.
-* ctg_adc was not placed as a whole. Its own synthesis gives 384,136 cells and 52,184 um\ :sup:`2`. Synthesis and floorplan took an hour on one core, and the run was stopped early in global placement (overflow 0.96) because it could not finish in the time. The halfband filter was placed at one lane instead, and the rest of the unit is covered only by the head build's timing before placement, including the beat FIFO paths above.
-* ctg_ifm (117,012 cells in its own synthesis) and ctg_rfft (256,644 cells and 113,896 um\ :sup:`2` at commit b871c9b) were started last. Both finished synthesis and the initial floorplan (about 28 and 35 minutes on one core) and were stopped in macro placement, because global placement could not finish in the time. Neither has a timing figure after placement.
-* The head build was synthesized once, at the halfband change. The synthesis time is not comparable with the earlier 65 minutes, because the machine was shared with other jobs.
-* A variant of the filter with offset-binary terms (every term a narrow unsigned value and one constant) cut the filter from 200,405 to 177,077 generic gates before technology mapping, 12% fewer. It was not taken further.
+* Neither build has been synthesized on the current RTL. The head build was last synthesized on a639d21 and the full build on 89e4be2, and the later changes named above were checked by unit synthesis and load counts only.
+* Only ctg_bfp and ctg_out_list are routed, both with the clock tree and port-delay settings from before the changes above. No layout has run with the port delays of commit 210f029, and ctg_out has no layout result.
+* ctg_adc, ctg_ifm and ctg_rfft were not placed whole, and no unit at its reduced size has been placed or routed.
+* DRC and LVS were run for no unit.
+* The full netlist was not simulated, and only seed 1 of the head netlist was.

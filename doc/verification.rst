@@ -710,7 +710,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). At commit 8f6c0b4 they passed in 765 s with two jobs on eight cores under a load average of about 20, the ring cover taking 420 s and the write-arbiter proof 289 s. At commit b7b8a05, after the changes to the cube buffer proof, the angle fetch and the list writer, they passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. Before the two Nc = 16 tasks of the fetch proof, the 23 tasks passed in 212 s on two lightly loaded cores (``taskset -c 6,7``). Before the four ownership and progress proofs were added, the 11 earlier tasks took 57 s on two cores.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). The last run, on commit b7b8a05 after the changes to the cube buffer proof, the angle fetch and the list writer, passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. On commit 8f6c0b4, under a load average of about 20 on eight cores, the same tasks took 765 s.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
