@@ -640,7 +640,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - AXI_ERROR
      - full: a write response or a read beat is SLVERR or DECERR. The frame is carried to its end and marked BAD, and its list header carries the BAD flag. AXI_ERR_INFO names the client (0 front end, 1 Doppler fetch or write-back, 2 detection list, 3 angle fetch).
    * - DETECTIONS
-     - full: the write response of a frame's list header returns. The LIST_* and *_CYCLES registers are updated first.
+     - full: the write response of a frame's list header returns. The LIST_* and \*_CYCLES registers are updated first.
    * - LIST_OVERFLOW
      - full: a frame's detection list overwrote at least one entry. Counted once per frame.
    * - CONFIG_REFUSED
@@ -915,7 +915,7 @@ Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is i
 
 BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The data of a read beat with SLVERR or DECERR is taken as zero, for the Doppler fetch and the angle fetch alike, so the frame's transform, map, list and angle fields are formed with zeros in place of the beat's 32 bytes. The frame's buffer leaves the back end when DETECTIONS is raised (see Cube writes). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
 
-CTRL.ABORT in a back-end phase stops new reads and writes, completes every write burst whose address was issued before the abort with all its beats (a list header included), waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and *_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
+CTRL.ABORT in a back-end phase stops new reads and writes, completes every write burst whose address was issued before the abort with all its beats (a list header included), waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and \*_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
 
 Tables 4 to 7 are not latched with a buffer, and their contents depend on S, Nc and the slot map of the frame (the phase steps and the channel order). Software that changes those settings while frames flow clears RUN, waits until BE_STATUS shows PHASE 0 with nothing queued, loads the tables, then applies the new generation and sets RUN.
 
