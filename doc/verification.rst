@@ -103,7 +103,7 @@ A segment runs from a chirp's ramp start to the later of its ramp end and window
 Transaction model
 -----------------
 
-The model is a C++17 library with one class per unit and a frame model on top. It runs chirp by chirp in issue order. State that outlives a chirp follows the reset of its own domain: the DC estimate clears on ``adc_reset()`` and the interference averages on ``core_reset()``.
+The model is a C++17 library with one class per unit and a frame model on top. It runs chirp by chirp in issue order. State that outlives a chirp follows the reset of its own domain. The DC estimate clears on ``adc_reset()`` and the interference averages on ``core_reset()``.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +144,7 @@ The model is a C++17 library with one class per unit and a frame model on top. I
 
 A chirp marked as overrun is carried with all samples zero, and its records, packets and writes follow from that.
 
-A chirp that crossed short is made from its whole result, because the harness learns only from the device how it crossed. ``cut_chirp`` gives the chirp that kept K beats: its first K decimated samples and the closing zero pass interference mitigation from the running state the whole chirp started from, and the range input is those samples followed by zeros. A marker (K = 0) passes nothing and leaves the averages alone. ``without_buffer`` gives a chirp that found no free buffer half, whose range input is zero while the averages still take every sample, and both can apply to one chirp. ``closing_chirp`` gives the one-sample chirp that closes a frame whose descriptor was refused, delivered under the refused chirp's loop and slot as the last of its frame with every bin zero, and ``skip`` moves only the DC estimate for a chirp skipped at the descriptor crossing. ``take`` then sets the running state to the one the chosen chirp leaves. The status carries SAMPLES_LOST and NO_BUFFER, which the packets show in flag bit 7 and byte 40, and ``end_frame`` counts them as FRAME_CHIRPS does. The single-lane steps of the mitigator (``envelope``, ``step`` and ``blank``) are public, so a harness can follow the lanes apart where the ports do not show K.
+A chirp that crossed short is made from its whole result, because the harness learns only from the device how it crossed. ``cut_chirp`` gives the chirp that kept K beats. Its first K decimated samples and the closing zero pass interference mitigation from the running state the whole chirp started from, and the range input is those samples followed by zeros. A marker (K = 0) passes nothing and leaves the averages alone. ``without_buffer`` gives a chirp that found no free buffer half, whose range input is zero while the averages still take every sample, and both can apply to one chirp. ``closing_chirp`` gives the one-sample chirp that closes a frame whose descriptor was refused, delivered under the refused chirp's loop and slot as the last of its frame with every bin zero, and ``skip`` moves only the DC estimate for a chirp skipped at the descriptor crossing. ``take`` then sets the running state to the one the chosen chirp leaves. The status carries SAMPLES_LOST and NO_BUFFER, which the packets show in flag bit 7 and byte 40, and ``end_frame`` counts them as FRAME_CHIRPS does. The single-lane steps of the mitigator (``envelope``, ``step`` and ``blank``) are public, so a harness can follow the lanes apart where the ports do not show K.
 
 ``Backend::frame`` takes a ``BackendConfig`` and the range cube. Its steps (``doppler``, ``cfar``, ``local_max``, ``detect``) can also be called alone, so a unit testbench can feed one channel or one map. ``apply_write_back`` applies the Doppler records to a ``CubeImage``, after which every cube byte has a write count of two. The back-end registers are kept out of ``Config::register_writes`` because only the full build has them, and ``backend_register_writes`` lists them.
 
@@ -819,7 +819,7 @@ Coverage
 
 Coverage comes from the test run itself. With ``coverage`` among the goals (``make test coverage`` in CI, or ``make coverage`` alone, which runs the tests first), ``scripts/run_tests.sh`` builds every Verilator model through ``dv/coverage/verilator_cov.sh``. The wrapper adds ``--coverage-line --coverage-user`` and binds ``ctg_coverage_dump`` into the testbench top. The dump module writes the model's counters from a ``final`` block, one file per model and process, into the folder named by ``CTG_COVERAGE_DIR``, because the harnesses never write them. The instrumented builds go to their own folders under ``$(BUILD)/coverage``, so a plain binary never stands in for an instrumented one. A plain ``make test`` builds without coverage.
 
-The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites and every case of the CI set, each case as a job of its own once its harness is built, longest first. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status and its number of files. Known issues are handled as in a plain run: a listed case that fails is reported and does not fail the run.
+The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites and every case of the CI set, each case as a job of its own once its harness is built, longest first. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status and its number of files. Known issues are handled as in a plain run, so a listed case that fails is reported and does not fail the run.
 
 ``dv/coverage/run.sh`` then checks the run, merges the files with ``verilator_coverage`` and reports them per unit. The target fails when
 
