@@ -28,7 +28,7 @@ Back end
 Review findings of the back end
 -------------------------------
 
-Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR9, BR13, BR15 and BR16 have no case here, and BR5 is run by ``ports_write_responses_held_to_limit`` (Memory and register ports).
+Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR9, BR13, BR15 and BR16 have no case here, and BR5 is run by ``ports_write_responses_held_to_limit`` (Memory and register ports), with the limit asserted by ``a_granted_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``, ``a_wb_open_limit`` and ``a_wb_stop_at_limit`` of the cube checker.
 
 .. list-table::
    :header-rows: 1
