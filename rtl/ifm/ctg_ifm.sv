@@ -571,8 +571,8 @@ module ctg_ifm
 
   // OUTPUT BUFFER
   // Two entries behind the output FIFO, read from flops, so ifm_rfft_ready reaches only the
-  // entry flags and the read pick, and beats still leave in consecutive cycles. Groups of 72
-  // bits keep the buffer's state eight times for a beat of all lanes.
+  // buffer's state and beats still leave in consecutive cycles. Groups of 72 bits keep the
+  // state eight times for a beat of all lanes.
   ctg_skid_buffer #(
       .WIDTH(BEAT_W),
       .GROUP_BITS(72)

@@ -3,7 +3,7 @@ module ctg_ifm_blank
   import ctg_pkg::*;
 #(
     parameter int unsigned TAPER_ENTRIES = 16,
-    parameter int unsigned LANES = LANES,  // fewer only for a reduced synthesis run
+    parameter int unsigned LANES = NUM_RX,  // fewer only for a reduced synthesis run
     localparam int unsigned WEIGHT_W = 16
 ) (
     input  logic                                           core_clk,

@@ -2,7 +2,7 @@
 module ctg_ifm_detect
   import ctg_pkg::*;
 #(
-    parameter int unsigned LANES = LANES  // fewer only for a reduced synthesis run
+    parameter int unsigned LANES = NUM_RX  // fewer only for a reduced synthesis run
 ) (
     input  logic                           core_clk,
     input  logic                           core_rst_n,

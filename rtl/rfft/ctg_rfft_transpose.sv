@@ -397,9 +397,9 @@ module ctg_rfft_transpose
   end
 
   // OUTPUT STAGE
-  // Two entries behind the buffer, read from flops, so rfft_bfp_ready reaches only the entry
-  // flags and the read pick instead of every lane's read slot, and bins still leave in
-  // consecutive cycles. Groups of 72 bits keep the stage's state eight times for a bin.
+  // Two entries behind the buffer, read from flops, so rfft_bfp_ready reaches only the
+  // stage's state instead of every lane's read slot, and bins still leave in consecutive
+  // cycles. Groups of 72 bits keep the state eight times for a bin.
   ctg_skid_buffer #(
       .WIDTH($bits(ctg_bin_t)),
       .GROUP_BITS(72)

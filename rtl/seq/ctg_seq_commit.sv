@@ -93,9 +93,9 @@ module ctg_seq_commit
   end
 
   // COMMIT IN PROGRESS
-  // Completion needs the adopt of this commit's generation and no chirp of the older parity left in the
-  // front end. Inferring it from the core alone would free a bank before a waiting slave
-  // adopts.
+  // Completion needs the adopt of this commit's generation and no chirp of the older parity
+  // left in the front end. Inferring it from the core alone would free a bank before a
+  // waiting slave adopts.
   assign adopt_this = pending_q && tmg_commit_adopt && tmg_commit_engine_gen == last_taken_q;
   assign complete   = pending_q && adopted_q && inflight_q[!last_taken_q[0]] == '0;
 

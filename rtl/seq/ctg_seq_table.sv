@@ -1,4 +1,4 @@
-// Indirect table port toward the range window, the taper and, in the full build, the back-end tables.
+// Indirect table port toward the range window, the taper and the back-end tables.
 module ctg_seq_table
   import ctg_pkg::*;
   import ctg_seq_pkg::*;
