@@ -134,6 +134,23 @@ Chirp statuses and records are kept in one order at both ends:
 
 ``bfp_seq_idle`` is high when no status is waiting in the buffer and no chirp is open at either end. No bin can then be in the encoder or the output entries.
 
+Input loads
+-----------
+
+The loads of every input come from ``make loads LOADS_UNIT=ctg_bfp``, the load counter of :doc:`../synthesis`, which gives the direct loads of the largest bit of each port and the flop and macro pins it reaches in the same cycle. On commit 04e819e no input reaches more than 25 pins. The next largest are ``bfp_out_chirp_ready`` and ``rfft_bfp_chirp_valid`` (11 each), and the bin data bits have up to 19 direct loads in the encoder's exponent stage. One input changed with the record buffer's wider groups (574d9cb), and the counts before are from its parent, commit 3bd1586:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Before (direct, reach)
+     - After (direct, reach)
+     - Change
+   * - ``bfp_out_record_ready``
+     - 2, 37
+     - 2, 25
+     - the record buffer keeps its state once per 72 data bits instead of 48 (574d9cb)
+
 Flush and abort
 ---------------
 

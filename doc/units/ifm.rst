@@ -146,6 +146,23 @@ ctg_adc closes a chirp that lost beats with a zero beat and sends a marker for o
 
 A chirp whose last beat has been accepted is always delivered, flush or not. ``ifm_seq_idle`` is high when no chirp is open, no beat or status is held (output buffer and status register included), both input registers and the spare are empty and neither crossing FIFO offers a beat or a descriptor. ctg_seq ends an abort only on it, after the ADC side has stopped writing, so nothing of the aborted run is left to pair with a descriptor of the next run.
 
+Input loads
+-----------
+
+The loads of every input come from ``make loads LOADS_UNIT=ctg_ifm``, the load counter of :doc:`../synthesis`, which gives the direct loads of the largest bit of each port and the flop and macro pins it reaches in the same cycle. On commit 04e819e no input reaches more than 30 pins. The largest after ``ifm_rfft_ready`` is ``tmg_ifm_desc_valid`` with 11. One input changed with the output buffer's wider groups (574d9cb), and the counts before are from its parent, commit 3bd1586:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Before (direct, reach)
+     - After (direct, reach)
+     - Change
+   * - ``ifm_rfft_ready``
+     - 11, 39
+     - 8, 30
+     - the output buffer keeps its state once per 72 data bits instead of 48 (574d9cb)
+
 Reduced size
 ------------
 

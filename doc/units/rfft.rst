@@ -210,6 +210,23 @@ Sample n of a lane sits in the chirp buffer bank parity(n) at row n / 2, and a w
 
 No RAM takes a write mask. Each chirp buffer lane pair has its own registered copy of the write address and enable, of the read half and of the two bank read rows, which it loads from the indices the engine uses in the next cycle. Each group of four transpose lanes has its own copy of the write address, enable and word and of the read address, and each transpose lane has its own read enable. The four-bin output buffer of the transpose is read into a two-entry output stage (``ctg_skid_buffer``) that drives ``rfft_bfp_valid`` and ``rfft_bfp_bin``, so ``rfft_bfp_ready`` reaches the stage's state, kept once per 72 data bits (eight groups for a bin), instead of every lane's read slot. Bins still leave in consecutive cycles, one cycle later, and a status is offered only once the stage is empty too. Wide selects (lane, bank, output slot and queue slot) use one-hot picks with a copy per lane word or per 32 bits. Every copy is marked keep, because synthesis would otherwise merge equal flops back into one.
 
+Input loads
+-----------
+
+The loads of every input come from ``make loads LOADS_UNIT=ctg_rfft``, the load counter of :doc:`../synthesis`, which gives the direct loads of the largest bit of each port and the flop and macro pins it reaches in the same cycle. On commit 04e819e no input reaches more than 24 pins. The next largest are ``rfft_bfp_chirp_ready`` (20) and the table request and write flags (12). One input changed with the output stage's wider groups (574d9cb), and the counts before are from its parent, commit 3bd1586:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Before (direct, reach)
+     - After (direct, reach)
+     - Change
+   * - ``rfft_bfp_ready``
+     - 11, 33
+     - 8, 24
+     - the output stage keeps its state once per 72 data bits instead of 48 (574d9cb)
+
 Reduced size
 ------------
 

@@ -477,7 +477,7 @@ AXI_ERR_INFO is written by an AXI error that finds AXI_ERROR clear or being clea
 Inputs and loads
 ----------------
 
-Every input that reached more than 32 flops in the same cycle is registered inside the unit or moved off the wide enables. The counts below are from the load counter of :doc:`../synthesis`, on the full build's sources, largest bit of each port. The last three rows were counted at commits 89e4be2 (before) and 3f7f309 (after). ``make loads LOADS_UNIT=ctg_seq`` builds the unit with its default FULL 0, so the full-build rows come from the same script with the top parameter set (``read_slang -G FULL=1``), which ``make loads`` does not pass.
+Every input that reached more than 32 flops in the same cycle is registered inside the unit or moved off the wide enables. The counts below are from the load counter of :doc:`../synthesis`, on the full build's sources, largest bit of each port. The last three rows were counted at commits 89e4be2 (before) and 3f7f309 (after). ``make loads LOADS_UNIT=ctg_seq`` builds the unit with its default FULL 0, and the full build takes ``LOADS_PARAMS="FULL 1"``.
 
 .. list-table:: Inputs of ctg_seq with more than 32 loads, before and after
    :header-rows: 1
@@ -517,7 +517,7 @@ Every input that reached more than 32 flops in the same cycle is registered insi
 
 The frame number, generation, time and skip flag hold in ctg_tmg until the next frame start, so they are taken a cycle after frame_start, and the checker asserts that they do not change in that cycle. The frame records then see frame_start and frame_aborted a cycle later than before, in the same order as the events. The record counts the start from the cycle before, so ACQ_CYCLES is unchanged.
 
-No input of either build reaches more than 12 flops. The largest are ``s_axil_awvalid`` and ``s_axil_arvalid`` (12 each, the address registers of the slave) and the table busy levels (10 in the full build).
+Counted again on commit 04e819e with both settings, no input of either build reaches more than 12 flops. The largest are ``s_axil_awvalid`` and ``s_axil_arvalid`` (12 each, the address registers of the slave) and the table busy levels (10 in the full build, 9 in the head build).
 
 Reduced size
 ------------
