@@ -76,7 +76,8 @@ module ctg_bfp
 
   // CHIRP STATUS INTAKE
   // A status is taken only between chirps, which keeps statuses and bins in one order. Two
-  // statuses wait in a skid buffer, so the valid and ready of both ports reach only its flags.
+  // statuses wait in a skid buffer, so the valid and ready of both status ports reach only
+  // its state and the two open flags.
   assign rfft_bfp_chirp_ready = !bin_open_q && chirp_fifo_ready;
   assign chirp_push           = rfft_bfp_chirp_valid && rfft_bfp_chirp_ready;
 
