@@ -319,10 +319,13 @@ Storage
      - 2 x (256 x 48), one per power bank, two vectors a row
      - ``ctg_ram_1r1w``
    * - angle results
-     - 1,024 x 176
+     - 1,024 x 160
      - ``ctg_ram_1r1w``
    * - mantissa beats
-     - 8 x 256
+     - 16 x 256
+     - ``ctg_fifo_sync``
+   * - exponent entries
+     - 32 x 9
      - ``ctg_fifo_sync``
 
 Synthesis
@@ -337,7 +340,7 @@ We then measured the fanout of every flop-driven net in a quick Yosys synthesis 
 
 * The beamformer loads every word of the MAC datapath on its own copy of the stage valid: a group copy per eight lanes at stage 1, a copy per product word, one per Re and Im part of each adder node, and one per part behind the tree.
 * The correction has a copy of the stage valids per receiver and part (I or Q) for stages 1 to 10, with the odd-slot flag at stage 10, and per-receiver copies of the exponent and of the stage-6 twiddle. The cosine and sine lookups each have their own copy of the phase.
-* The power RAM is split into one RAM per power bank, and the beamformer registers a write enable and vector for each bank from the stage before the last.
+* The power RAM is split into one RAM per power bank, and the beamformer registers a write enable and a row for each bank from the stage before the last.
 * The table read-backs pick the lane or receiver with a registered one-hot pick instead of an index.
 * Every 32-bit chunk of the angle fields has its own copy of the frame's ENABLE, which gates the result RAM output.
 
@@ -417,6 +420,86 @@ The unit was synthesized again through the ASAP7 flow on its own at commit c16f3
 A unit run drives its inputs ideally, so the loads of the input ports were counted on the netlist of the unit alone (see :doc:`../synthesis`). ``seq_be_abort`` reached about 14,700 flops in the same cycle, ``cube_aoa_rd_beat_valid`` about 4,800, and ``seq_aoa_start``, ENABLE and ``cfar_out_count`` about 6,000 each through the start of the parts. The abort is now registered once for the phase control and once per part (see Abort), each read beat is registered in the fetch, and the fetch, the correction and the beamformer start from their own registered copy of the start, a cycle after the phase control. The settings and COUNT hold through that cycle. NUM_SLOTS and LOG2_CHIRPS, which reached about 1,000 flops, are registered once for each part that uses them, since they hold from the back end's start. The phase takes one cycle more for the start and a cycle more per read round trip in the credit loop.
 
 A second count found three more inputs above 32. AZ_COUNT and EL_COUNT reached 182 flops through the vector counters of the beamformer and the peak search, and each of those parts now takes its own registered copy. ``out_aoa_rd_valid`` loaded 53 pins (the read enable of the result RAM and the output stage) and its index reached 64, and the read and its index are now registered at the port, with the fields gated straight from the RAM output, so ctg_out_list still sees them two cycles after its read. ``aoa_cube_rd_req_ready`` reached 828 flops through the issue of the fetch, which the request buffer above removes without a cycle per detection. After these changes the largest reach of any input other than ``seq_aoa_start`` (22 direct loads, 24 reached, the start copies) is 21, ``out_aoa_rd_valid`` and its index load one flop each, ``aoa_cube_rd_req_ready`` reaches 5 flops and ``seq_be_cfg`` 10 (ENABLE).
+
+We counted every input again with ``make loads LOADS_UNIT=ctg_aoa`` on commit 04e819e, which has the shorter mantissa credit loop of commit 2150a7b. No input reaches more than 32 flops or macro pins in the same cycle, so nothing was changed. The table gives the largest bit of each port.
+
+.. list-table:: Input loads of ctg_aoa on commit 04e819e
+   :header-rows: 1
+
+   * - Input
+     - Largest bit
+     - Direct loads
+     - Same-cycle reach
+   * - ``seq_aoa_start``
+     - 0
+     - 22
+     - 24
+   * - ``seq_aoa_table_select``
+     - 0
+     - 3
+     - 21
+   * - ``seq_aoa_table_index``
+     - 14
+     - 2
+     - 12
+   * - ``seq_be_cfg``
+     - 25 (ENABLE)
+     - 6
+     - 10
+   * - ``seq_aoa_table_req``
+     - 0
+     - 3
+     - 9
+   * - ``seq_aoa_table_wdata``
+     - 0
+     - 7
+     - 7
+   * - ``seq_aoa_table_write``
+     - 0
+     - 6
+     - 6
+   * - ``cfar_out_count``
+     - 0
+     - 2
+     - 6
+   * - ``seq_be_abort``
+     - 0
+     - 5
+     - 5
+   * - ``cfar_out_rd_entry``
+     - 55 (bit 0 of the Doppler bin)
+     - 5
+     - 5
+   * - ``aoa_cube_rd_req_ready``
+     - 0
+     - 1
+     - 5
+   * - ``seq_be_frame``
+     - 3 (buffer)
+     - 2
+     - 2
+   * - ``cube_aoa_rd_beat_valid``
+     - 0
+     - 1
+     - 1
+   * - ``cube_aoa_rd_beat``
+     - 0
+     - 1
+     - 1
+   * - ``out_aoa_rd_valid``
+     - 0
+     - 1
+     - 1
+   * - ``out_aoa_rd_index``
+     - 0
+     - 1
+     - 1
+   * - ``cfar_out_rd_valid``
+     - 0
+     - 0
+     - 0
+
+``cfar_out_rd_valid`` loads nothing, because the fetch knows from its own read pipe when an entry returns.
 
 Reduced size
 ------------

@@ -186,7 +186,7 @@ module ctg_aoa_fetch_formal
   logic    request_take;
   number_t owed_q;
   number_t beat_detection_q;  // detection of the next beat
-  number_t beat_place_q;      // its place within the detection's 2 S beats
+  number_t beat_place_q;      // its place within the detection's S + E beats
   logic    beat_exponent;
 
   assign request_take  = aoa_cube_rd_req_valid && rd_req_ready;

@@ -235,6 +235,8 @@ module ctg_aoa
       end
     end
   end
+
+  // PHASE STATE
   assign last_result = peak_result_valid && (results_q + 1'b1 == count_q);
   assign units_idle  = fetch_idle && correct_idle && beam_idle && peak_idle;
 
@@ -464,7 +466,7 @@ module ctg_aoa
 
   // A frame without angles reads zero, whatever an earlier frame left in the RAM.
   // Every 32-bit chunk of the fields gates with its own kept copy of the frame's ENABLE,
-  // because one copy would drive all 176 gates.
+  // because one copy would drive all 160 gates.
   localparam int unsigned ANGLE_W = $bits(ctg_angle_t);
   localparam int unsigned CHUNK_W = 32;
   localparam int unsigned CHUNKS = (ANGLE_W + CHUNK_W - 1) / CHUNK_W;

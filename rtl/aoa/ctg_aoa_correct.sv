@@ -325,7 +325,8 @@ module ctg_aoa_correct
   end
 
   // STAGE 4: CALIBRATION SUMS AND TWIDDLE SIGNS
-  // exp(-2 pi j q / 1,024) by quadrant, the fourth added to the FFT's three.
+  // exp(-2 pi j q / 1,024) by quadrant. The FFT uses the first three quadrants only, so the
+  // fourth is added here.
   always_ff @(posedge clk) begin
     if (meta_q[3].valid) begin
       logic signed [TWIDDLE_W-1:0] cosine;
@@ -498,7 +499,6 @@ module ctg_aoa_correct
 
   // The calibration word is taken from its RAM two cycles after the request.
   logic [AOA_WORD_W-1:0] table_cal_q;
-
   logic [AOA_WORD_W-1:0] table_cal_picked;
 
   ctg_onehot_pick #(

@@ -494,7 +494,8 @@ module ctg_aoa_fetch
   // A request already presented is held until ctg_cube takes it, also under a stop.
   assign fetch_idle = (request_full_q == '0) && (read_pipe_q == '0) && !beat_valid_q;
 
-  // The queue levels and input readiness are implied by the credits.
+  // The credits imply the queue levels and input readiness. A beat's last and error flags and
+  // the list entry's fields other than the row and the bin are not used.
   assign unused_fifo = ^{list_level, list_in_ready, mantissa_level, mantissa_in_ready,
                          exponent_level, exponent_in_ready, pending_in_ready, tag_level, tag_in_ready, tag_valid,
                          cube_aoa_rd_beat.last, cube_aoa_rd_beat.error, cfar_aoa_rd_valid,

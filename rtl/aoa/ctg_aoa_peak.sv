@@ -199,7 +199,9 @@ module ctg_aoa_peak
     end
   end
 
-  // The read of step s returns two cycles later. The last one completes the record.
+  // The read of step s returns two cycles later. The last one completes the record. The
+  // register of step 0 loads again in the idle cycles after it, which is harmless because
+  // the result RAM takes the record in the cycle that its valid is high.
   always_ff @(posedge clk) begin
     neighbour_power_q[read_step_q[READ_LATENCY-1]] <= power_rdata;
   end

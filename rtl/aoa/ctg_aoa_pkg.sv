@@ -137,7 +137,7 @@ package ctg_aoa_pkg;
     return (lane < macs / 2) ? lane : LANES / 2 + lane - macs / 2;
   endfunction
 
-  // First z row of a bank, 6 b
+  // First z row of bank b, row 6 b
   function automatic logic [Z_ROW_ADDR_W-1:0] bank_row(input logic [BANK_W-1:0] bank);
     return (Z_ROW_ADDR_W'(bank) << 2) + (Z_ROW_ADDR_W'(bank) << 1);
   endfunction

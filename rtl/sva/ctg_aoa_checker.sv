@@ -337,7 +337,7 @@ module ctg_aoa_checker
   assert property (@(posedge clk) disable iff (!rst_n) seq_aoa_start |-> !abort_q)
   else $error("AOA started in the cycle after an abort");
 
-  a_done_after_start :
+  a_done_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) aoa_seq_done |-> !aoa_seq_busy)
   else $error("done while busy");
 
