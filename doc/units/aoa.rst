@@ -297,6 +297,56 @@ Together they take 0.8 and 1.0 cycles off each detection. ``make synth-unit SYNT
 
 At Nc = 16 ctg_cube issued 13,344 reads, 13.0 a detection. With single exponent beats the same case took 90.1 cycles a detection and 494,433 cycles (107.7 %).
 
+At Nc of 64 and more the exponents are still read as single beats, so a detection takes 24 reads at S = 12. Two cases run the lattice at Nc = 64. ``angle_ar1_fetch_s12_nc64_one_vector`` has R = 128, whose 2,048 peaks fill the list with the nearest 1,024, and ``angle_ar1_fetch_s12_nc64_r64_one_vector`` has R = 64 (N = 128), whose 1,024 peaks give the same DOPPLER phase as the Nc = 32 case. We ran them with ``make -C dv/tests run-case`` (seed 1) on commit 04e819e, together with the cases at Nc = 32 and 16.
+
+.. list-table:: Target 4 with one steering vector, S = 12 and 1,024 detections, on commit 04e819e
+   :header-rows: 1
+
+   * - Case
+     - R
+     - Nc
+     - Read bursts
+     - AOA_CYCLES
+     - Per detection
+     - Latency (cycles)
+     - Bound
+   * - angle_ar1_fetch_s12_nc16_one_vector
+     - 256
+     - 16
+     - 13,344
+     - 53,188
+     - 51.9
+     - 455,400 (99.2 %)
+     - 459,296
+   * - angle_ar1_fetch_s12_one_vector
+     - 128
+     - 32
+     - 14,336
+     - 56,534
+     - 55.2
+     - 457,326 (99.6 %)
+     - 459,296
+   * - angle_ar1_fetch_s12_nc64_one_vector
+     - 128
+     - 64
+     - 24,576
+     - 93,774
+     - 91.6
+     - 888,101 (99.6 %)
+     - 891,834
+   * - angle_ar1_fetch_s12_nc64_r64_one_vector
+     - 64
+     - 64
+     - 24,576
+     - 93,774
+     - 91.6
+     - 494,693 (107.7 %, missed)
+     - 459,296
+
+At Nc = 64 the 16 reads outstanding, not the credits, set the rate. ctg_cube kept 15.5 reads outstanding on average at 59.0 cycles from address to last data, close to the estimate of 90.0 cycles a detection. At R = 128 the case meets the bound with 3,733 cycles to spare, because from Nc = 32 the 10 % margin on the DOPPLER term grows by 39,322 cycles and AOA_CYCLES by 37,240. Every cycle added to a read's round trip costs about 1.5 cycles a detection there (24 reads at 16 outstanding), so three more cycles would exceed the bound. At R = 64 the DOPPLER phase is that of the Nc = 32 case and the fetch takes 37,240 cycles more, so the bound is missed by 35,397 cycles, with the write-back, map and list equal to the model. A full list at Nc of 64 and more with one vector then misses target 4 for R Nc below about 8,000. The fetch already keeps ctg_cube's 16 reads outstanding, so only fewer reads a detection at Nc of 64 and more (an exponent request over the S slots, whose bytes sit Nc / 32 beats apart) or more reads outstanding at the memory port would close it, and both change the specification. A strided burst of 2 S - 1 beats at Nc = 64 would bring about 58 cycles a detection by the estimate above, still about 1 % above the bound at R = 64.
+
+Both cases are in the CI set. They took 234 s and 59 s on shared cores, and the case at R = 64 is listed as a known issue.
+
 Storage
 -------
 

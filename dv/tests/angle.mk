@@ -12,7 +12,9 @@ ANGLE_FULL_TESTS := \
 	angle_target4_reduced \
 	angle_dr5_fetch_queue \
 	angle_ar1_fetch_s12_one_vector \
-	angle_ar1_fetch_s12_nc16_one_vector
+	angle_ar1_fetch_s12_nc16_one_vector \
+	angle_ar1_fetch_s12_nc64_one_vector \
+	angle_ar1_fetch_s12_nc64_r64_one_vector
 
 # Larger sizes and target 4 on the default frame
 ANGLE_LONG_TESTS := \

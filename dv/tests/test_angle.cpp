@@ -988,12 +988,13 @@ CTG_TEST(angle_target4_default) {
 namespace {
 
 LatencyFigures ar1_dense_case(TestContext& ctx, uint64_t seed, unsigned vectors, unsigned log2_chirps = 5,
-                              unsigned log2_fft = 7) {
+                              unsigned log2_fft = 7, unsigned bin_count = 0) {
   Bench bench(seed);
   std::mt19937_64& random = bench.sim.random();
   bench.power_on();
   bench.dut().adc.set_time_start(random() >> 4);
-  const model::Config front = angle_front(random, 12, log2_chirps, log2_fft, 1u << log2_fft);
+  const model::Config front =
+      angle_front(random, 12, log2_chirps, log2_fft, bin_count != 0 ? bin_count : 1u << log2_fft);
   const model::BackendConfig backend = latency_backend(front, vectors, 1);
   const SourceHook lattice = [&](Device& device, const scene::Scene& scene) {
     device.adc.set_source(std::make_shared<LatticeSource>(scene, front, random, -30.0));
@@ -1010,6 +1011,15 @@ CTG_TEST(angle_ar1_fetch_s12_one_vector) { ar1_dense_case(ctx, ctx.seed, 1); }
 // Nc 16 reads every exponent as a single beat. R = N = 256 keeps the
 // lattice at 1,024 detections.
 CTG_TEST(angle_ar1_fetch_s12_nc16_one_vector) { ar1_dense_case(ctx, ctx.seed, 1, 4, 8); }
+
+// Nc 64 reads each exponent as its own beat, 2 S reads a detection. R = 128
+// gives a lattice of 2,048 cells, of which the list keeps the nearest 1,024.
+CTG_TEST(angle_ar1_fetch_s12_nc64_one_vector) { ar1_dense_case(ctx, ctx.seed, 1, 6, 7); }
+
+// R = 64 at Nc 64 (N = 128) gives exactly 1,024 lattice cells, the least
+// DOPPLER work for a full list with single exponent beats, as R = 128 does at
+// Nc 32.
+CTG_TEST(angle_ar1_fetch_s12_nc64_r64_one_vector) { ar1_dense_case(ctx, ctx.seed, 1, 6, 7, 64); }
 
 // One vector at the default R, S and Nc (N = 512, D = 1 to halve the
 // acquisition) with noise alone, then the dense list of the CI case with
