@@ -563,7 +563,7 @@ of the float beam. The terms are the two roundings per channel, the phase trunca
 Top-level cases
 ~~~~~~~~~~~~~~~
 
-``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first fourteen run in the CI set and the rest with ``make long``. The times are those of a sequential run at seed 1 when each case was written (commits e8bfe04 to 212fc9f), and the two AR1 cases give their job time in the instrumented CI run of commit 5e6e701 on eight shared cores. At commit 978cce5 every case but ``angle_target4_default`` also passed at seeds 2 to 5. These commits predate the current angle fetch and cube port, and the CI cases last passed together at seed 1 in the ``.ci/run`` of commit 89d9caa.
+``dv/tests/test_angle.cpp`` runs the full build with ctg_aoa. Every case compares the list in memory with the model byte for byte, angle fields included, and the point-target cases also require the nearest vector of each target. The first sixteen run in the CI set and the rest with ``make long``. The times are those of a sequential run at seed 1 when each case was written (commits e8bfe04 to 212fc9f), and the two AR1 cases give their job time in the instrumented CI run of commit 5e6e701 on eight shared cores. At commit 978cce5 every case but ``angle_target4_default`` also passed at seeds 2 to 5. These commits predate the current angle fetch and cube port, and the CI cases last passed together at seed 1 in the ``.ci/run`` of commit 89d9caa.
 
 .. list-table::
    :header-rows: 1
@@ -604,6 +604,9 @@ Top-level cases
    * - ``angle_ar1_fetch_s12_one_vector``, ``angle_ar1_fetch_s12_nc16_one_vector``
      - latency on a small steering grid (design review AR1): a lattice of peaks over noise that gives 1,024 detections, one steering vector and S = 12, at R = 128 with Nc = 32 and at R = N = 256 with Nc = 16
      - 115, 109
+   * - ``angle_ar1_fetch_s12_nc64_one_vector``, ``angle_ar1_fetch_s12_nc64_r64_one_vector``
+     - the same lattice at Nc = 64, with R = 128 and with R = 64 (N = 128), the second a known issue
+     - 234, 59 (commit 04e819e)
    * - ``angle_random_s12_nc16_32x16``, ``angle_random_s2_nc256_1x1``
      - random scenes as above, the first with 512 vectors (tables 5 and 6)
      - 21.8, 18.1
@@ -678,7 +681,7 @@ The table is from seed 1 on commit 720f706, whose RTL is that of commit 89d9caa,
 
 The figures moved little with the RTL. On commit 17f502f the first four rows gave 100,312, 165,003, 1,125,165 and 4,730,916 cycles, and on commit b99bc6f, with the registered read beat and write response of the cube port, the first two and the AR1 rows gave the figures of the table. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three rows also met the bound at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run after 89e4be2.
 
-On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and the cube's record and write-back ports gained a register stage, the AR1 rows took 457,323 (99.6 %) and 455,397 cycles (99.2 %), with 55.2 and 51.9 fetch cycles a detection, and the reduced and DR5 rows 100,316 and 165,008 cycles, at seed 1. The default frame, ``angle_latency_s12_nc64`` and the vector sweep were not run on that commit. Commit e43d619 removed the port stage of the record and write-back ports again, and none of the latency cases has been run since.
+On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and the cube's record and write-back ports gained a register stage, the AR1 rows took 457,323 (99.6 %) and 455,397 cycles (99.2 %), with 55.2 and 51.9 fetch cycles a detection, and the reduced and DR5 rows 100,316 and 165,008 cycles, at seed 1. The default frame, ``angle_latency_s12_nc64`` and the vector sweep were not run on that commit. On commit 04e819e, after e43d619 removed that port stage again, every angle case of the CI set ran at seed 1, and all passed but the known issue below. The AR1 rows took 457,326 (99.6 %) and 455,400 cycles (99.2 %). The two cases at Nc = 64, where the exponents are still read as single beats, take 91.6 AOA cycles a detection. At R = 128 the case meets its bound with 888,101 against 891,834 cycles (99.6 %), and at R = 64 it misses with 494,693 against 459,296 cycles (107.7 %) and is listed as a known issue (see :doc:`units/aoa`).
 
 Continuous integration
 ----------------------
