@@ -45,7 +45,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``aoa_seq_busy``
      - out
      - 1
-     - high from the cycle after a start with work to the cycle of done, or until an abort
+     - high from the cycle after a start with work up to the cycle before done, or until an abort
    * - ``aoa_seq_idle``
      - out
      - 1
