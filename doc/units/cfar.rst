@@ -228,7 +228,47 @@ The top parameter ``REACH`` (default 16, the largest Gr + Tr and Gd + Td) sets t
 
 ``make synth-unit SYNTH_UNIT=ctg_cfar SYNTH_PARAMS="REACH 2"`` with NUM_CORES=1 (1,524 s on a shared machine) gave 39,265 cells, 13,360 um\ :sup:`2` with 29 macros, worst setup slack +283 ps at WC with no failing endpoint and worst hold slack +1.3 ps at BC, before placement. The worst path runs from a line-buffer write copy through its own enable, a net of 25 loads.
 
-``make loads LOADS_UNIT=ctg_cfar`` on commit 0367071 counts the shipped size, because the load counter takes no top parameters. Its largest reach is 29, from ``seq_be_cfg`` as in the table of inputs above, and no input reaches more than 32 flops or macro pins. The counter's netlist steps run by hand with REACH 2 given to read_slang gave the same figure for every input.
+``make loads LOADS_UNIT=ctg_cfar`` counts the shipped size. The counter's netlist steps run by hand with REACH 2 given to read_slang gave the same figure for every input on commit 0367071. On commit 04e819e every input port of the shipped size reaches 29 flops or macro pins or fewer in the same cycle:
+
+.. list-table:: Inputs of ctg_cfar on commit 04e819e (``make loads LOADS_UNIT=ctg_cfar``, largest bit of each port)
+   :header-rows: 1
+
+   * - Input
+     - Largest bit
+     - Direct loads
+     - Same-cycle reach
+   * - ``seq_be_cfg``
+     - 125 (Tr, bit 0)
+     - 3
+     - 29
+   * - ``seq_cfar_start``
+     - 0
+     - 4
+     - 5
+   * - ``seq_be_abort``
+     - 0
+     - 3
+     - 3
+   * - ``seq_cfar_table_req``, ``seq_cfar_table_write``, ``seq_cfar_table_index``
+     - 0
+     - 2
+     - 2
+   * - ``seq_cfar_table_wdata``
+     - 0
+     - 1
+     - 1
+   * - ``dfft_cfar_cell_valid``
+     - 0
+     - 1
+     - 1
+   * - ``dfft_cfar_cell``
+     - 21 (power)
+     - 1
+     - 1
+   * - ``out_cfar_rd_valid``, ``out_cfar_rd_index``
+     - 0
+     - 1
+     - 1
 
 List
 ----

@@ -164,7 +164,7 @@ A core reset clears the unit and drops the buffer contents. ``m_axis_tvalid`` is
 Inputs and loads
 ----------------
 
-Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from ``scripts/unit_loads.sh ctg_out OUT_DIR . rtl/head.f``, the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port. ``make loads`` reads the full build's list, which lacks ctg_out, so the script is called directly. The counts before are from commit 89e4be2 and those after from commit e6c1ba5.
+Every input of ctg_out that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` run on the head build's sources, largest bit of each port, first through ``scripts/unit_loads.sh`` with ``rtl/head.f`` and now through ``make loads LOADS_UNIT=ctg_out``, which takes the head build's list for this unit. The counts before are from commit 89e4be2 and those after from commit e6c1ba5.
 
 .. list-table:: Inputs of ctg_out, before and after
    :header-rows: 1
@@ -197,6 +197,44 @@ Every input of ctg_out that reached more than 32 flops in the same cycle is now 
      - 64, 64
      - 4, 4
      - four copies of the exponent field, one per exponent beat
+
+On commit 04e819e ``make loads LOADS_UNIT=ctg_out`` gave the same counts, and no input of the unit reaches more than 20 flops or macro pins in the same cycle:
+
+.. list-table:: Inputs of ctg_out on commit 04e819e (``make loads LOADS_UNIT=ctg_out``, largest bit of each port)
+   :header-rows: 1
+
+   * - Input
+     - Largest bit
+     - Direct loads
+     - Same-cycle reach
+   * - ``bfp_out_record_valid``
+     - 0
+     - 2
+     - 20
+   * - ``m_axis_tready``
+     - 0
+     - 3
+     - 12
+   * - ``bfp_out_chirp_valid``
+     - 0
+     - 1
+     - 7
+   * - ``bfp_out_record``
+     - 512 (exponents, bit 0)
+     - 4
+     - 4
+   * - ``cfg_bank0``, ``cfg_bank1``
+     - 303 (BIN_COUNT, bit 1)
+     - 1
+     - 2
+   * - ``seq_fe_flush``, ``seq_fe_abort``
+     - 0
+     - 1
+     - 1
+   * - ``bfp_out_chirp``
+     - 0
+     - 1
+     - 1
 
 Assertions
 ----------
@@ -302,7 +340,7 @@ The writer does not wait for the write responses of an aborted list. ctg_seq end
 Inputs and loads
 ~~~~~~~~~~~~~~~~
 
-Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port. The counts after for ``out_cube_list_aw_ready`` and ``out_cube_list_w_ready`` are from ``make loads LOADS_UNIT=ctg_out_list`` at commits ae0d92a and 2af7ed8. Every input of the writer reaches 18 flop pins or fewer at 2af7ed8.
+Every input of the writer that reached more than 32 flops in the same cycle is now registered or kept off the wide enables. The counts are from the load counter of :doc:`../synthesis` on the writer alone, largest bit of each port. The counts after for ``out_cube_list_aw_ready`` and ``out_cube_list_w_ready`` are from ``make loads LOADS_UNIT=ctg_out_list`` at commits ae0d92a and 2af7ed8. Every input of the writer reaches 18 flop pins or fewer at 2af7ed8, and again on commit 04e819e (second table).
 
 .. list-table:: Inputs of ctg_out_list, before and after
    :header-rows: 1
@@ -335,6 +373,44 @@ Every input of the writer that reached more than 32 flops in the same cycle is n
      - 5, 36
      - 1, 1
      - registered copy of the base
+
+.. list-table:: Inputs of ctg_out_list on commit 04e819e (``make loads LOADS_UNIT=ctg_out_list``, largest bit of each port)
+   :header-rows: 1
+
+   * - Input
+     - Largest bit
+     - Direct loads
+     - Same-cycle reach
+   * - ``out_cube_list_w_ready``
+     - 0
+     - 6
+     - 18
+   * - ``cube_seq_write_idle``
+     - 2 (list client)
+     - 5
+     - 15
+   * - ``seq_be_cfg``
+     - 25 (AOA_CTRL.ENABLE)
+     - 5
+     - 5
+   * - ``out_cube_list_aw_ready``
+     - 0
+     - 1
+     - 5
+   * - ``seq_be_abort``, ``cfar_out_count``
+     - 0
+     - 2
+     - 2
+   * - ``seq_be_frame``, ``seq_out_start``, ``cfar_out_overwrites``, ``cfar_out_rd_valid``, ``cfar_out_rd_entry``, ``aoa_out_rd_angle``
+     - 0
+     - 1
+     - 1
+   * - ``aoa_out_rd_valid``
+     - 0
+     - 0
+     - 0
+
+``aoa_out_rd_valid`` has no load, because the angle fields arrive with the list entry and its valid.
 
 Assertions of the writer
 ~~~~~~~~~~~~~~~~~~~~~~~~
