@@ -106,7 +106,7 @@ The packer takes a chirp status only when it has finished the previous chirp. Wh
 #. Header. Three beats built from the latched fields.
 #. Commit. The commit pointer moves past the packet.
 
-The buffer inputs are registered for the macro setup time. Their address and data load in every cycle and only the enable follows the record valid. The address is formed from the packet's commit position, the record index and the beat count, so no address counter steps with the valid. The commit comes one cycle after the last header write, so the sender never reads a beat that is still in that register.
+The buffer inputs are registered in the packer. Their address and data load in every cycle and only the enable follows the record valid. The address is formed from the packet's commit position, the record index and the beat count, so no address counter steps with the valid. The commit comes one cycle after the last header write, so the sender never reads a beat that is still on its way to the buffer.
 
 A packet of P records takes 4 P + 6 + ceil(P / 16) cycles to assemble, which at PACKET_PAIRS = 16 is 4.4 cycles per record and at PACKET_PAIRS = 1 is 11. Each chirp adds one cycle for the bank. The range FFT delivers at most one record per 16 cycles (R / 2 records in 8 N cycles), so the packer never limits the front end. Back-pressure from a full buffer reaches ctg_bfp as a low ``bfp_out_record_ready``.
 
@@ -118,6 +118,8 @@ Packet buffer
 The buffer holds 2,048 beats (32 KB). The packer and the sender keep 12-bit beat counts (commit and read) that wrap at twice the buffer size, so the occupancy is their difference and a full buffer is told apart from an empty one. A location is free again once the sender has issued its read.
 
 At the default sizes (R = 512, PACKET_PAIRS = 16) a chirp is 16 packets of 68 beats, 1,088 beats in all. The range FFT produces one chirp's records in 4,096 cycles of each 9,408-cycle chirp period, so a 20 us (7,680-cycle) ``m_axis_tready`` stall can meet at most one chirp's worth of new records. That fits in the buffer with room to spare, and after the stall the port drains a chirp in about 1,100 cycles.
+
+The buffer is 16 banks of two ``fakeregfile_128x64`` macros, so each write-data bit drives 16 macro pins. The placement of the third ``make pnr PNR_UNIT=ctg_out`` attempt (commit 8f6c0b4), timed after clock tree synthesis with the port delays of commit 210f029, missed hold by up to 179 ps at BC at 630 endpoints, every one a write-data pin of the buffer fed from the packer's registers, because the macro clock pins sat about 240 ps later on the tree than the registers' (:doc:`../synthesis`, Port delays). The macros require 50 ps of hold. ctg_out therefore registers the write enable, address and data a second time on the falling edge of ``clk`` and feeds the buffer from there. The write still lands at the same rising edge, so no cycle moves, while the write pins get half a period of hold margin and the paths from the packer's registers and to the macros each get half a period for setup. The stage costs 140 flops (one enable, 11 address and 128 data, 41 um\ :sup:`2` of DFFLQNx1), and the enable flop is reset. No layout of ctg_out has been run with the stage yet.
 
 Streaming
 ---------

@@ -33,6 +33,9 @@ module ctg_out
   logic                   packer_buffer_wr_en;
   logic [     ADDR_W-1:0] packer_buffer_wr_addr;
   logic [AXIS_DATA_W-1:0] packer_buffer_wr_data;
+  logic                   buffer_wr_en_fall_q;
+  logic [     ADDR_W-1:0] buffer_wr_addr_fall_q;
+  logic [AXIS_DATA_W-1:0] buffer_wr_data_fall_q;
   logic [      PTR_W-1:0] packer_sender_commit;
   logic [      PTR_W-1:0] sender_packer_read;
   logic                   packer_idle;
@@ -76,15 +79,33 @@ module ctg_out
   );
 
   // PACKET BUFFER
+  // The write port is registered again on the falling edge and still writes at the same
+  // rising edge. Each write-data flop feeds 16 macros whose clock pins arrive late in the
+  // clock tree, and a rising-edge launch missed their hold time. The falling edge gives
+  // those pins half a period of hold margin, and the packer's registers half a period to
+  // reach these flops.
+  always_ff @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_wr_en_fall_q <= 1'b0;
+    end else begin
+      buffer_wr_en_fall_q <= packer_buffer_wr_en;
+    end
+  end
+
+  always_ff @(negedge clk) begin
+    buffer_wr_addr_fall_q <= packer_buffer_wr_addr;
+    buffer_wr_data_fall_q <= packer_buffer_wr_data;
+  end
+
   ctg_ram_1r1w #(
       .WIDTH(AXIS_DATA_W),
       .DEPTH(BUFFER_BEATS),
       .READ_LATENCY(2)
   ) u_buffer (
       .clk(clk),
-      .wr_en(packer_buffer_wr_en),
-      .wr_addr(packer_buffer_wr_addr),
-      .wr_data(packer_buffer_wr_data),
+      .wr_en(buffer_wr_en_fall_q),
+      .wr_addr(buffer_wr_addr_fall_q),
+      .wr_data(buffer_wr_data_fall_q),
       .rd_en(sender_buffer_rd_en),
       .rd_addr(sender_buffer_rd_addr),
       .rd_data(buffer_sender_rd_data)

@@ -348,9 +348,9 @@ module ctg_out_packer
     endcase
   end
 
-  // The buffer inputs are registered for the macro setup time. The commit follows the
-  // last header write by a cycle, so the sender never reads a beat still in this stage.
-  // Address and data load in every cycle and count only with the registered enable.
+  // The buffer inputs are registered here and again on the falling edge in ctg_out, which
+  // keeps the write edge. The commit follows the last header write by a cycle, so the sender
+  // never reads a beat still on its way. Address and data load in every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_wr_en_q <= 1'b0;
