@@ -532,7 +532,7 @@ module ctg_cfar
   assign cfar_seq_busy = busy_q;
   assign cfar_seq_idle = state_q == STATE_IDLE && !busy_q;
 
-  // The unit keeps its own scan counters; the cell's position fields go to the checker.
+  // The unit keeps its own scan counters, so the cell's position fields reach the checker only.
   assign unused_cell = cell_q;
   assign unused_cfg = ^seq_be_cfg;
 

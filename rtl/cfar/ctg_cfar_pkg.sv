@@ -74,7 +74,7 @@ package ctg_cfar_pkg;
     logic [RD_W-1:0] down2;  // i - 2
   } ctg_cfar_column_t;
 
-  // Settings of the frame, derived once at the start
+  // Settings of the frame, held from the start
   typedef struct packed {
     logic                    range_on;
     logic                    doppler_on;

@@ -1,10 +1,4 @@
 // Asynchronous FIFO with gray pointers and a registered read port.
-//
-// The output register loads only while it is empty, so the read side gives at most one word
-// every two read cycles. Every user writes at the ADC clock, at most one word in 7.68 core
-// cycles, so the rate costs no throughput there. In return no load, pointer or copy of the
-// read side depends on rd_ready in the cycle it changes: rd_ready reaches only the output
-// valid flag and its copies, one flop per group of COPY_BITS bits.
 module ctg_fifo_async #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned LOG2_DEPTH = 3,
@@ -180,6 +174,12 @@ module ctg_fifo_async #(
   assign rd_wr_bin_next = rd_open ? gray_to_bin(rd_wr_gray_sync) : '0;
 
   // READ POINTER
+  // The output register loads only while it is empty, so the read side gives at most one
+  // word every two read cycles. Every user writes at the ADC clock, at most one word in 7.68
+  // core cycles, so the rate costs no throughput there. In return no load, pointer or copy
+  // of the read side depends on rd_ready in the cycle it changes, and rd_ready reaches only
+  // the output valid flag and its copies, one flop per group of COPY_BITS bits.
+  //
   // rd_avail_q is set while the side is open and holds a word. It is compared a cycle ahead
   // for both next read pointers, so the load needs no pointer compare and only selects one
   // result. A clear happens only in a closed state that never opens in the next cycle.

@@ -47,7 +47,7 @@ module ctg_out
   // DISCARD
   // An ADC-domain reset also raises the flush, but complete chirps must still go out then,
   // so only an abort discards. The sender acts on the registered level, so the two ports
-  // load one flop instead of the stream register's enables.
+  // load one flop instead of the sender's send and sink controls.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       discard_q <= 1'b0;

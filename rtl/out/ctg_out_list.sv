@@ -1,4 +1,4 @@
-// Detection-list writer of the full build: records in bursts, then the header once the records are answered.
+// Detection-list writer of the full build: record bursts, then the header.
 module ctg_out_list
   import ctg_pkg::*;
 #(
