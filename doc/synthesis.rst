@@ -726,7 +726,7 @@ The third attempt (commit 8f6c0b4) failed in clock tree synthesis with 1,383 hol
 
 Since commit 210f029 ``syn/constraint.sdc`` takes every input and output delay from the clock pin of one register of the unit (``-reference_pin``, through the procedures ``ctg_reference_pin`` and ``ctg_port_delays``). The reference is never a macro, because the macro clock pins sit at a different depth of the tree. After clock tree synthesis the SoC's launching and capturing flops then see the insertion delay as the unit's flops do. Before it the register's clock is ideal, and the delays equal those from the clock port, so the figures before clock tree synthesis in this note stand.
 
-We timed the placement of the third attempt after clock tree synthesis with the port delays taken this way. No input then missed hold. The worst hold slack was -179 ps at 630 endpoints, all from registers to the write data of the packet buffer's fakeregfile_128x64 macros. At BC the macro clock pins are reached about 465 ps after the clock root and the register clock pins about 225 ps after it, a skew of 241 ps with ``-no_insertion_delay``. Without that option the worst was -133 ps at 881 endpoints, and ``-balance_levels`` changed nothing. With ``-no_insertion_delay`` the macros therefore sit about 240 ps later on the tree than the registers, and hold repair must make up that skew at the packet buffer. Whether it fits will be known from the next layout of ctg_out, which has not run.
+We timed the placement of the third attempt after clock tree synthesis with the port delays taken this way. No input then missed hold. The worst hold slack was -179 ps at 630 endpoints, all from registers to the write data of the packet buffer's fakeregfile_128x64 macros. At BC the macro clock pins are reached about 465 ps after the clock root and the register clock pins about 225 ps after it, a skew of 241 ps with ``-no_insertion_delay``. Without that option the worst was -133 ps at 881 endpoints, and ``-balance_levels`` changed nothing. With ``-no_insertion_delay`` the macros therefore sit about 240 ps later on the tree than the registers. Since commit df08890 the packet buffer's write port is registered on the falling edge of ``core_clk``, in 140 flops, so the macros still write at the same rising edge and no port cycle moves, but their write pins get half a period of hold margin against the late macro clock. No layout of ctg_out has run on it.
 
 Gate-level checks
 -----------------
@@ -831,7 +831,7 @@ What was not run
 ----------------
 
 * Neither build has been synthesized on the current RTL. The head build was last synthesized on a639d21 and the full build on 89e4be2, and the later changes named above were checked by unit synthesis and load counts only.
-* Only ctg_bfp and ctg_out_list are routed, both with the clock tree and port-delay settings from before the changes above. No layout has run with the port delays of commit 210f029, and ctg_out has no layout result.
+* Only ctg_bfp and ctg_out_list are routed, both with the clock tree and port-delay settings from before the changes above. No layout has run with the port delays of commit 210f029, and ctg_out has no layout result, none with the falling-edge write port of df08890.
 * ctg_adc, ctg_ifm and ctg_rfft were not placed whole, and no unit at its reduced size has been placed or routed.
 * DRC and LVS were run for no unit.
 * The full netlist was not simulated, and only seed 1 of the head netlist was.

@@ -676,8 +676,22 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 456,406 (99.4 %)
      - 456,366
      - 396,841 / 54,195 / 1,765
+   * - ``angle_ar1_fetch_s12_nc64_one_vector`` (commit 04e819e)
+     - R = N = 128, S = 12, Nc = 64, one vector
+     - 1,024
+     - 891,834
+     - 888,101 (99.6 %)
+     - 888,062
+     - 790,366 / 93,774 / 1,765
+   * - ``angle_ar1_fetch_s12_nc64_r64_one_vector`` (commit 04e819e)
+     - R = 64, N = 128, S = 12, Nc = 64, one vector
+     - 1,024
+     - 459,296
+     - 494,693 (107.7 %, missed)
+     - 494,654
+     - 397,150 / 93,774 / 1,765
 
-The table is from seed 1 on commit 720f706, whose RTL is that of commit 89d9caa, the default frame from ``make target4`` (703 s) and the other cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. Every case meets the bound at seed 1. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times for the first four rows, so the angle fetch is hidden behind the MACs there. In the two AR1 rows the fetch takes 56.0 and 52.9 cycles a detection against 6 MAC cycles, and the margin to the bound is 1,150 and 2,890 cycles. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``, same commit) took 93.2 % of the bound with one vector at the default R, S and Nc, and 98.3, 95.5, 90.4, 89.0 and 89.3 % with 2, 4, 8, 16 and 32 vectors on the lattice.
+The table is from seed 1 on commit 720f706, whose RTL is that of commit 89d9caa, apart from the two rows at Nc = 64, the default frame from ``make target4`` (703 s) and the other cases run alone with the full harness of ``make test``. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. Every case meets the bound at seed 1 but the one at Nc = 64 and R = 64. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times for the first four rows, so the angle fetch is hidden behind the MACs there. In the two AR1 rows the fetch takes 56.0 and 52.9 cycles a detection against 6 MAC cycles, and the margin to the bound is 1,150 and 2,890 cycles. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``, same commit) took 93.2 % of the bound with one vector at the default R, S and Nc, and 98.3, 95.5, 90.4, 89.0 and 89.3 % with 2, 4, 8, 16 and 32 vectors on the lattice.
 
 The figures moved little with the RTL. On commit 17f502f the first four rows gave 100,312, 165,003, 1,125,165 and 4,730,916 cycles, and on commit b99bc6f, with the registered read beat and write response of the cube port, the first two and the AR1 rows gave the figures of the table. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three rows also met the bound at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run after 89e4be2.
 
