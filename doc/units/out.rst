@@ -119,7 +119,7 @@ The buffer holds 2,048 beats (32 KB). The packer and the sender keep 12-bit beat
 
 At the default sizes (R = 512, PACKET_PAIRS = 16) a chirp is 16 packets of 68 beats, 1,088 beats in all. The range FFT produces one chirp's records in 4,096 cycles of each 9,408-cycle chirp period, so a 20 us (7,680-cycle) ``m_axis_tready`` stall can meet at most one chirp's worth of new records. That fits in the buffer with room to spare, and after the stall the port drains a chirp in about 1,100 cycles.
 
-The buffer is 16 banks of two ``fakeregfile_128x64`` macros, so each write-data bit drives 16 macro pins. The placement of the third ``make pnr PNR_UNIT=ctg_out`` attempt (commit 8f6c0b4), timed after clock tree synthesis with the port delays of commit 210f029, missed hold by up to 179 ps at BC at 630 endpoints, every one a write-data pin of the buffer fed from the packer's registers, because the macro clock pins sat about 240 ps later on the tree than the registers' (:doc:`../synthesis`, Port delays). The macros require 50 ps of hold. ctg_out therefore registers the write enable, address and data a second time on the falling edge of ``clk`` and feeds the buffer from there. The write still lands at the same rising edge, so no cycle moves, while the write pins get half a period of hold margin and the paths from the packer's registers and to the macros each get half a period for setup. The stage costs 140 flops (one enable, 11 address and 128 data, 41 um\ :sup:`2` of DFFLQNx1), and the enable flop is reset. No layout of ctg_out has been run with the stage yet.
+The buffer is 16 banks of two ``fakeregfile_128x64`` macros, so each write-data bit drives 16 macro pins. The placement of the third ``make pnr PNR_UNIT=ctg_out`` attempt (commit 8f6c0b4), timed after clock tree synthesis with the port delays of commit 210f029, missed hold by up to 179 ps at BC at 630 endpoints, every one a write-data pin of the buffer fed from the packer's registers, because the macro clock pins sat about 240 ps later on the tree than the registers' (:doc:`../synthesis`, Port delays). The macros require 50 ps of hold. ctg_out therefore registers the write enable, address and data a second time on the falling edge of ``clk`` and feeds the buffer from there. The write still lands at the same rising edge, so no cycle moves, while the write pins get half a period of hold margin and the paths from the packer's registers and to the macros each get half a period for setup. The stage costs 140 flops (one enable, 11 address and 128 data), and the enable flop is reset. ASAP7 has no falling-edge flop with an asynchronous reset, so Yosys maps the enable flop to a rising-edge one behind a clock inverter (dfflibmap on the SEQ view), which the flow clones next to the flop before clock tree synthesis. No layout of ctg_out has been run with the stage yet.
 
 Streaming
 ---------
