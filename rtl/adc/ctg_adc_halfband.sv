@@ -45,10 +45,10 @@ module ctg_adc_halfband
   logic                              write_last;
   logic                              write_tag;
 
-  logic                              seq_active_q;  // lines hold an output not yet read
-  logic                              seq_first_q;
-  logic                              seq_last_q;
-  logic                              seq_tag_q;
+  logic                              output_due_q;  // lines hold an output not yet read
+  logic                              output_first_q;
+  logic                              output_last_q;
+  logic                              output_tag_q;
 
   assign in_data     = {in_q, in_i};
 
@@ -91,24 +91,24 @@ module ctg_adc_halfband
   // after the write. The checker asserts that it does.
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
-      seq_active_q <= 1'b0;
-      seq_first_q  <= 1'b0;
-      seq_last_q   <= 1'b0;
-      seq_tag_q    <= 1'b0;
+      output_due_q   <= 1'b0;
+      output_first_q <= 1'b0;
+      output_last_q  <= 1'b0;
+      output_tag_q   <= 1'b0;
     end else if (write_valid && write_odd) begin
-      seq_active_q <= 1'b1;
-      seq_first_q  <= first_pending_q;
-      seq_last_q   <= write_last;
-      seq_tag_q    <= write_tag;
+      output_due_q   <= 1'b1;
+      output_first_q <= first_pending_q;
+      output_last_q  <= write_last;
+      output_tag_q   <= write_tag;
     end else if (read_grant) begin
-      seq_active_q <= 1'b0;
+      output_due_q <= 1'b0;
     end
   end
 
-  assign read_valid = seq_active_q;
-  assign read_first = seq_first_q;
-  assign read_last  = seq_last_q;
-  assign read_tag   = seq_tag_q;
+  assign read_valid = output_due_q;
+  assign read_first = output_first_q;
+  assign read_last  = output_last_q;
+  assign read_tag   = output_tag_q;
 
   // DELAY LINES PER LANE AND COMPONENT
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
