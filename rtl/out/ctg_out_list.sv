@@ -389,7 +389,7 @@ module ctg_out_list
 
   // The angle fields are zero with AOA_CTRL.ENABLE clear, whatever ctg_aoa returns. Every
   // 32-bit group gates with its own registered copy of ENABLE, which holds from the back
-  // end's start, so the setting port does not drive all 176 gates.
+  // end's start, so the setting port does not drive all 160 gates.
   localparam int unsigned ANGLE_W = $bits(ctg_angle_t);
   localparam int unsigned ANGLE_GROUP_W = 32;
   localparam int unsigned ANGLE_GROUPS = (ANGLE_W + ANGLE_GROUP_W - 1) / ANGLE_GROUP_W;
