@@ -90,18 +90,19 @@ set core_outputs [ctg_ports_except $outputs $adc_port_patterns]
 # block's own flops do. Taken from the clock port, every input would miss hold by the whole
 # insertion delay, which no SoC with a balanced tree sees. Before clock tree synthesis the
 # register's clock is ideal and the delays are those of the clock port. Macros are not used
-# as the reference, because their clock pins sit at a different depth of the tree.
+# as the reference, because their clock pins sit at a different depth of the tree, and
+# neither are the falling-edge flops in front of the packet buffer of ctg_out.
 set io_max 0.30
 set io_min 0.05
 
 proc ctg_reference_pin {clock} {
-  foreach pin [all_registers -clock [get_clocks $clock] -edge_triggered -clock_pins] {
+  foreach pin [all_registers -rise_clock [get_clocks $clock] -edge_triggered -clock_pins] {
     set cell [get_cells -of_objects $pin]
     if {![string match fake* [get_property $cell ref_name]]} {
       return $pin
     }
   }
-  error "constraint.sdc: no register clocked by $clock for the port delays"
+  error "constraint.sdc: no rising-edge register clocked by $clock for the port delays"
 }
 
 proc ctg_port_delays {clock period io_max io_min inputs outputs} {
