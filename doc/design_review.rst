@@ -39,7 +39,7 @@ First review
      - high
      - N = R = 1,024, S = 1, Nc = 16, 16 vectors, 1,024 detections. A one-deep angle prefetch pays 150 ns per detection and misses the latency bound.
      - A fetch queue with up to 16 reads outstanding across detections.
-     - ``angle_dr5_fetch_queue`` (165,010 cycles against a bound of 182,202, 90.6 %, commits b99bc6f and 720f706, and 165,008 on commit f7e26e0)
+     - ``angle_dr5_fetch_queue`` (165,011 cycles against a bound of 182,202, 90.6 %, on commit 04e819e)
    * - DR6
      - medium
      - S = 1, Nc = 256, R = 512. A corner-turn ring of one bin pair holds one segment and every pair waits for its fetch.
@@ -212,7 +212,7 @@ The angle-estimation plan was reviewed after its specification was written and w
      - medium
      - With a small steering grid, 2 S single-beat reads at 16 outstanding and 150 ns take longer than the MACs (S = 12 with one vector and 1,024 detections), so the text's claim that the fetch is hidden was false and target 4 can be missed there.
      - :doc:`backend` gives the cost of a detection as the larger of its MAC cycles and its fetch time. The beat queues of the fetch hold 16 mantissa beats, so the 16 cube reads stay outstanding, and at Nc = 32 the exponents of a detection are read as one burst of S beats (14 reads instead of 24 at S = 12).
-     - ``angle_ar1_fetch_s12_one_vector`` (CI) at R = 128, S = 12, Nc = 32, one vector and 1,024 detections takes 457,326 cycles against a bound of 459,296 (99.6 %) on commit 04e819e, against 506,828 before the exponent bursts. ``angle_ar1_fetch_s12_nc16_one_vector`` (CI) at R = 256 and Nc = 16 took 494,433 cycles (107.7 %) with the exponents read as 2 S single beats, and takes 455,400 (99.2 %) on 04e819e with one burst of ceil(S / 2) beats. At Nc = 64 the exponents are still read as single beats. ``angle_ar1_fetch_s12_nc64_one_vector`` (CI, R = 128) meets the bound at 888,101 against 891,834 cycles (99.6 %), and ``angle_ar1_fetch_s12_nc64_r64_one_vector`` (CI, R = 64) misses it at 494,693 against 459,296 cycles (107.7 %) on 04e819e and is listed as a known issue. The fetch keeps 15.5 of its 16 reads outstanding there, so only fewer reads a detection or more reads outstanding, both changes of the specification, would close it. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``) meets the bound at 1 to 32 vectors at Nc = 32, at 98.3 % at most (commit 720f706). The finding is therefore closed at Nc = 16 and 32 with a thin margin and open at Nc = 64 and R = 64.
+     - ``angle_ar1_fetch_s12_one_vector`` (CI) at R = 128, S = 12, Nc = 32, one vector and 1,024 detections takes 457,326 cycles against a bound of 459,296 (99.6 %) on commit 04e819e, against 506,828 before the exponent bursts. ``angle_ar1_fetch_s12_nc16_one_vector`` (CI) at R = 256 and Nc = 16 took 494,433 cycles (107.7 %) with the exponents read as 2 S single beats, and takes 455,400 (99.2 %) on 04e819e with one burst of ceil(S / 2) beats. At Nc = 64 the exponents are still read as single beats. ``angle_ar1_fetch_s12_nc64_one_vector`` (CI, R = 128) meets the bound at 888,101 against 891,834 cycles (99.6 %), and ``angle_ar1_fetch_s12_nc64_r64_one_vector`` (CI, R = 64) misses it at 494,693 against 459,296 cycles (107.7 %) on 04e819e and is listed as a known issue. The fetch keeps 15.5 of its 16 reads outstanding there, so only fewer reads a detection or more reads outstanding, both changes of the specification, would close it. ``angle_ar1_fetch_s12_vector_sweep`` (``make long``) meets the bound at 1 to 32 vectors at Nc = 32, at 98.1 % at most (commit 04e819e). The finding is therefore closed at Nc = 16 and 32 with a thin margin and open at Nc = 64 and R = 64.
    * - AR2
      - medium
      - The terms of target 4 were not defined where software and tests read them.

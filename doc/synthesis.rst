@@ -724,7 +724,7 @@ Port delays
 
 The third attempt (commit 8f6c0b4) failed in clock tree synthesis with 1,383 hold endpoints. Every input missed hold, by up to 478 ps, because its minimum delay of 130 ps (5% of the period) was taken from the clock port while the capturing flops saw about 425 ps of clock insertion delay. Hold repair inserted 6,536 buffers, and detailed placement then failed to place 241 instances (DPL-0036). No SoC with a balanced clock tree sees this, because its own flops sit on the same tree.
 
-Since commit 210f029 ``syn/constraint.sdc`` takes every input and output delay from the clock pin of one register of the unit (``-reference_pin``, through the procedures ``ctg_reference_pin`` and ``ctg_port_delays``). The reference is never a macro, because the macro clock pins sit at a different depth of the tree. After clock tree synthesis the SoC's launching and capturing flops then see the insertion delay as the unit's flops do. Before it the register's clock is ideal, and the delays equal those from the clock port, so the figures before clock tree synthesis in this note stand.
+Since commit 210f029 ``syn/constraint.sdc`` takes every input and output delay from the clock pin of one register of the unit (``-reference_pin``, through the procedures ``ctg_reference_pin`` and ``ctg_port_delays``). The reference is a rising-edge flop and never a macro (commit f479375), because the macro clock pins sit at a different depth of the tree and the flops in front of the packet buffer of ctg_out take the falling edge. After clock tree synthesis the SoC's launching and capturing flops then see the insertion delay as the unit's flops do. Before it the register's clock is ideal, and the delays equal those from the clock port, so the figures before clock tree synthesis in this note stand.
 
 We timed the placement of the third attempt after clock tree synthesis with the port delays taken this way. No input then missed hold. The worst hold slack was -179 ps at 630 endpoints, all from registers to the write data of the packet buffer's fakeregfile_128x64 macros. At BC the macro clock pins are reached about 465 ps after the clock root and the register clock pins about 225 ps after it, a skew of 241 ps with ``-no_insertion_delay``. Without that option the worst was -133 ps at 881 endpoints, and ``-balance_levels`` changed nothing. With ``-no_insertion_delay`` the macros therefore sit about 240 ps later on the tree than the registers. Since commit df08890 the packet buffer's write port is registered on the falling edge of ``core_clk``, in 140 flops, so the macros still write at the same rising edge and no port cycle moves, but their write pins get half a period of hold margin against the late macro clock. No layout of ctg_out has run on it.
 

@@ -64,7 +64,7 @@ Each finding of the back-end review that can be seen at the ports has a top-leve
    * - AR1
      - ``angle_ar1_fetch_s12_one_vector``, ``angle_ar1_fetch_s12_nc16_one_vector``, ``angle_ar1_fetch_s12_nc64_one_vector``, ``angle_ar1_fetch_s12_nc64_r64_one_vector``, and outside CI ``angle_ar1_fetch_s12_vector_sweep``
      - N = R = 128, S = 12, Nc = 32, both CFAR arms off, one steering vector (2 to 32 in the sweep), a lattice of peaks over noise that gives exactly 1,024 detections, memory at 8 GB/s and 150 ns. The same lattice at Nc = 16 with R = N = 256, and at Nc = 64 with R = 128 and with R = 64 (N = 128).
-     - Latency within the bound of target 4 and the list equal to the model. The CI case takes 99.7 % of the bound (commits b99bc6f and 720f706) and 99.6 % with the shorter credit loop of the fetch (commit f7e26e0) and the sweep 89.0 % to 98.3 % (commit 720f706, 98.1 % at most on 89e4be2), so both pass. The Nc = 16 case took 107.7 % with the exponents read as single beats, and takes 99.4 % with the exponent bursts (commits b99bc6f and 720f706) and 99.2 % on commits f7e26e0 and 04e819e. At Nc = 64 the exponents are read as single beats, and on commit 04e819e the case at R = 128 takes 99.6 % and passes, while the case at R = 64 takes 107.7 %, fails and is listed as a known issue.
+     - Latency within the bound of target 4 and the list equal to the model. The CI case takes 99.6 % of the bound and the sweep 89.0 % to 98.1 % on commit 04e819e, so both pass. The Nc = 16 case took 107.7 % with the exponents read as single beats, and takes 99.2 % with the exponent bursts on commit 04e819e. At Nc = 64 the exponents are read as single beats, and on commit 04e819e the case at R = 128 takes 99.6 % and passes, while the case at R = 64 takes 107.7 %, fails and is listed as a known issue.
    * - BR1
      - ``review_br1_last_write_back_queued``
      - S = 4, Nc = 16, R = 64. AW held low for 20,000 cycles once the second-to-last write-back burst is taken.
