@@ -75,7 +75,7 @@ Both resets are the synchronized resets of their own domain.
 DC removal
 ----------
 
-The pins enter an input register together with ``tmg_adc_window``, DC_MODE, DC_SHIFT and the lane's offsets of the same cycle, and we correct them from that register and register the result. The timing engine may adopt new settings in the cycle right after a window closes, so the settings must travel with their samples. A correction that read the port one cycle later could use the next frame's settings for the last sample. Each lane registers its own copy of the window, DC_MODE and DC_SHIFT, so an input bit of these loads 16 flops and one more for the window's copy in the framing, instead of the enables and shifters of all 32 channels. ``tmg_adc_decim`` is registered beside the framing's window copy. At 50 MHz the subtract, shift and saturate fit comfortably behind the register.
+The pins enter an input register together with ``tmg_adc_window``, DC_MODE, DC_SHIFT and the lane's offsets of the same cycle, and we correct them from that register and register the result. The timing engine may adopt new settings in the cycle right after a window closes, so the settings must travel with their samples. A correction that read the port one cycle later could use the next frame's settings for the last sample. Each lane registers its own copy of the window, DC_MODE and DC_SHIFT, so no input bit drives the enables and shifters of all 32 channels. In the RTL a bit of DC_MODE or DC_SHIFT loads its 16 lane copies, and ``tmg_adc_window`` loads its 16 lane copies and the framing's copy, 17 flops. ``make loads LOADS_UNIT=ctg_adc`` counts 16 direct loads for the window, as for the settings, on commit dea53a8, because synthesis merges the framing's copy with the window copy of one lane (lane 15 in that run), which has the same input and reset. ``tmg_adc_decim`` is registered beside the framing's window copy. At 50 MHz the subtract, shift and saturate fit comfortably behind the register.
 
 The estimate accumulator A (34 bits per lane and component) is updated only in window cycles while DC_MODE is 2, and is cleared by ``adc_rst_n`` alone. DC_MODE 3 is reserved and behaves as 0.
 
