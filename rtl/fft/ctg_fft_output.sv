@@ -137,6 +137,7 @@ module ctg_fft_output
     end
   end
 
+  // OUTPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_pair_q       <= '0;

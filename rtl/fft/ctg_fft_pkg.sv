@@ -18,6 +18,7 @@ package ctg_fft_pkg;
   localparam int signed EXP_MIN = -16;
   localparam int unsigned NORM_SPAN_MAX = 32;  // stages with sub-blocks of 64 or fewer normalize
 
+  // TYPES
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] re;
     logic signed [SAMPLE_W-1:0] im;

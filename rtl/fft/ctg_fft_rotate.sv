@@ -69,13 +69,13 @@ module ctg_fft_rotate
   sums_t                            sum_upper_q;
   sums_t                            sum_lower_q;
   ctg_fft_element_t                 out_upper_q;
+  ctg_fft_element_t                 out_lower_q;
   logic             [          3:0] staged_load_q;  // twiddle words and factors
   logic             [          7:0] twiddle_load_q;  // one per product
   logic             [          3:0] product_load_q;  // one per sum
   logic             [          1:0] sum_load_q;  // one per output element
   products_t                        product_upper;
   products_t                        product_lower;
-  ctg_fft_element_t                 out_lower_q;
 
   // TWIDDLE EXPONENT
   // BF2II: the upper child takes W^(n k1), the lower W^(n (k1 + 2)) of a 4 SPAN period.

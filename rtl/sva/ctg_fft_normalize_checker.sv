@@ -11,14 +11,17 @@ module ctg_fft_normalize_checker (
 );
 
   // Every sub-block finds its shift already measured
+  a_shift_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     measured_pair && block_start |-> fifo_out_valid)
   else $error("normalizer: shift of a sub-block not measured in time");
 
+  a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_out_valid)
   else $error("normalizer: shift FIFO popped while empty");
 
   // Two parents in flight at most, so the FIFO never refuses a shift
+  a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready)
   else $error("normalizer: shift FIFO full");
 
