@@ -17,12 +17,12 @@ module ctg_seq_backend
     input ctg_be_cfg_t    [1:0] buffer_be_cfg,
 
     // LAST SAMPLE BEAT OF A FRAME
-    input logic      tmg_ifm_desc_take,
+    input logic      ifm_seq_take,
     // lint_off reason: only the frame-last flag and the buffer bit of a descriptor count here
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctg_desc_t tmg_ifm_desc,
+    input ctg_desc_t ifm_seq_take_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      adc_ifm_beat_last,
+    input logic      ifm_seq_take_last,
 
     // ABORT AND PAUSE
     input  logic abort_busy,
@@ -91,9 +91,9 @@ module ctg_seq_backend
     if (!rst_n) begin
       chirp_frame_last_q <= 1'b0;
       chirp_buffer_q     <= 1'b0;
-    end else if (tmg_ifm_desc_take) begin
-      chirp_frame_last_q <= tmg_ifm_desc.last_of_frame;
-      chirp_buffer_q     <= tmg_ifm_desc.frame[0];
+    end else if (ifm_seq_take) begin
+      chirp_frame_last_q <= ifm_seq_take_desc.last_of_frame;
+      chirp_buffer_q     <= ifm_seq_take_desc.frame[0];
     end
   end
 
@@ -104,7 +104,7 @@ module ctg_seq_backend
       if (!rst_n) begin
         stamp_load_q[b] <= 1'b0;
       end else begin
-        stamp_load_q[b] <= adc_ifm_beat_last && chirp_frame_last_q && chirp_buffer_q == b[0];
+        stamp_load_q[b] <= ifm_seq_take_last && chirp_frame_last_q && chirp_buffer_q == b[0];
       end
     end
 

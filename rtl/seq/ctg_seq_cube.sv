@@ -58,7 +58,7 @@ module ctg_seq_cube
     // KEPT FOR SOFTWARE
     // A release acts on the hold as it stood before the cycle, so one that meets the end of
     // the frame's writes leaves the buffer kept. A frame that goes through the back end is
-    // kept from the end of its back end instead.
+    // kept once the back end releases it instead.
     logic keep_here;
 
     assign keep_here = (end_here && frames_cube_end_done && !buffer_be_cfg_q[b].enable)

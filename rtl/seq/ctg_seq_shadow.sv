@@ -32,43 +32,44 @@ module ctg_seq_shadow
 );
 
   // WORD POSITIONS
-  localparam int unsigned W_FRAME_SIZE = shadow_index(REG_FRAME_SIZE);
-  localparam int unsigned W_FRAME_PERIOD = shadow_index(REG_FRAME_PERIOD);
-  localparam int unsigned W_FRAME_LIMIT = shadow_index(REG_FRAME_LIMIT);
-  localparam int unsigned W_TIMING_CTRL = shadow_index(REG_TIMING_CTRL);
-  localparam int unsigned W_SYNC_TIMEOUT = shadow_index(REG_SYNC_TIMEOUT);
-  localparam int unsigned W_PROFILE = shadow_index(REG_PROFILE);
-  localparam int unsigned W_SLOT = shadow_index(REG_SLOT);
-  localparam int unsigned W_ADC_CTRL = shadow_index(REG_ADC_CTRL);
-  localparam int unsigned W_DC_OFFSET = shadow_index(REG_DC_OFFSET);
-  localparam int unsigned W_IFM_CTRL = shadow_index(REG_IFM_CTRL);
-  localparam int unsigned W_IFM_MIN = shadow_index(REG_IFM_MIN);
-  localparam int unsigned W_RANGE_CTRL = shadow_index(REG_RANGE_CTRL);
-  localparam int unsigned W_RANGE_SEL = shadow_index(REG_RANGE_SEL);
-  localparam int unsigned W_OUT_DST_LO = shadow_index(REG_OUT_DST_LO);
-  localparam int unsigned W_OUT_DST_HI = shadow_index(REG_OUT_DST_HI);
-  localparam int unsigned W_OUT_SRC_LO = shadow_index(REG_OUT_SRC_LO);
-  localparam int unsigned W_OUT_SRC_HI = shadow_index(REG_OUT_SRC_HI);
-  localparam int unsigned W_OUT_ETHERTYPE = shadow_index(REG_OUT_ETHERTYPE);
-  localparam int unsigned W_OUT_PAIRS = shadow_index(REG_OUT_PAIRS);
-  localparam int unsigned W_CUBE_A_MANT = shadow_index(REG_CUBE_A_MANT);
-  localparam int unsigned W_CUBE_A_EXP = shadow_index(REG_CUBE_A_EXP);
-  localparam int unsigned W_CUBE_B_MANT = shadow_index(REG_CUBE_B_MANT);
-  localparam int unsigned W_CUBE_B_EXP = shadow_index(REG_CUBE_B_EXP);
-  localparam int unsigned W_BACKEND = shadow_index(REG_BACKEND);
-  localparam int unsigned W_DOPPLER_CTRL = shadow_index(REG_DOPPLER_CTRL);
-  localparam int unsigned W_CFAR_CTRL = shadow_index(REG_CFAR_CTRL);
-  localparam int unsigned W_CFAR_RANGE = shadow_index(REG_CFAR_RANGE);
-  localparam int unsigned W_CFAR_DOPPLER = shadow_index(REG_CFAR_DOPPLER);
-  localparam int unsigned W_CFAR_SCALE = shadow_index(REG_CFAR_SCALE);
-  localparam int unsigned W_LIST_DEPTH = shadow_index(REG_LIST_DEPTH);
-  localparam int unsigned W_LIST_A_BASE = shadow_index(REG_LIST_A_BASE);
-  localparam int unsigned W_LIST_B_BASE = shadow_index(REG_LIST_B_BASE);
-  localparam int unsigned W_AOA_CTRL = shadow_index(REG_AOA_CTRL);
-  localparam int unsigned W_AOA_GRID = shadow_index(REG_AOA_GRID);
-  localparam int unsigned STEERING_MAX = 512;
+  localparam int unsigned WORD_FRAME_SIZE = shadow_index(REG_FRAME_SIZE);
+  localparam int unsigned WORD_FRAME_PERIOD = shadow_index(REG_FRAME_PERIOD);
+  localparam int unsigned WORD_FRAME_LIMIT = shadow_index(REG_FRAME_LIMIT);
+  localparam int unsigned WORD_TIMING_CTRL = shadow_index(REG_TIMING_CTRL);
+  localparam int unsigned WORD_SYNC_TIMEOUT = shadow_index(REG_SYNC_TIMEOUT);
+  localparam int unsigned WORD_PROFILE = shadow_index(REG_PROFILE);
+  localparam int unsigned WORD_SLOT = shadow_index(REG_SLOT);
+  localparam int unsigned WORD_ADC_CTRL = shadow_index(REG_ADC_CTRL);
+  localparam int unsigned WORD_DC_OFFSET = shadow_index(REG_DC_OFFSET);
+  localparam int unsigned WORD_IFM_CTRL = shadow_index(REG_IFM_CTRL);
+  localparam int unsigned WORD_IFM_MIN = shadow_index(REG_IFM_MIN);
+  localparam int unsigned WORD_RANGE_CTRL = shadow_index(REG_RANGE_CTRL);
+  localparam int unsigned WORD_RANGE_SEL = shadow_index(REG_RANGE_SEL);
+  localparam int unsigned WORD_OUT_DST_LO = shadow_index(REG_OUT_DST_LO);
+  localparam int unsigned WORD_OUT_DST_HI = shadow_index(REG_OUT_DST_HI);
+  localparam int unsigned WORD_OUT_SRC_LO = shadow_index(REG_OUT_SRC_LO);
+  localparam int unsigned WORD_OUT_SRC_HI = shadow_index(REG_OUT_SRC_HI);
+  localparam int unsigned WORD_OUT_ETHERTYPE = shadow_index(REG_OUT_ETHERTYPE);
+  localparam int unsigned WORD_OUT_PAIRS = shadow_index(REG_OUT_PAIRS);
+  localparam int unsigned WORD_CUBE_A_MANT = shadow_index(REG_CUBE_A_MANT);
+  localparam int unsigned WORD_CUBE_A_EXP = shadow_index(REG_CUBE_A_EXP);
+  localparam int unsigned WORD_CUBE_B_MANT = shadow_index(REG_CUBE_B_MANT);
+  localparam int unsigned WORD_CUBE_B_EXP = shadow_index(REG_CUBE_B_EXP);
+  localparam int unsigned WORD_BACKEND = shadow_index(REG_BACKEND);
+  localparam int unsigned WORD_DOPPLER_CTRL = shadow_index(REG_DOPPLER_CTRL);
+  localparam int unsigned WORD_CFAR_CTRL = shadow_index(REG_CFAR_CTRL);
+  localparam int unsigned WORD_CFAR_RANGE = shadow_index(REG_CFAR_RANGE);
+  localparam int unsigned WORD_CFAR_DOPPLER = shadow_index(REG_CFAR_DOPPLER);
+  localparam int unsigned WORD_CFAR_SCALE = shadow_index(REG_CFAR_SCALE);
+  localparam int unsigned WORD_LIST_DEPTH = shadow_index(REG_LIST_DEPTH);
+  localparam int unsigned WORD_LIST_A_BASE = shadow_index(REG_LIST_A_BASE);
+  localparam int unsigned WORD_LIST_B_BASE = shadow_index(REG_LIST_B_BASE);
+  localparam int unsigned WORD_AOA_CTRL = shadow_index(REG_AOA_CTRL);
+  localparam int unsigned WORD_AOA_GRID = shadow_index(REG_AOA_GRID);
   localparam int unsigned WORDS_PER_BLOCK = PROFILE_STRIDE / 4;
 
+  // LIMITS AND WIDTHS
+  localparam int unsigned STEERING_MAX = 512;
   localparam int unsigned NUM_SLOTS_MIN = 1;
   localparam int unsigned LOG2_CHIRPS_MIN = 4;
   localparam int unsigned LOG2_CHIRPS_MAX = 8;
@@ -81,105 +82,106 @@ module ctg_seq_shadow
   localparam int unsigned RANGE_END_W = COUNT_W + 1;
   localparam int unsigned SETTLE_CYCLES = FULL ? 4 : 2;  // depth of the validity check
 
+  // BANK CONTENTS
   function automatic ctg_bank_t bank_from_words(input ctg_seq_shadow_words_t words,
                                                 input logic [GEN_W-1:0] generation);
     ctg_bank_t bank;
     bank = '0;
 
     // Timing engine
-    bank.tmg.num_slots = words[W_FRAME_SIZE][3:0];
-    bank.tmg.log2_chirps = words[W_FRAME_SIZE][11:8];
-    bank.tmg.log2_fft = words[W_FRAME_SIZE][19:16];
-    bank.tmg.decim = ctg_decim_e'(words[W_FRAME_SIZE][25:24]);
-    bank.tmg.frame_period = words[W_FRAME_PERIOD];
-    bank.tmg.frame_limit = words[W_FRAME_LIMIT];
-    bank.tmg.dither_en = words[W_TIMING_CTRL][0];
-    bank.tmg.slave = words[W_TIMING_CTRL][1];
-    bank.tmg.sync_out_en = words[W_TIMING_CTRL][2];
-    bank.tmg.dither_seed = words[W_TIMING_CTRL][31:16];
-    bank.tmg.sync_timeout = words[W_SYNC_TIMEOUT];
+    bank.tmg.num_slots = words[WORD_FRAME_SIZE][3:0];
+    bank.tmg.log2_chirps = words[WORD_FRAME_SIZE][11:8];
+    bank.tmg.log2_fft = words[WORD_FRAME_SIZE][19:16];
+    bank.tmg.decim = ctg_decim_e'(words[WORD_FRAME_SIZE][25:24]);
+    bank.tmg.frame_period = words[WORD_FRAME_PERIOD];
+    bank.tmg.frame_limit = words[WORD_FRAME_LIMIT];
+    bank.tmg.dither_en = words[WORD_TIMING_CTRL][0];
+    bank.tmg.slave = words[WORD_TIMING_CTRL][1];
+    bank.tmg.sync_out_en = words[WORD_TIMING_CTRL][2];
+    bank.tmg.dither_seed = words[WORD_TIMING_CTRL][31:16];
+    bank.tmg.sync_timeout = words[WORD_SYNC_TIMEOUT];
     for (int p = 0; p < NUM_PROFILES; p++) begin
-      bank.tmg.profile[p].idle = words[W_PROFILE+WORDS_PER_BLOCK*p][CYCLE_W-1:0];
-      bank.tmg.profile[p].ramp_len = words[W_PROFILE+WORDS_PER_BLOCK*p+1][CYCLE_W-1:0];
-      bank.tmg.profile[p].adc_start = words[W_PROFILE+WORDS_PER_BLOCK*p+2][CYCLE_W-1:0];
-      bank.tmg.profile[p].tx_lead = words[W_PROFILE+WORDS_PER_BLOCK*p+3][CYCLE_W-1:0];
+      bank.tmg.profile[p].idle = words[WORD_PROFILE+WORDS_PER_BLOCK*p][CYCLE_W-1:0];
+      bank.tmg.profile[p].ramp_len = words[WORD_PROFILE+WORDS_PER_BLOCK*p+1][CYCLE_W-1:0];
+      bank.tmg.profile[p].adc_start = words[WORD_PROFILE+WORDS_PER_BLOCK*p+2][CYCLE_W-1:0];
+      bank.tmg.profile[p].tx_lead = words[WORD_PROFILE+WORDS_PER_BLOCK*p+3][CYCLE_W-1:0];
     end
     for (int t = 0; t < NUM_SLOTS; t++) begin
-      bank.tmg.slot[t].tx_en   = words[W_SLOT+WORDS_PER_BLOCK*t][NUM_TX-1:0];
-      bank.tmg.slot[t].profile = words[W_SLOT+WORDS_PER_BLOCK*t][17:16];
+      bank.tmg.slot[t].tx_en   = words[WORD_SLOT+WORDS_PER_BLOCK*t][NUM_TX-1:0];
+      bank.tmg.slot[t].profile = words[WORD_SLOT+WORDS_PER_BLOCK*t][17:16];
       for (int x = 0; x < 5; x++) begin
-        bank.tmg.slot[t].phase[x] = words[W_SLOT+WORDS_PER_BLOCK*t+1][PHASE_W*x+:PHASE_W];
+        bank.tmg.slot[t].phase[x] = words[WORD_SLOT+WORDS_PER_BLOCK*t+1][PHASE_W*x+:PHASE_W];
       end
       for (int x = 5; x < 10; x++) begin
-        bank.tmg.slot[t].phase[x] = words[W_SLOT+WORDS_PER_BLOCK*t+2][PHASE_W*(x-5)+:PHASE_W];
+        bank.tmg.slot[t].phase[x] = words[WORD_SLOT+WORDS_PER_BLOCK*t+2][PHASE_W*(x-5)+:PHASE_W];
       end
       for (int x = 10; x < NUM_TX; x++) begin
-        bank.tmg.slot[t].phase[x] = words[W_SLOT+WORDS_PER_BLOCK*t+3][PHASE_W*(x-10)+:PHASE_W];
+        bank.tmg.slot[t].phase[x] = words[WORD_SLOT+WORDS_PER_BLOCK*t+3][PHASE_W*(x-10)+:PHASE_W];
       end
     end
 
     // ADC input side
-    bank.adc.dc_mode  = ctg_dc_mode_e'(words[W_ADC_CTRL][1:0]);
-    bank.adc.dc_shift = words[W_ADC_CTRL][12:8];
+    bank.adc.dc_mode  = ctg_dc_mode_e'(words[WORD_ADC_CTRL][1:0]);
+    bank.adc.dc_shift = words[WORD_ADC_CTRL][12:8];
     for (int r = 0; r < NUM_RX; r++) begin
-      bank.adc.dc_offset_i[r] = words[W_DC_OFFSET+r][15:0];
-      bank.adc.dc_offset_q[r] = words[W_DC_OFFSET+r][31:16];
+      bank.adc.dc_offset_i[r] = words[WORD_DC_OFFSET+r][15:0];
+      bank.adc.dc_offset_q[r] = words[WORD_DC_OFFSET+r][31:16];
     end
 
     // Core front end
     bank.fe.generation = generation;
-    bank.fe.ifm.enable = words[W_IFM_CTRL][0];
-    bank.fe.ifm.avg_shift = words[W_IFM_CTRL][7:4];
-    bank.fe.ifm.factor = words[W_IFM_CTRL][15:8];
-    bank.fe.ifm.min_level = words[W_IFM_MIN][15:0];
-    bank.fe.ifm.guard = words[W_IFM_CTRL][19:16];
-    bank.fe.ifm.taper_len = words[W_IFM_CTRL][28:24];
-    bank.fe.rfft.log2_fft = words[W_FRAME_SIZE][19:16];
-    bank.fe.rfft.window_en = words[W_RANGE_CTRL][0];
-    bank.fe.rfft.first_bin = words[W_RANGE_SEL][BIN_W-1:0];
-    bank.fe.rfft.bin_count = words[W_RANGE_SEL][16+:COUNT_W];
-    bank.fe.rfft.range_shift = words[W_RANGE_CTRL][7:4];
-    bank.fe.out.mac_dst = {words[W_OUT_DST_HI][15:0], words[W_OUT_DST_LO]};
-    bank.fe.out.mac_src = {words[W_OUT_SRC_HI][15:0], words[W_OUT_SRC_LO]};
-    bank.fe.out.ethertype = words[W_OUT_ETHERTYPE][15:0];
-    bank.fe.out.packet_pairs = words[W_OUT_PAIRS][6:0];
-    bank.fe.cube.num_slots = words[W_FRAME_SIZE][3:0];
-    bank.fe.cube.log2_chirps = words[W_FRAME_SIZE][11:8];
-    bank.fe.cube.bin_count = words[W_RANGE_SEL][16+:COUNT_W];
-    bank.fe.cube.mant_base[0] = {words[W_CUBE_A_MANT+1][7:0], words[W_CUBE_A_MANT]};
-    bank.fe.cube.exp_base[0] = {words[W_CUBE_A_EXP+1][7:0], words[W_CUBE_A_EXP]};
-    bank.fe.cube.mant_base[1] = {words[W_CUBE_B_MANT+1][7:0], words[W_CUBE_B_MANT]};
-    bank.fe.cube.exp_base[1] = {words[W_CUBE_B_EXP+1][7:0], words[W_CUBE_B_EXP]};
+    bank.fe.ifm.enable = words[WORD_IFM_CTRL][0];
+    bank.fe.ifm.avg_shift = words[WORD_IFM_CTRL][7:4];
+    bank.fe.ifm.factor = words[WORD_IFM_CTRL][15:8];
+    bank.fe.ifm.min_level = words[WORD_IFM_MIN][15:0];
+    bank.fe.ifm.guard = words[WORD_IFM_CTRL][19:16];
+    bank.fe.ifm.taper_len = words[WORD_IFM_CTRL][28:24];
+    bank.fe.rfft.log2_fft = words[WORD_FRAME_SIZE][19:16];
+    bank.fe.rfft.window_en = words[WORD_RANGE_CTRL][0];
+    bank.fe.rfft.first_bin = words[WORD_RANGE_SEL][BIN_W-1:0];
+    bank.fe.rfft.bin_count = words[WORD_RANGE_SEL][16+:COUNT_W];
+    bank.fe.rfft.range_shift = words[WORD_RANGE_CTRL][7:4];
+    bank.fe.out.mac_dst = {words[WORD_OUT_DST_HI][15:0], words[WORD_OUT_DST_LO]};
+    bank.fe.out.mac_src = {words[WORD_OUT_SRC_HI][15:0], words[WORD_OUT_SRC_LO]};
+    bank.fe.out.ethertype = words[WORD_OUT_ETHERTYPE][15:0];
+    bank.fe.out.packet_pairs = words[WORD_OUT_PAIRS][6:0];
+    bank.fe.cube.num_slots = words[WORD_FRAME_SIZE][3:0];
+    bank.fe.cube.log2_chirps = words[WORD_FRAME_SIZE][11:8];
+    bank.fe.cube.bin_count = words[WORD_RANGE_SEL][16+:COUNT_W];
+    bank.fe.cube.mant_base[0] = {words[WORD_CUBE_A_MANT+1][7:0], words[WORD_CUBE_A_MANT]};
+    bank.fe.cube.exp_base[0] = {words[WORD_CUBE_A_EXP+1][7:0], words[WORD_CUBE_A_EXP]};
+    bank.fe.cube.mant_base[1] = {words[WORD_CUBE_B_MANT+1][7:0], words[WORD_CUBE_B_MANT]};
+    bank.fe.cube.exp_base[1] = {words[WORD_CUBE_B_EXP+1][7:0], words[WORD_CUBE_B_EXP]};
     return bank;
   endfunction
 
   function automatic ctg_seq_be_bank_t be_bank_from_words(input ctg_seq_shadow_words_t words);
     ctg_seq_be_bank_t bank;
     bank = '0;
-    bank.cfg.enable = words[W_BACKEND][0];
-    bank.cfg.num_slots = words[W_FRAME_SIZE][3:0];
-    bank.cfg.log2_chirps = words[W_FRAME_SIZE][11:8];
-    bank.cfg.first_bin = words[W_RANGE_SEL][BIN_W-1:0];
-    bank.cfg.bin_count = words[W_RANGE_SEL][16+:COUNT_W];
-    bank.cfg.window_en = words[W_DOPPLER_CTRL][0];
-    bank.cfg.doppler_shift = words[W_DOPPLER_CTRL][11:8];
-    bank.cfg.nci_shift = words[W_DOPPLER_CTRL][20:16];
-    bank.cfg.range_mode = ctg_range_mode_e'(words[W_CFAR_CTRL][1:0]);
-    bank.cfg.doppler_mode = ctg_doppler_mode_e'(words[W_CFAR_CTRL][6:4]);
-    bank.cfg.os_rank = words[W_CFAR_CTRL][13:8];
-    bank.cfg.range_guard = words[W_CFAR_RANGE][4:0];
-    bank.cfg.range_train = words[W_CFAR_RANGE][12:8];
-    bank.cfg.doppler_guard = words[W_CFAR_DOPPLER][4:0];
-    bank.cfg.doppler_train = words[W_CFAR_DOPPLER][12:8];
-    bank.cfg.range_scale = words[W_CFAR_SCALE][15:0];
-    bank.cfg.doppler_scale = words[W_CFAR_SCALE][31:16];
-    bank.cfg.list_depth = words[W_LIST_DEPTH][LIST_COUNT_W-1:0];
-    bank.cfg.aoa.enable = words[W_AOA_CTRL][0];
-    bank.cfg.aoa.beam_shift = words[W_AOA_CTRL][12:8];
-    bank.cfg.aoa.az_count = words[W_AOA_GRID][9:0];
-    bank.cfg.aoa.el_count = words[W_AOA_GRID][25:16];
-    bank.list_base[0] = {words[W_LIST_A_BASE+1][7:0], words[W_LIST_A_BASE]};
-    bank.list_base[1] = {words[W_LIST_B_BASE+1][7:0], words[W_LIST_B_BASE]};
+    bank.cfg.enable = words[WORD_BACKEND][0];
+    bank.cfg.num_slots = words[WORD_FRAME_SIZE][3:0];
+    bank.cfg.log2_chirps = words[WORD_FRAME_SIZE][11:8];
+    bank.cfg.first_bin = words[WORD_RANGE_SEL][BIN_W-1:0];
+    bank.cfg.bin_count = words[WORD_RANGE_SEL][16+:COUNT_W];
+    bank.cfg.window_en = words[WORD_DOPPLER_CTRL][0];
+    bank.cfg.doppler_shift = words[WORD_DOPPLER_CTRL][11:8];
+    bank.cfg.nci_shift = words[WORD_DOPPLER_CTRL][20:16];
+    bank.cfg.range_mode = ctg_range_mode_e'(words[WORD_CFAR_CTRL][1:0]);
+    bank.cfg.doppler_mode = ctg_doppler_mode_e'(words[WORD_CFAR_CTRL][6:4]);
+    bank.cfg.os_rank = words[WORD_CFAR_CTRL][13:8];
+    bank.cfg.range_guard = words[WORD_CFAR_RANGE][4:0];
+    bank.cfg.range_train = words[WORD_CFAR_RANGE][12:8];
+    bank.cfg.doppler_guard = words[WORD_CFAR_DOPPLER][4:0];
+    bank.cfg.doppler_train = words[WORD_CFAR_DOPPLER][12:8];
+    bank.cfg.range_scale = words[WORD_CFAR_SCALE][15:0];
+    bank.cfg.doppler_scale = words[WORD_CFAR_SCALE][31:16];
+    bank.cfg.list_depth = words[WORD_LIST_DEPTH][LIST_COUNT_W-1:0];
+    bank.cfg.aoa.enable = words[WORD_AOA_CTRL][0];
+    bank.cfg.aoa.beam_shift = words[WORD_AOA_CTRL][12:8];
+    bank.cfg.aoa.az_count = words[WORD_AOA_GRID][9:0];
+    bank.cfg.aoa.el_count = words[WORD_AOA_GRID][25:16];
+    bank.list_base[0] = {words[WORD_LIST_A_BASE+1][7:0], words[WORD_LIST_A_BASE]};
+    bank.list_base[1] = {words[WORD_LIST_B_BASE+1][7:0], words[WORD_LIST_B_BASE]};
     return bank;
   endfunction
 
@@ -273,14 +275,14 @@ module ctg_seq_shadow
   logic                    backend_ok_d;
   logic                    backend_ok_q;
 
-  assign num_slots = words_q[W_FRAME_SIZE][3:0];
-  assign log2_chirps = words_q[W_FRAME_SIZE][11:8];
-  assign log2_fft = words_q[W_FRAME_SIZE][19:16];
-  assign decim = words_q[W_FRAME_SIZE][25:24];
-  assign first_bin = words_q[W_RANGE_SEL][BIN_W-1:0];
-  assign bin_count = words_q[W_RANGE_SEL][16+:COUNT_W];
-  assign taper_len = words_q[W_IFM_CTRL][28:24];
-  assign packet_pairs = words_q[W_OUT_PAIRS][6:0];
+  assign num_slots = words_q[WORD_FRAME_SIZE][3:0];
+  assign log2_chirps = words_q[WORD_FRAME_SIZE][11:8];
+  assign log2_fft = words_q[WORD_FRAME_SIZE][19:16];
+  assign decim = words_q[WORD_FRAME_SIZE][25:24];
+  assign first_bin = words_q[WORD_RANGE_SEL][BIN_W-1:0];
+  assign bin_count = words_q[WORD_RANGE_SEL][16+:COUNT_W];
+  assign taper_len = words_q[WORD_IFM_CTRL][28:24];
+  assign packet_pairs = words_q[WORD_OUT_PAIRS][6:0];
 
   // Sizes out of range give meaningless sums below, but sizes_ok refuses them anyway.
   assign fft_size = RANGE_END_W'(1) << log2_fft[3:0];
@@ -293,7 +295,7 @@ module ctg_seq_shadow
       && decim <= 2'(DECIM_MAX);
 
   assign range_ok_d = sizes_ok && !bin_count[0] && bin_count != '0 && range_end <= fft_size
-      && words_q[W_FRAME_PERIOD] != '0 && words_q[W_SYNC_TIMEOUT] != 32'd1
+      && words_q[WORD_FRAME_PERIOD] != '0 && words_q[WORD_SYNC_TIMEOUT] != 32'd1
       && taper_len <= 5'(TAPER_LEN_MAX)
       && (FULL || (packet_pairs != '0 && packet_pairs <= 7'(PACKET_PAIRS_MAX)));
 
@@ -305,10 +307,10 @@ module ctg_seq_shadow
     logic [WINDOW_LEN_W-1:0] window_end;
     logic [   NUM_SLOTS-1:0] named;
 
-    assign idle = words_q[W_PROFILE+WORDS_PER_BLOCK*p][CYCLE_W-1:0];
-    assign ramp_len = words_q[W_PROFILE+WORDS_PER_BLOCK*p+1][CYCLE_W-1:0];
-    assign adc_start = words_q[W_PROFILE+WORDS_PER_BLOCK*p+2][CYCLE_W-1:0];
-    assign tx_lead = words_q[W_PROFILE+WORDS_PER_BLOCK*p+3][CYCLE_W-1:0];
+    assign idle = words_q[WORD_PROFILE+WORDS_PER_BLOCK*p][CYCLE_W-1:0];
+    assign ramp_len = words_q[WORD_PROFILE+WORDS_PER_BLOCK*p+1][CYCLE_W-1:0];
+    assign adc_start = words_q[WORD_PROFILE+WORDS_PER_BLOCK*p+2][CYCLE_W-1:0];
+    assign tx_lead = words_q[WORD_PROFILE+WORDS_PER_BLOCK*p+3][CYCLE_W-1:0];
     assign window_end = WINDOW_LEN_W'(adc_start) + window_len;
 
     assign profile_ok_d[p] = idle >= CYCLE_W'(IDLE_MIN) && tx_lead <= idle
@@ -316,7 +318,7 @@ module ctg_seq_shadow
 
     for (genvar t = 0; t < NUM_SLOTS; t++) begin : g_slot
       assign named[t] = num_slots > SLOT_W'(t)
-          && words_q[W_SLOT+WORDS_PER_BLOCK*t][17:16] == PROFILE_W'(p);
+          && words_q[WORD_SLOT+WORDS_PER_BLOCK*t][17:16] == PROFILE_W'(p);
     end
 
     assign profile_used_d[p] = |named;
@@ -349,15 +351,15 @@ module ctg_seq_shadow
     logic [            19:0] grid_q;
     logic                    aoa_enable_q;
 
-    assign doppler_shift = words_q[W_DOPPLER_CTRL][11:8];
-    assign list_depth = words_q[W_LIST_DEPTH][LIST_COUNT_W-1:0];
-    assign range_mode = words_q[W_CFAR_CTRL][1:0];
-    assign doppler_mode = words_q[W_CFAR_CTRL][6:4];
-    assign os_rank = words_q[W_CFAR_CTRL][13:8];
-    assign range_guard = words_q[W_CFAR_RANGE][4:0];
-    assign range_train = words_q[W_CFAR_RANGE][12:8];
-    assign doppler_guard = words_q[W_CFAR_DOPPLER][4:0];
-    assign doppler_train = words_q[W_CFAR_DOPPLER][12:8];
+    assign doppler_shift = words_q[WORD_DOPPLER_CTRL][11:8];
+    assign list_depth = words_q[WORD_LIST_DEPTH][LIST_COUNT_W-1:0];
+    assign range_mode = words_q[WORD_CFAR_CTRL][1:0];
+    assign doppler_mode = words_q[WORD_CFAR_CTRL][6:4];
+    assign os_rank = words_q[WORD_CFAR_CTRL][13:8];
+    assign range_guard = words_q[WORD_CFAR_RANGE][4:0];
+    assign range_train = words_q[WORD_CFAR_RANGE][12:8];
+    assign doppler_guard = words_q[WORD_CFAR_DOPPLER][4:0];
+    assign doppler_train = words_q[WORD_CFAR_DOPPLER][12:8];
     assign range_span = 6'(range_guard) + 6'(range_train);
     assign doppler_span = 6'(doppler_guard) + 6'(doppler_train);
     assign range_cells = (COUNT_W'(range_span) << 1) + COUNT_W'(1);
@@ -376,8 +378,8 @@ module ctg_seq_shadow
 
     // The steering grid product gets a register stage of its own, so the angle check trails
     // the others by one cycle and the take waits for it through the settle count.
-    assign az_count = words_q[W_AOA_GRID][9:0];
-    assign el_count = words_q[W_AOA_GRID][25:16];
+    assign az_count = words_q[WORD_AOA_GRID][9:0];
+    assign el_count = words_q[WORD_AOA_GRID][25:16];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -386,14 +388,14 @@ module ctg_seq_shadow
         grid_ok_q    <= 1'b0;
       end else begin
         grid_q       <= az_count * el_count;
-        aoa_enable_q <= words_q[W_AOA_CTRL][0];
+        aoa_enable_q <= words_q[WORD_AOA_CTRL][0];
         grid_ok_q    <= grid_ok_d;
       end
     end
 
     assign grid_ok_d = !aoa_enable_q || (grid_q != '0 && grid_q <= 20'(STEERING_MAX));
 
-    assign backend_ok_d = !words_q[W_BACKEND][0]
+    assign backend_ok_d = !words_q[WORD_BACKEND][0]
         || (shift_ok && depth_ok && range_arm_ok && doppler_arm_ok && grid_ok_q);
   end else begin : g_no_backend_check
     assign backend_ok_d = 1'b1;
