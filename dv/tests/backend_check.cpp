@@ -337,11 +337,125 @@ void check_backend_order(TestContext& ctx, Device& device, const BackendFrame& e
 
 // MEMORY HANDSHAKES
 
-std::shared_ptr<HandshakeDraws> vary_memory_handshakes(Device& device, std::mt19937_64& random) {
+namespace {
+
+// Write side of a bounded run, times in ticks
+struct BoundedWrites {
+  int64_t window_ticks = 0;
+  int64_t period_ticks = 0;  // shortest chirp period
+  int64_t open = -1;
+  int64_t close = -1;
+  int64_t bounded_until = INT64_MAX;
+  bool chirps_seen = false;
+  bool applied = true;  // drawn AW and W readies in force
+
+  // Last draw of the readies
+  bool toggle_address = false;
+  bool toggle_data = false;
+  bool toggle_read = false;
+  unsigned percent = 100;
+
+  int64_t refusal = 0;
+  int64_t period_refusal = 0;
+};
+
+void apply_readies(harness::AxiMemory& memory, const BoundedWrites& writes, bool free) {
+  memory.toggle_readies(free && writes.toggle_address, free && writes.toggle_data, writes.toggle_read);
+  memory.set_ready_percent(free ? writes.percent : 100);
+}
+
+std::shared_ptr<HandshakeDraws> bounded_handshakes(Device& device, std::mt19937_64& random,
+                                                   const WriteStallBound& bound,
+                                                   std::shared_ptr<HandshakeDraws> state) {
+  auto writes = std::make_shared<BoundedWrites>();
+  int64_t period = INT64_MAX;
+  for (const model::Profile& ramp : bound.config.profile)
+    for (const model::Profile& idle : bound.config.profile)
+      period = std::min(period, int64_t(ramp.ramp_len) + idle.idle);
+  writes->period_ticks = period * Sim::kAdcPeriod;
+  writes->window_ticks = std::min(bound.longest * Sim::kCorePeriod, writes->period_ticks);
+
+  // One window at a random point of each chirp period, inside that period
+  Device* target = &device;
+  std::mt19937_64* source = &random;
+  device.mmic.on_cycle([target, source, writes, state](int64_t cycle, const model::MmicOutputs& value) {
+    if (!value.ramp_start) return;
+    const int64_t ramp = target->sim().adc_edge(cycle);
+    const uint64_t slots = uint64_t((writes->period_ticks - writes->window_ticks) / Sim::kCorePeriod) + 1;
+    writes->open = ramp + Sim::kCorePeriod * int64_t((*source)() % slots);
+    writes->close = writes->open + writes->window_ticks;
+    writes->bounded_until = ramp + 2 * writes->period_ticks;
+    writes->chirps_seen = true;
+    writes->period_refusal = 0;
+    ++state->windows;
+  });
+
+  device.sim().on_core_rise([target, source, writes, state] {
+    Sim& sim = target->sim();
+    harness::AxiMemory& memory = target->memory;
+    const int64_t now = sim.now();
+    const bool bounded = now < writes->bounded_until;
+    const bool inside = now >= writes->open && now < writes->close;
+    const bool free = !bounded || inside;
+    if (free != writes->applied) {
+      apply_readies(memory, *writes, free);
+      writes->applied = free;
+    }
+
+    // W refused under the bound
+    if (bounded && writes->chirps_seen) {
+      const auto& top = target->top();
+      if (top.m_axi_wvalid && !top.m_axi_wready) {
+        ++writes->refusal;
+        ++writes->period_refusal;
+      } else {
+        writes->refusal = 0;
+      }
+      state->longest_refusal = std::max(state->longest_refusal, writes->refusal);
+      state->worst_period_refusal = std::max(state->worst_period_refusal, writes->period_refusal);
+    }
+
+    // The draws of the unbounded run, in the same order, with the write
+    // channels' stalls and response holds cut at the window's close
+    const int64_t cycle = sim.core_cycle();
+    if (cycle < state->next) return;
+    std::mt19937_64& pick = *source;
+    auto span = [&pick](int64_t low, int64_t high) { return low + int64_t(pick() % uint64_t(high - low + 1)); };
+    auto cut = [&](int64_t cycles) {
+      return bounded ? std::min(cycles, (writes->close - now + Sim::kCorePeriod - 1) / Sim::kCorePeriod) : cycles;
+    };
+    const unsigned percents[] = {100, 100, 70, 30};
+    writes->toggle_address = pick() % 3 == 0;
+    writes->toggle_data = pick() % 3 == 0;
+    writes->toggle_read = pick() % 3 == 0;
+    writes->percent = percents[pick() % 4];
+    apply_readies(memory, *writes, free);
+    writes->applied = free;
+    if (pick() % 5 == 0) {
+      const int64_t length = span(500, 5000);
+      if (free) memory.stall_writes(cut(length));
+    }
+    if (pick() % 5 == 0) memory.stall_read_addresses(span(500, 5000));
+    if (pick() % 3 == 0) {
+      const int64_t length = span(200, 2000);
+      if (free) memory.hold_responses(cut(length));
+    }
+    if (pick() % 3 == 0) memory.hold_read_data(span(200, 2000));
+    ++state->draws;
+    state->next = cycle + span(1000, 3000);
+  });
+  return state;
+}
+
+}  // namespace
+
+std::shared_ptr<HandshakeDraws> vary_memory_handshakes(Device& device, std::mt19937_64& random,
+                                                       const WriteStallBound& bound) {
   auto state = std::make_shared<HandshakeDraws>();
   state->bandwidth = 8.0e9 + 32.0e9 * double(random() % 1000) / 1000.0;
   state->next = device.sim().core_cycle();
   device.memory.set_bandwidth(state->bandwidth);
+  if (bound.longest > 0) return bounded_handshakes(device, random, bound, state);
   Device* target = &device;
   std::mt19937_64* source = &random;
   device.sim().on_core_rise([target, source, state] {

@@ -83,16 +83,33 @@ void check_backend_order(TestContext& ctx, Device& device, const BackendFrame& e
 
 // MEMORY HANDSHAKES
 
+// Write channels kept to the stall promise of the cube writes: the drawn
+// AW, W and B behaviour takes effect only inside one window of at most
+// `longest` core cycles at a random point inside each chirp period, and
+// those channels are left alone outside it, before the first ramp start
+// too. From two chirp periods after the last ramp start the draws act in
+// full again.
+struct WriteStallBound {
+  int64_t longest = 0;  // core cycles, 0 for no bound
+  model::Config config;
+};
+
 struct HandshakeDraws {
   double bandwidth = 0;
   int64_t next = 0;
   int64_t draws = 0;
+
+  // Bounded runs only
+  int64_t windows = 0;
+  int64_t longest_refusal = 0;  // core cycles with wvalid high and wready low in a row, under the bound
+  int64_t worst_period_refusal = 0;  // most such cycles within one chirp period
 };
 // Every 1,000 to 3,000 cycles from now on each channel of the memory draws
 // a new behaviour: readies toggling or not, AW and W ready in 30 to 100 %
 // of cycles, AW and W or AR stalls, B responses or R data held back. The
 // bandwidth is drawn once from 8 to 40 GB/s.
-std::shared_ptr<HandshakeDraws> vary_memory_handshakes(Device& device, std::mt19937_64& random);
+std::shared_ptr<HandshakeDraws> vary_memory_handshakes(Device& device, std::mt19937_64& random,
+                                                       const WriteStallBound& bound = {});
 void note_handshakes(TestContext& ctx, Device& device, const HandshakeDraws& draws);
 
 }  // namespace ctg::tests

@@ -29,12 +29,28 @@ struct PortCase {
   int64_t budget = 0;
 };
 
+// 20 us at the core clock, the write stall of the specification's promise
+constexpr int64_t kPromisedStall = 7680;
+
+// The default frame's chirp timing, D = 2 and a chirp every 1,225 ADC cycles
+// (24.5 us), where the promise of a 20 us write stall per chirp holds
+void default_chirp_rate(model::Config& config) {
+  config.decim = 1;
+  const unsigned window = config.fft_size() * config.decimation();
+  for (auto& profile : config.profile) {
+    profile.ramp_len = uint16_t(window + 4);
+    profile.idle = uint16_t(1225 - profile.ramp_len);
+  }
+  config.frame_period = uint32_t(longest_frame(config) + 64);
+}
+
 // Two slots of 16 loops at N = 128 with 64 bins unless chosen otherwise,
 // low CFAR scales so the lists hold a few records
 PortCase port_case(std::mt19937_64& random, unsigned slots = 2, unsigned log2_chirps = 4, unsigned log2_fft = 7,
-                   unsigned bins = 64) {
+                   unsigned bins = 64, bool default_rate = false) {
   PortCase setup;
   setup.config = backend_front(random, slots, log2_chirps, log2_fft, bins);
+  if (default_rate) default_chirp_rate(setup.config);
   setup.backend = backend_of(setup.config);
   setup.backend.nci_shift = 4;
   setup.backend.range_scale = 0x180;
@@ -55,11 +71,11 @@ struct PortBench {
   PortCase setup;
 
   explicit PortBench(TestContext& ctx, unsigned slots = 2, unsigned log2_chirps = 4, unsigned log2_fft = 7,
-                     unsigned bins = 64)
+                     unsigned bins = 64, bool default_rate = false)
       : bench(ctx.seed),
         random(bench.sim.random()),
         dut(powered(bench)),
-        setup(port_case(random, slots, log2_chirps, log2_fft, bins)) {}
+        setup(port_case(random, slots, log2_chirps, log2_fft, bins, default_rate)) {}
 
  private:
   static Device& powered(Bench& bench) {
@@ -242,11 +258,24 @@ void readies_long_low(TestContext& ctx) {
 
 // RANDOM HANDSHAKES
 
-void random_handshakes(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned log2_fft, unsigned bins) {
-  PortBench port(ctx, slots, log2_chirps, log2_fft, bins);
-  const std::shared_ptr<HandshakeDraws> draws = vary_memory_handshakes(port.dut, port.random);
+// With the default rate the frame runs at the default frame's data rate and
+// the write channels are kept to the promised stall of 20 us per chirp
+void random_handshakes(TestContext& ctx, unsigned slots, unsigned log2_chirps, unsigned log2_fft, unsigned bins,
+                       bool default_rate = false) {
+  PortBench port(ctx, slots, log2_chirps, log2_fft, bins, default_rate);
+  WriteStallBound bound;
+  if (default_rate) {
+    bound.longest = kPromisedStall;
+    bound.config = port.setup.config;
+  }
+  const std::shared_ptr<HandshakeDraws> draws = vary_memory_handshakes(port.dut, port.random, bound);
   run_clean(ctx, port);
   note_handshakes(ctx, port.dut, *draws);
+  if (default_rate)
+    ctx.note(format("%lld write windows of %lld cycles, W refused for at most %lld cycles in a row and %lld cycles in "
+                    "one chirp period",
+                    (long long)draws->windows, (long long)kPromisedStall, (long long)draws->longest_refusal,
+                    (long long)draws->worst_period_refusal));
 }
 
 // WRITE RESPONSES HELD TO THE LIMIT
@@ -1136,9 +1165,10 @@ CTG_TEST(ports_readies_low_long) { readies_long_low(ctx); }
 // Every channel changing its behaviour at random over the run
 CTG_TEST(ports_random_handshakes) { random_handshakes(ctx, 2, 4, 7, 64); }
 
-// The same at 12 slots of 16 loops with 128 bins, and at the default frame
+// The same at 12 slots of 16 loops with 128 bins, and over the default frame
+// at its data rate within the promised write stalls
 CTG_TEST(ports_random_handshakes_s12_nc16) { random_handshakes(ctx, 12, 4, 7, 128); }
-CTG_TEST(ports_random_handshakes_default) { random_handshakes(ctx, 12, 6, 9, 512); }
+CTG_TEST(ports_random_handshakes_default) { random_handshakes(ctx, 12, 6, 9, 512, true); }
 
 // SLVERR and DECERR on read beats of the Doppler fetch
 CTG_TEST(ports_doppler_fetch_read_errors) { fetch_errors(ctx); }
