@@ -260,7 +260,7 @@ APPLY is refused unless all of the following hold:
 Abort
 ~~~~~
 
-Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
+Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written while the abort is in progress, alone or with APPLY, is kept, and the run starts once the abort has completed. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
 
 The abort empties both crossing FIFOs of the aborted run before it completes:
 

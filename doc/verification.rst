@@ -697,6 +697,120 @@ The figures moved little with the RTL. On commit 17f502f the first four rows gav
 
 On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and the cube's record and write-back ports gained a register stage, the AR1 rows took 457,323 (99.6 %) and 455,397 cycles (99.2 %), with 55.2 and 51.9 fetch cycles a detection, and the reduced and DR5 rows 100,316 and 165,008 cycles. Commit e43d619 removed that port stage again, and each of these four rows is three cycles longer on 04e819e. The default frame, ``angle_latency_s12_nc64`` and the vector sweep were not run on f7e26e0.
 
+Requests that meet
+------------------
+
+The table lists every place where two requests meet on one register, table, buffer or port, with the section of :doc:`interface` that gives the outcome and the case that runs it. The model holds no register, ownership or abort state, so for these rows the expected outcome is coded in the case from :doc:`interface`. A leading ``*_`` stands for the ``stream_`` case of the head build and the ``full_`` or ``review_`` case of the full build. "Not stated" marks a meeting point whose outcome :doc:`interface` does not give yet. Those points wait for a decision in the specification, and no case checks them. :doc:`test_plan` (Where requests meet) gives the stimulus of each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Settled in
+     - Case
+   * - W1C write to IRQ_STATUS and an event in one cycle
+     - Collisions on one register
+     - ``*_irq_clears_meet_events``
+   * - W1C write to ERR_STATUS and an event in one cycle
+     - Collisions on one register
+     - no case
+   * - Write to ERR_COUNT or SKIPPED_CHIRPS and an event in one cycle
+     - Collisions on one register
+     - no case
+   * - Two events of one error in one cycle, and AXI_ERR_INFO for a write and a read error
+     - Collisions on one register, Register map
+     - ``review_br4_write_and_read_error_same_cycle``
+   * - ERR_COUNT or SKIPPED_CHIRPS at saturation, and cleared there
+     - Register map, Collisions on one register
+     - no case
+   * - A read and a write arriving in one cycle, also at TABLE_DATA and ERR_COUNT
+     - Register map
+     - ``registers_port_reads_meet_writes``, ``registers_port_side_effects_meet``
+   * - A read presented between the AW and W of a write
+     - Register map
+     - ``registers_port_reads_meet_writes`` notes the value returned and does not check it
+   * - Shadow writes and APPLY against a frame boundary
+     - Configuration generations
+     - ``apply_at_boundary_sweep``, ``commit_waits_for_adoption``, ``*_frame_reports_across_generations``
+   * - APPLY while a commit is pending, and chirps of the older generation at the crossing
+     - Configuration generations, Collisions on one register
+     - ``*_commit_over_descriptor_backlog``, ``size_switch_large_small_large``
+   * - ABORT against a pending commit, ABORT and APPLY in one write, APPLY during an abort
+     - Abort, Configuration generations
+     - ``dr2_abort_then_apply``, ``*_abort_marker_backlog_in_stall``, ``*_abort_marker_backlog_after_stall``
+   * - RUN written while an abort is in progress
+     - Abort
+     - ``*_abort_marker_backlog_in_stall``, ``*_abort_marker_backlog_after_stall`` and their ``_ifm_off`` variants
+   * - RUN and ABORT in one write, and a second ABORT while ABORT_BUSY reads 1
+     - not stated
+     - no case
+   * - ABORT between a frame's start cycle and its first ramp start
+     - Frame starts and overrun
+     - no case
+   * - ABORT against descriptors, beats and markers at the crossing
+     - Abort, Crossing backlog
+     - ``*_abort_marker_backlog_*``, ``*_abort_owed_marker_then_run``
+   * - ABORT against a back-end phase, a queued frame, a frame done during the abort and the list writer
+     - Back end, Cube writes
+     - ``backend_abort_mid_doppler``, ``full_abort_with_doppler_reads_in_flight``, ``review_br8_done_during_abort``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
+   * - ABORT against a table access while the back end drains
+     - not stated
+     - no case
+   * - Table access against its owner at work
+     - Indirect table port, Back end
+     - ``frontend_range_window_table``, ``frontend_ifm_blanking``, ``backend_registers_and_tables``, ``angle_registers_and_tables``, ``angle_tables_written_during_doppler``
+   * - Table access in the cycle its owner starts or ends its work
+     - not stated
+     - no case
+   * - Front-end writes against back-end writes and reads on the AXI master
+     - Back end
+     - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``, ``review_br6_stall_each_chirp_overlap_s2_nc32``
+   * - Doppler and angle fetch against the write-back of the same bytes
+     - Back end
+     - ``angle_dr1_fetch_after_write_back``, ``backend_dr1_last_write_back_stall``, ``review_br1_last_write_back_queued``
+   * - List records against the header, and the header against DETECTIONS
+     - Back end, Interrupts and errors
+     - ``backend_list_record_slverr``, ``review_br2_list_queued_last_record_slverr``
+   * - A frame start against a buffer held by the back end or software
+     - Cube writes
+     - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
+   * - A frame start in the cycle its buffer is freed
+     - not stated
+     - no case
+   * - CUBE_RELEASE against a buffer that is written, in the back end or returning
+     - Collisions on one register, Cube writes
+     - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``, ``full_cube_releases_meet_ends``, which cannot place a release against the cycle a frame ends
+   * - CUBE_HOLD set or cleared in the cycle a buffer returns
+     - not stated
+     - no case
+   * - BACKEND_PAUSE against queued frames
+     - Back end
+     - ``review_br7_pause_new_tables_and_size``, ``review_br7_long_pause_drops``, ``review_br10_queued_frame_keeps_geometry``
+   * - BACKEND_PAUSE in the cycle a queued frame enters DOPPLER
+     - not stated
+     - no case
+   * - A frame still open when the frame two numbers later starts (head build)
+     - Crossing backlog
+     - ``stream_descriptor_fifo_full_frame_aborted``
+   * - Several frames ending in one cycle, as seen in FRAME_STATUS
+     - not stated
+     - no case
+   * - An ADC-domain reset against a commit, an APPLY, a writing frame, the crossing and the back end
+     - Clocks and resets, Configuration generations, Cube writes, Back end
+     - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``full_adc_reset_mid_frame``, ``full_drop_pending_frame_restart``, ``backend_adc_reset_mid_list``, ``reset_adc_alone_mid_frame``, ``frontend_reset_adc_mid_chirp``
+   * - An ADC-domain reset against an abort
+     - not stated
+     - no case
+   * - A core reset against a crossing commit, the ports, the crossing and the back end
+     - Clocks and resets
+     - ``dr3_core_reset_before_boundary``, ``full_core_reset_bursts``, ``review_descriptor_fifo_full_core_reset``, ``backend_core_reset_mid_list``, ``reset_core_alone_mid_frame``, ``frontend_reset_core_in_fft``, ``registers_port_first_cycle_after_reset``
+   * - A slave's sync edge against its previous frame, and APPLY while it waits
+     - Cascade
+     - ``cascade_sync_and_dither``, ``commit_waits_for_adoption``, ``dr2_slave_timeout_then_master``
+   * - A slave's sync edge in the cycle it adopts a generation
+     - not stated
+     - no case
+
 Continuous integration
 ----------------------
 
