@@ -240,7 +240,7 @@ These cases drive the handshakes of the two bus ports to their limits and take t
      - As above.
    * - ``ports_random_handshakes``, and outside CI ``ports_random_handshakes_s12_nc16`` and ``ports_random_handshakes_default``
      - Every 1,000 to 3,000 cycles each channel draws a new behaviour: readies toggling or not, AW and W ready in 30 to 100 % of cycles, AW and W or AR held low for 500 to 5,000 cycles, B responses or R data held back for 200 to 2,000 cycles, at a memory bandwidth drawn from 8 to 40 GB/s. The cases outside CI run the same over 12 slots of 16 loops with 128 bins and over the default frame. Over the default frame the chirps come at that frame's data rate (D = 2, a chirp every 1,225 ADC cycles or 24.5 us), and while they come the drawn AW, W and B behaviour takes effect only in one window of 7,680 cycles (20 us) at a random point inside each chirp period, which is the write stall that the cube writes must ride out. Outside the windows those channels are left alone, and the read channels keep their draws throughout. They are left alone before the first ramp start too, and from two chirp periods after the last ramp start they take their draws in full again, so the back end's last writes still meet them.
-     - As above. Before it was bounded, with the case at D = 1 and its draws unbounded, ``ports_random_handshakes_default`` failed at seeds 3 and 5 on commit 8f6c0b4 with chirps overrun. At seed 3 the drawn stalls refused W beats for longer than the 20 us once per chirp that :doc:`interface` promises, at twice the default frame's data rate.
+     - As above. Before it was bounded, with the case at D = 1 and its draws unbounded, ``ports_random_handshakes_default`` failed at seeds 3 and 5 on commit 8f6c0b4 with chirps overrun. At seed 3 the drawn stalls refused W beats for longer than the 20 us once per chirp that :doc:`interface` promises, at twice the default frame's data rate. As bounded it passes at seeds 1 to 5 (commit e43d619).
    * - ``ports_random_handshakes_angles``
      - The same behaviour drawn over one frame of S = 3, Nc = 64 and 32 bins with AOA on, a 5 by 3 grid, random calibration and random TDM steps, so the angle fetch meets it too.
      - The list with its angle fields equal to the model byte for byte, and no error but LIST_OVERFLOW.
