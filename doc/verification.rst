@@ -472,7 +472,7 @@ Every map cell of every frame lay within the tolerance of the rounded float map,
 
 The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler components exceed 16 bits (the largest is 37,558). All 16 are exact, and so is the one map cell at 2\ :sup:`24` - 1. No value was near a limit, so no cell or decision was left out, and the case passes. Before the float chain saturated, the check refused this frame, with the same counts and figures. This case, ``backend_size_s1_nc256`` and ``backend_cfar_arm_modes`` were run again for the saturation on the working tree at commit ab8b153 with seed 1, each with the check before and after the change. The other two have no clipped component, but 5 map cells of ``backend_size_s1_nc256`` and 3 to 6 in every frame of ``backend_cfar_arm_modes`` are clamped for certain. Their cells compared, detections, differences and relations did not change. The band narrowed only at tests that read a clamped cell, most in frame 2 of ``backend_cfar_arm_modes``, where the largest range-arm band went from 35.9 to 23.3 dB, its median from 3.098 to 3.079 dB, and one decision fewer lay within the band.
 
-In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores. It gave the same figures again with seed 1 on commit 8f6c0b4, in 363 s with a load of about 24 on 8 cores, and on commit 04e819e, in 784 s with a load of 24 to 30.
+In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores. It gave the same figures again with seed 1 on commit 8f6c0b4, in 363 s with a load of about 24 on 8 cores, on commit 04e819e, in 784 s with a load of 24 to 30, and on commit dea53a8, in 516 s with a load of about 15.
 
 At commit ab8b153 writing the files took 0.1 s or less per case. The Python checks took 2.1 to 4.6 s of wall time per CI case, 26 s over the eight cases, on a machine with a load of about 20 on 8 cores. A CI case writes 0.5 to 4.1 MB and keeps 0.3 to 2.4 MB after a pass. ``backend_chapter_example`` writes 36 MB, of which 34 MB are samples, and took 6 to 9 min on the same machine, 7 s of it in the two scripts.
 
@@ -486,7 +486,7 @@ The chapter example
 
 ``test_backend_chapter.cpp`` runs the 77 GHz example of the chapter "Automotive Radar", sections 20.3 and 20.9, through the scene generator, the front-end model and the back-end model. The chapter gives the carrier, the ramp rate of 1,000 GHz/s, three targets at 30 m closing at 36.1 and 22.2 m/s and opening at 5.56 m/s (Doppler shifts of 18.5, 11.4 and -2.8 kHz), and 256 chirps per frame. We chose the rest: one slot with one transmitter (S = 1, Nc = 256), decimation by 2 to 25 Msps, N = 512, a ramp of 1,100 and an idle time of 150 ADC cycles (a 25 us chirp period, so the Doppler axis spans +-20 kHz), targets at -20 dBFS, noise at -30 dBFS, Hann windows in range and Doppler, and CA arms in both directions. The expected cells come from the physics: range bin round(2 S R / c / (f\ :sub:`s` / N)) = 4, and Doppler bins round(f\ :sub:`d` T\ :sub:`c` Nc) mod Nc = 137, 183 and 18, where the scene's IF turns at f\ :sub:`d` = 2 f\ :sub:`0` v / c with v negative for a closing target. The test requires exactly these three detections and no other. ``run_checks.py`` runs the same scene through ``check_backend.py`` with the cells computed in Python.
 
-``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase. SQNR is taken on X\ :sub:`k` 2\ :sup:`e_k`, each bin at its own exponent as the range datapath hands it to the cube conversion, with the energy summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The last column gives, for comparison, the worst tone of the row after alignment to one block exponent E, the output of the earlier revision. All figures are minimum / median in dB, from the rectangular window, as measured by ``make sweep`` on commit 040747c and again, with the same figures, on commits 720f706 and 04e819e.
+``make -C dv/unit/model sweep`` runs the FFT arithmetic against float64 at 1,024 points. Tones have amplitude 32767 times the level and a random phase. SQNR is taken on X\ :sub:`k` 2\ :sup:`e_k`, each bin at its own exponent as the range datapath hands it to the cube conversion, with the energy summed over all bins. Each cell below holds 400 tones at its fixed seed, bin-centred, within 0.05 bin of a centre, or at a random frequency. The last column gives, for comparison, the worst tone of the row after alignment to one block exponent E, the output of the earlier revision. All figures are minimum / median in dB, from the rectangular window, as measured by ``make sweep`` on commit 040747c and again, with the same figures, on commits 720f706, 04e819e and dea53a8.
 
 .. list-table::
    :header-rows: 1
@@ -615,7 +615,7 @@ Top-level cases
      - 48, 231
    * - ``angle_ar1_fetch_s12_vector_sweep``
      - one vector at the default R, S and Nc on noise alone, then the Nc = 32 AR1 lattice with 2, 4, 8, 16 and 32 vectors
-     - 1,315 (commit 04e819e, with a load of about 20 on eight cores)
+     - 1,090 (commit dea53a8, with a load of about 15 on eight cores)
 
 Where :doc:`backend` and :doc:`interface` leave a point open we chose a reading and noted the question for review: AOA_CTRL and AOA_GRID are taken with the frame's generation like the other back-end registers (the cases keep them constant, so either reading passes), B may reach 2\ :sup:`31`, and tables 4 to 7 written during DOPPLER reach the same frame's angles, which the RTL also does.
 
@@ -691,7 +691,7 @@ Target 4 allows 1.1 (R S 16 Nc / 2 + detections x vectors x ceil(16 S / 32)) + 2
      - 494,654
      - 397,150 / 93,774 / 1,765
 
-The table is from seed 1 on commit 04e819e, the default frame from ``make target4`` (1,502 s with a load of 24 to 30 on eight cores) and the other cases run alone with the full harness of ``make test``. The two rows at Nc = 64 come from commit 34e9536, which added their cases to the RTL of 04e819e. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. Every case meets the bound at seed 1 but the one at Nc = 64 and R = 64. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times for the first four rows, so the angle fetch is hidden behind the MACs there. In the AR1 rows at Nc = 32 and 16 the fetch takes 55.2 and 51.9 cycles a detection against 6 MAC cycles, and the margin to the bound is 1,970 and 3,896 cycles. The two cases at Nc = 64, where the exponents are still read as single beats, take 91.6 AOA cycles a detection. At R = 128 the case meets its bound with 3,733 cycles to spare, and at R = 64 it misses by 35,397 cycles and is listed as a known issue (see :doc:`units/aoa`). ``angle_ar1_fetch_s12_vector_sweep`` (``make long``, same commit, 1,315 s) took 93.2 % of the bound with one vector at the default R, S and Nc, and 98.1, 95.4, 90.3, 89.0 and 89.3 % with 2, 4, 8, 16 and 32 vectors on the lattice.
+The table is from seed 1 on commit dea53a8, the default frame from ``make target4`` (1,102 s with a load of about 15 on eight cores) and the other cases run alone with the full harness of ``make test``. Commit 04e819e gave the same cycles in every row, the default frame taking 1,502 s with a load of 24 to 30. The two rows at Nc = 64 come from commit 34e9536, which added their cases to the RTL of 04e819e, and were not run on dea53a8. LATENCY_CYCLES reads 39 or 40 cycles less than the pin-to-irq figure at the smaller sizes and 71 less on the default frame, which covers the ADC crossing and the interrupt output. Every case meets the bound at seed 1 but the one at Nc = 64 and R = 64. The cases also require at most 16 reads outstanding, which held, and report AOA_CYCLES against the MAC cycles: 1.004, 1.007, 1.000 and 1.000 times for the first four rows, so the angle fetch is hidden behind the MACs there. In the AR1 rows at Nc = 32 and 16 the fetch takes 55.2 and 51.9 cycles a detection against 6 MAC cycles, and the margin to the bound is 1,970 and 3,896 cycles. The two cases at Nc = 64, where the exponents are still read as single beats, take 91.6 AOA cycles a detection. At R = 128 the case meets its bound with 3,733 cycles to spare, and at R = 64 it misses by 35,397 cycles and is listed as a known issue (see :doc:`units/aoa`). ``angle_ar1_fetch_s12_vector_sweep`` (``make long``, same commits, 1,090 s on dea53a8) took 93.2 % of the bound with one vector at the default R, S and Nc, and 98.1, 95.4, 90.3, 89.0 and 89.3 % with 2, 4, 8, 16 and 32 vectors on the lattice.
 
 The figures moved little with the RTL. On commit 17f502f the first four rows gave 100,312, 165,003, 1,125,165 and 4,730,916 cycles. On commit 720f706, whose RTL is that of commit 89d9caa, and again on 8f6c0b4 they gave 100,319, 165,010, 1,125,173 and 4,730,924 cycles, and the AR1 rows at Nc = 32 and 16 gave 458,146 (99.7 %) and 456,406 cycles (99.4 %), with 56.0 and 52.9 fetch cycles a detection, as on commit b99bc6f, which registered the read beat and write response of the cube port. The vector sweep then took 98.3, 95.5 and 90.4 % with 2, 4 and 8 vectors. On commit 89e4be2, before the exponent bursts at Nc = 16, the first three rows also met the bound at seeds 2 to 5, at 81.6 %, 90.6 % and 90.0 % of the bound at most, and the default frame at seed 2 gave 4,730,915 cycles (90.8 %). Seeds 2 to 5 were not run after 89e4be2.
 

@@ -52,7 +52,7 @@ Tone SQNR
 
 The figure is the SQNR of the design's output as the range datapath hands it to the cube conversion, X\ :sub:`k` 2\ :sup:`e_k` with each bin's own exponent, against a direct float64 DFT of the same 16-bit input, summed over all bins. Tones have amplitude 16422 (32767 at -6 dB, rounded half up) and a random phase, and one third each are bin-centred, within 0.05 bin and at a random frequency. The Hann rows apply the periodic Hann window by the window step of :doc:`fft` and use the unwindowed hint. The target is a minimum of 72 dB for every tone, and the case fails below it or when any block differs from the reference.
 
-.. list-table:: ``make target3`` on commits 040747c, 8f6c0b4, 720f706 and 04e819e, which gave the same figures, 1,200 tones per window, minimum / median in dB
+.. list-table:: ``make target3`` on commits 040747c, 8f6c0b4, 720f706, 04e819e and dea53a8, which gave the same figures, 1,200 tones per window, minimum / median in dB
    :header-rows: 1
 
    * - Window

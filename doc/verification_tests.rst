@@ -349,23 +349,23 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
    * - CI set of the head build, seed 4, at 1974fa8
      - all pass
    * - ``target1_default_frame``, seed 1, at 1974fa8
-     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations, and FRAME_TIME equal to ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c, at 720f706 (131 s, with FRAME_TIME equal to ``time_ns``), and at 04e819e (202 s with a load of about 20 on eight cores, FRAME_TIME equal to ``time_ns``).
+     - 1,536 edges of each MMIC output and 2 of ``sync_out`` over one default frame, 0 deviations, and FRAME_TIME equal to ``time_ns`` at the first ramp (88 s). Again 0 deviations over 1,536 edges of each at 040747c, at 720f706 (131 s, with FRAME_TIME equal to ``time_ns``), at 04e819e (202 s with a load of about 20 on eight cores, FRAME_TIME equal to ``time_ns``), and at dea53a8 (186 s).
    * - ``target2_stream_stall``, seed 1, at 1974fa8
-     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s). Again 768 of 768 chirps equal to the model at 040747c, at 720f706 with 768 stalls of 7,680 core cycles (136 s), and at 04e819e with the same stalls (191 s with a load of about 20 on eight cores).
+     - 768 chirps with 768 stalls of 20 us, every packet equal to the model, no CHIRP_OVERRUN (82 s). Again 768 of 768 chirps equal to the model at 040747c, at 720f706 with 768 stalls of 7,680 core cycles (136 s), at 04e819e with the same stalls (191 s with a load of about 20 on eight cores), and at dea53a8 (167 s with a load of about 15).
    * - ``stream_stall_random_reduced``, ``full_write_stall_random``, ``full_drop_pending_frame_restart``, seed 1, at commit 436f182 (range FFT with its per-bin rounding in both model and RTL, cube path before the back end)
      - all pass, with 16 stalls per run and 4 joined pairs, the longest joined stall 52.7 us (stream) and 59.6 us (writes). The same three passed at b464bd4.
    * - ``target2_stream_stall_random``, ``full_write_stall_random_default``, seed 1, same tree
-     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s. Both pass again at c81a01f, with the cube unit's 64 KB write buffer, at 89e4be2 (longest joined stall 79.0 us in both), at 8f6c0b4 (79.0 us in both, 132 s and 510 s with a load of about 20 on eight cores), at 720f706 (79.0 us in both, 88 s and 416 s), and at 04e819e (79.0 us in both, 185 s and 778 s with a load of about 20).
+     - both pass: 768 of 768 chirps equal to the model with 192 joined pairs (longest 79.0 us), and 12,779,520 cube bytes written once and equal to the model (longest 79.4 us), in 108 s and 119 s. Both pass again at c81a01f, with the cube unit's 64 KB write buffer, at 89e4be2 (longest joined stall 79.0 us in both), at 8f6c0b4 (79.0 us in both, 132 s and 510 s with a load of about 20 on eight cores), at 720f706 (79.0 us in both, 88 s and 416 s), at 04e819e (79.0 us in both, 185 s and 778 s with a load of about 20), and at dea53a8 (79.0 us in both, 159 s and 658 s with a load of about 15).
    * - the 17 back-end cases of the CI set, seeds 1, 2 and 3, at c81a01f (the back end as first wired in ba4e7e6 and the commits after it)
      - all pass, 3 to 28 s each with other jobs on the machine. Seed 1 at the three sizes: RD maps equal to the model over 16,384, 16,384 and 3,072 cells, write-back bytes equal and written once by each of the front end and the write-back, lists of 806, 2 and 1,024 entries (1,237 found, 213 overwritten, LIST_OVERFLOW counted once) equal record for record
    * - ``backend_size_default``, seed 1, same tree
      - passes (176 s): 12,779,520 write-back bytes, 32,768 RD cells and a list of 10 equal to the model, every mantissa segment read before its write-back
    * - ``backend_chapter_example``, seed 1, at b73c5eb
-     - passes (481 s): exactly three detections, at range and Doppler bins (8, 216), (9, 10) and (9, 164) as computed from the physics, and equal to the model. The same again at 8f6c0b4 and at 04e819e (784 s with a load of 24 to 30 on eight cores)
+     - passes (481 s): exactly three detections, at range and Doppler bins (8, 216), (9, 10) and (9, 164) as computed from the physics, and equal to the model. The same again at 8f6c0b4, at 04e819e (784 s with a load of 24 to 30 on eight cores) and at dea53a8 (516 s)
    * - ``full_write_stall_random``, ``full_drop_pending_frame_restart`` and the other full-build front-end cases, with ``stream_stall_random_reduced`` on the head build, seed 1, at b73c5eb
      - all pass, the drop case with the cube unit that matches drops by generation
    * - ``full_write_stall_default``, seed 1, at 1974fa8
-     - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s). The same again at 89e4be2, at 8f6c0b4 with 768 stalls (472 s with a load of about 20 on eight cores), at 720f706 with 768 of 768 per-chirp checksums (472 s), and at 04e819e with 768 stalls and 768 of 768 checksums (757 s with a load of about 20).
+     - every cube byte of the default frame written once and equal to the model under a 20 us write stall per chirp (110 s). The same again at 89e4be2, at 8f6c0b4 with 768 stalls (472 s with a load of about 20 on eight cores), at 720f706 with 768 of 768 per-chirp checksums (472 s), at 04e819e with 768 stalls and 768 of 768 checksums (757 s with a load of about 20), and at dea53a8 (631 s with a load of about 15).
    * - ``apply_at_boundary_sweep_full``, seed 1, at 1974fa8
      - every frame one generation at every offset. Commits accepted 60 or more core cycles before the boundary were adopted there, closer ones at the next boundary (79 s)
    * - the nine memory-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on the RTL of e9b7753
@@ -386,10 +386,10 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6, at fbee5e0 and at f204925, whose cube port registers the read beat and the write response
      - all pass on the three commits
-   * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706 and 04e819e
+   * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706, 04e819e and dea53a8
      - see below
 
-Target 3, tone at 2.154 MHz and -6 dBFS, RANGE_SHIFT 10, 16 chirps of 16 lanes each, run at b73c5eb with the range FFT that keeps each bin's exponent, and again at 8f6c0b4, 720f706 and 04e819e with the same figures to the first decimal:
+Target 3, tone at 2.154 MHz and -6 dBFS, RANGE_SHIFT 10, 16 chirps of 16 lanes each, run at b73c5eb with the range FFT that keeps each bin's exponent, and again at 8f6c0b4, 720f706, 04e819e and dea53a8 with the same figures to the first decimal:
 
 .. list-table::
    :header-rows: 1
