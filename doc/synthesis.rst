@@ -28,9 +28,9 @@ Timing before placement uses ideal clocks, no wires and the data pins of every f
 Head build
 ----------
 
-The head build was last synthesized on commit a639d21 (``make synth``, 2,634 s of synthesis with six cores, ``syn/reports/synth_head.txt``). The netlist has 849,421 cells, 206,119 um\ :sup:`2` and 338 macros. The first run, on commit 80dc4d6, had 898,540 cells.
+The head build was last synthesized on commit 04e819e (``make synth``, 4,438 s of synthesis, 1 h 13 min in Yosys with a peak of 2.7 GB, on six cores shared with other builds, ``syn/reports/synth_head.txt``). The netlist has 866,988 cells, 209,269 um\ :sup:`2` and 338 macros (314 fakeregfile_128x64 and 24 fakeregfile_32x46).
 
-.. list-table:: Units of the head build at a639d21
+.. list-table:: Units of the head build at 04e819e
    :header-rows: 1
 
    * - Unit
@@ -38,41 +38,41 @@ The head build was last synthesized on commit a639d21 (``make synth``, 2,634 s o
      - Area (um\ :sup:`2`)
      - Macros
    * - ctg_adc
-     - 377,606
-     - 52,307
+     - 383,431
+     - 53,043
      - 0
    * - ctg_rfft
-     - 262,728
-     - 114,419
+     - 262,658
+     - 114,989
      - 282
    * - ctg_ifm
-     - 114,675
-     - 16,735
+     - 122,687
+     - 18,030
      - 24
    * - ctg_seq
-     - 40,631
-     - 5,995
+     - 41,215
+     - 6,120
      - 0
    * - ctg_tmg
-     - 23,350
-     - 3,646
+     - 24,133
+     - 3,717
+     - 0
+   * - ctg_bfp
+     - 16,512
+     - 2,200
      - 0
    * - ctg_out
-     - 15,834
-     - 11,076
+     - 16,342
+     - 11,168
      - 32
-   * - ctg_bfp
-     - 14,585
-     - 1,938
-     - 0
    * - top level
-     - 12
-     - 2.0
+     - 10
+     - 1.9
      - 0
 
 The area of a unit includes its macros. ctg_adc holds 32 lane components, each with its own halfband filter and sample lines. The shared filter of a lane component costs about 6,900 cells (13,864 cells for the two components of one lane in the placed run below).
 
-.. list-table:: Head build at a639d21, timing before placement
+.. list-table:: Head build at 04e819e, timing before placement
    :header-rows: 1
 
    * - Clock group
@@ -81,29 +81,29 @@ The area of a unit includes its macros. ctg_adc holds 32 lane components, each w
      - Hold WC (ps)
      - Hold BC (ps)
    * - core_clk
-     - -6,803.1
-     - +318.0
+     - +389.2
+     - +1,648.0
      - +47.7
      - -2.0
    * - adc_clk
-     - +12,014.4
-     - +13,054.0
+     - +13,862.6
+     - +13,935.8
      - +67.2
      - +30.8
    * - core_clk to adc_clk
-     - +2,414.9
-     - +2,519.1
+     - +2,402.1
+     - +2,513.0
      -
      -
    * - adc_clk to core_clk
-     - +2,319.1
-     - +2,475.6
+     - +2,301.8
+     - +2,464.1
      -
      -
 
-core_clk fails at 962 endpoints, all on one path. It starts at the output-valid copies of the beat FIFO in ctg_adc (``rd_out_valid_copy_q``), passes through the admission logic of ctg_ifm and ends at the output register of the descriptor FIFO in ctg_tmg, with no net of fanout over 32 on the way. Hold misses by 2.0 ps at BC at the register-file macros, as in every netlist (see Clock tree and hold repair).
+No setup endpoint fails once the 52 paths from the reset synchronizers are left out (worst -51.1 ns, unbuffered before placement). Hold misses by 2.0 ps at BC at the register-file macros, as in every netlist (see Clock tree and hold repair). The run predates the falling-edge write port of the packet buffer in ctg_out (commit df08890).
 
-The RTL on that path has changed since a639d21. ctg_ifm registers its beat, descriptor and flush inputs since commit 077b493, and the crossing FIFOs load their output register only while it is empty since commit ac1c780. The full build at 89e4be2 holds both changes and no longer fails there. ``adc_ifm_ready`` comes from a flop of ctg_ifm since commit 09875b8, and the output buffers keep their state per 72 data bits since commit 574d9cb (the group width became a parameter in 3a8e059). The head build has not been synthesized since a639d21, so none of these changes has a whole-build figure in the head build.
+The run before, on commit a639d21, had 849,421 cells, 206,119 um\ :sup:`2` and 338 macros, with ctg_adc at 377,606 cells. It failed core_clk by up to -6,803 ps at 962 endpoints, all on one path from the output-valid copies of the beat FIFO in ctg_adc through the admission logic of ctg_ifm to the output register of the descriptor FIFO in ctg_tmg. That path went away with the registered inputs of ctg_ifm (077b493), the crossing FIFOs that load their output register only while it is empty (ac1c780) and ``adc_ifm_ready`` from a flop of ctg_ifm (09875b8). The first run, on commit 80dc4d6, had 898,540 cells.
 
 Full build
 ----------
@@ -139,7 +139,7 @@ The full build was last synthesized on commit 89e4be2 (``make synth SYNTH_BUILD=
      - 
      - 
 
-core_clk fails at 17 endpoints only, the output-valid copies of the beat FIFO's read side in ctg_adc (``rd_out_valid_copy_q``, one per 32-bit group). The path starts at the blanking state of ctg_ifm (``u_blank.tail_count_q``) and forms ``adc_ifm_ready`` through eight gates and two buffers. The logic takes about 600 ps. The rest is the slew of the ready net as it enters ctg_adc, 13.3 ns at the first gate there, because nothing buffers a net across kept units before placement, and that of the one gate that drives all 17 copies (2.5 ns). Since commit 09875b8 ``adc_ifm_ready`` comes from a flop of its own in ctg_ifm, with a spare beat register behind the input register, so the path is gone from the RTL. The full build has not been synthesized since 89e4be2, so its core_clk figure on the current RTL is not known. Hold misses by 2.0 ps at BC at the register-file macros.
+core_clk fails at 17 endpoints only, the output-valid copies of the beat FIFO's read side in ctg_adc (``rd_out_valid_copy_q``, one per 32-bit group). The path starts at the blanking state of ctg_ifm (``u_blank.tail_count_q``) and forms ``adc_ifm_ready`` through eight gates and two buffers. The logic takes about 600 ps. The rest is the slew of the ready net as it enters ctg_adc, 13.3 ns at the first gate there, because nothing buffers a net across kept units before placement, and that of the one gate that drives all 17 copies (2.5 ns). Since commit 09875b8 ``adc_ifm_ready`` comes from a flop of its own in ctg_ifm, with a spare beat register behind the input register, so the path is gone from the RTL. The full build has not been synthesized since 89e4be2, so its core_clk figure on the current RTL is not known. The head build on 04e819e, which holds the same change, has no failing core_clk endpoint. Hold misses by 2.0 ps at BC at the register-file macros.
 
 The run at 89e4be2 also predates the inputs registered last (9d54c4e, 36e2f85, 36992fa, ae0d92a, 3f7f309 and 0e720be), the skid buffer groups (3a8e059, 574d9cb and e43d619) and the port stage of the cube's record and write-back ports, which 6ca84a6 added and e43d619 removed again. These changes were checked by unit synthesis and load counts only.
 
@@ -830,8 +830,8 @@ The full netlist was not simulated, because it does not fit the machine (24,104 
 What was not run
 ----------------
 
-* Neither build has been synthesized on the current RTL. The head build was last synthesized on a639d21 and the full build on 89e4be2, and the later changes named above were checked by unit synthesis and load counts only.
+* The full build was last synthesized on 89e4be2, and the later changes named above were checked in it by unit synthesis and load counts only. The head build was synthesized on 04e819e, before the falling-edge write port of ctg_out (df08890).
 * Only ctg_bfp and ctg_out_list are routed, both with the clock tree and port-delay settings from before the changes above. No layout has run with the port delays of commit 210f029, and ctg_out has no layout result, none with the falling-edge write port of df08890.
 * ctg_adc, ctg_ifm and ctg_rfft were not placed whole, and no unit at its reduced size has been placed or routed.
 * DRC and LVS were run for no unit.
-* The full netlist was not simulated, and only seed 1 of the head netlist was.
+* The full netlist was not simulated, only seed 1 of the head netlist of a639d21 was, and the head netlist of 04e819e was not simulated.
