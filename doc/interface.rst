@@ -164,7 +164,7 @@ Both tops, ``ctg_rsp_head`` and ``ctg_rsp_full``, carry the common ports. Lane *
      - 4, 256, 2
      - read data channel, ``rready`` held high
 
-The AXI4 master uses INCR bursts, ``awcache`` = 0011, ``awprot`` = 000, ``awlock`` = 0 and ``awqos`` = 0, and the same values on the read channel. The write ID is the client number (front end 0, Doppler write-back 1, detection list 2). Every read uses ID 0, so read data returns in request order. Reads are INCR bursts of 32-byte beats (``arsize`` 5, ``arlen`` 0 to 7), at most 16 are outstanding, and ``m_axi_rready`` is held high outside reset. No burst crosses a 4 KB boundary.
+The AXI4 master uses INCR bursts, ``awcache`` = 0011, ``awprot`` = 000, ``awlock`` = 0 and ``awqos`` = 0, and the same values on the read channel. The write ID is the client number (front end 0, Doppler write-back 1, detection list 2). Every read uses ID 0, so read data returns in request order. Reads are INCR bursts of 32-byte beats (``arsize`` 5, ``arlen`` 0 to 7), at most 16 are outstanding, and ``m_axi_rready`` is held high outside reset. Each write ID has at most 64 bursts whose address has been taken and whose response has not returned. No burst crosses a 4 KB boundary.
 
 MMIC event schedule
 -------------------
@@ -260,7 +260,7 @@ APPLY is refused unless all of the following hold:
 Abort
 ~~~~~
 
-Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written while the abort is in progress, alone or with APPLY, is kept, and the run starts once the abort has completed. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
+Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written while the abort is in progress is kept, and the run starts once the abort has completed. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
 
 The abort empties both crossing FIFOs of the aborted run before it completes:
 

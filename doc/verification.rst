@@ -700,7 +700,7 @@ On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and 
 Requests that meet
 ------------------
 
-The table lists every place where two requests meet on one register, table, buffer or port, with the section of :doc:`interface` that gives the outcome and the case that runs it. The model holds no register, ownership or abort state, so for these rows the expected outcome is coded in the case from :doc:`interface`. A leading ``*_`` stands for the ``stream_`` case of the head build and the ``full_`` or ``review_`` case of the full build. "Not stated" marks a meeting point whose outcome :doc:`interface` does not give yet. Those points wait for a decision in the specification, and no case checks them. :doc:`test_plan` (Where requests meet) gives the stimulus of each case.
+The table lists the places where two requests meet on one register, table, buffer or port, with the section of :doc:`interface` that gives the outcome and the case that runs it. The model holds no register, ownership or abort state, so for these rows the expected outcome is coded in the case from :doc:`interface`. A leading ``*_`` stands for the ``stream_`` case of the head build and the ``full_`` or ``review_`` case of the full build. "Not stated" marks a meeting point whose outcome :doc:`interface` does not give yet. Those points wait for a decision in the specification, and no case checks them. The stimulus of each case is described in :doc:`test_plan` or :doc:`verification_tests`.
 
 .. list-table::
    :header-rows: 1
@@ -740,7 +740,7 @@ The table lists every place where two requests meet on one register, table, buff
      - ``dr2_abort_then_apply``, ``*_abort_marker_backlog_in_stall``, ``*_abort_marker_backlog_after_stall``
    * - RUN written while an abort is in progress
      - Abort
-     - ``*_abort_marker_backlog_in_stall``, ``*_abort_marker_backlog_after_stall`` and their ``_ifm_off`` variants
+     - ``*_abort_marker_backlog_in_stall``, ``*_abort_marker_backlog_after_stall`` and their ``_ifm_off`` variants, which write RUN with APPLY
    * - RUN and ABORT in one write, and a second ABORT while ABORT_BUSY reads 1
      - not stated
      - no case
@@ -765,6 +765,9 @@ The table lists every place where two requests meet on one register, table, buff
    * - Front-end writes against back-end writes and reads on the AXI master
      - Back end
      - ``review_br6_stall_each_chirp_overlap``, ``review_br6_stall_random_overlap``, ``review_br6_stall_each_chirp_overlap_s2_nc32``
+   * - Write clients with their responses held
+     - Top-level ports
+     - ``ports_write_responses_held_to_limit``
    * - Doppler and angle fetch against the write-back of the same bytes
      - Back end
      - ``angle_dr1_fetch_after_write_back``, ``backend_dr1_last_write_back_stall``, ``review_br1_last_write_back_queued``
