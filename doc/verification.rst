@@ -779,13 +779,13 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
    * - A frame start in the cycle its buffer is freed
      - not stated
-     - no case
+     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_start_on_free``, ``a_free_taken``): a frame takes the buffer when its held level is low in the cycle the start reaches the block. The ports cannot place that cycle.
    * - CUBE_RELEASE against a buffer that is written, in the back end or returning
      - Collisions on one register, Cube writes
      - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``, ``full_cube_releases_meet_ends``, which cannot place a release against the cycle a frame ends
    * - CUBE_HOLD set or cleared in the cycle a buffer returns
      - not stated
-     - no case
+     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_done_to_kept_or_free``, ``a_backend_release_to_owner``): the buffer is kept when CUBE_HOLD is set in the cycle the end reaches the block. The ports cannot place that cycle.
    * - BACKEND_PAUSE against queued frames
      - Back end
      - ``review_br7_pause_new_tables_and_size``, ``review_br7_long_pause_drops``, ``review_br10_queued_frame_keeps_geometry``
