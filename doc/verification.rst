@@ -382,7 +382,7 @@ The top-level back-end cases with random scenes and the chapter example check th
 
 The case reads the configuration back and fails when it does not give the back end that was programmed. It then runs ``check_cfar_float_sets.py``, which calls ``check_cfar_float.py`` on every folder of the case in one Python process, because loading SciPy takes longer than checking a small frame. The scripts are found through ``CTG_PY_DIR``, which the test makefile exports, and run with the ``python3`` on the path. A failed check, a missing file, a script that cannot start or a missing SciPy fails the case. The samples are the bulk of the files, so they are deleted once the check passes, and the case makes them again from its seed. After a failure every file is kept. In ``backend_read_decerr`` the device's list is not compared with the model because of the DECERR beat, so there the check covers the model alone.
 
-We ran these cases on the RTL of commit b884560 with seed 1. The columns are those of the table above, summed over the frames of a case.
+We ran these cases on the RTL of commit b884560 with seed 1. The columns are those of the table above, summed over the frames of a case. At seed 1 on commit dea53a8 every case passed again with the same cells compared, detections and differences, and we did not compare its bands and relations.
 
 .. list-table::
    :header-rows: 1
