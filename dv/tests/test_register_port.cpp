@@ -265,9 +265,8 @@ void reads_meet_writes(TestContext& ctx) {
     }
   }
 
-  // The specification does not say when a write whose AW and W are taken
-  // in different cycles arrives, so a read taken between them is noted
-  // here and not checked
+  // AR is not taken while half of a write is held, so a read presented
+  // between the AW and W of a write returns the new value
   for (bool address_first : {true, false}) {
     const uint32_t address = kTargets[0];
     const uint32_t old_value = draw_word(random);
@@ -292,7 +291,10 @@ void reads_meet_writes(TestContext& ctx) {
                     "the %s value returned",
                     address_first ? "AW before W" : "W before AW", (long long)taken[0], (long long)taken[1],
                     (long long)taken[2], seen == new_value ? "new" : seen == old_value ? "old" : "wrong"));
-    ctx.check(seen == new_value || seen == old_value, format("read between AW and W returned 0x%08x", seen));
+    ctx.check(seen == new_value && taken[2] > std::max(taken[0], taken[1]),
+              format("read presented between AW and W taken in cycle %lld, returned 0x%08x, new value 0x%08x "
+                     "expected after the write",
+                     (long long)taken[2], seen, new_value));
   }
 
   // A read behind a write whose response is held
