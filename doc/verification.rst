@@ -939,7 +939,7 @@ The list writer's fault was a real one. After an abort in LIST the writer left L
 
 The cube buffer checker was reported to fire in the abort-over-backlog cases and in CFAR cases on commit 614cbe3, and was withdrawn then with the proofs. We could not make it fire again. The four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases passed with it at seed 1 on that commit and on commit 40aa6c5, several at seeds 2 to 4 too, and the whole CI set passed with it in the ``.ci/run`` of commit 89d9caa. The checker's rules match the owner table of :doc:`interface` (Cube writes) one for one.
 
-Commit 0d5d12b then strengthened the checker and the proof. Every owner event must make its change, a frame takes only its own buffer, each buffer keeps the settings of the frame that took it, and the proof takes full 32-bit frame numbers and covers ABORT in each phase. The proof passes on commits f7e26e0 and b7b8a05 (859b569, 21f430b). In simulation the stronger checker has run in the memory-port cases at seed 1 on commit 936cca0, the angle-fetch cases on 6f22ef3 and the latency cases on f7e26e0, all passing. The abort-over-backlog and CFAR cases have not been reported with it, so the earlier firing stays unexplained.
+Commit 0d5d12b then strengthened the checker and the proof. Every owner event must make its change, a frame takes only its own buffer, each buffer keeps the settings of the frame that took it, and the proof takes full 32-bit frame numbers and covers ABORT in each phase. The proof passes on commits f7e26e0 and b7b8a05 (859b569, 21f430b). In simulation the stronger checker has run in the memory-port cases at seed 1 on commit 936cca0, the angle-fetch cases on 6f22ef3 and the latency cases on f7e26e0, all passing. At seed 1 on commit dea53a8 the four ``review_abort_marker_backlog_*`` and the three ``backend_cfar_*`` cases passed with it too. Other seeds were not run, and the earlier firing stays unexplained.
 
 What is not proved:
 

@@ -260,9 +260,9 @@ We took two readings where the specification is silent. Chirps of a frame droppe
      - the read taken in cycle 3 with 0, 15 chirps skipped before the reset
      - 27
 
-The seven cases passed at seeds 1, 2 and 3 on the RTL of commits dba7d14 and 6a83363, three at a time on a shared machine, which the times above come from. Before the crossing rules, ``review_descriptor_fifo_full`` failed with the descriptors and chirps paired four apart, and the two lost-beat cases ran with interference mitigation off, because the model carried the whole chirp's update of the running average.
+The seven cases passed at seeds 1, 2 and 3 on the RTL of commits dba7d14 and 6a83363, three at a time on a shared machine, which the times above come from. They passed again at seed 1 on commit dea53a8. Before the crossing rules, ``review_descriptor_fifo_full`` failed with the descriptors and chirps paired four apart, and the two lost-beat cases ran with interference mitigation off, because the model carried the whole chirp's update of the running average.
 
-Eight further cases write ABORT over such a backlog, in both builds. A 300 us stall of the stream port (head) or of the write channels (full) from frame 0's second ramp makes chirps lose their first beat and wait for a marker while their descriptors sit in the crossing. ABORT is written 150 us into the stall (``*_in_stall``) or within 256 core cycles of its end (``*_after_stall``), and RUN with APPLY in the next access. The first run must end as the abort rules of :doc:`interface` say, and every chirp of the next run must equal the model, with none paired with a late marker of the old run. The ``*_ifm_off`` variants run with interference mitigation off, so the new run's chirps are compared without the running averages that the abort left. The cases are ``review_abort_marker_backlog_in_stall``, ``review_abort_marker_backlog_after_stall`` and their ``_ifm_off`` variants in the full build, and the four ``stream_abort_marker_backlog_*`` cases in the head build, all in the CI set. The cases that abort as soon as a marker is owed and that commit over the backlog are in :doc:`test_plan` (Crossing rules under ABORT and commit).
+Eight further cases write ABORT over such a backlog, in both builds. A 300 us stall of the stream port (head) or of the write channels (full) from frame 0's second ramp makes chirps lose their first beat and wait for a marker while their descriptors sit in the crossing. ABORT is written 150 us into the stall (``*_in_stall``) or within 256 core cycles of its end (``*_after_stall``), and RUN with APPLY in the next access. The first run must end as the abort rules of :doc:`interface` say, and every chirp of the next run must equal the model, with none paired with a late marker of the old run. The ``*_ifm_off`` variants run with interference mitigation off, so the new run's chirps are compared without the running averages that the abort left. The cases are ``review_abort_marker_backlog_in_stall``, ``review_abort_marker_backlog_after_stall`` and their ``_ifm_off`` variants in the full build, and the four ``stream_abort_marker_backlog_*`` cases in the head build, all in the CI set. The cases that abort as soon as a marker is owed and that commit over the backlog are in :doc:`test_plan` (Crossing rules under ABORT and commit). The eight cases above and these four passed at seed 1 on commit dea53a8, 4 to 160 s each with three at a time.
 
 Back-end cases
 --------------
