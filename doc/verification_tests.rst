@@ -381,7 +381,7 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
    * - ``ports_random_handshakes_default``, seeds 2 to 5, on the RTL of 8f6c0b4, one seed at a time with other jobs on the machine
      - seeds 2 and 4 pass, in 1,164 s and 2,540 s. Seeds 3 and 5 fail, in 1,663 s and 909 s, with 5 and 1 chirps counted as CHIRP_OVERRUN, so the frames that hold them differ from the model of clean chirps (see the known issues). At seed 3 a run with a passive port probe and the same draws showed W refused in every cycle for 31 us in one stretch and for about 62 us of 91 us before the first such chirp, at a chirp every 11.1 us. Seed 2 writes the same log line for line before and after the set-up helpers of the memory-port cases
    * - ``ports_random_handshakes_default`` as bounded since (default frame's data rate, write channels kept to one 20 us window inside each chirp period, see :doc:`test_plan`), seeds 1 to 5, on the RTL of e43d619, three seeds at a time with other jobs on the machine
-     - all pass, in 2,133 to 2,138 s (seeds 1 to 3) and 1,483 and 1,511 s (seeds 4 and 5). Each run compared 12,779,520 write-back bytes and 32,768 RD cells of each of its two frames with the model, and lists of 1 to 31 records, with no error counted, over 1,536 write windows and 9,593 to 9,675 draws of the channel behaviour at 8.8 to 39.2 GB/s. A passive probe of the port saw W refused for at most 7,597 cycles in a row (seed 1, 19.8 us) and for at most 8,202 cycles within one chirp period. Outside its window the testbench memory refuses W only for its bandwidth and its beat queue, which make up the cycles beyond 7,680. The runs before, at D = 1 with unbounded draws, were outside the promise of :doc:`interface` (Cube writes), so their overruns at seeds 3 and 5 on 8f6c0b4 do not point at the RTL. Seed 1 of ``ports_random_handshakes``, ``ports_random_handshakes_angles`` and ``ports_readies_low_long`` writes the same log line for line before and after the bound, apart from the run time, and the 14 memory-port cases of the CI set pass at seed 1 with it, on the RTL of e43d619 and again on that of 3297e21
+     - all pass, in 2,133 to 2,138 s (seeds 1 to 3) and 1,483 and 1,511 s (seeds 4 and 5). Each run compared 12,779,520 write-back bytes and 32,768 RD cells of each of its two frames with the model, and lists of 1 to 31 records, with no error counted, over 1,536 write windows and 9,593 to 9,675 draws of the channel behaviour at 8.8 to 39.2 GB/s. A passive probe of the port saw W refused for at most 7,597 cycles in a row (seed 1, 19.8 us) and for at most 8,202 cycles within one chirp period. Outside its window the testbench memory refuses W only for its bandwidth and its beat queue, which make up the cycles beyond 7,680. The runs before, at D = 1 with unbounded draws, were outside the promise of :doc:`interface` (Cube writes), so their overruns at seeds 3 and 5 on 8f6c0b4 do not point at the RTL. Seed 1 of ``ports_random_handshakes``, ``ports_random_handshakes_angles`` and ``ports_readies_low_long`` writes the same log line for line before and after the bound, apart from the run time, and the 14 memory-port cases of the CI set pass at seed 1 with it, on the RTL of e43d619 and again on that of 3297e21. Seeds 1, 2 and 3 pass again on the RTL of 3297e21, in 1,242 to 1,352 s, and write the same logs as on e43d619 apart from the run time
    * - the seven register-port cases of :doc:`test_plan` (Memory and register ports), seeds 1, 2 and 3, on both builds at the RTL of e9b7753
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6, at fbee5e0 and at f204925, whose cube port registers the read beat and the write response
