@@ -218,7 +218,7 @@ Cascade
 
 A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. With RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2 when the slave's previous frame ends in cycle *s* + 2 or earlier (for the first frame of a run, when the slave waits in cycle *s* + 2). Other edges are ignored. A slave never reports FRAME_OVERRUN. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
 
-While waiting, the slave counts ADC cycles from the first cycle w in which it waits (after the run start or the end of its previous frame's last chirp). With a non-zero SYNC_TIMEOUT of T cycles, SYNC_TIMEOUT events fall in cycles w + T, w + 2T and so on, and the count restarts when the slave adopts a generation. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once.
+While waiting, the slave counts ADC cycles from the first cycle w in which it waits (after the run start or the end of its previous frame's last chirp). With a non-zero SYNC_TIMEOUT of T cycles, SYNC_TIMEOUT events fall in cycles w + T, w + 2T and so on, and the count restarts when the slave adopts a generation. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once. When a new generation reaches a waiting slave in the ADC cycle in which a sync edge starts its frame, the order is free: the frame runs whole with one of the two generations, and when it runs with the older one the newer is adopted at the next frame start. START_GEN and FRAME_STATUS say which, and software that needs the new generation from a given frame waits for CONFIG_APPLIED before the master starts that frame.
 
 Configuration generations
 -------------------------
@@ -260,13 +260,13 @@ APPLY is refused unless all of the following hold:
 Abort
 ~~~~~
 
-Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written while the abort is in progress is kept, and the run starts once the abort has completed. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
+Writing CTRL.ABORT = 1 clears RUN, cancels a pending commit and a queued APPLY, stops the timing engine within four ADC cycles with every MMIC output inactive, and reports FRAME_ABORTED when a frame was in progress. The core front end discards chirps not yet delivered. The stream port completes a packet it has begun and sends no more. The AXI master issues no new writes and waits for every outstanding response. CTRL.ABORT and STATUS.ABORT_BUSY read 1 until all of this is done and the crossing has been emptied as described below. An APPLY written while the abort is in progress (or in the same write as ABORT) is taken when the abort completes. The engine keeps the generation it had adopted and runs again when RUN is set. RUN written while the abort is in progress is kept, and the run starts once the abort has completed. A RUN bit in the same write as ABORT is not kept: RUN reads 0 after that write, and software sets it again to run after the abort. An ABORT written while ABORT_BUSY reads 1 joins the abort in progress and does not prolong it. Like the first, it clears RUN and cancels a queued APPLY (an APPLY in the same write is queued and taken when the abort completes). A second ABORT that arrives after the first has completed starts an abort of its own, and either way the engine is stopped with RUN clear once ABORT_BUSY reads 0. RUN written at any time after ABORT_BUSY reads 0 starts a run exactly as on an idle engine that was never aborted.
 
 The abort empties both crossing FIFOs of the aborted run before it completes:
 
 * In the ADC domain, from the first cycle in which the stopped engine holds every MMIC output inactive, an owed closing descriptor, an owed closing beat and every owed marker are forgotten. No beat of a chirp whose sample window opened before that cycle is written from that cycle on, including samples still in the decimation filters. From that cycle the ADC side writes nothing into either FIFO until the engine issues the first ramp start of a new frame, which needs RUN after the abort has completed.
 * In the core, from the ABORT write until the abort completes, every descriptor and every beat read from the two FIFOs is discarded, and a chirp that interference mitigation has open is dropped.
-* The abort completes only after the ADC domain has reported the stop, and while both FIFOs and the input registers of interference mitigation are empty.
+* The abort completes only after the ADC domain has reported the stop, and while both FIFOs and the input registers of interference mitigation are empty. An ADC-domain reset seen by the core counts as that report, because the reset stops the engine too. An abort in progress when ``adc_rst_n`` is asserted, or written while it is low, therefore completes without waiting for the release, and every frame it ends is reported as aborted once.
 
 The first descriptor that reaches the core after ABORT_BUSY falls is therefore that of the first ``mmic_ramp_start`` after ABORT_BUSY reads 0, and it is paired only with beats of that chirp's own sample window. No beat, closing beat or marker of the aborted run is ever paired with a descriptor of the next run. The cut tail of the interrupted chirp and the forgotten closing beats and markers raise no FIFO_OVERFLOW. Chirps that the stop prevents are never issued and do not count in SKIPPED_CHIRPS.
 
@@ -607,7 +607,7 @@ Collisions on one register
 * A W1C write and an event that sets the same status bit in the same cycle leave the bit set.
 * A write to ERR_COUNT[*e*] and an event of the same error in the same cycle leave the count at 1. Two events of one error in the same cycle (a write error and a read error of the full build) count two, and leave it at 2 when they meet a write.
 * APPLY written while a commit is pending or an abort is in progress is queued. ABORT and APPLY in one write perform the abort and then take the APPLY.
-* A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done (after its back end ended, when the back end runs). CUBE_RELEASE and CUBE_HOLD act only on that software hold, never on a buffer that the front end is writing or that the back end holds or has queued. A CUBE_RELEASE in the cycle a frame or its back end ends acts on the hold as it stood before that cycle.
+* A CUBE_RELEASE of a buffer that is not held has no effect. Clearing CTRL.CUBE_HOLD releases every buffer kept after its frame was done (after its back end ended, when the back end runs). CUBE_RELEASE and CUBE_HOLD act only on that software hold, never on a buffer that the front end is writing or that the back end holds or has queued. A CUBE_RELEASE in the cycle a frame or its back end ends acts on the hold as it stood before that cycle. So does a CTRL write in that cycle: a CUBE_HOLD set by it does not keep that buffer, which goes free, and a CUBE_HOLD cleared by it keeps the buffer and then frees it in the next cycle.
 * A write to ERR_COUNT or SKIPPED_CHIRPS with at least one strobe set clears it, and a skipped chirp in the same cycle leaves SKIPPED_CHIRPS at 1. TABLE_DATA writes the whole table word whatever the strobes: bits [15:0] for tables 0 to 3 and 7, bits [31:0] for tables 4 to 6.
 * The register port performs one access at a time in arrival order, so a shadow write and an APPLY are ordered by their write responses.
 
@@ -648,12 +648,12 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - SYNC_TIMEOUT
      - a waiting slave sees no sync for SYNC_TIMEOUT cycles.
 
-A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and FRAME_CHIRPS are updated at each end, and VALID is set. A dropped frame is recorded when it starts, with only GEN, BUFFER, DROPPED and VALID set and FRAME_CHIRPS 0. In the head build BUFFER reads 0. FRAME_DONE is raised only for a done frame, including one marked BAD, CHIRP_OVERRUN or FRAME_OVERRUN. FRAME_CHIRPS counts the frame's chirps delivered before its end (for the head build, whose last packet was accepted) by their NO_BUFFER and SAMPLES_LOST flags.
+A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and FRAME_CHIRPS are updated at each end, and VALID is set. Frames that end in the same core cycle are recorded one per cycle, and each raises its own event. A done frame goes first, then a frame ended at a frame start (dropped, or in the head build aborted at the start of the frame two numbers later), then the frames ended by an abort or an ADC-domain reset in a free order. The four registers always describe one frame, the one recorded last, so a read can miss a frame recorded a cycle before, and software that must account for every frame counts FRAME_DROPPED and FRAME_ABORTED in ERR_COUNT. A dropped frame is recorded when it starts, with only GEN, BUFFER, DROPPED and VALID set and FRAME_CHIRPS 0. In the head build BUFFER reads 0. FRAME_DONE is raised only for a done frame, including one marked BAD, CHIRP_OVERRUN or FRAME_OVERRUN. FRAME_CHIRPS counts the frame's chirps delivered before its end (for the head build, whose last packet was accepted) by their NO_BUFFER and SAMPLES_LOST flags.
 
 Indirect table port
 -------------------
 
-Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TABLE_DATA moves INDEX on by one. Tables are not shadowed. An access while the owning engine is busy is refused with SLVERR and raises CONFIG_REFUSED, and INDEX does not move.
+Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TABLE_DATA moves INDEX on by one. Tables are not shadowed. An access while the owning engine is busy is refused with SLVERR and raises CONFIG_REFUSED, and INDEX does not move. A refused access leaves the table as it was, so no chirp or phase uses a mix of old and new words. The range FFT and ctg_ifm report busy up to two core cycles after a chirp starts, so an access in those cycles is still accepted. Its write lands before that chirp first reads the table, and an accepted write to table 0 or 1 is therefore used by every chirp that starts in or after the cycle of the access. The back end counts as in DOPPLER from the cycle in which it takes a queued frame to the cycle in which DOPPLER ends, and as in AOA from that cycle to the cycle in which AOA ends, both included, so an access in a boundary cycle is refused.
 
 .. list-table::
    :header-rows: 1
@@ -826,7 +826,7 @@ A buffer is free or held. A held buffer has one owner at a time: the front end w
      - both
      - free
 
-A frame ends as aborted when it was writing at an ABORT or at the entry into an ADC-domain reset, or took its buffer while either was in progress, and the front end has since drained without its last write response returning. The front end has drained at the end of the abort, or, with no abort in progress, once the core front end is idle with every front-end write answered. An ADC-domain reset touches no buffer of the back end or of software. A dropped frame takes no buffer and changes no owner. The front end therefore never writes a buffer that the back end or software holds, and a frame reaches the back end only after its last front-end write response.
+A frame ends as aborted when it was writing at an ABORT or at the entry into an ADC-domain reset, or took its buffer while either was in progress, and the front end has since drained without its last write response returning. The front end has drained at the end of the abort, or, with no abort in progress, once the core front end is idle with every front-end write answered. An ADC-domain reset touches no buffer of the back end or of software. A dropped frame takes no buffer and changes no owner. A frame that takes its number in the core cycle in which its buffer is freed (DETECTIONS, the end of the frame two numbers earlier, CUBE_RELEASE, CUBE_HOLD cleared, or ABORT discarding a queued frame) finds the buffer as it stood before that cycle, held, and is dropped. The front end therefore never writes a buffer that the back end or software holds, and a frame reaches the back end only after its last front-end write response.
 
 Back end (full build)
 ---------------------
@@ -915,11 +915,11 @@ Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is i
 
 BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The data of a read beat with SLVERR or DECERR is taken as zero, for the Doppler fetch and the angle fetch alike, so the frame's transform, map, list and angle fields are formed with zeros in place of the beat's 32 bytes. The frame's buffer leaves the back end when DETECTIONS is raised (see Cube writes). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
 
-CTRL.ABORT in a back-end phase stops new reads and writes, completes every write burst whose address was issued before the abort with all its beats (a list header included), waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and \*_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
+CTRL.ABORT in a back-end phase stops new reads and writes, completes every write burst whose address was issued before the abort with all its beats (a list header included), waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and \*_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. While the back end drains for an abort it stays in the phase it was in: BE_STATUS.PHASE reads that phase and accesses to the phase's tables are refused until the frame is discarded, and PHASE then reads 0, before ABORT_BUSY falls. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
 
 Tables 4 to 7 are not latched with a buffer, and their contents depend on S, Nc and the slot map of the frame (the phase steps and the channel order). Software that changes those settings while frames flow clears RUN, waits until BE_STATUS shows PHASE 0 with nothing queued, loads the tables, then applies the new generation and sets RUN.
 
-CTRL.BACKEND_PAUSE (not shadowed) keeps queued frames out of DOPPLER while it is set. The frame in progress completes, and BE_STATUS.PHASE then reads 0. Software that changes tables 2 to 7 while frames are flowing sets BACKEND_PAUSE, waits for PHASE 0, writes the tables and clears it, because a table serves every frame whose phase starts after the write and the gap between two frames' phases can be too short for a table load. Frames done while the pause is set stay queued with their buffers held, so a long pause drops frames.
+CTRL.BACKEND_PAUSE (not shadowed) keeps queued frames out of DOPPLER while it is set. The frame in progress completes, and BE_STATUS.PHASE then reads 0. Software that changes tables 2 to 7 while frames are flowing sets BACKEND_PAUSE, waits for PHASE 0, writes the tables and clears it, because a table serves every frame whose phase starts after the write and the gap between two frames' phases can be too short for a table load. A pause set in the cycle in which a queued frame enters DOPPLER lets that frame through, and the frame completes like any frame in progress. The write response of BACKEND_PAUSE therefore does not mean that no phase runs, and software waits for PHASE 0. Frames done while the pause is set stay queued with their buffers held, so a long pause drops frames.
 
 * The list header of frame n is written before any record of a later frame, because the back end takes one frame at a time.
 * A frame that is dropped ends at its start as dropped. An ADC-domain reset or ABORT later in that frame's time raises no FRAME_ABORTED for it.

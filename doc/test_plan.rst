@@ -172,6 +172,9 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
    * - ABORT against a pending commit, and ABORT with APPLY in one write
      - The commit and a queued APPLY are cancelled, LAST_TAKEN and COMMITTED return to ENGINE, and the APPLY of the same write is taken when the abort completes
      - ``dr2_abort_then_apply``, ``*_abort_owed_marker_then_run``
+   * - RUN with ABORT in one write, a second ABORT, and ABORT against an ADC reset
+     - RUN is not kept, a second ABORT leaves the engine stopped with RUN clear, and an abort that meets an ADC reset completes while the reset is held, each frame counted once as aborted
+     - ``abort_meets_run_abort_and_adc_reset``
    * - A reset of either domain against a commit
      - The commit is cancelled, an APPLY written during an ADC reset is taken at the release, and a configuration that crossed within three ADC cycles of a core reset is never adopted
      - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``dr3_core_reset_before_boundary``

@@ -742,8 +742,8 @@ The table lists the places where two requests meet on one register, table, buffe
      - Abort
      - ``*_abort_marker_backlog_in_stall``, ``*_abort_marker_backlog_after_stall`` and their ``_ifm_off`` variants, which write RUN with APPLY
    * - RUN and ABORT in one write, and a second ABORT while ABORT_BUSY reads 1
-     - not stated
-     - no case
+     - Abort
+     - ``abort_meets_run_abort_and_adc_reset``, which cannot tell a joined second ABORT from one that arrives after the first has completed
    * - ABORT between a frame's start cycle and its first ramp start
      - Frame starts and overrun
      - no case
@@ -754,13 +754,13 @@ The table lists the places where two requests meet on one register, table, buffe
      - Back end, Cube writes
      - ``backend_abort_mid_doppler``, ``full_abort_with_doppler_reads_in_flight``, ``review_br8_done_during_abort``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
    * - ABORT against a table access while the back end drains
-     - not stated
-     - no case
+     - Back end
+     - ``backend_abort_mid_doppler`` (table 2 in DOPPLER)
    * - Table access against its owner at work
      - Indirect table port, Back end
      - ``frontend_range_window_table``, ``frontend_ifm_blanking``, ``backend_registers_and_tables``, ``angle_registers_and_tables``, ``angle_tables_written_during_doppler``
    * - Table access in the cycle its owner starts or ends its work
-     - not stated
+     - Indirect table port
      - no case
    * - Front-end writes against back-end writes and reads on the AXI master
      - Back end
@@ -778,32 +778,32 @@ The table lists the places where two requests meet on one register, table, buffe
      - Cube writes
      - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
    * - A frame start in the cycle its buffer is freed
-     - not stated
+     - Cube writes
      - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_start_on_free``, ``a_free_taken``): a frame takes the buffer when its held level is low in the cycle the start reaches the block. The ports cannot place that cycle.
    * - CUBE_RELEASE against a buffer that is written, in the back end or returning
      - Collisions on one register, Cube writes
      - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``, ``full_cube_releases_meet_ends``, which cannot place a release against the cycle a frame ends
    * - CUBE_HOLD set or cleared in the cycle a buffer returns
-     - not stated
-     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_done_to_kept_or_free``, ``a_backend_release_to_owner``): the buffer is kept when CUBE_HOLD is set in the cycle the end reaches the block. The ports cannot place that cycle.
+     - Collisions on one register
+     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_done_to_kept_or_free``, ``a_backend_release_to_owner``): the buffer is kept when CUBE_HOLD is set before the cycle the end reaches the block. The ports cannot place that cycle.
    * - BACKEND_PAUSE against queued frames
      - Back end
      - ``review_br7_pause_new_tables_and_size``, ``review_br7_long_pause_drops``, ``review_br10_queued_frame_keeps_geometry``
    * - BACKEND_PAUSE in the cycle a queued frame enters DOPPLER
-     - not stated
+     - Back end
      - no case
    * - A frame still open when the frame two numbers later starts (head build)
      - Crossing backlog
      - ``stream_descriptor_fifo_full_frame_aborted``
    * - Several frames ending in one cycle, as seen in FRAME_STATUS
-     - not stated
+     - Interrupts and errors
      - no case
    * - An ADC-domain reset against a commit, an APPLY, a writing frame, the crossing and the back end
      - Clocks and resets, Configuration generations, Cube writes, Back end
      - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``full_adc_reset_mid_frame``, ``full_drop_pending_frame_restart``, ``backend_adc_reset_mid_list``, ``reset_adc_alone_mid_frame``, ``frontend_reset_adc_mid_chirp``
    * - An ADC-domain reset against an abort
-     - not stated
-     - no case
+     - Abort
+     - ``abort_meets_run_abort_and_adc_reset``
    * - A core reset against a crossing commit, the ports, the crossing and the back end
      - Clocks and resets
      - ``dr3_core_reset_before_boundary``, ``full_core_reset_bursts``, ``review_descriptor_fifo_full_core_reset``, ``backend_core_reset_mid_list``, ``reset_core_alone_mid_frame``, ``frontend_reset_core_in_fft``, ``registers_port_first_cycle_after_reset``
@@ -811,7 +811,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - Cascade
      - ``cascade_sync_and_dither``, ``commit_waits_for_adoption``, ``dr2_slave_timeout_then_master``
    * - A slave's sync edge in the cycle it adopts a generation
-     - not stated
+     - Cascade, which leaves the order free
      - no case
 
 Continuous integration

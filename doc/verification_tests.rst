@@ -103,6 +103,9 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
    * - ``dr2_abort_then_apply``
      - ABORT in the access after APPLY
      - commit cancelled, GENERATION back to the engine's, no packet begun after the abort, the next APPLY adopted at once and run
+   * - ``abort_meets_run_abort_and_adc_reset``
+     - both builds: RUN | ABORT in mid-frame, a second ABORT while ABORT_BUSY reads 1, then ABORT followed by an ADC reset held until ABORT_BUSY falls, then ABORT written while the ADC reset is held
+     - RUN reads 0 and no frame starts without a new RUN, each abort completes with the reset still held, FRAME_ABORTED counted once for each of the two frames and not for the idle engine, the next APPLY runs a frame from 0
    * - ``dr3_core_reset_before_boundary``
      - core reset 0 to 5 ADC cycles before a frame boundary with an APPLY accepted two cycles before the reset
      - outputs inactive from three cycles after the reset, nothing runs with RUN alone, frame numbers and dither go on, then an exact schedule
@@ -303,8 +306,8 @@ The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is 
      - each reset alone in the LIST phase with list responses held back, an access in the first cycle after the release
      - core reset: the access taken in the third cycle, BE_STATUS and CUBE_STATUS 0, then a fresh run equal to the model. ADC reset: the list of the frame in the back end written whole and equal to the model
    * - ``backend_abort_mid_doppler``
-     - ABORT a few thousand cycles into DOPPLER
-     - nothing outstanding when CTRL.ABORT clears, no traffic after it, no header and no DETECTIONS, both buffers free, then a fresh run equal to the model
+     - ABORT a few thousand cycles into DOPPLER, then a table 2 read while the abort drains
+     - the table read refused whenever BE_STATUS still reads DOPPLER after it, with ABORT_BUSY set, nothing outstanding when CTRL.ABORT clears, no traffic after it, no header and no DETECTIONS, both buffers free, then a fresh run equal to the model
    * - ``backend_dr1_last_write_back_stall``
      - one target in bin pair 0, M = 1, every write-back response of pair 0 held for 20 us
      - the order checks above, and DOPPLER_CYCLES longer than the hold

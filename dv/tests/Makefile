@@ -54,6 +54,7 @@ HEAD_TESTS := \
 	dr2_adc_reset_then_apply \
 	dr2_slave_timeout_then_master \
 	dr2_abort_then_apply \
+	abort_meets_run_abort_and_adc_reset \
 	dr3_core_reset_before_boundary \
 	reset_adc_alone_mid_frame \
 	reset_core_alone_mid_frame \
@@ -70,6 +71,7 @@ FULL_TESTS := \
 	full_axi_error \
 	full_held_buffer_drop \
 	full_adc_reset_mid_frame \
+	abort_meets_run_abort_and_adc_reset \
 	full_core_reset_bursts
 
 LONG_HEAD := target1_default_frame target2_stream_stall apply_at_boundary_sweep_full

@@ -793,9 +793,28 @@ CTG_TEST(backend_abort_mid_doppler) {
   });
   dut.host.poll(reg::kBeStatus, reg::kBePhaseMask, reg::kBePhaseDoppler, frame_budget(config), "the DOPPLER phase", 8);
   sim.run_core_cycles(2000 + int64_t(random() % 4000));
+  dut.host.write(reg::kTableAddr, 2u << 16);
   dut.host.write(reg::kCtrl, reg::kAbort);
+
+  // While the back end drains it stays in DOPPLER and refuses table 2
+  uint32_t word = 0;
+  const unsigned response = dut.host.read_response(reg::kTableData, &word);
+  const uint32_t phase = dut.host.read(reg::kBeStatus) & reg::kBePhaseMask;
+  const bool busy = (dut.host.read(reg::kStatus) & reg::kAbortBusy) != 0;
+  ctx.note(format("table 2 read during the abort: response %u, then PHASE %u and ABORT_BUSY %d", response, phase,
+                  int(busy)));
+  ctx.check(phase == reg::kBePhaseDoppler || phase == 0, format("PHASE %u while the abort drains DOPPLER", phase));
+  if (phase == reg::kBePhaseDoppler) {
+    ctx.check(response == reg::kSlverr, "table 2 accepted while BE_STATUS still reads DOPPLER");
+    ctx.check(busy, "ABORT_BUSY clear while BE_STATUS still reads DOPPLER");
+  }
   dut.host.poll(reg::kCtrl, reg::kAbort, 0, 400000, "CTRL.ABORT to clear");
   const int64_t done = sim.core_cycle();
+  if (response == reg::kSlverr) {
+    dut.host.write(reg::kErrStatus, 1u << reg::err::kConfigRefused);
+    dut.host.write(reg::err_count(reg::err::kConfigRefused), 0);
+    dut.host.write(reg::kIrqStatus, reg::kIrqError);
+  }
   const size_t reads = dut.memory.reads().size();
   const size_t writes = dut.memory.bursts().size();
   ctx.check(dut.memory.outstanding_reads() == 0 && dut.memory.outstanding_writes() == 0,

@@ -380,6 +380,83 @@ CTG_TEST(dr2_abort_then_apply) {
 #endif
 }
 
+// RUN and ABORT in one write, a second ABORT while the first is busy, and
+// ABORT against an ADC-domain reset in both orders
+CTG_TEST(abort_meets_run_abort_and_adc_reset) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 8);
+  dut.adc.set_source(std::make_shared<harness::ToneSource>(random(), 2.1e6, -10.0));
+
+  const model::Config config = small_config(random);
+  const int64_t period = config.frame_period;
+  const int64_t abort_limit = 400000;
+  program(dut, config);
+  apply(dut);
+  wait_frame_starts(dut, 1, 1000);
+  wait_adc_cycle(sim, mid_frame(config, 0, frame_starts(dut)[0]));
+
+  // RUN with ABORT is not kept
+  dut.host.write(reg::kCtrl, reg::kRun | reg::kAbort);
+  const uint32_t ctrl = dut.host.read(reg::kCtrl);
+  ctx.note(format("CTRL 0x%02x after RUN | ABORT", ctrl));
+  ctx.check((ctrl & reg::kRun) == 0, "RUN kept from a write of RUN | ABORT");
+
+  // A second ABORT while the first is busy joins it
+  const bool busy = (dut.host.read(reg::kStatus) & reg::kAbortBusy) != 0;
+  ctx.check(busy, "ABORT_BUSY clear right after ABORT, the second ABORT cannot meet it");
+  dut.host.write(reg::kCtrl, reg::kAbort);
+  dut.host.poll(reg::kStatus, reg::kAbortBusy, 0, abort_limit, "ABORT_BUSY to clear after two ABORT writes");
+  ctx.check(dut.host.read(reg::kCtrl) == 0, "CTRL not zero after the joined abort");
+  ctx.check(read_err_count(dut, reg::err::kFrameAborted) == 1, "ERR_COUNT[FRAME_ABORTED] not 1 after the first abort");
+  const FrameReport first = wait_frame_report(dut, 0, 200000);
+  ctx.check(first.has(reg::kFrameAborted), format("FRAME_STATUS 0x%04x for frame 0", first.status));
+  size_t starts = frame_starts(dut).size();
+  sim.run_adc_cycles(3 * period);
+  ctx.check(frame_starts(dut).size() == starts, "a frame started after RUN | ABORT without a new RUN");
+
+  // ADC-domain reset while ABORT_BUSY reads 1: the abort completes during the reset
+  dut.host.write(reg::kCtrl, reg::kRun);
+  wait_frame_starts(dut, starts + 1, 2 * period);
+  wait_adc_cycle(sim, mid_frame(config, 1, frame_starts(dut)[starts]));
+  dut.host.write(reg::kCtrl, reg::kAbort);
+  ctx.check((dut.host.read(reg::kStatus) & reg::kAbortBusy) != 0, "ABORT_BUSY clear before the ADC reset");
+  dut.set_adc_reset(true);
+  const int64_t reset_core = sim.core_cycle();
+  dut.host.poll(reg::kStatus, reg::kAbortBusy, 0, abort_limit, "ABORT_BUSY to clear during the ADC reset");
+  ctx.note(format("abort completed %lld core cycles into the ADC reset", (long long)(sim.core_cycle() - reset_core)));
+  ctx.check(read_err_count(dut, reg::err::kFrameAborted) == 2, "ERR_COUNT[FRAME_ABORTED] not 2 after the reset");
+  const FrameReport second = wait_frame_report(dut, 1, 200000);
+  ctx.check(second.has(reg::kFrameAborted), format("FRAME_STATUS 0x%04x for frame 1", second.status));
+  sim.run_adc_cycles(8);
+  dut.set_adc_reset(false);
+
+  // ABORT written while the ADC domain is in reset
+  sim.run_adc_cycles(50);
+  dut.set_adc_reset(true);
+  sim.run_adc_cycles(8);
+  dut.host.write(reg::kCtrl, reg::kAbort);
+  dut.host.poll(reg::kStatus, reg::kAbortBusy, 0, abort_limit, "ABORT_BUSY to clear with the ADC reset held");
+  sim.run_adc_cycles(8);
+  dut.set_adc_reset(false);
+  ctx.check(dut.host.read(reg::kCtrl) == 0, "CTRL not zero after the abort in reset");
+  ctx.check(read_err_count(dut, reg::err::kFrameAborted) == 2, "FRAME_ABORTED counted for no frame in progress");
+
+  // The engine runs again after APPLY
+  starts = frame_starts(dut).size();
+  dut.host.write(reg::kFrameLimit, 1);
+  apply(dut);
+  wait_frame_starts(dut, starts + 1, 2 * period);
+  // Frame numbers restart from 0 after the ADC-domain reset
+  dut.host.poll(reg::kFrameNumber, 0xffffffffu, 0, 400000, "FRAME_NUMBER to read 0 after the new frame 0");
+  const FrameReport last = read_frame_report(dut);
+  ctx.check(!last.has(reg::kFrameAborted) && (last.status & reg::kFrameValid),
+            format("FRAME_STATUS 0x%04x for frame 0 after the aborts", last.status));
+}
+
 // A commit completes only once the engine has adopted it. A slave waits
 // for sync, APPLY arrives, sync follows a few cycles later, and another
 // APPLY comes during the frame. Every frame keeps one generation.
