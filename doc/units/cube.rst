@@ -281,7 +281,113 @@ The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`
      - 7
      - 1
 
-On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins, through the state that their ``ctg_skid_buffer`` kept for every 48 bits of its wide payload. With 64-bit and 80-bit groups they reach 27 and 28 pins.
+On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins, through the state that their ``ctg_skid_buffer`` kept for every 48 bits of its wide payload. With 64-bit and 80-bit groups (commit e43d619) they reach 27 and 28 pins. We counted every input again with ``make loads LOADS_UNIT=ctg_cube`` on commit 04e819e, whose RTL is that of e43d619, and no input reaches more than 32 flop or macro pins in the same cycle. Direct loads are the cell inputs on the net of the bit, and the reach is the flop and macro pins it reaches through gates in the same cycle. ``m_axi_rid`` has no load, because every read uses ID 0.
+
+.. list-table:: Inputs of ctg_cube on commit 04e819e (``make loads LOADS_UNIT=ctg_cube``)
+   :header-rows: 1
+
+   * - Input (bit with the largest reach)
+     - Direct loads
+     - Same-cycle reach
+   * - ``dfft_cube_wb_valid``
+     - 1
+     - 28
+   * - ``bfp_cube_record_valid``
+     - 1
+     - 27
+   * - ``m_axi_wready``
+     - 7
+     - 21
+   * - ``aoa_cube_rd_req[33]``
+     - 1
+     - 14
+   * - ``out_cube_list_aw_valid``
+     - 1
+     - 7
+   * - ``out_cube_list_w_valid``
+     - 1
+     - 7
+   * - ``m_axi_awready``
+     - 2
+     - 6
+   * - ``seq_be_abort``
+     - 5
+     - 5
+   * - ``seq_cube_committed[0]``
+     - 4
+     - 4
+   * - ``out_cube_list_aw[0]``
+     - 4
+     - 4
+   * - ``out_cube_list_w[0]``
+     - 4
+     - 4
+   * - ``dfft_cube_rd_req_valid``
+     - 1
+     - 4
+   * - ``seq_cube_buffer[171]``
+     - 3
+     - 3
+   * - ``seq_fe_flush``
+     - 1
+     - 3
+   * - ``seq_fe_abort``
+     - 1
+     - 3
+   * - ``m_axi_arready``
+     - 1
+     - 3
+   * - ``bfp_cube_record[0]``
+     - 2
+     - 2
+   * - ``dfft_cube_rd_req[0]``
+     - 2
+     - 2
+   * - ``dfft_cube_wb[0]``
+     - 2
+     - 2
+   * - ``aoa_cube_rd_req_valid``
+     - 1
+     - 2
+   * - ``seq_cube_drop``
+     - 1
+     - 1
+   * - ``seq_cube_drop_frame[0]``
+     - 1
+     - 1
+   * - ``seq_cube_drop_gen[0]``
+     - 1
+     - 1
+   * - ``bfp_cube_chirp_valid``
+     - 1
+     - 1
+   * - ``bfp_cube_chirp[0]``
+     - 1
+     - 1
+   * - ``m_axi_bid[0]``
+     - 1
+     - 1
+   * - ``m_axi_bresp[0]``
+     - 1
+     - 1
+   * - ``m_axi_bvalid``
+     - 1
+     - 1
+   * - ``m_axi_rdata[0]``
+     - 1
+     - 1
+   * - ``m_axi_rresp[0]``
+     - 1
+     - 1
+   * - ``m_axi_rlast``
+     - 1
+     - 1
+   * - ``m_axi_rvalid``
+     - 1
+     - 1
+   * - ``m_axi_rid[0]``
+     - 0
+     - 0
 
 Reduced size
 ~~~~~~~~~~~~

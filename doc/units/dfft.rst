@@ -286,7 +286,55 @@ The count above 32 rose because each copy drives 30 to 64 loads. Of the 41 nets 
 
 The unit was then synthesized alone through the OpenROAD flow scripts (``syn/run.sh synth`` with DESIGN_NAME=ctg_dfft, OpenSTA before placement, WC). At commit aa695f8 it had 2,078 failing core_clk endpoints, worst -3,502 ps: 2,062 in the write-back, where the 32-bit staging words were packed two to a macro row and one row bit drove the write mask of a whole RAM (64 to 66 macro pins), and 16 in the feed, where each read-row copy drove the address pins of 60 macros. The 64-bit staging words, the column RAMs of the ring with their own controls and the per-bank-half write data (each copy kept with ``(* keep *)``, and checked in the netlist) removed both. At commit c16f3a2 the unit has 287,913 cells, 128,511 um\ :sup:`2` and 320 macros, no failing endpoint, worst setup slack +799 ps at WC (inside the FFT core) and worst hold slack +1.8 ps at BC. The extra ring read cycle makes DOPPLER one cycle longer, 1.0491 times the FFT cycles at S = 1, Nc = 16 and R = 64. No placed timing of the unit has been run.
 
-A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Such inputs were changed as follows. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The same-cycle reach of the input was still 89 pins on commit 89e4be2 (``make loads LOADS_UNIT=ctg_dfft``), through the receive position and the outstanding count, so the beat is now registered at the port. Its valid is kept in three copies, one each for the receive position, the outstanding count and the beat stage, and its data and last flag load in every cycle, so the port valid reaches three flops and every data bit one (commit 36e2f85). A beat is written into the ring a cycle later than before, which made DOPPLER two cycles longer in the budget cases. The table port is registered the same way: the request and write flags and the index and data are taken into flops before the window table, whose write stages and read control the two flags had reached (42 pins each on commit 89e4be2, one flop each on 36e2f85). A table access lands a cycle later, in the order of the requests, and a read answers 4 cycles after its request. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. ``dfft_cube_wb_ready`` still reaches 37 pins in the same cycle on commit 36e2f85, through the state that the record output buffer keeps for every group of its payload. The loads of these inputs before and after are given in :doc:`../synthesis`.
+A unit run drives its input ports ideally, so it cannot show an input that loads many pins of the unit in the same cycle. Such inputs were changed as follows. The beat registers of the fetch load in every cycle and are used only behind the registered beat valid, so ``cube_dfft_rd_beat_valid`` drives 37 gate inputs instead of 381. The same-cycle reach of the input was still 89 pins on commit 89e4be2 (``make loads LOADS_UNIT=ctg_dfft``), through the receive position and the outstanding count, so the beat is now registered at the port. Its valid is kept in three copies, one each for the receive position, the outstanding count and the beat stage, and its data and last flag load in every cycle, so the port valid reaches three flops and every data bit one (commit 36e2f85). A beat is written into the ring a cycle later than before, which made DOPPLER two cycles longer in the budget cases. The table port is registered the same way: the request and write flags and the index and data are taken into flops before the window table, whose write stages and read control the two flags had reached (42 pins each on commit 89e4be2, one flop each on 36e2f85). A table access lands a cycle later, in the order of the requests, and a read answers 4 cycles after its request. The fetch, feed, scale, write-back and integration each start from their own registered copy of ``seq_dfft_start``, a cycle after the phase control, and see the abort raised in that cycle, as they did when a start met the level left by an aborted phase. The start port then drives the phase control and the five copies instead of the start values of about 300 flops, and DOPPLER takes one cycle more (the table above). The abort is registered once per part (see Abort), the two-entry output buffers keep ``dfft_cube_wb_ready`` and ``dfft_cfar_cell_ready`` away from the queues and the encoder, and LOG2_CHIRPS, which holds from the back end's start a cycle before ``seq_dfft_start``, is registered once for each of the fetch, the feed, the core, the scale, the write-back and the integration. NUM_SLOTS holds from the same start and is registered once for each of the fetch, the feed, the scale and the write-back, and the last pair index (from BIN_COUNT), DOPPLER_SHIFT, NCI_SHIFT and the window flag are registered once for the unit. The fetch forms a request only while its request register is empty, so ``dfft_cube_rd_req_ready`` no longer reaches the issue state. ``dfft_cube_wb_ready`` still reached 37 pins in the same cycle on commit 36e2f85, through the state that the record output buffer keeps for every group of its payload. Since commit 6ca84a6 the buffer is popped a cycle after each transfer (see Output side), so the ready reaches 2 pins. The loads of these inputs before and after are given in :doc:`../synthesis`.
+
+We counted every input again with ``make loads LOADS_UNIT=ctg_dfft`` on commit 04e819e, whose RTL is that of e43d619, and no input reaches more than 32 flop or macro pins in the same cycle. Direct loads are the cell inputs on the net of the bit, and the reach is the flop and macro pins it reaches through gates in the same cycle.
+
+.. list-table:: Inputs of ctg_dfft on commit 04e819e (``make loads LOADS_UNIT=ctg_dfft``)
+   :header-rows: 1
+
+   * - Input (bit with the largest reach)
+     - Direct loads
+     - Same-cycle reach
+   * - ``dfft_cube_rd_req_ready``
+     - 2
+     - 21
+   * - ``seq_dfft_start``
+     - 15
+     - 14
+   * - ``seq_be_cfg[151]``
+     - 3
+     - 9
+   * - ``seq_be_abort``
+     - 5
+     - 5
+   * - ``dfft_cfar_cell_ready``
+     - 1
+     - 4
+   * - ``seq_be_frame[3]``
+     - 3
+     - 3
+   * - ``cube_dfft_rd_beat_valid``
+     - 1
+     - 3
+   * - ``dfft_cube_wb_ready``
+     - 1
+     - 2
+   * - ``seq_dfft_table_req``
+     - 1
+     - 1
+   * - ``seq_dfft_table_write``
+     - 1
+     - 1
+   * - ``seq_dfft_table_index[0]``
+     - 1
+     - 1
+   * - ``seq_dfft_table_wdata[0]``
+     - 1
+     - 1
+   * - ``cube_dfft_rd_beat[0]``
+     - 1
+     - 1
 
 Reduced size
 ------------
