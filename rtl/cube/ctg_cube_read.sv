@@ -1,4 +1,4 @@
-// Read path of ctg_cube: cube-indexed requests of two clients to AXI read bursts and the data back.
+// Read path of ctg_cube, from cube-indexed requests of two clients to AXI read bursts and back.
 module ctg_cube_read
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
@@ -157,8 +157,8 @@ module ctg_cube_read
     end
   end
 
-  // Mantissa plane: 64 bytes per record and 32 for the second half. Exponent plane: the
-  // beat that holds the byte, so the low five bits are cleared.
+  // A mantissa read starts at 64 bytes per record index, 32 more for the second half. An
+  // exponent read starts at the beat that holds the byte, so the low five bits are cleared.
   logic                  s2_buffer;
   logic [AXI_ADDR_W-1:0] s2_base;
   logic [AXI_ADDR_W-1:0] s2_offset;
@@ -181,11 +181,13 @@ module ctg_cube_read
   // BURST SPLITTER
   // A burst takes at most eight beats and stops at the next 4 KB boundary.
   assign page_left = PAGE_W'(PAGE_BEATS) - PAGE_W'(split_addr_q[11:BEAT_SHIFT]);
+
   always_comb begin
     burst_beats = BURST_W'(BURST_BEATS_MAX);
     if (split_left_q < BEATS_W'(burst_beats)) burst_beats = BURST_W'(split_left_q);
     if (page_left < PAGE_W'(burst_beats)) burst_beats = BURST_W'(page_left);
   end
+
   assign split_last = split_left_q == BEATS_W'(burst_beats);
 
   // A burst may issue at the limit in the cycle that another burst's last beat leaves the port

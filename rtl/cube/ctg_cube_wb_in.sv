@@ -1,4 +1,4 @@
-// Doppler write-back intake of ctg_cube: record index of each write-back record.
+// Doppler write-back intake of ctg_cube, which forms the record index of each record.
 module ctg_cube_wb_in
   import ctg_pkg::*;
   import ctg_cube_pkg::*;

@@ -1,4 +1,4 @@
-// Write channel arbiter of ctg_cube: fixed client priority at burst granularity.
+// Write channel arbiter of ctg_cube with a fixed client priority per burst.
 module ctg_cube_write_arb
   import ctg_pkg::*;
   import ctg_cube_pkg::*;

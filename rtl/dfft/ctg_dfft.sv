@@ -1,4 +1,4 @@
-// Doppler unit: corner turn, Doppler FFT, in-place write-back and noncoherent integration.
+// Doppler unit with the corner turn, Doppler FFT, in-place write-back and noncoherent integration.
 module ctg_dfft
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
@@ -158,6 +158,7 @@ module ctg_dfft
       end
     end
   end
+
   // The last pair index and the shifts and window flag, which reach the datapath widths of
   // their parts, are registered once from the same settings.
   logic       window_en_q;

@@ -1,4 +1,4 @@
-// FFT feed: reads each channel of a segment from the ring, decodes, windows and presents it to the core.
+// FFT feed, which reads, decodes and windows each channel of a segment from the ring for the core.
 module ctg_dfft_feed
   import ctg_pkg::*;
   import ctg_fft_pkg::ctg_fft_sample_t;

@@ -1,4 +1,4 @@
-// Segment fetch: read requests to ctg_cube, beat reception into the corner-turn ring and hints.
+// Segment fetch from ctg_cube into the corner-turn ring, with the hint of every segment.
 module ctg_dfft_fetch
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;

@@ -1,4 +1,4 @@
-// Core output side: result positions and the Doppler scale to 16-bit I and Q.
+// Core output side, which places each result and scales it to 16-bit I and Q.
 module ctg_dfft_scale
   import ctg_pkg::*;
   import ctg_fft_pkg::ctg_fft_word_t;

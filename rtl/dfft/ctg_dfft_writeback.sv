@@ -1,4 +1,4 @@
-// Write-back: staging of Doppler results, recompression per group and records toward ctg_cube.
+// Write-back of Doppler results through staging and recompression as records to ctg_cube.
 module ctg_dfft_writeback
   import ctg_pkg::*;
   import ctg_dfft_pkg::*;
