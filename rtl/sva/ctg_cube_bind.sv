@@ -53,5 +53,5 @@ bind ctg_cube ctg_cube_checker u_cube_checker (
     .aoa_cube_rd_req_ready(aoa_cube_rd_req_ready),
     .seq_be_abort(seq_be_abort),
     .buffer_level(buffer_level),
-    .wb_write_idle(cube_seq_write_idle[1])
+    .cube_seq_write_idle(cube_seq_write_idle)
 );

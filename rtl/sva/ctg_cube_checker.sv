@@ -55,7 +55,7 @@ module ctg_cube_checker
     input logic aoa_cube_rd_req_ready,
     input logic seq_be_abort,
     input logic [$clog2(BUFFER_RECORDS + 1)-1:0] buffer_level,
-    input logic wb_write_idle
+    input logic [NUM_CLIENTS-1:0] cube_seq_write_idle
 );
 
   localparam int unsigned AW_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3;
@@ -352,22 +352,27 @@ module ctg_cube_checker
   // A back-end write client has at most 64 bursts accepted at its port and not yet answered
   // at B, a write-back record being two bursts and a list address one, and nothing more is
   // accepted at that count. Records taken around an abort can be dropped inside the unit,
-  // so the write-back count is checked only from the cycle the client's write-idle flag is
-  // seen after the last abort, which sets it to its exact value again.
+  // so the write-back count is checked only from the client's first write-idle cycle after
+  // both the abort and its registered copy have fallen, which sets it to its exact value
+  // again. A record taken in the cycle after the abort falls is still dropped.
   localparam int unsigned OPEN_MAX = 64;
+  localparam int unsigned WRITE_CLIENTS = 3;
 
-  logic       wb_take;
-  logic       list_take;
-  logic       wb_answer;
-  logic       list_answer;
-  logic [7:0] wb_open_q;
-  logic [7:0] list_open_q;
-  logic       wb_exact_q;
+  logic                          wb_take;
+  logic                          list_take;
+  logic                          list_beat_take;
+  logic                          wb_answer;
+  logic                          list_answer;
+  logic [              7:0]      wb_open_q;
+  logic [              7:0]      list_open_q;
+  logic                          wb_exact_q;
+  logic [WRITE_CLIENTS-1:0][7:0] slave_open_q;  // by write ID, from AW to B
 
-  assign wb_take     = dfft_cube_wb_valid && dfft_cube_wb_ready;
-  assign list_take   = out_cube_list_aw_valid && out_cube_list_aw_ready;
-  assign wb_answer   = b_take && m_axi_bid == AXI_ID_W'(CLIENT_DOPPLER);
-  assign list_answer = b_take && m_axi_bid == AXI_ID_W'(CLIENT_LIST);
+  assign wb_take        = dfft_cube_wb_valid && dfft_cube_wb_ready;
+  assign list_take      = out_cube_list_aw_valid && out_cube_list_aw_ready;
+  assign list_beat_take = out_cube_list_w_valid && out_cube_list_w_ready;
+  assign wb_answer      = b_take && m_axi_bid == AXI_ID_W'(CLIENT_DOPPLER);
+  assign list_answer    = b_take && m_axi_bid == AXI_ID_W'(CLIENT_LIST);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,17 +381,40 @@ module ctg_cube_checker
       wb_exact_q  <= 1'b1;
     end else begin
       list_open_q <= list_open_q + 8'(list_take) - 8'(list_answer);
-      if (wb_write_idle) begin
+      if (cube_seq_write_idle[CLIENT_DOPPLER]) begin
         wb_open_q <= 8'(wb_take) << 1;
       end else begin
         wb_open_q <= wb_open_q + (8'(wb_take) << 1) - 8'(wb_answer);
       end
-      if (seq_be_abort) begin
+      if (seq_be_abort || abort_q) begin
         wb_exact_q <= 1'b0;
-      end else if (wb_write_idle) begin
+      end else if (cube_seq_write_idle[CLIENT_DOPPLER]) begin
         wb_exact_q <= 1'b1;
       end
     end
+  end
+
+  // A response without an open burst is flagged by a_response_expected, and the count
+  // stays at zero then rather than wrapping.
+  for (genvar c = 0; c < WRITE_CLIENTS; c++) begin : g_slave_open
+    logic issued;
+    logic answered;
+
+    assign issued   = m_axi_awvalid && m_axi_awready && m_axi_awid == AXI_ID_W'(c);
+    assign answered = b_take && m_axi_bid == AXI_ID_W'(c) && slave_open_q[c] != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slave_open_q[c] <= '0;
+      end else if (issued != answered) begin
+        slave_open_q[c] <= issued ? slave_open_q[c] + 1'b1 : slave_open_q[c] - 1'b1;
+      end
+    end
+
+    a_idle_nothing_at_slave :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cube_seq_write_idle[c] |-> slave_open_q[c] == '0)
+    else $error("write-idle level high with a burst of its client unanswered at the slave");
   end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_granted_limit
@@ -412,6 +440,32 @@ module ctg_cube_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_exact_q && wb_open_q > 8'(OPEN_MAX - 2) |-> !wb_take)
   else $error("write-back record accepted with more than 62 bursts open");
+
+  // WRITE-IDLE LEVELS
+  a_wb_idle_nothing_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_exact_q && cube_seq_write_idle[CLIENT_DOPPLER] |-> wb_open_q == '0)
+  else $error("write-back idle with a burst taken and not answered");
+
+  a_list_idle_nothing_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cube_seq_write_idle[CLIENT_LIST] |-> list_open_q == '0)
+  else $error("list idle with a burst taken and not answered");
+
+  a_wb_idle_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_take && !abort_q |=> !cube_seq_write_idle[CLIENT_DOPPLER])
+  else $error("write-back idle in the cycle after a record was taken");
+
+  a_list_idle_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_take || list_beat_take |=> !cube_seq_write_idle[CLIENT_LIST])
+  else $error("list idle in the cycle after an address or beat was taken");
+
+  // No client writes with the angle ID in this release.
+  a_angle_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cube_seq_write_idle[CLIENT_ANGLE])
+  else $error("angle write-idle level low");
 
   c_wb_open_at_limit :
   cover property (@(posedge clk) disable iff (!rst_n) wb_exact_q && wb_open_q == 8'(OPEN_MAX));
