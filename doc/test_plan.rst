@@ -175,6 +175,9 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
    * - RUN with ABORT in one write, a second ABORT, and ABORT against an ADC reset
      - RUN is not kept, a second ABORT leaves the engine stopped with RUN clear, and an abort that meets an ADC reset completes while the reset is held, each frame counted once as aborted
      - ``abort_meets_run_abort_and_adc_reset``
+   * - Several frames ending in one core cycle
+     - Recorded one per cycle, each counted once, and FRAME_STATUS, FRAME_NUMBER, FRAME_TIME and FRAME_CHIRPS describe one frame
+     - ``stream_abort_ends_two_frames``
    * - A reset of either domain against a commit
      - The commit is cancelled, an APPLY written during an ADC reset is taken at the release, and a configuration that crossed within three ADC cycles of a core reset is never adopted
      - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``dr3_core_reset_before_boundary``

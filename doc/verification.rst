@@ -797,7 +797,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``stream_descriptor_fifo_full_frame_aborted``
    * - Several frames ending in one cycle, as seen in FRAME_STATUS
      - Interrupts and errors
-     - no case
+     - ``stream_abort_ends_two_frames`` (ABORT ending two frames). A dropped frame against another end is run by no case
    * - An ADC-domain reset against a commit, an APPLY, a writing frame, the crossing and the back end
      - Clocks and resets, Configuration generations, Cube writes, Back end
      - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``full_adc_reset_mid_frame``, ``full_drop_pending_frame_restart``, ``backend_adc_reset_mid_list``, ``reset_adc_alone_mid_frame``, ``frontend_reset_adc_mid_chirp``

@@ -106,6 +106,9 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
    * - ``abort_meets_run_abort_and_adc_reset``
      - both builds: RUN | ABORT in mid-frame, a second ABORT while ABORT_BUSY reads 1, then ABORT followed by an ADC reset held until ABORT_BUSY falls, then ABORT written while the ADC reset is held
      - RUN reads 0 and no frame starts without a new RUN, each abort completes with the reset still held, FRAME_ABORTED counted once for each of the two frames and not for the idle engine, the next APPLY runs a frame from 0
+   * - ``stream_abort_ends_two_frames``
+     - a stream stall from mid-frame 0 for two frame periods, and ABORT after frame 1's first ramp start, so the core follows both frames
+     - FRAME_STATUS not yet valid before the abort, ERR_COUNT[FRAME_ABORTED] 2 after it, the frame record ABORTED for frame 0 or 1, FRAME_ACTIVE clear
    * - ``dr3_core_reset_before_boundary``
      - core reset 0 to 5 ADC cycles before a frame boundary with an APPLY accepted two cycles before the reset
      - outputs inactive from three cycles after the reset, nothing runs with RUN alone, frame numbers and dither go on, then an exact schedule

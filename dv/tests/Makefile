@@ -55,6 +55,7 @@ HEAD_TESTS := \
 	dr2_slave_timeout_then_master \
 	dr2_abort_then_apply \
 	abort_meets_run_abort_and_adc_reset \
+	stream_abort_ends_two_frames \
 	dr3_core_reset_before_boundary \
 	reset_adc_alone_mid_frame \
 	reset_core_alone_mid_frame \

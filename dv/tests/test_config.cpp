@@ -457,6 +457,51 @@ CTG_TEST(abort_meets_run_abort_and_adc_reset) {
             format("FRAME_STATUS 0x%04x for frame 0 after the aborts", last.status));
 }
 
+#if !defined(CTG_BUILD_FULL)
+// ABORT while the core follows two frames: frame 0 waits behind a stream
+// stall for its last packets when frame 1 starts. Both end as aborted, one
+// per core cycle, FRAME_ABORTED counts each once, and the frame record
+// names one of the two.
+CTG_TEST(stream_abort_ends_two_frames) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  dut.adc.set_time_start(random() >> 8);
+  dut.adc.set_source(std::make_shared<harness::ToneSource>(random(), 1.3e6, -10.0));
+
+  const model::Config config = small_config(random);
+  const int64_t period = config.frame_period;
+  const int64_t period_core = 8 * period;
+  program(dut, config);
+  apply(dut);
+  wait_frame_starts(dut, 1, 1000);
+  wait_adc_cycle(sim, mid_frame(config, 0, frame_starts(dut)[0]));
+  dut.stream.stall(2 * period_core);
+
+  // ABORT once frame 1 has taken its number
+  wait_frame_starts(dut, 2, 2 * period);
+  wait_first_ramp(dut, frame_starts(dut)[1]);
+  const StartReport start = read_start_report(dut);
+  ctx.check(start.number == 1, format("START_NUMBER %u at the abort, 1 expected", start.number));
+  const FrameReport before = read_frame_report(dut);
+  ctx.check(!(before.status & reg::kFrameValid), format("FRAME_STATUS 0x%04x before the abort: frame 0 already ended",
+                                                        before.status));
+  dut.host.write(reg::kCtrl, reg::kAbort);
+  dut.host.poll(reg::kStatus, reg::kAbortBusy, 0, 2 * period_core + 400000, "ABORT_BUSY to clear");
+  sim.run_core_cycles(64);
+
+  const uint32_t aborted = read_err_count(dut, reg::err::kFrameAborted);
+  ctx.check(aborted == 2, format("ERR_COUNT[FRAME_ABORTED] %u, 2 expected for frames 0 and 1", aborted));
+  const FrameReport report = read_frame_report(dut);
+  ctx.note(format("FRAME_STATUS 0x%04x FRAME_NUMBER %u after the abort", report.status, report.number));
+  ctx.check(report.has(reg::kFrameAborted) && report.number <= 1,
+            format("FRAME_STATUS 0x%04x FRAME_NUMBER %u, frame 0 or 1 aborted expected", report.status, report.number));
+  ctx.check((dut.host.read(reg::kStatus) & reg::kFrameActive) == 0, "FRAME_ACTIVE set after both frames ended");
+}
+#endif
+
 // A commit completes only once the engine has adopted it. A slave waits
 // for sync, APPLY arrives, sync follows a few cycles later, and another
 // APPLY comes during the frame. Every frame keeps one generation.
