@@ -137,7 +137,7 @@ The specification of the back end (registers, list format, arithmetic and unit c
      - medium
      - The 8-bit outstanding counts of the back-end write clients could wrap with 1,024 single-beat list bursts and late responses.
      - Each client has at most 64 bursts accepted and unanswered, and ctg_cube stops taking its requests there.
-     - ``ports_write_responses_held_to_limit`` (CI) holds every write response until a client has 64 bursts open and checks at the port that no client exceeds 64. At seed 1 on commit 04e819e the front end, the write-back and the list reached 64, 50 and 60 bursts open at the port. Since commit e43d619 the cube checker asserts the limit in every full-build case. ``a_granted_limit`` allows no client more than 64 bursts granted and not answered. ``a_list_open_limit`` and ``a_list_stop_at_limit`` allow at most 64 list bursts taken at the port and not answered and none taken at that count, and ``a_wb_open_limit`` and ``a_wb_stop_at_limit`` do the same for the write-back at two bursts a record, counted from the client's first write-idle cycle after an abort. ``a_response_expected`` flags a write response without an outstanding burst. No proof covers the counts.
+     - ``ports_write_responses_held_to_limit`` (CI) holds every write response until a client has 64 bursts open and checks at the port that no client exceeds 64. At seed 1 on commit 04e819e the front end, the write-back and the list reached 64, 50 and 60 bursts open at the port. Since commit e43d619 the cube checker asserts the limit in every full-build case. ``a_granted_limit`` allows no client more than 64 bursts granted and not answered. ``a_list_open_limit`` and ``a_list_stop_at_limit`` allow at most 64 list bursts taken at the port and not answered and none taken at that count, and ``a_wb_open_limit`` and ``a_wb_stop_at_limit`` do the same for the write-back at two bursts a record, counted from the client's first write-idle cycle after an abort. ``a_response_expected`` flags a write response without an outstanding burst. The proof ``ctg_cube_counts`` proves the same rules on the whole unit at the built queue depths (commit 9baf502, see :doc:`verification`, Formal proofs).
    * - BR6
      - medium
      - With DOPPLER of one frame overlapping the acquisition of the next and a 20 us write stall per chirp, a shared write buffer filled and chirps overran.

@@ -28,7 +28,7 @@ Back end
 Review findings of the back end
 -------------------------------
 
-Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR9, BR13, BR15 and BR16 have no case here, and BR5 is run by ``ports_write_responses_held_to_limit`` (Memory and register ports), with the limit asserted by ``a_granted_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``, ``a_wb_open_limit`` and ``a_wb_stop_at_limit`` of the cube checker.
+Each finding of the back-end review that can be seen at the ports has a top-level case in the CI set of the full build. The cases use a reduced frame, take the expected cube, map and lists from the bit-true model, and take the rest from the interface rules. BR9, BR13, BR15 and BR16 have no case here, and BR5 is run by ``ports_write_responses_held_to_limit`` (Memory and register ports), with the limit asserted by ``a_granted_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``, ``a_wb_open_limit`` and ``a_wb_stop_at_limit`` of the cube checker and proved by ``ctg_cube_counts``.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +237,7 @@ These cases drive the handshakes of the two bus ports to their limits and take t
      - As above, and a run of at least 16 B handshakes in consecutive cycles.
    * - ``ports_write_responses_held_to_limit``
      - One slot of 64 loops with 128 bins, noise at -35 dBFS and both CFAR arms off, so each frame lists several hundred records in more than 64 list bursts. Every write response is held back until one write ID has 64 bursts taken and not answered, or no write address has been taken for 500 cycles with bursts open. The held responses then leave in consecutive cycles, and the next hold begins once every burst open at the release is answered, over the whole run.
-     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires at least one release on a stopped write address channel and at least 48 open bursts of the write-back and 60 of the list. :doc:`units/cube` stops granting them at 50 and 60 open bursts since commit e43d619 (48 for the write-back from 6ca84a6 to e43d619). The cube checker asserts the same limit of 64 inside the unit (see Formal properties). At seed 1 on commit 04e819e the case passes with the front end, the write-back and the list at 64, 50 and 60 open bursts.
+     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires at least one release on a stopped write address channel and at least 48 open bursts of the write-back and 60 of the list. :doc:`units/cube` stops granting them at 50 and 60 open bursts since commit e43d619 (48 for the write-back from 6ca84a6 to e43d619). The cube checker asserts the same limit of 64 inside the unit, and ``ctg_cube_counts`` proves it (see Formal properties). At seed 1 on commit 04e819e the case passes with the front end, the write-back and the list at 64, 50 and 60 open bursts.
    * - ``ports_readies_toggle_every_cycle``
      - ``m_axi_awready``, ``wready`` and ``arready`` high only in every other cycle over the whole run.
      - As above.
@@ -345,8 +345,12 @@ Each property below is proved by SymbiYosys at small sizes and checked in simula
      - ``ctg_out_list``, full proof
      - ``a_header_after_records``, ``a_no_record_after_header``, ``a_beat_addressed``, ``a_done_after_header_answer``, ``a_no_done_after_abort``, ``a_idle_bursts_sent``, ``a_detections_after_done``
      - ``review_br2_list_queued_last_record_slverr``, ``review_br11_abort_after_header``, ``review_list_abort_second_burst_addressed``
+   * - No write client has more than 64 bursts granted and not answered. The write-back and the list have at most 64 bursts taken at the port and not answered and take none at that count. A client's write-idle bit is high only with none of its bursts open at the slave or the port, bits 1 and 2 fall in the cycle after their client's transfer, and bit 3 stays high.
+     - ``ctg_cube_counts``, full proof
+     - ``a_granted_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``, ``a_wb_open_limit``, ``a_wb_stop_at_limit``, ``a_idle_nothing_at_slave``, ``a_wb_idle_nothing_open``, ``a_list_idle_nothing_open``, ``a_wb_idle_falls``, ``a_list_idle_falls``, ``a_angle_write_idle``
+     - ``ports_write_responses_held_to_limit``, ``review_br1_last_write_back_queued``, and every full-build case
 
-The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof. Neither has the rule that each buffer keeps the settings of the frame that took it, which ``ctg_seq_cube_checker`` asserts in simulation (``a_settings_of_owner``, ``a_settings_steady``), nor the limit of 64 write bursts per client of BR5, which ``ctg_cube_checker`` asserts in every full-build case since commit e43d619 (``a_granted_limit``, ``a_list_open_limit``, ``a_wb_open_limit``, ``a_list_stop_at_limit``, ``a_wb_stop_at_limit``).
+The crossing rules under ABORT and commit are asserted in simulation only, by the checkers of ctg_tmg (``a_abort_forgets_close``, ``a_abort_writes_nothing``, ``a_adopt_after_older_descriptors``), ctg_adc (``a_abort_forgets_owed``, ``a_abort_cut_silent``) and ctg_ifm (``a_flush_ends_empty``). They have no proof. Neither has the rule that each buffer keeps the settings of the frame that took it, which ``ctg_seq_cube_checker`` asserts in simulation (``a_settings_of_owner``, ``a_settings_steady``).
 
 Cover points
 ------------
@@ -402,7 +406,7 @@ A release needs the criteria below. The status column gives the last measurement
    * - Coverage of 90 % of lines and branches in every unit, with the cover points of the cases above. The list's cover point is a list burst waiting behind a list address held by the slave (BR2). A list burst cannot wait behind write-back bursts, because the list starts after the last write-back response (BR1).
      - Met in ``make test coverage`` of the ``.ci/run`` of commit 89d9caa, every unit at 90 % or more and 7 of 7 cover points (98.5 % of lines and 98.4 % of branches overall at commit 736ca34).
    * - SymbiYosys proofs at small sizes of ordering, exclusive bank ownership, nothing lost or duplicated in the crossing FIFOs and the write buffer, and progress within a bound, each also as concurrent SVA run in Verilator.
-     - Partly met. The 25 tasks of ``make formal`` pass (the ``.ci/run`` of commit 89d9caa, and commits 8f6c0b4 and b7b8a05, see :doc:`verification`, Formal proofs). The asynchronous FIFO proof is bounded at 36 steps, the write buffer and per-client counts of ctg_cube have no proof of their own, and the crossing rules under ABORT and commit have none.
+     - Partly met. The 29 tasks of ``make formal`` pass on commit 9baf502, and the 25 before the cube count proof passed in the ``.ci/run`` of commit 89d9caa and on b7b8a05 (see :doc:`verification`, Formal proofs). The asynchronous FIFO proof is bounded at 36 steps, the write buffer of ctg_cube has no proof of its own, and the crossing rules under ABORT and commit have none.
    * - The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
      - Met for the head build on commit a639d21 (``make gate``). The full netlist of commit 89e4be2 was not simulated.
    * - Every block through ``make pnr`` with every net routed, no routing violation and no negative setup or hold slack at both corners.

@@ -844,7 +844,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). The last run, on commit b7b8a05 after the changes to the cube buffer proof, the angle fetch and the list writer, passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. On commit 8f6c0b4, under a load average of about 20 on eight cores, the same tasks took 765 s.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). On commit b7b8a05, after the changes to the cube buffer proof, the angle fetch and the list writer, they passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. With the cube count proof of commit 9baf502 the target has 29 tasks, which passed on that commit in 819 s with two jobs on the shared machine, the four new tasks taking 7, 8, 221 and 83 s.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
@@ -901,8 +901,15 @@ Order and loss are checked with a one-word scoreboard. The harness picks the tra
      - the header is addressed only once every record beat is written and every record burst answered, no record burst follows the header, no beat without its address, the done pulse comes once, only after the header's response and never after an abort, and the writer is idle only with every addressed burst sent
      - smtbmc yices, k-induction of depth 8, full proof (6 s)
      - ``ctg_list_order_checker``, bound to the full top against the responses of ``m_axi``
+   * - ``ctg_cube_counts``
+     - ``ctg_cube`` whole with a write buffer of two records and the read path idle, ``small`` with channel queues of one entry and two front-end tags, ``built`` with the built queues of four entries and 64 tags
+     - no client has more than 64 write bursts granted and not answered, and no write response comes without one, the write-back and the list have at most 64 bursts taken at the port and not answered and take none at that count (the write-back from its first write-idle cycle after an abort), a write-idle bit is high only with no burst of its client at the slave and none open at the port, bits 1 and 2 fall in the cycle after their client's transfer, and bit 3 stays high
+     - smtbmc yices, k-induction of depth 3 with helpers, full proof (4 s a task)
+     - ``ctg_cube_checker``: ``a_idle_nothing_at_slave``, ``a_wb_idle_nothing_open``, ``a_list_idle_nothing_open``, ``a_wb_idle_falls``, ``a_list_idle_falls`` and ``a_angle_write_idle`` added, ``a_granted_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``, ``a_wb_open_limit``, ``a_wb_stop_at_limit`` and ``a_response_expected`` existed
 
-Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, the first read of a ring slot (at Nc = 32, step 73), the second detection taken by the correction (step 20), or an abort during the list header, so the assumptions leave the interesting states reachable.
+Writing the cube count proof showed a fault of the checker of e43d619. It made the write-back count exact again in the first write-idle cycle after ``seq_be_abort`` fell, but a record taken in the cycle after the abort falls is dropped by the registered abort, so the count could stay two bursts high until the next write-idle cycle. Since commit 9baf502 the count becomes exact only after the registered abort has fallen too. No simulation had fired on it.
+
+Every ``.sby`` file also has a ``cover`` task that reaches a full FIFO, a tracked word that leaves behind others, 16 reads outstanding, a page-end burst, a buffer in the back end while the other is written, the first read of a ring slot (at Nc = 32, step 73), the second detection taken by the correction (step 20), an abort during the list header, 64 list bursts open (step 66) or a write-back record refused at 62 open bursts (step 85), so the assumptions leave the interesting states reachable. In that steady fill at the built queue depth the write-back stops at 62 open bursts, two short of 64, because its data queue cannot hold the beats of every record whose bursts wait ungranted. Whether another timing reaches 64 was not shown.
 
 The proofs of the angle fetch and the list writer read ``dv/formal/ctg_fifo_sync_model.sv`` in place of ``ctg_fifo_sync``: a model with the FIFO's order, level and ready that offers the head word at once or one cycle late and holds it until it is taken. Every behaviour of ``ctg_fifo_sync`` is one of the model's, by the properties of its own proof and of ``ctg_fifo_sync_checker``, so a rule proved with the model holds with the FIFO. Blocks whose counters run over thousands of cycles (the ring, the list writer, the fetch) are proved by induction with helper assertions that tie the reference to the block's own counters. The helpers are checked like every other assertion and are not rules of the interface.
 
@@ -916,6 +923,7 @@ The harnesses assume the following:
 - The ring proof returns beats in request order and only for requests taken. A phase starts with both parts idle and every beat back, its settings hold, and an abort holds until the next start.
 - The fetch proof answers a list read two cycles later, returns beats in request order, and takes slots as ``ctg_aoa_correct`` does. Every nibble of an exponent beat is equal, so the choice of byte and nibble within the beat is not checked by the proof.
 - The list proof models the list client of ``ctg_cube``: a burst counts from its address to its response, a response comes only for a burst whose last beat was taken, and the idle level follows from these counts one cycle after each change.
+- The cube count proof's slave answers a write ID only while it holds an address of that ID unanswered, and the read path is kept idle. Its two cover tasks fill one client at full rate with the front end and the abort off, both write channels ready, every response held back and every other input at zero.
 
 As a check of the harnesses, we applied faults to copies of the tree, and each proof failed:
 
@@ -934,6 +942,8 @@ As a check of the harnesses, we applied faults to copies of the tree, and each p
      - ``a_pending_in_order``, ``a_mantissa_of_slot`` at step 10
    * - ``ctg_out_list``: the drain tests the burst queue's output register instead of its level (the writer before its fix)
      - ``a_idle_bursts_sent`` at step 6
+   * - ``ctg_cube``: write-back grant limit one higher, list grant limit one higher, write-back idle level without the input buffer, list idle level without the data queue
+     - ``a_wb_stop_at_limit``, ``a_list_stop_at_limit``, ``a_wb_idle_falls`` and ``a_wb_idle_nothing_open``, ``a_list_idle_falls``
 
 The list writer's fault was a real one. After an abort in LIST the writer left LIST_DRAIN when its burst queue showed no valid head, while a length could still sit in the queue's read stage, so it went idle with a burst addressed and not sent. With no more records the burst was never sent and the abort never ended. The drain now waits for the queue's level, and the queue is cleared in idle. ``review_list_abort_second_burst_addressed`` hangs at ABORT offsets 142 and 143 on the writer before the fix, and passes every offset after it.
 
@@ -946,7 +956,6 @@ What is not proved:
 - Nc = 16, where two segments share an exponent beat, in the ring proof. The fetch proof has tasks at Nc = 16 with S = 2 and 3.
 - The crossing rules under ABORT and commit, which are asserted in simulation only (see :doc:`test_plan`, Formal properties).
 - The full proof of ``ctg_fifo_async``. PDR ran for 13 minutes and had proved three of the seven assertions when it was stopped, so the target runs the bounded check. A step of the two-clock model is one tick of the solver's global time in which either clock may change, so 36 steps hold at most 18 rising edges of each clock. That reaches the release of both gates, a full FIFO and a tracked word leaving behind others (the cover task reaches them by step 27). The same check also passed to 40 steps once, outside the target.
-- The per-client outstanding-write counts of ``ctg_cube`` (never above 64, never wrapping) and the per-client write-idle flags. These live in ``ctg_cube`` itself, which is too large for a proof as a whole, and no proof was written for them. In simulation the cube checker's ``a_response_expected`` flags a write response without an outstanding burst, and since commit e43d619 ``a_granted_limit``, ``a_list_open_limit``, ``a_wb_open_limit``, ``a_list_stop_at_limit`` and ``a_wb_stop_at_limit`` assert the limit of 64 for every client (BR5 of :doc:`design_review`). ``ports_write_responses_held_to_limit`` checks the same limit at the port. The write-idle flags have no assertion of their own and are seen only at the ports, through ``review_br1_last_write_back_queued`` and the order checks of the back-end cases.
 
 Coverage
 --------
