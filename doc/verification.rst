@@ -470,6 +470,8 @@ We ran these cases on the RTL of commit b884560 with seed 1. The columns are tho
 
 Every map cell of every frame lay within the tolerance of the rounded float map, with an rms deviation of 0.77 to 1.70 per frame and no cell above 3.95 predicted deviations.
 
+At other seeds on commit 04e819e two cases fail in the float check alone, while the device's write-back, RD map and list equal the model in every frame. In ``backend_cfar_limits`` at seed 8 (seeds 1 to 7 and 9 to 20 pass) one map cell near 2\ :sup:`24` - 1 leaves 48 decisions (2.21 %) of frame 3 out of the comparison, and in ``backend_size_s12_nc16`` at seed 4 (seeds 1 to 3 pass) 16 cells at or near that limit leave 33 decisions (1.61 %) out. Both are above the check's limit of 1 %, so the check cannot decide those frames, and both cases are listed as known issues.
+
 The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler components exceed 16 bits (the largest is 37,558). All 16 are exact, and so is the one map cell at 2\ :sup:`24` - 1. No value was near a limit, so no cell or decision was left out, and the case passes. Before the float chain saturated, the check refused this frame, with the same counts and figures. This case, ``backend_size_s1_nc256`` and ``backend_cfar_arm_modes`` were run again for the saturation on the working tree at commit ab8b153 with seed 1, each with the check before and after the change. The other two have no clipped component, but 5 map cells of ``backend_size_s1_nc256`` and 3 to 6 in every frame of ``backend_cfar_arm_modes`` are clamped for certain. Their cells compared, detections, differences and relations did not change. The band narrowed only at tests that read a clamped cell, most in frame 2 of ``backend_cfar_arm_modes``, where the largest range-arm band went from 35.9 to 23.3 dB, its median from 3.098 to 3.079 dB, and one decision fewer lay within the band.
 
 In ``backend_chapter_example`` the float check finds the three cells (8, 216), (9, 10) and (9, 164) in float and in the model's list, and nothing else. The bands are wide because most of that map lies below one LSB. The same frame failed ``check_backend.py`` on its map, at 82.586 dB against 82.589 dB, while the map bound assumed errors independent across channels. The error is not a gain. All 16 receivers see the three targets at the same phase with noise 50 dB below them, so their decoded Doppler inputs differ in only 4 to 7 of the 256 loops, and the roundings give them nearly the same error. At the five cells with the largest map error the mean over the channels holds 26 to 89 % of the error energy, a common error of 0.2 to 0.5 LSB on values of 2,700 to 6,200, which moves A from A\ :sub:`f` by 6 x 10\ :sup:`-5` to 2.6 x 10\ :sup:`-4`. We found no departure of the model from :doc:`backend`. The device's write-back and map equal the model's, and the check takes the decoded range cube, the window and the scale from that note. With the map bound above, the frame gives 82.586 dB against 70.548 dB (82.589 dB for independent errors), the Doppler spectra 59.25 dB against 46.23 dB, and the case passes. We ran it alone with seed 1 on the tree at commit 7a97e51, where it took 879 s on a machine with a load of about 35 on 8 cores. It gave the same figures again with seed 1 on commit 8f6c0b4, in 363 s with a load of about 24 on 8 cores, on commit 04e819e, in 784 s with a load of 24 to 30, and on commit dea53a8, in 516 s with a load of about 15.
