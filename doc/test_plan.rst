@@ -155,7 +155,7 @@ Several units now register their inputs, which moves internal cycles at the cros
 Where requests meet
 -------------------
 
-Each place where :doc:`interface` orders two requests on one register, table, buffer or port has the CI case below for its stated outcome. Three same-cycle rules cannot be pinned at the ports, because the core cycle of the event is not visible there and a clear one cycle before the event gives the same reads as a correct same-cycle merge. They are marked as not checked.
+Each place where :doc:`interface` orders two requests on one register, table, buffer or port has the CI case below for its stated outcome. The same-cycle rule of SKIPPED_CHIRPS cannot be pinned at the ports, because the core cycle in which a skipped chirp is counted is not visible there and a clear one cycle before it gives the same reads as a correct same-cycle merge. It is marked as not checked. For ERR_STATUS and ERR_COUNT the cycle of a SYNC_TIMEOUT event is placed through ``irq`` (see ``registers_err_clears_meet_events``).
 
 .. list-table::
    :header-rows: 1
@@ -183,10 +183,16 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``dr3_core_reset_before_boundary``
    * - A W1C write to IRQ_STATUS and an event in the same cycle
      - The bit stays set
-     - ``*_irq_clears_meet_events``. ERR_STATUS follows the same rule and is not checked in the same cycle.
+     - ``*_irq_clears_meet_events``, and ``registers_err_clears_meet_events`` for ERR_STATUS
    * - A write to ERR_COUNT or SKIPPED_CHIRPS and an event in the same cycle, two events in one cycle
      - The count reads 1, and two events count two
-     - Two events in one cycle: ``review_br4_write_and_read_error_same_cycle``. The write against an event is not checked.
+     - Two events in one cycle: ``review_br4_write_and_read_error_same_cycle``. A write to ERR_COUNT against an event: ``registers_err_clears_meet_events``. A write to SKIPPED_CHIRPS against a skipped chirp is not checked.
+   * - ERR_COUNT and SKIPPED_CHIRPS at their limits
+     - The count holds at 0xFFFF (ERR_COUNT) or 0xFFFFFFFF (SKIPPED_CHIRPS), and a write clears it there
+     - ERR_COUNT: ``registers_err_count_saturates``. SKIPPED_CHIRPS needs 2\ :sup:`32` - 1 skipped chirps, which no simulation reaches, and is not checked.
+   * - ABORT between a frame's start cycle and its first ramp start
+     - The frame is not reported, and its number and dither go to the next frame
+     - ``registers_abort_before_first_ramp``
    * - A read and a write in the same cycle
      - The write is performed first
      - ``registers_port_reads_meet_writes``, ``registers_port_side_effects_meet``, with arrival taken as the handshake (see Memory and register ports)
@@ -304,6 +310,15 @@ The register-port cases run on both builds with a script that times each of AW, 
    * - ``registers_port_first_cycle_after_reset``
      - A write and a read of one register presented together from the first core cycle after ``core_rst_n`` alone, ``adc_rst_n`` alone and both rise, three times each.
      - After a core reset, alone or with the ADC reset, the first handshake is in the third cycle after the pin rises. After an ADC reset alone the port answers at once. The read returns the data of the write in every case.
+   * - ``registers_err_clears_meet_events``
+     - A slave with no ``sync_in`` and SYNC_TIMEOUT 64 raises SYNC_TIMEOUT every 64 ADC cycles, with IRQ_ENABLE.ERROR alone. Before each event IRQ_STATUS.ERROR is cleared, and a W1C of ERR_STATUS.SYNC_TIMEOUT or a write of ERR_COUNT[SYNC_TIMEOUT] (after a clear of the count) is presented 6 cycles before to 6 cycles after the place that meets the predicted event, twice each. The event's cycle is the rise of ``irq``, and the cycle in which a write acts is placed by the fall of ``irq`` after a W1C of IRQ_STATUS.ERROR with no event near (4 cycles after the write is taken in ``make -C dv/tests run-case`` at seeds 1 to 3 of both builds on the RTL of 4db2d99). The reading assumes that an event sets IRQ_STATUS.ERROR in the cycle it sets ERR_STATUS and ERR_COUNT, and that a write to any of the three acts in the same cycle after its handshake.
+     - A write that acts in the cycle of the event or before it leaves the bit set and the count at 1, a later one leaves the bit clear and the count at 0. The sweep must meet the event in its own cycle at least once for each register.
+   * - ``registers_err_count_saturates``
+     - The slave with SYNC_TIMEOUT 2, so an event every two ADC cycles, about 135,000 ADC cycles. ERR_COUNT[SYNC_TIMEOUT] is read every 12,288 ADC cycles until it reads 0xFFFF, four more times 1,000 ADC cycles apart, then cleared with a write and read 400 ADC cycles later.
+     - The count follows the ADC cycles since RUN divided by 2 (within the start and read latencies) up to 0xFFFF, holds there with bits [31:16] at 0, and counts again from 0 after the clear. ERR_STATUS reads SYNC_TIMEOUT alone.
+   * - ``registers_abort_before_first_ramp``
+     - A master with IDLE 600 in every profile, dither on and FRAME_PERIOD 4,000 ADC cycles above the longest frame. ABORT is written 1, 2, 5, 97, 300 and 594 ADC cycles after a frame's start cycle (seen on ``sync_out``), each after one complete frame, and RUN is written once ABORT_BUSY reads 0.
+     - ABORT is taken at least 4 ADC cycles before the first ramp start could come. The frame sends no ramp start and is not reported: IRQ_STATUS.FRAME_START stays clear, START_NUMBER, FRAME_STATUS, FRAME_NUMBER and ERR_COUNT[FRAME_ABORTED] keep their values. The first frame of the next run has the aborted frame's number in START_NUMBER and its first ramp start IDLE + d after its start cycle, with d the dither of that number. ERR_STATUS reads 0 at the end.
 
 Formal properties
 -----------------

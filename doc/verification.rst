@@ -715,16 +715,16 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``*_irq_clears_meet_events``
    * - W1C write to ERR_STATUS and an event in one cycle
      - Collisions on one register
-     - no case
+     - ``registers_err_clears_meet_events``
    * - Write to ERR_COUNT or SKIPPED_CHIRPS and an event in one cycle
      - Collisions on one register
-     - no case
+     - ``registers_err_clears_meet_events`` for ERR_COUNT. No case for SKIPPED_CHIRPS, because the ports cannot place the cycle in which a skipped chirp is counted.
    * - Two events of one error in one cycle, and AXI_ERR_INFO for a write and a read error
      - Collisions on one register, Register map
      - ``review_br4_write_and_read_error_same_cycle``
    * - ERR_COUNT or SKIPPED_CHIRPS at saturation, and cleared there
      - Register map, Collisions on one register
-     - no case
+     - ``registers_err_count_saturates`` for ERR_COUNT. No case for SKIPPED_CHIRPS, whose limit needs 2\ :sup:`32` - 1 skipped chirps.
    * - A read and a write arriving in one cycle, also at TABLE_DATA and ERR_COUNT
      - Register map
      - ``registers_port_reads_meet_writes``, ``registers_port_side_effects_meet``
@@ -748,7 +748,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``abort_meets_run_abort_and_adc_reset``, which cannot tell a joined second ABORT from one that arrives after the first has completed
    * - ABORT between a frame's start cycle and its first ramp start
      - Frame starts and overrun
-     - no case
+     - ``registers_abort_before_first_ramp``
    * - ABORT against descriptors, beats and markers at the crossing
      - Abort, Crossing backlog
      - ``*_abort_marker_backlog_*``, ``*_abort_owed_marker_then_run``

@@ -26,4 +26,7 @@ PORTS_BOTH_TESTS := \
 	registers_port_writes_bready_low \
 	registers_port_reads_meet_writes \
 	registers_port_side_effects_meet \
-	registers_port_first_cycle_after_reset
+	registers_port_first_cycle_after_reset \
+	registers_err_clears_meet_events \
+	registers_err_count_saturates \
+	registers_abort_before_first_ramp
