@@ -155,7 +155,7 @@ Several units now register their inputs, which moves internal cycles at the cros
 Where requests meet
 -------------------
 
-Each place where :doc:`interface` orders two requests on one register, table, buffer or port has the CI case below for its stated outcome. The same-cycle rule of SKIPPED_CHIRPS cannot be pinned at the ports, because the core cycle in which a skipped chirp is counted is not visible there and a clear one cycle before it gives the same reads as a correct same-cycle merge. It is marked as not checked. For ERR_STATUS and ERR_COUNT the cycle of a SYNC_TIMEOUT event is placed through ``irq`` (see ``registers_err_clears_meet_events``).
+Each place where :doc:`interface` orders two requests on one register, table, buffer or port has the CI case below for its stated outcome. The core cycle of an event is not visible at the ports, and a clear one cycle before the event gives the same reads as a correct same-cycle merge. For ERR_STATUS, ERR_COUNT and SKIPPED_CHIRPS the cases place the event through the rise of ``irq`` that the same event causes (see ``registers_err_clears_meet_events``).
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +186,7 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - ``*_irq_clears_meet_events``, and ``registers_err_clears_meet_events`` for ERR_STATUS
    * - A write to ERR_COUNT or SKIPPED_CHIRPS and an event in the same cycle, two events in one cycle
      - The count reads 1, and two events count two
-     - Two events in one cycle: ``review_br4_write_and_read_error_same_cycle``. A write to ERR_COUNT against an event: ``registers_err_clears_meet_events``. A write to SKIPPED_CHIRPS against a skipped chirp is not checked.
+     - Two events in one cycle: ``review_br4_write_and_read_error_same_cycle``. A write to ERR_COUNT against an event: ``registers_err_clears_meet_events``. A write to SKIPPED_CHIRPS against a skipped chirp: ``stream_skipped_clears_meet_chirps`` (head build).
    * - ERR_COUNT and SKIPPED_CHIRPS at their limits
      - The count holds at 0xFFFF (ERR_COUNT) or 0xFFFFFFFF (SKIPPED_CHIRPS), and a write clears it there
      - ERR_COUNT: ``registers_err_count_saturates``. SKIPPED_CHIRPS needs 2\ :sup:`32` - 1 skipped chirps, which no simulation reaches, and is not checked.
@@ -313,6 +313,9 @@ The register-port cases run on both builds with a script that times each of AW, 
    * - ``registers_err_clears_meet_events``
      - A slave with no ``sync_in`` and SYNC_TIMEOUT 64 raises SYNC_TIMEOUT every 64 ADC cycles, with IRQ_ENABLE.ERROR alone. Before each event IRQ_STATUS.ERROR is cleared, and a W1C of ERR_STATUS.SYNC_TIMEOUT or a write of ERR_COUNT[SYNC_TIMEOUT] (after a clear of the count) is presented 6 cycles before to 6 cycles after the place that meets the predicted event, twice each. The event's cycle is the rise of ``irq``, and the cycle in which a write acts is placed by the fall of ``irq`` after a W1C of IRQ_STATUS.ERROR with no event near (4 cycles after the write is taken in ``make -C dv/tests run-case`` at seeds 1 to 3 of both builds on the RTL of 4db2d99). The reading assumes that an event sets IRQ_STATUS.ERROR in the cycle it sets ERR_STATUS and ERR_COUNT, and that a write to any of the three acts in the same cycle after its handshake.
      - A write that acts in the cycle of the event or before it leaves the bit set and the count at 1, a later one leaves the bit clear and the count at 0. The sweep must meet the event in its own cycle at least once for each register.
+   * - ``stream_skipped_clears_meet_chirps``
+     - Head build. One slot of 64 loops at N = 128, IDLE 120, no dither, FRAME_PERIOD 8,000 ADC cycles above the frame, 16 frames. ``m_axis_tready`` is held low from each frame's start to its last chirp's end, so the descriptor FIFO fills and the frame skips its later chirps. IRQ_STATUS.ERROR is cleared 40 ADC cycles after each chirp start of frame 1, which finds the first skipped chirp (chirp 22 at seeds 1 to 3) as the one that moves SKIPPED_CHIRPS, and the rise of ``irq`` from its FIFO_OVERFLOW 22 to 23 core cycles after the core edge of its ramp start. In frames 2 to 15 a write to SKIPPED_CHIRPS is presented 6 cycles before to 7 cycles after the place that meets that count, with the write's lag placed as in ``registers_err_clears_meet_events``. The reading assumes that the chirp is counted in the cycle its FIFO_OVERFLOW sets IRQ_STATUS.ERROR.
+     - A write that acts in the cycle of the count or before it leaves SKIPPED_CHIRPS at 1, a later one at 0. A frame whose rise lands more than 2 cycles from the prediction is not counted, at least 10 must be, and one of them must meet the count in its cycle.
    * - ``registers_err_count_saturates``
      - The slave with SYNC_TIMEOUT 2, so an event every two ADC cycles, about 135,000 ADC cycles. ERR_COUNT[SYNC_TIMEOUT] is read every 12,288 ADC cycles until it reads 0xFFFF, four more times 1,000 ADC cycles apart, then cleared with a write and read 400 ADC cycles later.
      - The count follows the ADC cycles since RUN divided by 2 (within the start and read latencies) up to 0xFFFF, holds there with bits [31:16] at 0, and counts again from 0 after the clear. ERR_STATUS reads SYNC_TIMEOUT alone.

@@ -718,7 +718,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``registers_err_clears_meet_events``
    * - Write to ERR_COUNT or SKIPPED_CHIRPS and an event in one cycle
      - Collisions on one register
-     - ``registers_err_clears_meet_events`` for ERR_COUNT. No case for SKIPPED_CHIRPS, because the ports cannot place the cycle in which a skipped chirp is counted.
+     - ``registers_err_clears_meet_events`` for ERR_COUNT, ``stream_skipped_clears_meet_chirps`` for SKIPPED_CHIRPS (head build)
    * - Two events of one error in one cycle, and AXI_ERR_INFO for a write and a read error
      - Collisions on one register, Register map
      - ``review_br4_write_and_read_error_same_cycle``

@@ -93,7 +93,7 @@ LONG_FULL += $(BACKEND_LONG_TESTS)
 
 # Memory and register port cases
 include $(ROOT)/dv/tests/ports.mk
-HEAD_TESTS += $(PORTS_BOTH_TESTS)
+HEAD_TESTS += $(PORTS_BOTH_TESTS) $(PORTS_HEAD_TESTS)
 FULL_TESTS += $(PORTS_FULL_TESTS) $(PORTS_BOTH_TESTS)
 LONG_FULL += $(PORTS_LONG_TESTS)
 

@@ -30,3 +30,6 @@ PORTS_BOTH_TESTS := \
 	registers_err_clears_meet_events \
 	registers_err_count_saturates \
 	registers_abort_before_first_ramp
+
+# Register cases of the head build
+PORTS_HEAD_TESTS := stream_skipped_clears_meet_chirps

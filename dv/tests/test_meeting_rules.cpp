@@ -308,6 +308,138 @@ void abort_before_first_ramp(TestContext& ctx) {
   ctx.check(errors == 0, format("ERR_STATUS 0x%03x after the run", errors));
 }
 
+
+#if !defined(CTG_BUILD_FULL)
+
+// SKIPPED CHIRPS AGAINST A CLEAR
+
+// The stream port is held from each frame's start to its last chirp's end,
+// so the descriptor FIFO fills and the frame skips its later chirps. Only
+// the first skipped chirp raises an error (FIFO_OVERFLOW) that can be seen
+// on irq, so IRQ_STATUS.ERROR is cleared in each idle gap and the first
+// frame finds which chirp that is and how far its rise lies from the core
+// edge of its ramp start. Each later frame presents a write to
+// SKIPPED_CHIRPS 6 cycles before to 6 cycles after the place that meets
+// that count, with the write's own lag placed as in the ERR_COUNT case and
+// the same reading of the event: SKIPPED_CHIRPS counts the chirp in the
+// cycle FIFO_OVERFLOW sets IRQ_STATUS.ERROR. A write at or before the count
+// leaves 1, a later one 0.
+void skipped_clears_meet_chirps(TestContext& ctx) {
+  Bench bench(ctx.seed);
+  std::mt19937_64& random = bench.sim.random();
+  bench.power_on();
+  Device& dut = bench.dut();
+  Sim& sim = bench.sim;
+  IrqEdges edges;
+  track_irq(sim, dut, edges);
+  model::Config config = small_config(random);
+  config.log2_chirps = 6;
+  for (model::Profile& profile : config.profile) profile.idle = 120;
+  config.dither_en = false;
+  config.frame_period = uint32_t(frame_length(config, 0) + 8000);
+  const unsigned frames = 16;
+  config.frame_limit = frames;
+  program(dut, config);
+  dut.host.write(reg::kIrqStatus, 0x1f);
+  dut.host.write(reg::kIrqEnable, reg::kIrqFrameStart);
+  apply(dut);
+  wait_frame_starts(dut, 1, 1000);
+  const auto schedule = master_frames(config, frame_starts(dut)[0], 0, frames, 1, time_bus(dut));
+  wait_first_ramp(dut, schedule[0].start);
+
+  // Lag of a W1C write to the fall of irq
+  int64_t lag = -1;
+  {
+    const size_t falls = edges.falls.size();
+    const int64_t taken = scripted_write(sim, dut, reg::kIrqStatus, reg::kIrqFrameStart, sim.core_cycle() + 4);
+    sim.run_until([&] { return edges.falls.size() > falls; }, 100, "irq to fall after the clear");
+    lag = edges.falls.back() - taken;
+  }
+  dut.host.write(reg::kIrqEnable, reg::kIrqError);
+  ctx.note(format("irq falls %lld cycles after a W1C of IRQ_STATUS.FRAME_START is taken", (long long)lag));
+
+  auto hold_stream = [&](const model::FrameSchedule& frame) {
+    wait_adc_cycle(sim, frame.start - 20);
+    const int64_t until = sim.core_cycle_at(sim.adc_edge(frame.last_end));
+    dut.stream.stall(until - sim.core_cycle());
+  };
+  auto ramp_core = [&](const model::ChirpEvent& chirp) { return sim.core_cycle_at(sim.adc_edge(chirp.ramp)); };
+
+  // First skipped chirp of frame 1
+  int first = -1;
+  int64_t reach = 0;
+  hold_stream(schedule[1]);
+  for (size_t c = 1; c < schedule[1].chirps.size() && first < 0; ++c) {
+    const model::ChirpEvent& chirp = schedule[1].chirps[c];
+    wait_adc_cycle(sim, chirp.start + 40);
+    clear_error_irq(sim, dut);
+    const size_t rises = edges.rises.size();
+    const uint32_t before = dut.host.read(reg::kSkippedChirps);
+    wait_adc_cycle(sim, chirp.ramp + 60);
+    const uint32_t after = dut.host.read(reg::kSkippedChirps);
+    if (after != before) {
+      ctx.check(after == before + 1 && edges.rises.size() > rises,
+                format("chirp %zu: SKIPPED_CHIRPS %u to %u, %zu rises of irq", c, before, after,
+                       edges.rises.size() - rises));
+      if (edges.rises.size() > rises) {
+        first = int(c);
+        reach = edges.rises[rises] - ramp_core(chirp);
+      }
+    }
+  }
+  if (first < 0)
+    throw Failure(format("frame 1 skipped no chirp under the held stream port (SKIPPED_CHIRPS %u)",
+                         dut.host.read(reg::kSkippedChirps)));
+  ctx.note(format("chirp %d is the first skipped, irq rises %lld core cycles after its ramp start", first,
+                  (long long)reach));
+
+  // Sweep over the later frames
+  std::map<int64_t, std::pair<int, int>> table;  // distance from meeting: trials, 1 read
+  int trials = 0;
+  for (unsigned f = 2; f < frames; ++f) {
+    const int offset = int(f) - 2 - 6;
+    const model::FrameSchedule& frame = schedule[f];
+    const model::ChirpEvent& chirp = frame.chirps[size_t(first)];
+    hold_stream(frame);
+    wait_adc_cycle(sim, chirp.start + 40);
+    clear_error_irq(sim, dut);
+    const size_t rises = edges.rises.size();
+    const int64_t predicted = ramp_core(chirp) + reach;
+    const int64_t taken = scripted_write(sim, dut, reg::kSkippedChirps, uint32_t(random()) | 1, predicted - lag - offset);
+    sim.run_until([&] { return edges.rises.size() > rises || sim.adc_cycle() > chirp.ramp + 60; }, 4000,
+                  "the skipped chirp");
+    if (edges.rises.size() == rises) {
+      ctx.check(false, format("frame %u: no error raised at chirp %d", f, first));
+      continue;
+    }
+    const int64_t event = edges.rises[rises];
+    const uint32_t value = dut.host.read(reg::kSkippedChirps);
+    const int64_t distance = event - taken - lag;
+    if (std::abs(event - predicted) > 2) {
+      ctx.note(format("frame %u: irq rose %lld cycles from the prediction, trial not counted", f,
+                      (long long)(event - predicted)));
+      continue;
+    }
+    ++trials;
+    auto& row = table[distance];
+    ++row.first;
+    row.second += value == 1;
+    const uint32_t expected = distance >= 0 ? 1 : 0;
+    ctx.check(value == expected,
+              format("frame %u: SKIPPED_CHIRPS written %lld cycles %s its first skipped chirp was counted reads %u, "
+                     "%u expected",
+                     f, (long long)std::abs(distance), distance > 0 ? "before" : distance < 0 ? "after" : "in the cycle",
+                     value, expected));
+  }
+  for (const auto& [distance, row] : table)
+    ctx.note(format("SKIPPED_CHIRPS, count %+lld cycles after the write acts: %d trials, %d read 1", (long long)distance,
+                    row.first, row.second));
+  ctx.check(table.count(0) != 0, "no write met the count in its cycle");
+  ctx.check(trials >= 10, format("%d of %u frames placed the count as predicted", trials, frames - 2));
+}
+
+#endif
+
 }  // namespace
 
 // ERR_STATUS and ERR_COUNT writes swept across a SYNC_TIMEOUT event
@@ -318,5 +450,10 @@ CTG_TEST(registers_err_count_saturates) { err_count_saturates(ctx); }
 
 // ABORT between a frame's start cycle and its first ramp start
 CTG_TEST(registers_abort_before_first_ramp) { abort_before_first_ramp(ctx); }
+
+#if !defined(CTG_BUILD_FULL)
+// SKIPPED_CHIRPS writes swept across a chirp skipped at the descriptor FIFO
+CTG_TEST(stream_skipped_clears_meet_chirps) { skipped_clears_meet_chirps(ctx); }
+#endif
 
 }  // namespace ctg::tests
