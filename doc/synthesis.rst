@@ -751,45 +751,61 @@ Gate-level checks
 
 The full case does not compare the RD map at the CFAR input, because its monitor binds into ``ctg_cfar``, and it runs no float check. Both simulations have zero delays and no clock tree, so no path delay or timing check is simulated. ``dv/gate/run.sh --rtl head|full DIR`` builds the same case into the RTL harness with the bound checkers, which gives the reference for a netlist run. ``gate_full_short`` passes on the RTL for seeds 1 to 12 (commit db2812b), and seed 1 of both cases again on commit a9c213f (63,599 and 44,129 core cycles).
 
-Head netlist of commit a639d21
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Head netlist
+~~~~~~~~~~~~
 
-``make gate`` passed on the netlist of commit a639d21 in 4,460 s on the shared machine with three build jobs, from a clone of that commit with the gate-level files of commit 3c6c0e7. The peak memory of a step is that of its largest process.
+``make gate`` last passed on the head netlist of commit 04e819e (866,650 cells with 338 macros), from a clone of that commit, in 2,980 s with two build jobs on two cores of the shared machine beside a layout and other builds. It passed before on the netlist of commit a639d21 in 4,460 s with three build jobs, from a clone with the gate-level files of commit 3c6c0e7. The peak memory of a step is that of its largest process.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Wall time (s)
-     - Peak memory (MiB)
+     - 04e819e, wall time (s)
+     - 04e819e, peak memory (MiB)
+     - a639d21, wall time (s)
+     - a639d21, peak memory (MiB)
    * - Yosys flattening with the cells' Liberty functions
+     - 287
+     - 10,058
      - 375
      - 9,924
    * - model library
+     - 12
+     - 146
      - 13
      - 146
    * - Verilator translation
+     - 734
+     - 12,685
      - 896
      - 12,620
    * - C++ build of the harness
+     - 1,521
+     - 833
      - 1,317
      - 947
    * - harness run of ``gate_stream_short``
+     - 25
+     - 57
      - 56
      - 57
    * - Icarus compile
+     - 191
+     - 9,756
      - 130
      - 9,574
    * - Icarus run, 4,096 cycles after reset
+     - 1,755
+     - 3,598
      - 1,673
      - 3,542
 
-``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets equal the model. In the Icarus run every control output was known at the end of reset and in each of the 4,096 cycles after it. The Icarus run covers reset and an idle device only, with no register access and no frame, and the harness run uses the cells' Liberty functions rather than their Verilog models.
+In both runs ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets equal the model. In the Icarus run all 14 control outputs were known in each of the 4,096 cycles after reset. At the end ``m_axis_tdata`` was still unknown in all 128 bits with ``m_axis_tvalid`` low, because no chirp had been written. The Icarus run covers reset and an idle device only, with no register access and no frame, and the harness run uses the cells' Liberty functions rather than their Verilog models.
 
 Memory of the full netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full netlist was not simulated, because it does not fit the machine (24,104 MiB, shared with a layout and other builds at all times). We estimate each step's peak memory from the head run, scaled by the number of cells, here for the netlist of commit 7f5c1ca (1,951,950 cells, 2.30 times the head netlist).
+The full netlist was not simulated, because it does not fit the machine (24,104 MiB, shared with a layout and other builds at all times). We estimate each step's peak memory from the head run of a639d21, scaled by the number of cells, here for the netlist of commit 7f5c1ca (1,951,950 cells, 2.30 times the head netlist).
 
 .. list-table::
    :header-rows: 1
@@ -834,4 +850,4 @@ What was not run
 * Only ctg_bfp and ctg_out_list are routed, both with the clock tree and port-delay settings from before the changes above. No layout has run with the port delays of commit 210f029, and ctg_out has no layout result, none with the falling-edge write port of df08890.
 * ctg_adc, ctg_ifm and ctg_rfft were not placed whole, and no unit at its reduced size has been placed or routed.
 * DRC and LVS were run for no unit.
-* The full netlist was not simulated, only seed 1 of the head netlist of a639d21 was, and the head netlist of 04e819e was not simulated.
+* The full netlist was not simulated, and the head netlists of a639d21 and 04e819e were simulated at seed 1 only. The head netlist of 04e819e predates df08890.

@@ -424,7 +424,7 @@ A release needs the criteria below. The status column gives the last measurement
    * - Coverage of 90 % of lines and branches in every unit, with the cover points of the cases above. The list's cover point is a list burst waiting behind a list address held by the slave (BR2). A list burst cannot wait behind write-back bursts, because the list starts after the last write-back response (BR1).
      - Met in ``make test coverage`` of the ``.ci/run`` of commit 89d9caa, every unit at 90 % or more and 7 of 7 cover points (98.5 % of lines and 98.4 % of branches overall at commit 736ca34).
    * - SymbiYosys proofs at small sizes of ordering, exclusive bank ownership, nothing lost or duplicated in the crossing FIFOs and the write buffer, and progress within a bound, each also as concurrent SVA run in Verilator.
-     - Partly met. The 29 tasks of ``make formal`` pass on commit 9baf502, and the 25 before the cube count proof passed in the ``.ci/run`` of commit 89d9caa and on b7b8a05 (see :doc:`verification`, Formal proofs). The asynchronous FIFO proof is bounded at 36 steps, the write buffer of ctg_cube has no proof of its own, and the crossing rules under ABORT and commit have none.
+     - Partly met. The 25 tasks of ``make formal`` before the cube count proof passed in the ``.ci/run`` of commit 89d9caa and on b7b8a05, and the four tasks of that proof pass on commit 9baf502 (see :doc:`verification`, Formal proofs). The whole target of 29 tasks has no run on a recorded commit. The asynchronous FIFO proof is bounded at 36 steps, the write buffer of ctg_cube has no proof of its own, and the crossing rules under ABORT and commit have none.
    * - The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
      - Met for the head build on commit a639d21 (``make gate``). The full netlist of commit 89e4be2 was not simulated.
    * - Every block through ``make pnr`` with every net routed, no routing violation and no negative setup or hold slack at both corners.

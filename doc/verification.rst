@@ -846,7 +846,7 @@ Formal proofs
 
 SymbiYosys proves the blocks where simulation most easily misses a fault: ordering, exclusive ownership of a channel, words lost or duplicated, and progress within a bound. Each proof has one harness and one ``.sby`` file in ``dv/formal``, and it is run at small parameter sizes. The harness drives the block's inputs freely, adds only the assumptions listed below and checks the properties with immediate assertions or a one-expression ``assert property``, which is what Yosys reads through ``read_slang``. Every rule a proof checks is also written as a concurrent assertion in the block's bound checker under ``rtl/sva``, so the simulations check it too. The helper assertions that only tie a harness to its block (the tracked word still inside, a pointer equal to a count, the read count equal to the slave's) are not repeated there.
 
-``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). On commit b7b8a05, after the changes to the cube buffer proof, the angle fetch and the list writer, they passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. With the cube count proof of commit 9baf502 the target has 29 tasks, which passed on that commit in 819 s with two jobs on the shared machine, the four new tasks taking 7, 8, 221 and 83 s.
+``make formal`` runs every task of every ``.sby`` file with ``dv/formal/run.sh``, ``FORMAL_JOBS`` tasks at a time (2 by default) and longest first by ``scripts/test_seconds.tsv``, and writes each task under ``$(BUILD)/formal``. A task that fails, errors or runs over 900 s fails the target, and so does a missing tool. The 25 tasks passed in 359 s of wall time with two jobs in the ``.ci/run`` of commit 736ca34 on eight shared cores, the longest being the ring cover (165 s) and the write-arbiter proof (126 s). On commit b7b8a05, after the changes to the cube buffer proof, the angle fetch and the list writer, they passed in 326 s with two jobs, the ring cover taking 144 s and the write-arbiter proof 127 s, and the task times in the table below are from that run. With the cube count proof of commit 9baf502 the target has 29 tasks. On 9baf502 the four new tasks passed alone in 4 s (``small``), 4 s (``built``), 122 s (``cover_list``) and 179 s (``cover_wb``). The whole target of 29 tasks has passed once, in 819 s with two jobs, on a working tree whose commit was not kept, so that run is not cited as a result.
 
 Order and loss are checked with a one-word scoreboard. The harness picks the tracked word with a free input at any push, stores its data and counts the words ahead of it. When those have left, the word that leaves must equal the stored one. Since any word can be the tracked one, a proof that holds for the tracked word holds for every word, so the order is kept and no word is lost, duplicated or invented.
 
