@@ -35,6 +35,7 @@ module ctg_tmg_checker
     input logic                                        chirp_first,
     input logic                                        launch,
     input logic                                        adopt,
+    input logic                                        plan_adopt,
     input logic                                        core_up,
     input logic                                        abort,
     input logic                                        configured,
@@ -196,6 +197,24 @@ module ctg_tmg_checker
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n) adopt |-> pending_ready)
   else $error("adopted a copy that was not usable");
 
+  // The first chirp of a frame is planned from the pending copy exactly when that copy is
+  // adopted at the launch or a cycle before it, so a frame never mixes the plan of one
+  // generation with the fields of another.
+  logic adopt_q;
+
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      adopt_q <= 1'b0;
+    end else begin
+      adopt_q <= adopt;
+    end
+  end
+
+  a_launch_adopts_its_plan :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    launch |-> plan_adopt == (adopt || adopt_q))
+  else $error("frame started with a plan from one generation and the fields of another");
+
   a_adopt_idle_or_start :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
     adopt |-> launch || (state == ST_STOPPED) || (state == ST_WAIT_SYNC))
@@ -349,6 +368,7 @@ bind ctg_tmg ctg_tmg_checker u_tmg_checker (
     .chirp_first(u_sequencer.chirp_q.first),
     .launch(u_sequencer.launch),
     .adopt(u_sequencer.adopt),
+    .plan_adopt(plan_sequencer_chirp.adopt),
     .core_up(receiver_sequencer_core_up),
     .abort(receiver_sequencer_abort),
     .configured(u_sequencer.configured_q),
