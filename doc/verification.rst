@@ -814,7 +814,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``cascade_sync_and_dither``, ``commit_waits_for_adoption``, ``dr2_slave_timeout_then_master``
    * - A slave's sync edge in the cycle it adopts a generation
      - Cascade, which leaves the order free
-     - no case
+     - no case places the edge on the adoption. The ``ctg_tmg`` checker's ``a_launch_adopts_its_plan`` holds every frame start of every case to one generation
 
 Continuous integration
 ----------------------
