@@ -702,7 +702,7 @@ On commit f7e26e0, after the credit loop of the angle fetch lost two cycles and 
 Requests that meet
 ------------------
 
-The table lists the places where two requests meet on one register, table, buffer or port, with the section of :doc:`interface` that gives the outcome and the case that runs it. The model holds no register, ownership or abort state, so for these rows the expected outcome is coded in the case from :doc:`interface`. A leading ``*_`` stands for the ``stream_`` case of the head build and the ``full_`` or ``review_`` case of the full build. "Not stated" marks a meeting point whose outcome :doc:`interface` does not give yet. Those points wait for a decision in the specification, and no case checks them. The stimulus of each case is described in :doc:`test_plan` or :doc:`verification_tests`.
+The table lists the places where two requests meet on one register, table, buffer or port, with the section of :doc:`interface` that gives the outcome and the case that runs it. The model holds no register, ownership or abort state, so for these rows the expected outcome is coded in the case from :doc:`interface`. A leading ``*_`` stands for the ``stream_`` case of the head build and the ``full_`` or ``review_`` case of the full build. The stimulus of each case is described in :doc:`test_plan` or :doc:`verification_tests`.
 
 .. list-table::
    :header-rows: 1
@@ -781,13 +781,13 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
    * - A frame start in the cycle its buffer is freed
      - Cube writes
-     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_start_on_free``, ``a_free_taken``): a frame takes the buffer when its held level is low in the cycle the start reaches the block. The ports cannot place that cycle.
+     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_start_on_free``, ``a_free_taken``), in which a frame takes the buffer when its held level is low in the cycle the start reaches the block. The ports cannot place that cycle.
    * - CUBE_RELEASE against a buffer that is written, in the back end or returning
      - Collisions on one register, Cube writes
      - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``, ``full_cube_releases_meet_ends``, which cannot place a release against the cycle a frame ends
    * - CUBE_HOLD set or cleared in the cycle a buffer returns
      - Collisions on one register
-     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_done_to_kept_or_free``, ``a_backend_release_to_owner``): the buffer is kept when CUBE_HOLD is set before the cycle the end reaches the block. The ports cannot place that cycle.
+     - no top-level case. The ``ctg_seq_cube`` proof holds the block to its own reading (``a_done_to_kept_or_free``, ``a_backend_release_to_owner``), in which the buffer is kept when CUBE_HOLD is set before the cycle the end reaches the block. The ports cannot place that cycle.
    * - BACKEND_PAUSE against queued frames
      - Back end
      - ``review_br7_pause_new_tables_and_size``, ``review_br7_long_pause_drops``, ``review_br10_queued_frame_keeps_geometry``
@@ -799,7 +799,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``stream_descriptor_fifo_full_frame_aborted``
    * - Several frames ending in one cycle, as seen in FRAME_STATUS
      - Interrupts and errors
-     - ``stream_abort_ends_two_frames`` (ABORT ending two frames). A dropped frame against another end is run by no case
+     - ``stream_abort_ends_two_frames`` (ABORT ending two frames). A dropped frame against another end is run by no case.
    * - An ADC-domain reset against a commit, an APPLY, a writing frame, the crossing and the back end
      - Clocks and resets, Configuration generations, Cube writes, Back end
      - ``dr2_adc_reset_then_apply``, ``review_descriptor_fifo_full_adc_reset``, ``full_adc_reset_mid_frame``, ``full_drop_pending_frame_restart``, ``backend_adc_reset_mid_list``, ``reset_adc_alone_mid_frame``, ``frontend_reset_adc_mid_chirp``
@@ -814,7 +814,7 @@ The table lists the places where two requests meet on one register, table, buffe
      - ``cascade_sync_and_dither``, ``commit_waits_for_adoption``, ``dr2_slave_timeout_then_master``
    * - A slave's sync edge in the cycle it adopts a generation
      - Cascade, which leaves the order free
-     - no case places the edge on the adoption. The ``ctg_tmg`` checker's ``a_launch_adopts_its_plan`` holds every frame start of every case to one generation
+     - no case places the edge on the adoption. The ``ctg_tmg`` checker's ``a_launch_adopts_its_plan`` holds every frame start of every case to one generation.
 
 Continuous integration
 ----------------------
