@@ -392,6 +392,16 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - all pass in under 1 s each. The port took AW and W each on its own, whichever came first, gave the response 4 cycles after the later of the two, took the next access only once the previous response was taken, and held a read presented between the AW and W of a write until that write was answered, so the read returned the new value
    * - the 46 CI cases that touch the ports of ctg_cube and ctg_seq (``registers_*``, ``full_write_stall*``, ``ports_*``, the cases with ``error`` or ``abort`` in their names), 31 of the full build and 15 of the head build, seed 1, at 78b3ee6, at fbee5e0 and at f204925, whose cube port registers the read beat and the write response
      - all pass on the three commits
+   * - the CI set of both builds (141 cases, 93 of the full build and 48 of the head build), seed 2, on 04e819e, each case in its own ``dv/tests/run_tests.sh`` call, three at a time, longest first, with other jobs on the machine
+     - all pass, in 2,078 s of wall time (up to 1,233 s a case, ``full_peak_beat_rate_write_stall``). The seven back-end cases that run the float check of their frames failed at first because our runner did not set ``CTG_PY_DIR``, which only ``dv/tests/backend.mk`` exports, and they passed when run again with it (105 s)
+   * - the CI set, seed 3, on 04e819e, the same way
+     - all pass, in 1,641 s
+   * - the four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases, seeds 1 and 4 to 20, on 04e819e (seeds 2 and 3 in the rows above)
+     - 125 of 126 runs pass, in 2,137 s, and no assertion of a bound checker fired at any of the 20 seeds. ``backend_cfar_limits`` fails at seed 8 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list of its five frames equal the model, but in frame 3 one map cell near 2\ :sup:`24` - 1 leaves 48 decisions (2.21 %) out of the float comparison, above the check's 1 % limit
+   * - the other 65 CI cases with random stimulus (names with random, abort, backlog, ``review_``, ``backend_`` or ``ports_``), 53 of the full build and 12 of the head build, seeds 4, 5 and 6, on 04e819e, the same way
+     - 194 of 195 runs pass, in 378, 663 and 654 s for the three seeds. ``backend_size_s12_nc16`` fails at seed 4 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list equal the model, but 15 map cells at 2\ :sup:`24` - 1 and one near it leave 33 decisions (1.61 %) out of the float comparison. Seeds 7 to 10 were not run for lack of time
+   * - ``backend_cfar_limits`` at seed 8 and ``backend_size_s12_nc16`` at seed 4 on b249dcd, whose RTL differs from 04e819e
+     - both fail as on 04e819e, with the same write-back, RD map and list equal to the model and the same decisions left out of the float check
    * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706, 04e819e and dea53a8
      - see below
 
