@@ -468,7 +468,7 @@ Verification
 
 All twelve cases of the CI set passed in the last run. The checker also asserts that no client has more than 64 write bursts granted and not answered (``a_granted_limit``), and that each back-end write client has at most 64 bursts accepted at its port and not answered at B, two per write-back record and one per list address, with nothing accepted at that count (``a_wb_open_limit``, ``a_wb_stop_at_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``). The write-back count is checked only from the client's first write-idle cycle after both the abort and its registered copy have fallen, because records taken around an abort can be dropped, one taken in the cycle after the abort falls included. For the write-idle levels it asserts that no burst of a client is unanswered at the slave while the client's bit is high (``a_idle_nothing_at_slave``), that no list or write-back burst is then open at the port (``a_list_idle_nothing_open``, ``a_wb_idle_nothing_open``), that bits 1 and 2 are low in the cycle after a transfer of their client is taken (``a_wb_idle_falls``, ``a_list_idle_falls``, not for a record dropped after an abort) and that bit 3 stays high (``a_angle_write_idle``). The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus those in the address buffer and a last beat still in the read-data port register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
-The same rules are proved on the whole unit by ``dv/formal/ctg_cube_counts.sby`` (``make formal``). The harness drives every input of the write side freely, with a write buffer of two records, and keeps the read path idle, because it shares no state with the write counts. Its slave answers a write ID only while it holds an address of that ID unanswered. The ``small`` task has channel queues of one entry and two front-end tags, and the ``built`` task the built queues of four entries and 64 tags. Both are proved by induction of depth 3 (smtbmc with Yices), with helper assertions that tie the harness counts to the unit's input buffer, intake, issue stage, queues, address buffer, response register and counts. The two cover tasks fill one client at full rate at the built queue depth, with the front end off and every response held back. The list reaches 64 open bursts at step 66. The write-back stops granting at 50 and refuses records at 62 open bursts (step 85), two short of 64, because its data queue cannot hold the beats of every record whose bursts wait ungranted, so ``c_wb_open_at_limit`` was not reached there. Whether another timing reaches it was not shown. On commit 7348bb3 ``make formal`` passed all 29 tasks in 819 s with two jobs on the shared machine, the four tasks of this proof taking 7 s (``small``), 8 s (``built``), 221 s (``cover_wb``) and 83 s (``cover_list``). On the same commit the 93 full-build cases of the CI set passed at seed 1 with the new assertions, among them ``ports_write_responses_held_to_limit``, which reached 64, 50 and 60 bursts open at the port for the front end, the write-back and the list.
+The same rules are proved on the whole unit by ``dv/formal/ctg_cube_counts.sby`` (``make formal``). The harness drives every input of the write side freely, with a write buffer of two records, and keeps the read path idle, because it shares no state with the write counts. Its slave answers a write ID only while it holds an address of that ID unanswered. The ``small`` task has channel queues of one entry and two front-end tags, and the ``built`` task the built queues of four entries and 64 tags. Both are proved by induction of depth 3 (smtbmc with Yices), with helper assertions that tie the harness counts to the unit's input buffer, intake, issue stage, queues, address buffer, response register and counts. The two cover tasks fill one client at full rate at the built queue depth, with the front end off and every response held back. The list reaches 64 open bursts at step 66. The write-back stops granting at 50 and refuses records at 62 open bursts (step 85), two short of 64, because its data queue cannot hold the beats of every record whose bursts wait ungranted, so ``c_wb_open_at_limit`` was not reached there. Whether another timing reaches it was not shown. On commit 9baf502 the four tasks of this proof passed in 4 s (``small``), 4 s (``built``), 122 s (``cover_list``) and 179 s (``cover_wb``), run one at a time by SymbiYosys on the shared machine. On commit b930770, which holds the same RTL and checker, the 96 full-build cases of the CI set ran at seed 1 with the new assertions (``make -C dv/tests run-case``). 95 passed, among them ``ports_write_responses_held_to_limit``, which reached 64, 50 and 60 bursts open at the port for the front end, the write-back and the list. ``angle_ar1_fetch_s12_nc64_r64_one_vector`` failed on its latency bound (494,693 cycles against 459,296), as listed in its known issue, with no assertion fired.
 
 As a check of the harness we applied faults to copies of the tree, and the ``small`` task failed on each: a write-back grant limit one higher (``a_wb_stop_at_limit``), a list grant limit one higher (``a_list_stop_at_limit``), the write-back idle level without the input buffer (``a_wb_idle_falls``, ``a_wb_idle_nothing_open``) and the list idle level without the data queue (``a_list_idle_falls``). With the exactness rule of commit e43d619, which made the write-back count exact again while the registered abort was still high, a bounded check of the harness fails ``a_wb_idle_nothing_open`` at step 3.
 
