@@ -243,7 +243,7 @@ These cases drive the handshakes of the two bus ports to their limits and take t
      - As above, and a run of at least 16 B handshakes in consecutive cycles.
    * - ``ports_write_responses_held_to_limit``
      - One slot of 64 loops with 128 bins, noise at -35 dBFS and both CFAR arms off, so each frame lists several hundred records in more than 64 list bursts. Every write response is held back until one write ID has 64 bursts taken and not answered, or no write address has been taken for 500 cycles with bursts open. The held responses then leave in consecutive cycles, and the next hold begins once every burst open at the release is answered, over the whole run.
-     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires at least one release on a stopped write address channel and at least 48 open bursts of the write-back and 60 of the list. :doc:`units/cube` stops granting them at 50 and 60 open bursts since commit e43d619 (48 for the write-back from 6ca84a6 to e43d619). The cube checker asserts the same limit of 64 inside the unit, and ``ctg_cube_counts`` proves it (see Formal properties). At seed 1 on commit 04e819e the case passes with the front end, the write-back and the list at 64, 50 and 60 open bursts.
+     - As above, at most 64 bursts taken and not answered for each of the front end, the write-back and the list (counted at the port by AWID, from the AW handshake to the B handshake), and nothing outstanding at the end. The stimulus check requires at least one release on a stopped write address channel and at least 50 open bursts of the write-back and 60 of the list. :doc:`units/cube` stops granting them at 50 and 60 open bursts since commit e43d619 (48 for the write-back from 6ca84a6 to e43d619). The cube checker asserts the same limit of 64 inside the unit, and ``ctg_cube_counts`` proves it (see Formal properties). At seed 1 on commit 04e819e the case passes with the front end, the write-back and the list at 64, 50 and 60 open bursts.
    * - ``ports_readies_toggle_every_cycle``
      - ``m_axi_awready``, ``wready`` and ``arready`` high only in every other cycle over the whole run.
      - As above.

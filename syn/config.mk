@@ -82,7 +82,8 @@ export CORE_UTILIZATION ?= 40
 # The macros' Liberty views carry no clock insertion delay, so the flow's default of a
 # separate macro tree padded to the average register latency gains nothing here. That
 # default left the packet buffer of ctg_out up to 82 ps short of hold at its write pins.
-# Without insertion delay handling the macros are sinks of the one balanced tree.
+# Without insertion delay handling the macros are sinks of the one tree with the registers,
+# but their heavy clock pins still arrive about 240 ps after the registers' at BC.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 
 # HOLD REPAIR

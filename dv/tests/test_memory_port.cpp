@@ -367,8 +367,8 @@ void responses_held_to_limit(TestContext& ctx) {
     ctx.check(held->most[id] <= HeldResponses::kLimit,
               format("%lld bursts of the %s taken and not answered, at most 64 allowed", (long long)held->most[id],
                      names[id]));
-  ctx.check(held->at_idle > 0 && held->most[1] >= 48 && held->most[2] >= 60,
-            format("the stimulus must hold the write-back and the list at their grant limits (48 and 60 open): %lld "
+  ctx.check(held->at_idle > 0 && held->most[1] >= 50 && held->most[2] >= 60,
+            format("the stimulus must hold the write-back and the list at their grant limits (50 and 60 open): %lld "
                    "and %lld seen, %lld releases on a stopped AW",
                    (long long)held->most[1], (long long)held->most[2], (long long)held->at_idle));
   ctx.check(held->total() == 0, format("%lld write bursts unanswered at the end", (long long)held->total()));
