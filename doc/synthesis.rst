@@ -696,13 +696,13 @@ Units after routing
      -
      - no result in three attempts (see Clock tree and hold repair)
    * - ctg_tmg
-     - 9e3eea3
-     -
-     -
-     -
-     - no hold violation after clock tree synthesis, result lost in detailed routing
+     - 33ddfaa
+     - 24,312, 72,897, 4,212 um\ :sup:`2`
+     - +1,518, +1,687
+     - +62.5, +27.0
+     - no routing or antenna violation, 4,395 s with six cores beside other work, adc_clk setup +13,677 ps and hold +23.6 ps at BC (``syn/reports/pnr_ctg_tmg.txt``)
 
-Both routed units were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. The ctg_tmg run on commit 9e3eea3 also took its port delays from the clock ports and used the settings of the second ctg_out attempt. It reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost.
+ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
