@@ -398,8 +398,8 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - all pass, in 1,641 s
    * - the four ``review_abort_marker_backlog_*`` and three ``backend_cfar_*`` cases, seeds 1 and 4 to 20, on 04e819e (seeds 2 and 3 in the rows above)
      - 125 of 126 runs pass, in 2,137 s, and no assertion of a bound checker fired at any of the 20 seeds. ``backend_cfar_limits`` fails at seed 8 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list of its five frames equal the model, but in frame 3 one map cell near 2\ :sup:`24` - 1 leaves 48 decisions (2.21 %) out of the float comparison, above the check's 1 % limit
-   * - the other 65 CI cases with random stimulus (names with random, abort, backlog, ``review_``, ``backend_`` or ``ports_``), 53 of the full build and 12 of the head build, seeds 4 to 7, on 04e819e, the same way
-     - 259 of 260 runs pass, in 378, 663, 654 and 370 s for the four seeds. ``backend_size_s12_nc16`` fails at seed 4 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list equal the model, but 15 map cells at 2\ :sup:`24` - 1 and one near it leave 33 decisions (1.61 %) out of the float comparison. Seeds 8 to 10 were not run for lack of time
+   * - the other 65 CI cases with random stimulus (names with random, abort, backlog, ``review_``, ``backend_`` or ``ports_``), 53 of the full build and 12 of the head build, seeds 4 to 8, on 04e819e, the same way
+     - 324 of 325 runs pass, in 378, 663, 654, 370 and 371 s for the five seeds. ``backend_size_s12_nc16`` fails at seed 4 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list equal the model, but 15 map cells at 2\ :sup:`24` - 1 and one near it leave 33 decisions (1.61 %) out of the float comparison. Seeds 9 and 10 were not run for lack of time
    * - ``backend_cfar_limits`` at seed 8 and ``backend_size_s12_nc16`` at seed 4 on b249dcd, whose RTL differs from 04e819e
      - both fail as on 04e819e, with the same write-back, RD map and list equal to the model and the same decisions left out of the float check
    * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706, 04e819e and dea53a8
