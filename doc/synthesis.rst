@@ -701,6 +701,12 @@ Units after routing
      - +1,518, +1,687
      - +62.5, +27.0
      - no routing or antenna violation, 4,395 s with six cores beside other work, adc_clk setup +13,677 ps and hold +23.6 ps at BC (``syn/reports/pnr_ctg_tmg.txt``)
+   * - ctg_aoa_fetch (QUEUE_DEPTH 2, MANTISSA_W 16)
+     - da5b9d7
+     - 8,023, 21,215, 1,191 um\ :sup:`2`
+     - +704, +882
+     - +81.2, +36.1
+     - no routing or antenna violation, 715 s with six cores beside other work, a part of ctg_aoa at the unit's smallest size (``syn/reports/pnr_ctg_aoa_fetch.txt``)
 
 ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
 
