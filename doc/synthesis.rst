@@ -707,8 +707,20 @@ Units after routing
      - +704, +882
      - +81.2, +36.1
      - no routing or antenna violation, 715 s with six cores beside other work, a part of ctg_aoa at the unit's smallest size (``syn/reports/pnr_ctg_aoa_fetch.txt``)
+   * - ctg_aoa_peak
+     - 5f4f5d6
+     - 2,261, 10,323, 1,523 um\ :sup:`2`
+     - +983, +1,445
+     - +35.8, +17.7
+     - no routing or antenna violation, 432 s, four fakeregfile_128x64 macros with hold +17.7 ps at BC at their inputs (``syn/reports/pnr_ctg_aoa_peak.txt``)
+   * - ctg_aoa_table (MACS 2)
+     - c96e7b5
+     - 399, 1,920, 150 um\ :sup:`2`
+     - +1,654, +1,745
+     - +59.8, +27.2
+     - no routing or antenna violation, 196 s (``syn/reports/pnr_ctg_aoa_table.txt``)
 
-ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
+The three parts of ctg_aoa ran with the settings of ctg_tmg below, at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2. The correction and the beamformer parts (23,992 and 36,366 cells) were not laid out. ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
