@@ -24,6 +24,10 @@ Two builds ship from one set of units:
  s_axil_*, irq <----------------------------+------------- ctg_seq (registers, banks, commit, phases, errors, interrupts)
 ```
 
+## Release 1.0
+
+Release 1.0 is this tree. It has every feature of the customer's requirements listed below, in both builds, and no known fault that corrupts data or hangs. Each figure under Measured results stands against its target with the make target and the commit it ran on. One latency corner misses target 4, layout covers three units and three parts of a fourth, and the full build was not synthesized on this tree. These and the other open points are under Known issues, each with its reason.
+
 ## Features
 
 - Chirp timing engine exact to the ADC cycle: four profiles, a 12-slot TX table with per-transmitter enables and 6-bit phase codes, loop-major chirp order, one LFSR dither value per frame, frame period with the overrun rule, cascade master and slave, gPTP timestamps at every ramp start.
@@ -60,7 +64,7 @@ make lint elab test coverage formal mutants
 | `make long` | Default-frame top-level runs outside the CI set. |
 | `make sweep` | SQNR sweep of the model over tone frequency and level. |
 | `make mutants` | Applies each row of the mutant table `dv/mutants/table.tsv` to a copy of the tree and runs the one case or proof that the row names. |
-| `make formal` | SymbiYosys proofs of the FIFOs, the toggle synchronizer, the cube read path and write arbiter, the cube buffer hand-over, the corner-turn ring slots, the angle fetch order and the list writer. |
+| `make formal` | SymbiYosys proofs of the FIFOs, the toggle synchronizer, the cube read path and write arbiter, the cube write counts and write-idle levels, the cube buffer hand-over, the corner-turn ring slots, the angle fetch order and the list writer. |
 | `make coverage` | Line, branch and cover-point coverage of the CI test set and the unit suites, per unit. With `coverage` among the goals, `make test` builds every model with coverage, so the one run gives both the results and the counters. `make coverage` alone runs the tests first. |
 | `make synth` | ASAP7 synthesis of the head build through the OpenROAD flow scripts, with a per-unit table and timing before placement. `make synth SYNTH_BUILD=full` does the same for the full build. |
 | `make synth-unit SYNTH_UNIT=...` | One unit alone with the full build's sources, with the same report. |
@@ -69,61 +73,67 @@ make lint elab test coverage formal mutants
 | `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
 | `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
-`.ci/run` passed on a clean clone of commit 89d9caa with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 30 min 51 s of wall time and 170 min of CPU time, on eight cores (the clone of 736ca34 before it took 32 min 30 s beside a whole-build synthesis): lint with the format check, elab, 136 top-level cases and every unit suite with no failure and no known issue, coverage (every unit at 90% or more, 7 of 7 cover points), 25 formal tasks in 359 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (838 s, instrumented) and `full_peak_beat_rate_write_stall` (571 s). The last figure on two cores of an idle machine, 54 min 14 s of wall time and 105 min of CPU time for commit 218535e, predates most of the cases and proofs, and this tree was not timed on two cores.
+`.ci/run` passed on a clean clone of commit 5f4f5d6 with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 27 min 49 s of wall time and 134 min of CPU time, on eight cores shared with a layout run: lint with the format check, elab, 153 top-level cases and every unit suite with no failure but the one known issue (`angle_ar1_fetch_s12_nc64_r64_one_vector`, see Known issues), coverage (every unit at 90% or more, 7 of 7 cover points), 29 formal tasks in 329 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (716 s, instrumented) and `full_peak_beat_rate_write_stall` (513 s). On two cores (`taskset -c 6,7` in front of the same command, the other six cores busy) `.ci/run` passed for commit 04e819e in 60 min 28 s of wall time and 117 min of CPU time.
 
 ## Measured results
 
-Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on.
+Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on. The RTL of commits 04e819e and dea53a8 differs only in ctg_out's packet-buffer write port (df08890) and in renames, and every testbench figure below was taken on both with the same result.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over one default frame, 0 deviations, FRAME_TIME equal to `time_ns` at the first ramp (commit 8f6c0b4, 157 s for the case) | `make target1` |
-| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls of 7,680 core cycles, 768 of 768 per-chirp checksums equal to the model, no CHIRP_OVERRUN (commit 8f6c0b4, 119 s for the case) | `make target2` |
-| 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, 192 joined pairs, longest joined stall 79.0 us (commit 8f6c0b4) | `make long` (`target2_stream_stall_random`) |
-| 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs, 768 write stalls each, the random one with 192 joined pairs and a longest joined stall of 79.0 us (commit 8f6c0b4) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
-| Crossing backlog: a 300 us output stall over chirps 3.4 us apart, 10 frames, with interference mitigation on, alone and with either domain's reset in the middle, and an abort over a backlog | every frame ends, no chirp carries another chirp's samples | every frame ends as the specification's crossing rules say, and every chirp delivered equals the model, in 15 cases of both builds (commit 0856ea2) | `make test` (`review_descriptor_fifo_full*`, `stream_descriptor_fifo_full*`, `*abort_marker_backlog*`, `review_overflow_frame_ends`, `stream_stall_lost_beats`) |
+| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over one default frame, 0 deviations, FRAME_TIME equal to `time_ns` at the first ramp (commit dea53a8, 186 s for the case) | `make target1` |
+| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls of 7,680 core cycles, 768 of 768 per-chirp checksums equal to the model, no CHIRP_OVERRUN (commit dea53a8, 167 s for the case) | `make target2` |
+| 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, 192 joined pairs, longest joined stall 79.0 us (commit dea53a8) | `make long` (`target2_stream_stall_random`) |
+| 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs, 768 write stalls each, the random one with 192 joined pairs and a longest joined stall of 79.0 us (commit dea53a8) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
+| 2. Random AW, W and B handshakes over the default frame, the drawn stalls kept to one 20 us window in each chirp period | no sample lost or duplicated | seeds 1 to 5 pass, every write-back, map and list equal to the model (RTL of e43d619, 1,483 to 2,138 s a seed) | `make long` (`ports_random_handshakes_default`) |
+| Crossing backlog: a 300 us output stall over chirps 3.4 us apart, 10 frames, with interference mitigation on, alone and with either domain's reset in the middle, and an abort over a backlog | every frame ends, no chirp carries another chirp's samples | every frame ends as the specification's crossing rules say, and every chirp delivered equals the model, in 15 cases of both builds (commit 0856ea2, and at seed 1 in every CI run since) | `make test` (`review_descriptor_fifo_full*`, `stream_descriptor_fifo_full*`, `*abort_marker_backlog*`, `review_overflow_frame_ends`, `stream_stall_lost_beats`) |
 | ABORT and commit at the crossing: ABORT inside a chirp window while markers are owed under a 300 us stall, then RUN as soon as ABORT_BUSY reads 0; APPLY while older descriptors wait in the FIFO | nothing of the aborted run delivered, every chirp with the generation its descriptor carries | every chirp of the next run equal to the model, no old beat delivered, GENERATION.ENGINE and COMMITTED held while older chirps wait, in 4 cases of both builds (owed-marker cases at seeds 1 to 5 or more, commit cases at seeds 1 to 5) | `make test` (`*_abort_owed_marker_then_run`, `*_commit_over_descriptor_backlog`) |
-| List writer under ABORT: ABORT at each of 51 offsets across the start of an 11-record list in bursts of 8, 1 and 2 beats, W paced | every abort ends, the next list exact | 51 of 51 aborts end in 307 to 322 cycles with nothing outstanding, next frame's list and header equal to the model; on the writer before its drain fix offsets 142 and 143 hang | `make test` (`review_list_abort_second_burst_addressed`) |
-| 3. Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, range output X_k 2^e_k of the FFT core against a direct float64 DFT computed in C++ by its unit testbench | at least 72 dB | 1,200 tones: minimum 81.92 dB, median 85.04 dB, 2,400 of 2,400 blocks equal to the bit-true reference (commit 8f6c0b4) | `make target3` |
-| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.97 dB, median 81.30 dB (commit 8f6c0b4) | `make target3` |
-| 3. Same against NumPy float64, one tone at 2.154 MHz over 256 lane transforms, on the model's 18-bit output, which the RTL reaches only through its stream being equal to the model | at least 72 dB | 85.95 dB with the window at unity, 81.41 dB with Hann, 16 of 16 chirps equal to the model in each (commit 8f6c0b4) | `make -C dv/tests target3` (`target3_sqnr`) |
-| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.31 dB, median 85.03 dB, none below 72 dB; with Hann every -6 dBFS cell at 80.1 dB or more (commit 8f6c0b4) | `make sweep` |
-| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,924 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms, 8 cycles more than on 17f502f; 797 s of wall time for the case and about 1.5 min for the harness build, on eight shared cores (commit 8f6c0b4) | `make target4` |
-| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,010 against 182,202 (90.6%); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,173 against 1,250,029 (90.0%) (commit 8f6c0b4, each 7 or 8 cycles more than on 17f502f) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
-| Same on a small steering grid (design review AR1): R 128, S 12, Nc 32, one vector, 1,024 detections | within the bound | 458,146 against 459,296 (99.7%), 56.0 fetch cycles a detection with exponent bursts; at Nc 16 (R 256) 456,406 against 459,296 (99.4%), 52.9 fetch cycles a detection (commit 8f6c0b4, the same cycles as on b99bc6f, where the registered cube port added 826 cycles to the Nc 32 case). With 2, 4, 8, 16 and 32 vectors 98.3%, 95.5%, 90.4%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit 8f6c0b4; on 89e4be2 the first three were 98.1%, 95.4% and 90.3%) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
-| The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit 8f6c0b4, the same figures as on 7a97e51) | `make long` (`backend_chapter_example`) |
-| Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit 6a83363, and again on 8f6c0b4 with 0 differences) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
-| Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles | `make test` (ctg_dfft unit suite) |
-| Mutants: 30 one-line faults across the units, half in control logic | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12), in the `.ci/run` of commit 736ca34; M17 left the table when its line was removed and M33 was drawn in its place | `make mutants` |
-| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 25 of 25 tasks pass in 359 s with two jobs in the `.ci/run` of commit 736ca34 on eight shared cores: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
-| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.9% of lines), 98.5% of lines and 98.4% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 736ca34, 136 top-level cases and 7 unit suites | `make test coverage` (in CI) |
-| Head build synthesis, ASAP7, WC corner | | 849,421 cells, 206,119 um2, 338 macros (commit a639d21); per unit in `doc/synthesis.rst` | `make synth` |
-| Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +12.0 ns, crossings +2.3 ns; core_clk -6.8 ns at 962 endpoints, all on the descriptor valid through ctg_ifm's admission, which ctg_ifm registers since (not re-timed, see known issues); hold -2.0 ps at BC | `make synth` |
-| Full build synthesis, ASAP7, WC corner | | 1,981,184 cells, 614,621 um2, 1,190 macros, 10,858 s of synthesis, peak 7.7 GB (commit 89e4be2); per unit in `doc/synthesis.rst` and `syn/reports/synth_full.txt` | `make synth SYNTH_BUILD=full` |
-| Timing of the synthesized full build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | adc_clk +13.9 ns, crossings +2.3 ns; core_clk -578 ps at 17 endpoints, all on the ready of ctg_ifm into the 17 output-valid copies of the beat FIFO, a net unbuffered across the kept units (commit 89e4be2, see known issues); at 7f5c1ca it was -13.6 ns at 980 endpoints and at 5871d11 -13.9 ns at 26,823; hold -2.0 ps at BC at the register-file macros | `make synth SYNTH_BUILD=full` |
+| List writer under ABORT: ABORT at each of 51 offsets across the start of an 11-record list in bursts of 8, 1 and 2 beats, W paced | every abort ends, the next list exact | 51 of 51 aborts end in 308 to 319 cycles with nothing outstanding, next frame's list and header equal to the model (commit dea53a8); on the writer before its drain fix offsets 142 and 143 hang | `make test` (`review_list_abort_second_burst_addressed`) |
+| 3. Range-FFT SQNR, tone 6 dB below full scale, N = 1,024, window at unity, range output X_k 2^e_k of the FFT core against a direct float64 DFT computed in C++ by its unit testbench | at least 72 dB | 1,200 tones: minimum 81.92 dB, median 85.04 dB, 2,400 of 2,400 blocks equal to the bit-true reference (commit dea53a8) | `make target3` |
+| Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.97 dB, median 81.30 dB (commit dea53a8) | `make target3` |
+| 3. Same against NumPy float64, one tone at 2.154 MHz over 256 lane transforms, on the model's 18-bit output, which the RTL reaches only through its stream being equal to the model | at least 72 dB | 85.95 dB with the window at unity, 81.41 dB with Hann, 16 of 16 chirps equal to the model in each (commit dea53a8) | `make -C dv/tests target3` (`target3_sqnr`) |
+| Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.31 dB, median 85.03 dB, none below 72 dB; with Hann every -6 dBFS cell at 80.1 dB or more (commit dea53a8) | `make sweep` |
+| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,925 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms; 1,102 s of wall time for the case on eight shared cores (commit dea53a8) | `make target4` |
+| Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,011 against 182,202 (90.6%); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,174 against 1,250,029 (90.0%) (commit dea53a8) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
+| Same on small steering grids (design review AR1): S 12, one vector, 1,024 detections | within the bound | R 128, Nc 32: 457,326 against 459,296 (99.6%), 55.2 fetch cycles a detection with exponent bursts; R 256, Nc 16: 455,400 (99.2%), 51.9 cycles a detection; R 128, Nc 64: 888,101 against 891,834 (99.6%); **R 64, Nc 64: 494,693 against 459,296 (107.7%, missed, see known issues)**, 91.6 cycles a detection with single exponent beats (commit 04e819e; the first two also on dea53a8). With 2, 4, 8, 16 and 32 vectors at R 128, Nc 32 98.1%, 95.4%, 90.3%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit dea53a8) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`, `angle_ar1_fetch_s12_nc64_one_vector`, `angle_ar1_fetch_s12_nc64_r64_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
+| The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit dea53a8, the same figures as on 7a97e51) | `make long` (`backend_chapter_example`) |
+| Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit dea53a8, the same as on 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
+| Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles (commit dea53a8) | `make test` (ctg_dfft unit suite) |
+| Mutants: 30 one-line faults across the units, half in control logic (deliberate test bugs, each applied to a copy) | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12), in the `.ci/run` of commit 5f4f5d6 | `make mutants` |
+| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 29 of 29 tasks pass in 329 s with two jobs in the `.ci/run` of commit 5f4f5d6: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube write counts and write-idle levels on the whole ctg_cube (k-induction, depth 3), the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
+| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.9% of lines), 98.5% of lines and 98.4% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 5f4f5d6, 153 top-level cases and 7 unit suites | `make test coverage` (in CI) |
+| `.ci/run` on two cores | about half an hour | 60 min 28 s of wall time and 117 min of CPU time on a clean clone of commit 04e819e, with `taskset -c 6,7 env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run`, the other six cores busy with other work; passed, twice the aim (see known issues) | `.ci/run` |
+| Head build synthesis, ASAP7, WC corner | | 866,988 cells, 209,269 um2, 338 macros, 4,438 s of synthesis (commit 04e819e); per unit in Synthesis and timing and `syn/reports/synth_head.txt` | `make synth` |
+| Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | core_clk +389 ps at WC with no failing endpoint (on a639d21 -6.8 ns at 962 endpoints, removed by registering the inputs of ctg_ifm and taking its ready to the beat FIFO from a flop), adc_clk +13.9 ns, crossings +2.3 ns; hold -2.0 ps at BC at the register-file macro pins, which layout repairs (commit 04e819e) | `make synth` |
+| Full build synthesis, ASAP7, WC corner | | 1,981,184 cells, 614,621 um2, 1,190 macros, 10,858 s of synthesis, peak 7.7 GB (commit 89e4be2) | `make synth SYNTH_BUILD=full` |
+| Timing of the synthesized full build before placement | no negative slack at 384 MHz and 50 MHz | adc_clk +13.9 ns, crossings +2.3 ns; core_clk -578 ps at 17 endpoints, all from ctg_ifm's blanking state through `adc_ifm_ready` into the beat FIFO (commit 89e4be2; fixed since by 09875b8, not synthesized again, see known issues) | `make synth SYNTH_BUILD=full` |
+| Timing of each unit of the full build synthesized alone, before placement, WC corner, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar) (commits in Synthesis and timing) | `make synth-unit SYNTH_UNIT=...` |
+| Same-cycle reach of every unit input, flops and macro pins | | every input of every unit at 30 or fewer, largest `ifm_rfft_ready` 30, `seq_be_cfg` of ctg_cfar 29, `dfft_cube_wb_valid` 28 (commit 04e819e) | `make loads LOADS_UNIT=...` |
+| Units past 40,000 cells at reduced sizes for layout, synthesized alone, before placement | no negative slack | ctg_adc LANES 1 26,763 cells, ctg_ifm LANES 2 39,373, ctg_cfar REACH 2 39,265, ctg_cube 37,721, ctg_seq 32,293, all with positive setup at WC and hold at BC; ctg_aoa at MACS 2 (70,708, commit 8f6c0b4), ctg_rfft at LANES 2 and LOG2_N_MAX 4 (90,526) and ctg_dfft (147,106) stay above, and their parts are 399 to 38,876 cells each (commits in Synthesis and timing, Reduced sizes for layout) | `make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
-| Timing of each unit of the full build synthesized alone, before placement, WC corner, ideal clocks, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar); 1,968,242 cells, 608,777 um2 and 1,190 macros over the eleven units; before the timing changes of this tree 2,078 + 195 + 192 + 107 + 7 endpoints failed in ctg_dfft, ctg_cfar, ctg_rfft, ctg_ifm and ctg_cube (per unit and commit in `doc/synthesis.rst`) | `make synth-unit SYNTH_UNIT=...` |
-| Units past 40,000 cells at reduced sizes for layout, synthesized alone, before placement | under about 40,000 cells, no negative slack | ctg_adc LANES 1 26,763 cells, ctg_ifm LANES 2 39,373, ctg_cfar REACH 2 39,265, ctg_cube 37,721, ctg_seq 32,293, all with positive setup at WC and hold at BC; ctg_aoa at MACS 2 (69,081), ctg_rfft at LANES 2 and LOG2_N_MAX 4 (90,526) and ctg_dfft (147,106) stay above, and the parts of ctg_dfft are 3,566 to 38,876 cells each (commits in `doc/synthesis.rst`, Reduced sizes for layout) | `make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...` |
 | Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
 | Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
-| Same for ctg_out | no negative slack | stopped in clock tree synthesis: 1,552 hold endpoints at the packet buffer's macros, worst -82 ps (commit d6bd583, see known issues) | `make pnr PNR_UNIT=ctg_out` |
-| Gate-level checks of the synthesized head build (commit a639d21) | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset. The full netlist of commit 89e4be2 (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (`doc/synthesis.rst`, Memory of the full netlist), and the head build was not synthesized again | `make gate` |
+| Same for ctg_tmg | no negative slack | core_clk setup +1,518 ps at WC, +1,687 ps at BC, hold +62.5 ps and +27.0 ps; adc_clk setup +13.7 ns, hold +23.6 ps at BC; crossings +1.6 ns or more; 0 routing violations; 24,312 cells, 4,212 um2 (commit 33ddfaa, 4,395 s) | `make pnr PNR_UNIT=ctg_tmg` |
+| Same for three parts of ctg_aoa at the unit's smallest size | no negative slack | fetch (QUEUE_DEPTH 2, MANTISSA_W 16, 8,023 cells): setup +704 ps and +882 ps, hold +81.2 ps and +36.1 ps at WC and BC (commit da5b9d7); peak (2,261 cells, four register-file macros): setup +983 ps and +1,445 ps, hold +35.8 ps and +17.7 ps (commit 5f4f5d6); table (MACS 2, 399 cells): setup +1,654 ps and +1,745 ps, hold +59.8 ps and +27.2 ps (commit c96e7b5); 0 routing violations in each | `make pnr PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"` |
+| Same for ctg_out | no negative slack | missed in three attempts; best: the second (commit 6e1a1e0) closed hold after clock tree synthesis with 4,547 buffers and left one endpoint at -8.4 ps after global routing, and was lost in detailed routing (see known issues) | `make pnr PNR_UNIT=ctg_out` |
+| Gate-level checks of the synthesized head build | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model in 44,129 core cycles, as on the RTL; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset; 2,980 s in all on two cores, peak 12.7 GB in the Verilator translation (netlist of commit 04e819e, 866,650 cells) | `make gate` |
 
 ## Known issues
 
-Work may land with these. Each has its reason.
+Release 1.0 carries these. None corrupts data or hangs. Each has its reason.
 
-- **core_clk of the full build misses by 578 ps before placement, at 17 endpoints.** `make synth SYNTH_BUILD=full` on commit 89e4be2 (every input register up to the crossing FIFO's read side, not the inputs registered after it) fails core_clk only from the blanking state of ctg_ifm through `adc_ifm_ready` to the 17 output-valid copies of the beat FIFO in ctg_adc: about 600 ps of logic and the slew of the ready net, which nothing buffers across the kept units before placement. The table-write, descriptor and read-advance paths of the earlier runs (-13.6 ns at 980 endpoints on 7f5c1ca) are gone. The fix, the ready of ctg_ifm to the beat FIFO taken from a flop, is not made. The head build was not synthesized on this tree (last on a639d21), the inputs registered after 89e4be2 were checked by load counts and unit synthesis only, and hold misses by 2.0 ps at BC at the register-file macros in every netlist, which layout must repair (`doc/synthesis.rst`, Clock tree and hold repair).
-- **A few handshake inputs reach a little more than 32 flops.** The valid and ready ports that meet a `ctg_skid_buffer` with a wide payload reach two or three flop pins per 48 data bits of its state through one gate per group: `dfft_cube_wb_valid` 48, `ifm_rfft_ready` 39, `dfft_cube_wb_ready` and `bfp_out_record_ready` 37, `bfp_cube_record_valid` 36 and `rfft_bfp_ready` 33 (`make loads`). Every other unit input reaches 32 or fewer in its last count. The direct load of each is at most 11 gates.
-- **Only two units are routed.** ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass `make pnr` with no negative slack at WC and BC and no routing violation, with the clock tree settings before the change described in `doc/synthesis.rst` (Clock tree and hold repair). The first `make pnr PNR_UNIT=ctg_out` (commit d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's macros, worst -82 ps. The second attempt, with the new settings on commit 6e1a1e0, got through clock tree synthesis and its hold repair (2,219 endpoints, worst -258.5 ps, closed to the 10 ps margin with 4,547 buffers), global routing and the repair after it (516 endpoints, one left at -8.4 ps), and was in detailed routing (10,351 violations after the first iteration) when the machine running it was shut down, so it has no result and its logs were lost. Every unit past about 40,000 cells now has top parameters for a reduced layout run (`doc/synthesis.rst`, Reduced sizes for layout): ctg_adc (LANES 1, 26,763 cells), ctg_ifm (LANES 2, 39,373), ctg_cfar (REACH 2, 39,265), ctg_cube (37,721) and ctg_seq (32,293) come under 40,000, while ctg_aoa (MACS 2, 69,081), ctg_rfft (LANES 2 and LOG2_N_MAX 4, 90,526) and ctg_dfft (147,106) do not, because their multipliers and the record format set a floor, so they run part by part (the largest part of ctg_dfft is 38,876 cells). None of these was placed or routed, because this tree's one long run was the whole-build synthesis.
-- **Target 4 holds with a thin margin on small steering grids (design review AR1).** With the exponents of a detection read as one burst at Nc = 32 and, since commit 603040f, as one burst of ceil(S / 2) beats at Nc = 16, R = 128, S = 12, one vector and 1,024 detections take 99.7% of the bound at Nc = 32 (`angle_ar1_fetch_s12_one_vector`, 1,150 cycles to spare) and R = 256 takes 99.4% at Nc = 16 (`angle_ar1_fetch_s12_nc16_one_vector`), on commit b99bc6f. Every cycle added to the cube read path adds about one cycle a detection, and the registered cube port cost the Nc = 32 case 826 cycles. Nc = 64 at R = 128 with one vector was not measured.
+- **Target 4 is missed on one small steering grid (design review AR1).** With S 12, one vector, a full list of 1,024 detections, Nc 64 and R 64, the latency is 494,693 cycles against the bound of 459,296 (107.7%, `angle_ar1_fetch_s12_nc64_r64_one_vector`, in the CI set as a known failure, commit 04e819e), with the write-back, RD map and list equal to the model. At Nc 64 and more the specification reads a detection's S exponent bytes as S single beats, so a detection takes 24 reads, and 16 reads outstanding (the customer's figure for the memory port) at 150 ns take 91.6 cycles a detection against the 6 MAC cycles that the bound allows it. The fetch keeps 15.5 reads outstanding on average, so only fewer reads a detection or more reads outstanding would close it, and both change the specification. By estimate every full list with one vector misses at Nc 64 or more where R Nc is below about 8,000. The other small grids pass with thin margins: 99.6% at Nc 32 and at Nc 64 with R 128, 99.2% at Nc 16. The release measurement of the target, the default frame, takes 90.8%.
+- **Only three units and three parts are routed.** ctg_bfp (0a43f9e), ctg_out_list (9cb57f5) and ctg_tmg (33ddfaa), and the fetch, peak and table parts of ctg_aoa at the unit's smallest size, pass `make pnr` with no negative slack at WC and BC and no routing violation, ctg_bfp and ctg_out_list with the clock tree settings and port delays before the changes described in Synthesis and timing (Clock tree and hold repair, Port delays). ctg_out missed `make pnr` in three attempts: the first (d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's write pins, the second (6e1a1e0) closed hold and reached detailed routing with one endpoint at -8.4 ps after global routing and was lost when its machine was shut down, and the third (8f6c0b4) failed in clock tree synthesis on input hold, because the port delays were taken from the clock port. Since then the port delays are taken at a register's clock pin (210f029, f479375) and the packet buffer is written from a falling-edge stage (df08890) that gives its write pins half a period of hold against the macro clocks, which arrive about 240 ps after the registers'; no layout ran on either. ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the three parts of ctg_aoa none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours and the machine runs one at a time. The correction and beamformer parts of ctg_aoa, ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube, ctg_dfft and ctg_seq are therefore not routed.
+- **The full build was not synthesized on the release tree.** Its last run (89e4be2) failed core_clk by 578 ps at 17 endpoints, all on `adc_ifm_ready` into the beat FIFO's output-valid copies. ctg_ifm takes that ready from a flop since 09875b8, and the head build, which has the same path, passes core_clk with +389 ps on 04e819e, but the full build's figure on this tree is not measured (its synthesis takes about three hours). Every netlist misses hold by 2.0 ps at BC at the register-file macro pins before layout (a DFFHQNx1 gives 48 ps against the macros' 50 ps hold), which the routed units repair.
+- **Only the head netlist is simulated at gate level.** `make gate` passes on the head netlist of 04e819e, which predates the falling-edge packet-buffer port of df08890. The full netlist (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (Synthesis and timing, Memory of the full netlist). Each run uses seed 1 only, with zero delays and no clock tree.
+- **CI takes an hour on two cores.** `.ci/run` took 60 min 28 s and 117 min of CPU time on two cores for commit 04e819e, within CI's limit of 120 minutes and twice the half-hour aim. Most of it is the coverage-instrumented top-level builds and cases (2,641 s) and the mutant copies (682 s).
+- **Some meeting points of requests are held by proofs and assertions only.** The interface specification gives the outcome of every point where two requests meet, and top-level cases run most of them, among them RUN and a second ABORT during an abort, an abort met by an ADC-domain reset, several frames ending in one abort, and register writes meeting an error or skip event. CUBE_HOLD or BACKEND_PAUSE written in the cycle of a buffer's return or a DOPPLER start, a frame start in the cycle its buffer is freed, a table access in a phase's boundary cycle and a slave's sync edge in the cycle of an adoption cannot be placed from the ports, so the cube buffer proof and checker assertions hold them. Verification (Requests that meet) lists each point with its case. An aborted frame in the second slot is recorded one cycle after the abort ends, once the front end is empty. The engine takes many cycles to restart, so no new chirp can reach the front end before then, but a faster restart would leave that frame open.
+- **A float check can be undecided at an unlucky seed.** The CI set passes at seeds 2 and 3 on 04e819e, and its 65 random-stimulus cases at seeds 4 to 8 (324 of 325 runs), but `backend_cfar_limits` at seed 8 and `backend_size_s12_nc16` at seed 4 fail in the float check of the model alone: the write-back, RD map and list equal the model, while map cells at or near 2^24 - 1 leave more than 1% of a frame's decisions out of the float comparison (2.21% and 1.61%), so the check cannot decide the frame. Both are listed in `dv/tests/known_issues.txt` and are outside the CI set's seed.
+- **An earlier firing of the cube buffer checker is unexplained.** It was reported in abort-over-backlog and CFAR cases on commit 614cbe3. The checker and its proof were strengthened since (0d5d12b, 859b569). The four abort-over-backlog cases and the three CFAR cases of that report pass with the strengthened checker at seeds 1 and 4 to 20 on 04e819e, 125 of 126 runs, the one failure being the float check above, and at seed 1 on dea53a8.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
-- **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` (an undisturbed run of the same set-up owed one and at least two markers) and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
-- **Gaps in the memory-port cases.** No case gives an error response to the angle fetch (client 3), and the random handshake case at the default frame (`ports_random_handshakes_default`, `make long`) ran at seed 1 only. A Doppler-fetch read beat with an error response is used as zero, and the cases then compare that frame's header, BAD flag and counts but not its write-back, map and records.
-- **The RD-map float check is coarse.** `dv/py/check_backend.py` now adds the deviations of a cell's channels in full, because channels with nearly equal inputs carry nearly equal rounding errors (the chapter example failed the bound for independent errors, 82.586 against 82.589 dB). Where channels are in fact independent this bound is up to 10 log10(16 S) dB looser (12 dB at S 1, 23 dB at S 12). The Doppler spectra keep their tight budget, and the map and lists are compared exactly with the model.
-- **An earlier firing of the cube buffer checker is unexplained.** It was reported in abort-over-backlog and CFAR cases on commit 614cbe3. The same cases at seeds 1 to 4, and the whole CI set, pass with it on that commit and on this tree.
-- **CI is likely longer than its half-hour aim on two cores.** `.ci/run` took 32 min 30 s on eight shared cores with 171 min of CPU time (commit 736ca34). Scaled from the last two-core measurement (54 min 14 s for 105 min of CPU at commit 218535e), two cores would need about 90 minutes, within CI's limit but three times the aim. Most of it is the coverage-instrumented top-level builds and cases, which take about twice the CPU time of plain ones, and the mutant builds. This tree was not timed on two cores.
-- **ctg_adc is large.** It is 377,606 cells in the head build (commit a639d21), the second largest unit after ctg_aoa, from 32 lane components each with its own filter and sample lines.
-- **Formal proofs do not reach the per-client outstanding counts and write-idle levels of ctg_cube**, which is too large to prove whole. Those rules are checked by its bound checker in simulation. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
-- **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (`doc/interface.rst`, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
+- **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
+- **The RD-map float check is coarse.** `dv/py/check_backend.py` adds the deviations of a cell's channels in full, because channels with nearly equal inputs carry nearly equal rounding errors. Where channels are in fact independent this bound is up to 10 log10(16 S) dB looser (12 dB at S 1, 23 dB at S 12). The Doppler spectra keep their tight budget, and the map and lists are compared exactly with the model.
+- **ctg_adc is large.** It is 383,431 cells in the head build (commit 04e819e), from 32 lane components each with its own filter and sample lines.
+- **Formal limits.** The per-client write counts and write-idle levels of ctg_cube are proved on the whole unit at small sizes (`ctg_cube_counts`, k-induction of depth 3), but the 64-burst cover of the write-back is not reached, because at the built sizes it stops granting at 50 open bursts. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
+- **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (Interface specification, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
 - **Interference settings.** A FACTOR of 16 (unity) or less keeps every sample above IFM_MIN a hit. This is the specified arithmetic, not a fault, and software must program FACTOR above 16.
