@@ -422,10 +422,10 @@ A release needs the criteria below. The status column gives the last measurement
    * - Criterion
      - Status
    * - Coverage of 90 % of lines and branches in every unit, with the cover points of the cases above. The list's cover point is a list burst waiting behind a list address held by the slave (BR2). A list burst cannot wait behind write-back bursts, because the list starts after the last write-back response (BR1).
-     - Met in ``make test coverage`` of the ``.ci/run`` of commit 89d9caa, every unit at 90 % or more and 7 of 7 cover points (98.5 % of lines and 98.4 % of branches overall at commit 736ca34).
+     - Met in ``make test coverage`` of the ``.ci/run`` of commit 5f4f5d6, every unit at 90 % or more, 98.5 % of lines and 98.4 % of branches overall, and 7 of 7 cover points.
    * - SymbiYosys proofs at small sizes of ordering, exclusive bank ownership, nothing lost or duplicated in the crossing FIFOs and the write buffer, and progress within a bound, each also as concurrent SVA run in Verilator.
-     - Partly met. The 25 tasks of ``make formal`` before the cube count proof passed in the ``.ci/run`` of commit 89d9caa and on b7b8a05, and the four tasks of that proof pass on commit 9baf502 (see :doc:`verification`, Formal proofs). The whole target of 29 tasks has no run on a recorded commit. The asynchronous FIFO proof is bounded at 36 steps, the write buffer of ctg_cube has no proof of its own, and the crossing rules under ABORT and commit have none.
+     - Partly met. The 29 tasks of ``make formal``, the cube count proof among them, pass in the ``.ci/run`` of commit 5f4f5d6 (329 s with two jobs; see :doc:`verification`, Formal proofs). The asynchronous FIFO proof is bounded at 36 steps, the write buffer of ctg_cube has no proof of its own, and the crossing rules under ABORT and commit have none.
    * - The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
      - Met for the head build on commits a639d21 and 04e819e (``make gate``). The full netlist of commit 89e4be2 was not simulated.
    * - Every block through ``make pnr`` with every net routed, no routing violation and no negative setup or hold slack at both corners.
-     - Not met. ctg_bfp (commit 0a43f9e) and ctg_out_list (commit 9cb57f5) pass. ctg_out has no result in three attempts (commits d6bd583, 6e1a1e0 and 8f6c0b4), and the layout of ctg_tmg on commit 9e3eea3 was lost in detailed routing. The other units were not run (see :doc:`synthesis`, Units after routing).
+     - Not met. ctg_bfp (commit 0a43f9e), ctg_out_list (commit 9cb57f5) and ctg_tmg (commit 33ddfaa) pass, and so do the fetch, peak and table parts of ctg_aoa at the unit's smallest size. ctg_out has no result in three attempts (commits d6bd583, 6e1a1e0 and 8f6c0b4). The other units and parts were not run (see :doc:`synthesis`, Units after routing).

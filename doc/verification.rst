@@ -839,7 +839,7 @@ The mutant table ``dv/mutants/table.tsv`` holds one-line faults of the RTL, each
 
 The case of each front-end row was found by running the row's mutant against every case of the harnesses that hold its unit and taking a short case that fails. Each back-end row was drawn with one short case of its unit suite, and where that case passed the row names the first other case of the suite that fails. ``dv/mutants/README.rst`` describes the fields, the runner and the proof of M06.
 
-The table holds 30 rows. In the ``.ci/run`` of commit 89d9caa ``make mutants`` killed 27, proved M06 equivalent, and passed with M07 and M12 waived (``dv/mutants/waivers.tsv`` gives their reasons). ``known_survivors.tsv`` is empty.
+The table holds 30 rows. In the ``.ci/run`` of commit 5f4f5d6, as in that of 89d9caa, ``make mutants`` killed 27, proved M06 equivalent, and passed with M07 and M12 waived (``dv/mutants/waivers.tsv`` gives their reasons). ``known_survivors.tsv`` is empty.
 
 Formal proofs
 -------------
@@ -1122,4 +1122,4 @@ Run time
 
 For comparison, a plain ``make test`` took 24 min 4 s of wall time and 31 min of CPU time on two cores at commit ec6389b, and the earlier ``make coverage``, which built the CI set again and ran its cases one after another, took 47 min 31 s at commit 983f3aa. One instrumented run with the cases side by side now replaces the two.
 
-All these runs are older than the CI set of 136 cases of commit 89d9caa, which has since grown to 141 cases (commit d5b67ad). The whole ``.ci/run`` of commit 89d9caa, with lint, elab, formal and mutants besides, took 30 min 51 s of wall time and 170 min of CPU time on eight cores, and no later tree was timed on two cores.
+All these runs are older than the CI set of 153 cases of commit 5f4f5d6. The whole ``.ci/run`` of commit 5f4f5d6, with lint, elab, formal and mutants besides, took 27 min 49 s of wall time and 134 min of CPU time on eight cores shared with a layout run. On two cores (``taskset -c 6,7`` in front of ``env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run``, the other six cores busy) the ``.ci/run`` of commit 04e819e, with 141 cases, took 60 min 28 s of wall time and 117 min of CPU time: 37 s for lint and elab, 2,641 s for test and coverage, 256 s for formal and 682 s for the mutants.
