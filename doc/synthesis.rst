@@ -719,8 +719,14 @@ Units after routing
      - +1,654, +1,745
      - +59.8, +27.2
      - no routing or antenna violation, 196 s (``syn/reports/pnr_ctg_aoa_table.txt``)
+   * - ctg_dfft_nci (QUEUE_DEPTH 5)
+     - c96e7b5
+     - 12,044, 42,803, 5,127 um\ :sup:`2`
+     - +227, +1,079
+     - +31.8, +6.7
+     - no routing or antenna violation, 933 s, a part of ctg_dfft with register-file macros, hold +6.7 ps at BC at their inputs (``syn/reports/pnr_ctg_dfft_nci.txt``)
 
-The three parts of ctg_aoa ran with the same flow settings and port delays as ctg_tmg, at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2. The correction and the beamformer parts (23,992 and 36,366 cells) were not laid out. ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
+The three parts of ctg_aoa ran with the same flow settings and port delays as ctg_tmg, at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2, and ctg_dfft_nci at the size of its synthesis table above. The correction and the beamformer parts (23,992 and 36,366 cells) were not laid out. ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
