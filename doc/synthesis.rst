@@ -725,8 +725,14 @@ Units after routing
      - +227, +1,079
      - +31.8, +6.7
      - no routing or antenna violation, 933 s, a part of ctg_dfft with register-file macros, hold +6.7 ps at BC at their inputs (``syn/reports/pnr_ctg_dfft_nci.txt``)
+   * - ctg_dfft_scale
+     - f8fab9e
+     - 3,566, 9,411, 468 um\ :sup:`2`
+     - +917, +1,398
+     - +84.1, +37.1
+     - no routing or antenna violation, 393 s (``syn/reports/pnr_ctg_dfft_scale.txt``)
 
-The three parts of ctg_aoa ran with the same flow settings and port delays as ctg_tmg, at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2, and ctg_dfft_nci at the size of its synthesis table above. The correction and the beamformer parts (23,992 and 36,366 cells) were not laid out. ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
+The three parts of ctg_aoa ran with the same flow settings and port delays as ctg_tmg, at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2, and ctg_dfft_nci and ctg_dfft_scale at the sizes of their synthesis table above. A layout of ctg_dfft_ring was started and stopped in global placement, unfinished, so it has no result. The correction and the beamformer parts (23,992 and 36,366 cells) were not laid out. ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -428,4 +428,4 @@ A release needs the criteria below. The status column gives the last measurement
    * - The synthesized netlist passing one top-level test, and leaving reset with every control output known when started from X in Icarus.
      - Met for the head build on commits a639d21 and 04e819e (``make gate``). The full netlist of commit 89e4be2 was not simulated.
    * - Every block through ``make pnr`` with every net routed, no routing violation and no negative setup or hold slack at both corners.
-     - Not met. ctg_bfp (commit 0a43f9e), ctg_out_list (commit 9cb57f5) and ctg_tmg (commit 33ddfaa) pass, and so do the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI part of ctg_dfft. ctg_out has no result in three attempts (commits d6bd583, 6e1a1e0 and 8f6c0b4). The other units and parts were not run (see :doc:`synthesis`, Units after routing).
+     - Not met. ctg_bfp (commit 0a43f9e), ctg_out_list (commit 9cb57f5) and ctg_tmg (commit 33ddfaa) pass, and so do the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI and scale parts of ctg_dfft. ctg_out has no result in three attempts (commits d6bd583, 6e1a1e0 and 8f6c0b4). The other units and parts were not run (see :doc:`synthesis`, Units after routing).

@@ -26,7 +26,7 @@ Two builds ship from one set of units:
 
 ## Release 1.0
 
-Release 1.0 is this tree. It has every feature of the customer's requirements listed below, in both builds, and no known fault that corrupts data or hangs. Each figure under Measured results stands against its target with the make target and the commit it ran on. One latency corner misses target 4, layout covers three units and four parts of two others, and the full build was not synthesized on this tree. These and the other open points are under Known issues, each with its reason.
+Release 1.0 is this tree. It has every feature of the customer's requirements listed below, in both builds, and no known fault that corrupts data or hangs. Each figure under Measured results stands against its target with the make target and the commit it ran on. One latency corner misses target 4, layout covers three units and five parts of two others, and the full build was not synthesized on this tree. These and the other open points are under Known issues, each with its reason.
 
 ## Features
 
@@ -115,7 +115,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
 | Same for ctg_tmg | no negative slack | core_clk setup +1,518 ps at WC, +1,687 ps at BC, hold +62.5 ps and +27.0 ps; adc_clk setup +13.7 ns, hold +23.6 ps at BC; crossings +1.6 ns or more; 0 routing violations; 24,312 cells, 4,212 um2 (commit 33ddfaa, 4,395 s) | `make pnr PNR_UNIT=ctg_tmg` |
 | Same for three parts of ctg_aoa at the unit's smallest size | no negative slack | fetch (QUEUE_DEPTH 2, MANTISSA_W 16, 8,023 cells): setup +704 ps and +882 ps, hold +81.2 ps and +36.1 ps at WC and BC (commit da5b9d7); peak (2,261 cells, four register-file macros): setup +983 ps and +1,445 ps, hold +35.8 ps and +17.7 ps (commit 5f4f5d6); table (MACS 2, 399 cells): setup +1,654 ps and +1,745 ps, hold +59.8 ps and +27.2 ps (commit c96e7b5); 0 routing violations in each | `make pnr PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"` |
-| Same for ctg_dfft_nci, a part of ctg_dfft (QUEUE_DEPTH 5, 12,044 cells, register-file macros) | no negative slack | setup +227 ps at WC, +1,079 ps at BC; hold +31.8 ps and +6.7 ps, at the macro inputs at BC; 0 routing violations (commit c96e7b5, 933 s) | `make pnr PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"` |
+| Same for two parts of ctg_dfft | no negative slack | NCI (QUEUE_DEPTH 5, 12,044 cells, register-file macros): setup +227 ps at WC, +1,079 ps at BC, hold +31.8 ps and +6.7 ps, the BC figure at the macro inputs (commit c96e7b5, 933 s); scale (3,566 cells): setup +917 ps and +1,398 ps, hold +84.1 ps and +37.1 ps (commit f8fab9e, 393 s); 0 routing violations in each | `make pnr PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"`, `PNR_UNIT=ctg_dfft_scale` |
 | Same for ctg_out | no negative slack | missed in three attempts; best: the second (commit 6e1a1e0) closed hold after clock tree synthesis with 4,547 buffers and left one endpoint at -8.4 ps after global routing, and was lost in detailed routing (see known issues) | `make pnr PNR_UNIT=ctg_out` |
 | Gate-level checks of the synthesized head build | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model in 44,129 core cycles, as on the RTL; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset; 2,980 s in all on two cores, peak 12.7 GB in the Verilator translation (netlist of commit 04e819e, 866,650 cells) | `make gate` |
 
@@ -124,7 +124,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 Release 1.0 carries these. None corrupts data or hangs. Each has its reason.
 
 - **Target 4 is missed on one small steering grid (design review AR1).** With S 12, one vector, a full list of 1,024 detections, Nc 64 and R 64, the latency is 494,693 cycles against the bound of 459,296 (107.7%, `angle_ar1_fetch_s12_nc64_r64_one_vector`, in the CI set as a known failure, commit 04e819e), with the write-back, RD map and list equal to the model. At Nc 64 and more the specification reads a detection's S exponent bytes as S single beats, so a detection takes 24 reads, and 16 reads outstanding (the customer's figure for the memory port) at 150 ns take 91.6 cycles a detection against the 6 MAC cycles that the bound allows it. The fetch keeps 15.5 reads outstanding on average, so only fewer reads a detection or more reads outstanding would close it, and both change the specification. By estimate every full list with one vector misses at Nc 64 or more where R Nc is below about 8,000. The other small grids pass with thin margins: 99.6% at Nc 32 and at Nc 64 with R 128, 99.2% at Nc 16. The release measurement of the target, the default frame, takes 90.8%.
-- **Only three units and four parts are routed.** ctg_bfp (0a43f9e), ctg_out_list (9cb57f5) and ctg_tmg (33ddfaa), the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI part of ctg_dfft pass `make pnr` with no negative slack at WC and BC and no routing violation, ctg_bfp and ctg_out_list with the clock tree settings and port delays before the changes described in Synthesis and timing (Clock tree and hold repair, Port delays). ctg_out missed `make pnr` in three attempts: the first (d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's write pins, the second (6e1a1e0) closed hold and reached detailed routing with one endpoint at -8.4 ps after global routing and was lost when its machine was shut down, and the third (8f6c0b4) failed in clock tree synthesis on input hold, because the port delays were taken from the clock port. Since then the port delays are taken at a register's clock pin (210f029, f479375) and the packet buffer is written from a falling-edge stage (df08890) that gives its write pins half a period of hold against the macro clocks, which arrive about 240 ps after the registers'; no layout ran on either. ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the four parts named here none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours and the machine runs one at a time. The correction and beamformer parts of ctg_aoa, the other parts of ctg_dfft, and ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube and ctg_seq are therefore not routed.
+- **Only three units and five parts are routed.** ctg_bfp (0a43f9e), ctg_out_list (9cb57f5) and ctg_tmg (33ddfaa), the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI and scale parts of ctg_dfft pass `make pnr` with no negative slack at WC and BC and no routing violation, ctg_bfp and ctg_out_list with the clock tree settings and port delays before the changes described in Synthesis and timing (Clock tree and hold repair, Port delays). ctg_out missed `make pnr` in three attempts: the first (d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's write pins, the second (6e1a1e0) closed hold and reached detailed routing with one endpoint at -8.4 ps after global routing and was lost when its machine was shut down, and the third (8f6c0b4) failed in clock tree synthesis on input hold, because the port delays were taken from the clock port. Since then the port delays are taken at a register's clock pin (210f029, f479375) and the packet buffer is written from a falling-edge stage (df08890) that gives its write pins half a period of hold against the macro clocks, which arrive about 240 ps after the registers'; no layout ran on either. ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the five parts named here none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours and the machine runs one at a time. The correction and beamformer parts of ctg_aoa, the other parts of ctg_dfft, and ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube and ctg_seq are therefore not routed.
 - **The full build was not synthesized on the release tree.** Its last run (89e4be2) failed core_clk by 578 ps at 17 endpoints, all on `adc_ifm_ready` into the beat FIFO's output-valid copies. ctg_ifm takes that ready from a flop since 09875b8, and the head build, which has the same path, passes core_clk with +389 ps on 04e819e, but the full build's figure on this tree is not measured (its synthesis takes about three hours). Every netlist misses hold by 2.0 ps at BC at the register-file macro pins before layout (a DFFHQNx1 gives 48 ps against the macros' 50 ps hold), which the routed units repair.
 - **Only the head netlist is simulated at gate level.** `make gate` passes on the head netlist of 04e819e, which predates the falling-edge packet-buffer port of df08890. The full netlist (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (Synthesis and timing, Memory of the full netlist). Each run uses seed 1 only, with zero delays and no clock tree.
 - **CI takes an hour on two cores.** `.ci/run` took 60 min 28 s and 117 min of CPU time on two cores for commit 04e819e, within CI's limit of 120 minutes and twice the half-hour aim. Most of it is the coverage-instrumented top-level builds and cases (2,641 s) and the mutant copies (682 s).
