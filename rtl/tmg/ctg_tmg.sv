@@ -55,6 +55,8 @@ module ctg_tmg
   logic                                    receiver_sequencer_abort;
   logic                                    receiver_sequencer_run;
   logic                                    sequencer_receiver_adopt;
+  logic                                    run_prev_q;
+  logic                                    run_clear_toggle_q;
 
   // SEQUENCER AND PLAN
   ctg_tmg_chirp_t                          plan_sequencer_chirp;
@@ -93,6 +95,21 @@ module ctg_tmg
   logic                                    sequencer_report_running;
   logic                                    sequencer_report_configured;
 
+  // RUN CLEARED EVENTS
+  // A low of RUN shorter than an ADC period can pass between two samples of the level, so
+  // each fall is also sent as a toggle and the engine sees every clear.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      run_prev_q         <= 1'b0;
+      run_clear_toggle_q <= 1'b0;
+    end else begin
+      run_prev_q <= seq_tmg_run;
+      if (run_prev_q && !seq_tmg_run) begin
+        run_clear_toggle_q <= !run_clear_toggle_q;
+      end
+    end
+  end
+
   // CONFIGURATION RECEIVER
   ctg_tmg_receiver u_receiver (
       .adc_clk(adc_clk),
@@ -102,6 +119,7 @@ module ctg_tmg
       .seq_tmg_apply_toggle(seq_tmg_apply_toggle),
       .seq_tmg_abort_toggle(seq_tmg_abort_toggle),
       .seq_tmg_run(seq_tmg_run),
+      .tmg_run_clear_toggle(run_clear_toggle_q),
       .sequencer_receiver_adopt(sequencer_receiver_adopt),
       .receiver_pending(receiver_pending),
       .receiver_pending_ready(receiver_pending_ready),

@@ -10,6 +10,7 @@ module ctg_tmg_receiver
     input  logic          seq_tmg_apply_toggle,
     input  logic          seq_tmg_abort_toggle,
     input  logic          seq_tmg_run,
+    input  logic          tmg_run_clear_toggle,
     input  logic          sequencer_receiver_adopt,
     output ctg_tmg_copy_t receiver_pending,
     output logic          receiver_pending_ready,
@@ -23,10 +24,13 @@ module ctg_tmg_receiver
   logic                       apply_sync;
   logic                       abort_sync;
   logic                       run_sync;
+  logic                       run_clear_sync;
   logic                       apply_prev_q;
   logic                       abort_prev_q;
+  logic                       run_clear_prev_q;
   logic                       apply_change;
   logic                       abort_change;
+  logic                       run_clear_change;
   logic                       take_copy;
   logic                       drop_copy;
 
@@ -53,13 +57,13 @@ module ctg_tmg_receiver
   );
 
   ctg_sync_2ff #(
-      .WIDTH(3),
-      .RESET_VALUE(3'b000)
+      .WIDTH(4),
+      .RESET_VALUE(4'b0000)
   ) u_control_sync (
       .clk(adc_clk),
       .rst_n(rst_both_n),
-      .in_async({seq_tmg_run, seq_tmg_abort_toggle, seq_tmg_apply_toggle}),
-      .out_sync({run_sync, abort_sync, apply_sync})
+      .in_async({tmg_run_clear_toggle, seq_tmg_run, seq_tmg_abort_toggle, seq_tmg_apply_toggle}),
+      .out_sync({run_clear_sync, run_sync, abort_sync, apply_sync})
   );
 
   // TOGGLE EDGES
@@ -69,22 +73,27 @@ module ctg_tmg_receiver
   // release is then taken however soon it comes.
   always_ff @(posedge adc_clk or negedge rst_both_n) begin
     if (!rst_both_n) begin
-      apply_prev_q <= 1'b0;
-      abort_prev_q <= 1'b0;
+      apply_prev_q     <= 1'b0;
+      abort_prev_q     <= 1'b0;
+      run_clear_prev_q <= 1'b0;
     end else if (!adc_rst_n) begin
-      apply_prev_q <= apply_sync;
-      abort_prev_q <= abort_sync;
+      apply_prev_q     <= apply_sync;
+      abort_prev_q     <= abort_sync;
+      run_clear_prev_q <= run_clear_sync;
     end else if (!core_up_sync) begin
-      apply_prev_q <= 1'b0;
-      abort_prev_q <= 1'b0;
+      apply_prev_q     <= 1'b0;
+      abort_prev_q     <= 1'b0;
+      run_clear_prev_q <= 1'b0;
     end else begin
-      apply_prev_q <= apply_sync;
-      abort_prev_q <= abort_sync;
+      apply_prev_q     <= apply_sync;
+      abort_prev_q     <= abort_sync;
+      run_clear_prev_q <= run_clear_sync;
     end
   end
 
   assign apply_change = core_up_sync && (apply_sync != apply_prev_q);
   assign abort_change = core_up_sync && (abort_sync != abort_prev_q);
+  assign run_clear_change = core_up_sync && (run_clear_sync != run_clear_prev_q);
 
   // An APPLY toggle is never sent between an abort and its completion, so an apply and an
   // abort seen in one cycle were sent in that order and the abort cancels the copy.
@@ -130,6 +139,9 @@ module ctg_tmg_receiver
                                       && (pending_age_q == HOLD_W'(COPY_HOLD));
   assign receiver_sequencer_core_up = core_up_sync;
   assign receiver_sequencer_abort = abort_change;
-  assign receiver_sequencer_run = run_sync && core_up_sync;
+
+  // A clear seen by its toggle alone shows the engine RUN low for this one cycle, so the
+  // engine takes the clear and then sees RUN rise again.
+  assign receiver_sequencer_run = run_sync && core_up_sync && !run_clear_change;
 
 endmodule

@@ -49,6 +49,7 @@ module ctg_tmg_sequencer
 
   // ENGINE STATE
   ctg_tmg_state_e                                 state_q;
+  logic                                           running_q;
   ctg_tmg_state_e                                 state_next;
   ctg_tmg_copy_t                                  working_q;
   logic                                           configured_q;
@@ -273,6 +274,15 @@ module ctg_tmg_sequencer
       state_q <= ST_STOPPED;
     end else begin
       state_q <= state_next;
+    end
+  end
+
+  // The running level crosses to the core domain, so it comes straight from a flop.
+  always_ff @(posedge adc_clk or negedge adc_rst_n) begin
+    if (!adc_rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= (state_next != ST_STOPPED);
     end
   end
 
@@ -701,7 +711,7 @@ module ctg_tmg_sequencer
   assign sequencer_report_frame_time    = report_time_q;
   assign sequencer_report_frame_skipped = report_skipped_q;
   assign sequencer_report_engine_gen    = working_q.generation;
-  assign sequencer_report_running       = (state_q != ST_STOPPED);
+  assign sequencer_report_running       = running_q;
   assign sequencer_report_configured    = configured_q;
 
   // PLAN INPUTS
