@@ -124,22 +124,28 @@ if {$has_core_clock} {
   ctg_port_delays core_clk $core_period $io_max $io_min $core_inputs $core_outputs
 }
 
-# The reset ports take delays like every other port. The exception under RESETS removes
-# their paths. ctg_seq samples the ADC reset as data in the core domain.
+# RESETS
+# Both resets assert asynchronously and are released through the reset synchronizer of their
+# own domain. In a build the reset ports feed only those synchronizers and the synchronizers
+# that sample a reset as data, so no path from them has a cycle relationship to either clock.
+# A unit takes its resets from the synchronizer outputs, so in a unit run the reset ports are
+# timed like other inputs and recovery and removal at the clear pins are checked from them.
 set reset_ports [get_ports -quiet {adc_rst_n core_rst_n rst_n}]
+set is_build [string match ctg_rsp_* $ctg_design]
 foreach port $reset_ports {
   set clock [expr {(([get_full_name $port] eq "adc_rst_n" && $has_adc_clock) || !$has_core_clock) \
     ? "adc_clk" : "core_clk"}]
   set period [expr {$clock eq "adc_clk" ? $adc_period : $core_period}]
-  set_input_delay -clock $clock -max [expr {$io_max * $period}] $port
-  set_input_delay -clock $clock -min [expr {$io_min * $period}] $port
+  if {$is_build} {
+    set_input_delay -clock $clock -max [expr {$io_max * $period}] $port
+    set_input_delay -clock $clock -min [expr {$io_min * $period}] $port
+  } else {
+    ctg_port_delays $clock $period $io_max $io_min [list $port] {}
+  }
 }
-
-# RESETS
-# Both resets assert asynchronously and are released through the reset synchronizer of their
-# own domain. Where the other domain sees a reset, it samples it through a synchronizer too.
-# No path from the reset ports has a cycle relationship to either clock.
-set_false_path -from $reset_ports
+if {$is_build} {
+  set_false_path -from $reset_ports
+}
 
 # CROSSINGS
 # Every crossing ends in a two-flop synchronizer or in a register loaded by a synchronized
