@@ -12,9 +12,9 @@ if {$routed} {
   estimate_parasitics -placement
 }
 
-# The reset nets are only buffered as signal nets here, and their paths are false paths in
-# the SDC from the ports, so recovery and removal are left out as before placement.
-set sta_recovery_removal_checks_enabled 0
+# Recovery and removal are checked at the clear pins, from the reset synchronizers in a build
+# and from the reset ports in a unit run.
+set sta_recovery_removal_checks_enabled 1
 
 proc worst {selection corner delay} {
   set paths [find_timing_paths {*}$selection -corner $corner -path_delay $delay \
@@ -93,6 +93,30 @@ puts "== hold"
 foreach {name selection} $groups {
   foreach corner {WC BC} {
     puts "hold $name $corner [worst $selection $corner min]"
+  }
+}
+
+# Worst recovery and removal slack at the asynchronous pins of the registers of each clock.
+# These checks are also part of the setup and hold figures above.
+puts "== recovery and removal"
+foreach clock $clocks {
+  set async_pins [all_registers -clock $clock -async_pins]
+  puts "async_pins $clock [llength $async_pins]"
+  foreach corner {WC BC} {
+    if {[llength $async_pins] == 0} {
+      puts "recovery $clock $corner none"
+      puts "removal $clock $corner none"
+    } else {
+      puts "recovery $clock $corner [worst [list -to $async_pins] $corner max]"
+      puts "removal $clock $corner [worst [list -to $async_pins] $corner min]"
+    }
+  }
+}
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    set paths [find_timing_paths -to [all_registers -async_pins] -corner $corner -path_delay $delay \
+      -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]
+    puts "async_failing $corner $delay [llength $paths]"
   }
 }
 

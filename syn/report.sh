@@ -110,9 +110,11 @@ reset_sources=$(awk '/^reset_sources/ {print $2}' "$timing")
 if [ "${reset_sources:-0}" != 0 ]; then
   reset_failing=$(awk '/^reset_failing/ {print $2}' "$timing")
   reset_worst=$(awk '/^reset_worst/ {print $2}' "$timing")
-  [ -n "$reset_failing" ] && [ -n "$reset_worst" ] || fail "reset path section incomplete"
-  echo "paths from reset synchronizers, left out before placement: $reset_failing failing," \
-    "worst $reset_worst ps"
+  reset_removal=$(awk '/^reset_removal_worst/ {print $2}' "$timing")
+  [ -n "$reset_failing" ] && [ -n "$reset_worst" ] && [ -n "$reset_removal" ] ||
+    fail "reset path section incomplete"
+  echo "paths from reset synchronizers, left out before placement: $reset_failing failing at WC," \
+    "worst $reset_worst ps at WC, worst removal or hold $reset_removal ps at BC"
 fi
 
 failing=$(awk '/^failing_count/ {print $2}' "$timing")

@@ -15,8 +15,8 @@ for file in "$timing" "$dir/run_time.txt" "$dir/synth_stat.txt"; do
   [ -s "$file" ] || fail "missing or empty $file"
 done
 [ $status -eq 0 ] || exit 1
-for section in design clocks setup "register to register" hold "failing hold endpoints" \
-  "failing setup paths" "critical paths" end; do
+for section in design clocks setup "register to register" hold "recovery and removal" \
+  "failing hold endpoints" "failing setup paths" "critical paths" end; do
   grep -qx "== $section" "$timing" || fail "timing report has no section '$section'"
 done
 
@@ -87,6 +87,32 @@ for clock in $clocks; do
       "") fail "no register to register slack for $clock at $corner" ;;
       *) echo "worst setup slack between registers $clock $corner: $slack ps" ;;
     esac
+  done
+done
+
+# RECOVERY AND REMOVAL
+for clock in $clocks; do
+  pins=$(awk -v clock=$clock '$1 == "async_pins" && $2 == clock {print $3}' "$timing")
+  [ -n "$pins" ] || fail "no asynchronous pin count for $clock"
+  for kind in recovery removal; do
+    for corner in WC BC; do
+      slack=$(awk -v kind=$kind -v clock=$clock -v corner=$corner \
+        '$1 == kind && $2 == clock && $3 == corner {print $4}' "$timing")
+      case $slack in
+        "") fail "no $kind slack for $clock at $corner" ;;
+        none) echo "worst $kind slack $clock $corner: no asynchronous pin (${pins:-0} pins)" ;;
+        *) echo "worst $kind slack $clock $corner: $slack ps (${pins} asynchronous pins)" ;;
+      esac
+    done
+  done
+done
+for corner in WC BC; do
+  for delay in max min; do
+    count=$(awk -v corner=$corner -v delay=$delay \
+      '$1 == "async_failing" && $2 == corner && $3 == delay {print $4}' "$timing")
+    [ -n "$count" ] || fail "no failing recovery or removal count at $corner"
+    kind=$([ $delay = max ] && echo recovery || echo removal)
+    echo "failing $kind endpoints at $corner: ${count:-unknown}"
   done
 done
 

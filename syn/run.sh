@@ -86,8 +86,7 @@ def walk(module, path):
 walk(sys.argv[2], "")
 EOF
 
-  # Timing before placement uses ideal clocks and no wires, and checks data pins only.
-  # The reset nets are still unbuffered, so recovery and removal would report only that.
+  # Timing before placement uses ideal clocks and no wires.
   cat > "$sta/synth_timing.tcl" <<EOF
 define_corners WC BC
 foreach lib {$(flow_var WC_LIB_FILES)} { read_liberty -corner WC \$lib }
@@ -95,7 +94,7 @@ foreach lib {$(flow_var BC_LIB_FILES)} { read_liberty -corner BC \$lib }
 read_verilog $results/1_2_yosys.v
 link_design $design
 read_sdc $results/1_synth.sdc
-set sta_recovery_removal_checks_enabled 0
+set sta_recovery_removal_checks_enabled 1
 set design $design
 set instance_file $sta/instances.txt
 EOF
@@ -131,8 +130,9 @@ proc worst {selection corner delay} {
   return [format "%.1f" [get_property [lindex $paths 0] slack]]
 }
 
-# Paths from the reset synchronizers run through nets that are not buffered until
-# placement, so they are counted here and then left out of the figures below.
+# Paths from the reset synchronizers, recovery and removal at the clear pins included, run
+# through nets that are not buffered until placement, so they are counted here and then left
+# out of the figures below. The routed unit runs time them with the built reset trees.
 set reset_sources {}
 dict for {instance module} $owners {
   if {$module eq "ctg_rst_sync"} {
@@ -147,6 +147,7 @@ if {[llength $reset_sources] > 0} {
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
   puts "reset_failing [llength $reset_paths]"
   puts "reset_worst [worst [list -from $reset_sources] WC max]"
+  puts "reset_removal_worst [worst [list -from $reset_sources] BC min]"
   set_false_path -from $reset_sources
 }
 
