@@ -23,7 +23,7 @@ We synthesize with the OpenROAD flow scripts on ASAP7 at the WC corner, with ``c
 
 Clock tree synthesis and routing are run only by ``make pnr``, and DRC and LVS sign-off by no target. A unit run gives its ports the budgets of the SoC boundary, 30% of the period on each side with at least 5% before an input changes, so its reports also give the worst slack between registers. Every port delay is taken from the clock pin of one register of the unit (see Port delays).
 
-Timing before placement uses ideal clocks, no wires and the data pins of every flop and macro. The paths from the reset synchronizers, which nothing buffers before placement, are left out of every figure below and counted in the reports. The fanout that a path report gives counts the loads of one hierarchical segment of a net, so across kept units it understates the load.
+Recovery and removal are checked at the asynchronous clear pins of every register, at WC and BC, after placement and after routing. In a build the reset ports feed only the reset synchronizers and carry a false path, and the paths from the synchronizer outputs are timed. A unit takes its resets from those outputs, so in a unit run the reset ports get input delays like other inputs and no false path, and the unit's reset tree is timed from them. Timing before placement uses ideal clocks and no wires. The paths from the reset synchronizers, recovery and removal included, run through nets that nothing buffers before placement, so they are counted in the reports and left out of every figure below. The fanout that a path report gives counts the loads of one hierarchical segment of a net, so across kept units it understates the load.
 
 Head build
 ----------

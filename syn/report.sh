@@ -113,7 +113,7 @@ if [ "${reset_sources:-0}" != 0 ]; then
   reset_removal=$(awk '/^reset_removal_worst/ {print $2}' "$timing")
   [ -n "$reset_failing" ] && [ -n "$reset_worst" ] && [ -n "$reset_removal" ] ||
     fail "reset path section incomplete"
-  echo "paths from reset synchronizers, left out before placement: $reset_failing failing at WC," \
+  echo "paths from reset synchronizers or reset ports, left out before placement: $reset_failing failing at WC," \
     "worst $reset_worst ps at WC, worst removal or hold $reset_removal ps at BC"
 fi
 

@@ -130,10 +130,11 @@ proc worst {selection corner delay} {
   return [format "%.1f" [get_property [lindex $paths 0] slack]]
 }
 
-# Paths from the reset synchronizers, recovery and removal at the clear pins included, run
-# through nets that are not buffered until placement, so they are counted here and then left
-# out of the figures below. The routed unit runs time them with the built reset trees.
-set reset_sources {}
+# Paths from the reset synchronizers, or from the reset ports of a unit run, recovery and
+# removal at the clear pins included, run through nets that are not buffered until
+# placement, so they are counted here and then left out of the figures below. The placed and
+# routed runs time them with the built reset trees.
+set reset_sources [get_ports -quiet {adc_rst_n core_rst_n rst_n}]
 dict for {instance module} $owners {
   if {$module eq "ctg_rst_sync"} {
     lappend reset_sources {*}[get_cells "$instance.*"]
