@@ -209,7 +209,7 @@ Frame starts and overrun
 
 A master (TIMING_CTRL.SLAVE clear) that holds a configuration starts its first frame within eight ADC cycles of the write response that sets RUN, and each next frame at F + FRAME_PERIOD. A frame takes its number, and raises FRAME_START, at its first ramp start. A frame stopped between its start cycle F and its first ramp start is not reported, and its number and dither go to the next frame. The engine never truncates a chirp. When the last chirp of a frame ends after the next programmed start (E\ :sub:`last` > F + FRAME_PERIOD), the next frame starts in cycle E\ :sub:`last` instead, the frame grid restarts from there, and a FRAME_OVERRUN event is reported. The delayed frame carries the FRAME_OVERRUN flag in its descriptors, packets and FRAME_STATUS. E\ :sub:`last` equal to F + FRAME_PERIOD is no overrun.
 
-When FRAME_LIMIT is non-zero the engine stops after that many frames of the run. It starts a new run when it sees RUN cleared and set again, or when it adopts a generation while RUN is set. When RUN is cleared the engine completes the frame in progress and starts no new one. CTRL.ABORT stops it at once (see Abort).
+When RUN is cleared the engine completes the frame in progress, and a frame whose start cycle comes eight or more ADC cycles after the write response that clears RUN does not start unless RUN has been set again. When FRAME_LIMIT is non-zero the engine stops after that many frames of the run. A run starts when RUN is set, and also when the engine adopts a generation while RUN is set. RUN cleared and set again, however close the two write responses, ends the run and starts a new one, whose frames FRAME_LIMIT counts from the set. A master that holds a configuration and is not in a frame at the second response then starts a frame within eight ADC cycles of it, and a frame in progress that ends eight or more ADC cycles after that response is followed on its frame grid. RUN set and cleared again before the engine has started a frame starts one frame or none. CTRL.ABORT stops the engine at once (see Abort).
 
 Frame numbers count every frame started since the ADC domain left reset, from 0, and are 32 bits wide.
 
@@ -218,7 +218,7 @@ Cascade
 
 A slave (TIMING_CTRL.SLAVE set) ignores FRAME_PERIOD. With RUN set and a configuration held, a rising edge of ``sync_in`` (low in cycle *s* - 1, high in cycle *s*) starts a frame in cycle *s* + 2 when the slave's previous frame ends in cycle *s* + 2 or earlier (for the first frame of a run, when the slave waits in cycle *s* + 2). Other edges are ignored. A slave never reports FRAME_OVERRUN. A master with SYNC_OUT_EN set drives ``sync_out`` high in its frame start cycle, so a slave connected to it starts each frame exactly two cycles after the master. Master and slave with the same seed draw the same dither for the same frame number.
 
-While waiting, the slave counts ADC cycles from the first cycle w in which it waits (after the run start or the end of its previous frame's last chirp). With a non-zero SYNC_TIMEOUT of T cycles, SYNC_TIMEOUT events fall in cycles w + T, w + 2T and so on, and the count restarts when the slave adopts a generation. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once. When a new generation reaches a waiting slave in the ADC cycle in which a sync edge starts its frame, the order is free: the frame runs whole with one of the two generations, and when it runs with the older one the newer is adopted at the next frame start. START_GEN and FRAME_STATUS say which, and software that needs the new generation from a given frame waits for CONFIG_APPLIED before the master starts that frame.
+While waiting, the slave counts ADC cycles from the first cycle w in which it waits (after the run start or the end of its previous frame's last chirp). With a non-zero SYNC_TIMEOUT of T cycles, SYNC_TIMEOUT events fall in cycles w + T, w + 2T and so on, and the count restarts when the slave adopts a generation. A waiting slave is idle, so an APPLY (for example one that makes it a master) is adopted at once. When a new generation reaches a waiting slave in the ADC cycle in which a sync edge starts its frame, the order is free: the frame runs whole with one of the two generations, and when it runs with the older one the newer is adopted once that frame has ended. START_GEN and FRAME_STATUS say which, and software that needs the new generation from a given frame waits for CONFIG_APPLIED before the master starts that frame.
 
 Configuration generations
 -------------------------
@@ -273,7 +273,7 @@ The first descriptor that reaches the core after ABORT_BUSY falls is therefore t
 Register map
 ------------
 
-All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are honoured on read-write registers. A write-1-to-clear (W1C) or write-1 command bit acts only where its byte strobe is set. An access to an address not in the map, or to a register of a unit that the build does not contain, gets DECERR. An access refused by a busy table owner gets SLVERR. The port performs one access at a time. While it is idle it takes AW and W independently, in either order and any number of cycles apart, and a write arrives when the later of the two has been taken. A read arrives when its AR has been taken. AR is not taken while part of a write is held, so accesses are performed in the order they arrived, and when a read and a write arrive in the same cycle the write is performed first. From the cycle after an access is handed to the register map until its response (B or R) has been accepted, no AW, W or AR is taken, so at most one response waits at a time and responses come in arrival order.
+All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are honoured on read-write registers. A write-1-to-clear (W1C) or write-1 command bit acts only where its byte strobe is set, and a write-1 register reads 0. In the head build the fields marked (full) in CTRL, IRQ_STATUS and IRQ_ENABLE are reserved. An access to an address not in the map, or to a register of a unit that the build does not contain, gets DECERR. An access refused by a busy table owner gets SLVERR. A write to a read-only register gets OKAY and changes nothing, apart from ERR_COUNT and SKIPPED_CHIRPS, which a write clears. The port performs one access at a time. While it is idle it takes AW and W independently, in either order and any number of cycles apart, and a write arrives when the later of the two has been taken. A read arrives when its AR has been taken. AR is not taken while part of a write is held, so accesses are performed in the order they arrived, and when a read and a write arrive in the same cycle the write is performed first. An access is handed to the register map in the cycle after it arrives, or, when another access goes first, in the cycle after that access's response has been accepted. From the cycle after an access is handed to the register map until its response (B or R) has been accepted, no AW, W or AR is taken, so at most one response waits at a time and responses come in arrival order.
 
 .. list-table:: Control and status
    :header-rows: 1
@@ -391,7 +391,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
    * - 0x0C0
      - CUBE_RELEASE
      - W1
-     - 
+     - 0
      - [0] release A, [1] release B (full)
    * - 0x0C4
      - CUBE_STATUS
@@ -599,7 +599,7 @@ All registers are 32 bits wide at word-aligned byte addresses. Byte strobes are 
      - 0x00080020
      - [9:0] AZ_COUNT, [25:16] EL_COUNT, with AZ_COUNT x EL_COUNT steering vectors (full)
 
-STATUS.RUNNING is set while the engine sees RUN and holds a generation, running a frame or waiting for its next start (a slave waiting for sync included). STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
+STATUS.RUNNING is set while the engine runs a frame or waits for its next start (a slave waiting for sync included), so it reads 0 after a FRAME_LIMIT stop. STATUS.CONFIGURED is set while the engine holds an adopted generation. STATUS.FRAME_ACTIVE is set from a FRAME_START event until that frame finishes in the core. GENERATION.ENGINE is the generation the engine last adopted, as the core last saw it.
 
 Collisions on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,7 +634,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - FRAME_OVERRUN
      - a frame start is delayed by its predecessor's last chirp.
    * - FRAME_DROPPED
-     - a frame is skipped whole at the descriptor crossing (see Crossing backlog), or, in the full build, a frame takes its number (at its first ramp start) while its cube buffer is held. Nothing of the frame is written or sent.
+     - a frame is skipped whole at the descriptor crossing (see Crossing backlog), and nothing of it is written or sent. In the full build it is also raised when a frame takes its number (at its first ramp start) while its cube buffer is held. That frame's chirps still cross and pass the front end, where they are skipped or flagged like any chirp, and none is written.
    * - FRAME_ABORTED
      - a frame ends without its last chirp being delivered because of ABORT or an ADC-domain reset. It is counted once per frame.
    * - AXI_ERROR
@@ -644,7 +644,7 @@ Every interrupt and error is set by an event. IRQ_STATUS and ERR_STATUS bits are
    * - LIST_OVERFLOW
      - full: a frame's detection list overwrote at least one entry. Counted once per frame.
    * - CONFIG_REFUSED
-     - an APPLY finds an invalid shadow set, or a table access is refused.
+     - an APPLY finds an invalid shadow set, or a busy owner refuses a table access.
    * - SYNC_TIMEOUT
      - a waiting slave sees no sync for SYNC_TIMEOUT cycles.
 
@@ -653,7 +653,7 @@ A frame ends as done, dropped or aborted. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME
 Indirect table port
 -------------------
 
-Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TABLE_DATA moves INDEX on by one. Tables are not shadowed. An access while the owning engine is busy is refused with SLVERR and raises CONFIG_REFUSED, and INDEX does not move. A refused access leaves the table as it was, so no chirp or phase uses a mix of old and new words. The range FFT and ctg_ifm report busy up to two core cycles after a chirp starts, so an access in those cycles is still accepted. Its write lands before that chirp first reads the table, and an accepted write to table 0 or 1 is therefore used by every chirp that starts in or after the cycle of the access. The back end counts as in DOPPLER from the cycle in which it takes a queued frame to the cycle in which DOPPLER ends, and as in AOA from that cycle to the cycle in which AOA ends, both included, so an access in a boundary cycle is refused.
+Tables are written and read through TABLE_ADDR and TABLE_DATA. Each accepted access to TABLE_DATA moves INDEX on by one. Tables are not shadowed. An access while the owning engine is busy is refused with SLVERR and raises CONFIG_REFUSED, and INDEX does not move. A refused access leaves the table as it was, so no chirp or phase uses a mix of old and new words. The range FFT and ctg_ifm report busy up to two core cycles after a chirp starts, so an access in those cycles is still accepted. Its write lands before that chirp first reads the table, and an accepted write to table 0 or 1 is therefore used by every chirp that starts in or after the cycle of the access. The back end counts as in DOPPLER from the cycle in which it takes a queued frame to the cycle in which DOPPLER ends, and as in AOA from that cycle to the cycle in which AOA ends, both included, so an access in a boundary cycle is refused.
 
 .. list-table::
    :header-rows: 1
@@ -697,7 +697,7 @@ Tables are written and read through TABLE_ADDR and TABLE_DATA. Each access to TA
 
 Tables 0 to 3 and 7 hold 16-bit words: a write takes TABLE_DATA bits [15:0] and a read returns them in [15:0]. Tables 4 to 6 hold 32-bit words and take every bit.
 
-An INDEX beyond the table's entries or an unknown TABLE gets SLVERR.
+An INDEX beyond the table's entries or an unknown TABLE gets SLVERR, leaves INDEX as it was and raises no error.
 
 Front-end output
 ----------------
@@ -915,7 +915,7 @@ Bytes 12 to 31 are zero when AOA_CTRL.ENABLE is clear. The angle arithmetic is i
 
 BAD is set when any write response or read beat of the frame, in the front end or the back end up to the last record write, was SLVERR or DECERR. The data of a read beat with SLVERR or DECERR is taken as zero, for the Doppler fetch and the angle fetch alike, so the frame's transform, map, list and angle fields are formed with zeros in place of the beat's 32 bytes. The frame's buffer leaves the back end when DETECTIONS is raised (see Cube writes). A frame done while the back end is busy waits in the queue with its buffer held, so with both buffers held the next frame is dropped.
 
-CTRL.ABORT in a back-end phase stops new reads and writes, completes every write burst whose address was issued before the abort with all its beats (a list header included), waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and \*_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. While the back end drains for an abort it stays in the phase it was in: BE_STATUS.PHASE reads that phase and accesses to the phase's tables are refused until the frame is discarded, and PHASE then reads 0, before ABORT_BUSY falls. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
+CTRL.ABORT in a back-end phase stops new reads and writes. No read or write address is first presented later than five core cycles after the write response of ABORT unless it waits at the port for the slave to take or answer earlier traffic. At most one read and 11 write addresses, all already queued at the port, are first presented after that response. The abort completes every write burst whose address was issued before the abort with all its beats (a list header included), waits for every outstanding response, and discards the back end of the frame in progress and of a queued frame. A frame whose last chirp has left the front end is not in progress for the abort: it ends as done when its last write response returns, and when that happens while the abort is in progress it is not queued. DETECTIONS is not raised and the LIST_* and \*_CYCLES registers keep their values, even when a list header write issued before the abort completes, and the buffers are released as at the end of a back end. A core reset clears the back end with the rest of the core. An ADC-domain reset does not touch a frame that is already in the back end or queued. While the back end drains for an abort it stays in the phase it was in: BE_STATUS.PHASE reads that phase and accesses to the phase's tables are refused until the frame is discarded, and PHASE then reads 0, before ABORT_BUSY falls. After an abort or a core reset in LIST the list memory can hold a mix of two frames' records under an older header, so software takes a list only after its DETECTIONS event (LIST_FRAME names the frame).
 
 Tables 4 to 7 are not latched with a buffer, and their contents depend on S, Nc and the slot map of the frame (the phase steps and the channel order). Software that changes those settings while frames flow clears RUN, waits until BE_STATUS shows PHASE 0 with nothing queued, loads the tables, then applies the new generation and sets RUN.
 
