@@ -13,10 +13,10 @@ The unit is split into five modules and one FIFO:
      - Job
    * - ``ctg_tmg``
      - both
-     - unit top, descriptor FIFO (``ctg_fifo_async``, four entries)
+     - unit top, descriptor FIFO (``ctg_fifo_async``, four entries), RUN clear toggle
    * - ``ctg_tmg_receiver``
      - ADC
-     - synchronizes the run level, both toggles and the core reset, and holds the pending copy of the bank
+     - synchronizes the run level, the RUN clear toggle, both command toggles and the core reset, and holds the pending copy of the bank
    * - ``ctg_tmg_plan``
      - ADC
      - look-ahead register with the next chirp (slot, loop, profile values, dither, window end)
@@ -204,7 +204,7 @@ Frame starts follow the interface specification:
 
 * A master starts its first frame in the cycle after it sees RUN with a configuration held, and each next one at F + FRAME_PERIOD. A down-counter loaded with FRAME_PERIOD at F gives the distance to the programmed start and sticks at zero. At the last chirp's last cycle a count of 1 starts the next frame at once on time, a count of 0 starts it at once with FRAME_OVERRUN, and a larger count goes to WAIT_PERIOD.
 * A slave takes a rising edge of ``sync_in`` (low in s - 1, high in s), found in cycle s + 1, and starts in s + 2. It takes the edge while it waits and also in its last chirp's last cycle. A master that starts a frame right at its own last chirp's end raises ``sync_out`` two cycles before the slave's last chirp ends, so the slave must take that edge to keep up. A slave never flags FRAME_OVERRUN.
-* With RUN low at a frame end, or in WAIT_PERIOD or WAIT_SYNC, the engine stops. FRAME_LIMIT counts the frames of a run and stops the engine at the end of the last one. The count restarts at every rising edge of the synchronized RUN level and at every adoption while RUN is set, including an adoption at a frame start, whose frame is then the first of the new run. After a limit stop the engine stays stopped until it sees RUN low or adopts a new generation, and with RUN still set an adoption starts a new run at once.
+* With RUN low at a frame end, or in WAIT_PERIOD or WAIT_SYNC, the engine stops. FRAME_LIMIT counts the frames of a run and stops the engine at the end of the last one. The count restarts at every rising edge of the RUN level that the receiver passes on and at every adoption while RUN is set, including an adoption at a frame start, whose frame is then the first of the new run. After a limit stop the engine stays stopped until it sees RUN low or adopts a new generation, and with RUN still set an adoption starts a new run at once.
 
 A frame takes its number at its first ramp start R\ :sub:`0`, where the frame counter increments and frame_start is reported. A frame stopped between F and R\ :sub:`0` reports nothing, and its number and dither go to the next frame. Only an ADC-domain reset clears the frame counter.
 
@@ -247,7 +247,9 @@ Adoption happens in one of two ways:
 
 A frame start and an idle adoption never happen in the same cycle. The start wins and the copy waits for the next boundary.
 
-The toggle edge detectors keep their previous values in step with the synchronized toggles while the ADC domain alone is in reset, so a toggle level left from before that reset is never taken as a request. While a core reset is seen they are held at zero, because the core reset returns both toggles to zero. The synchronizers themselves are cleared only while both resets are asserted.
+A low of RUN shorter than an ADC period can fall between two samples of the level. ``ctg_tmg`` therefore flips a core-domain toggle at every fall of ``seq_tmg_run``, and the receiver crosses it with the level. A change of that toggle shows the sequencer RUN low for that one cycle, so every clear is seen and a RUN cleared and set again however quickly starts a new run. When the level low was sampled too, the toggle change falls inside that low or lengthens it by one cycle.
+
+The toggle edge detectors keep their previous values in step with the synchronized toggles while the ADC domain alone is in reset, so a toggle level left from before that reset is never taken as a request. While a core reset is seen they are held at zero, because the core reset returns the toggles to zero. The synchronizers themselves are cleared only while both resets are asserted.
 
 Crossings
 ---------
@@ -275,6 +277,9 @@ Latencies are counted from the source edge that changes the signal. Each synchro
    * - ``seq_tmg_run`` rising to first frame start of a master
      - 2 flops
      - F at the 3rd ADC edge
+   * - ``seq_tmg_run`` falling and rising between two ADC samples, to the first frame start of the new run
+     - fall toggle (1 core flop), 2 flops, edge detect
+     - 1 core edge, then F at the 4th ADC edge
    * - ``core_rst_n`` falling to MMIC outputs inactive
      - 2 flops, synchronous stop
      - 3 ADC edges
@@ -285,7 +290,7 @@ Latencies are counted from the source edge that changes the signal. Each synchro
      - ``ctg_fifo_async``
      - 1 ADC edge and 4 core edges
    * - running and configured levels
-     - 2 flops
+     - ADC flop (``running_q``, ``configured_q``), 2 flops
      - 2 core edges
    * - descriptor read to the sequencer's read count
      - gray count, 2 flops
