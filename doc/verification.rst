@@ -470,7 +470,7 @@ We ran these cases on the RTL of commit b884560 with seed 1. The columns are tho
 
 Every map cell of every frame lay within the tolerance of the rounded float map, with an rms deviation of 0.77 to 1.70 per frame and no cell above 3.95 predicted deviations.
 
-At other seeds on commit 04e819e two cases fail in the float check alone, while the device's write-back, RD map and list equal the model in every frame. In ``backend_cfar_limits`` at seed 8 (seeds 1 to 7 and 9 to 20 pass) one map cell near 2\ :sup:`24` - 1 leaves 48 decisions (2.21 %) of frame 3 out of the comparison, and in ``backend_size_s12_nc16`` at seed 4 (seeds 1 to 3 pass) 16 cells at or near that limit leave 33 decisions (1.61 %) out. Both are above the check's limit of 1 %, so the check cannot decide those frames, and both cases are listed as known issues.
+At other seeds on commit 04e819e two cases fail in the float check alone, while the device's write-back, RD map and list equal the model in every frame. In ``backend_cfar_limits`` at seed 8 (seeds 1 to 7 and 9 to 20 pass) one map cell near 2\ :sup:`24` - 1 leaves 48 decisions (2.21 %) of frame 3 out of the comparison, and in ``backend_size_s12_nc16`` at seed 4 (seeds 1 to 3 pass) 16 cells at or near that limit leave 33 decisions (1.61 %) out. Both are above the check's limit of 1 %, so the check cannot decide those frames. CI runs seed 1, where both cases pass, so neither is on the known-issue list, and a run of either case at its failing seed fails.
 
 The random scene of ``backend_dr7_back_to_back_pairs`` has targets up to -12 dBFS, and with Nc = 256, the reset DOPPLER_SHIFT of 5 and no Doppler window, 16 float Doppler components exceed 16 bits (the largest is 37,558). All 16 are exact, and so is the one map cell at 2\ :sup:`24` - 1. No value was near a limit, so no cell or decision was left out, and the case passes. Before the float chain saturated, the check refused this frame, with the same counts and figures. This case, ``backend_size_s1_nc256`` and ``backend_cfar_arm_modes`` were run again for the saturation on the working tree at commit ab8b153 with seed 1, each with the check before and after the change. The other two have no clipped component, but 5 map cells of ``backend_size_s1_nc256`` and 3 to 6 in every frame of ``backend_cfar_arm_modes`` are clamped for certain. Their cells compared, detections, differences and relations did not change. The band narrowed only at tests that read a clamped cell, most in frame 2 of ``backend_cfar_arm_modes``, where the largest range-arm band went from 35.9 to 23.3 dB, its median from 3.098 to 3.079 dB, and one decision fewer lay within the band.
 
@@ -832,6 +832,31 @@ The top-level harness is built with ``-O1`` and ``--output-groups 0``. At commit
 
 Long runs at default frame sizes are kept out of CI in ``make long``, ``target1``, ``target2``, ``target3`` and ``target4``.
 
+Known issues
+~~~~~~~~~~~~
+
+A top-level case that fails for a reason we accept stays in the CI set and gets a line in ``dv/tests/known_issues.txt``. The line excuses one failure of that case and nothing else. Its fields are separated by tabs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - build
+     - ``head`` or ``full``
+   * - seed
+     - the seed of the failing run, or ``any`` when the reason shows that the failure does not depend on the seed
+   * - case
+     - the top-level case
+   * - failure text
+     - an ``ERROR:`` line of the case's log without its prefix, or the reason in the binary's own ``FAIL`` line when it is more than a count of failed checks, exactly as printed
+   * - reason
+     - why the failure is accepted
+
+``scripts/run_tests.sh`` excuses a failed case only when the binary ran to its own ``FAIL`` line with exit status 1, its ``RUN`` line names the listed build and seed, and every failure text of its log (each ``ERROR:`` line, and the ``FAIL`` reason unless it only counts failed checks) is listed for that build, seed and case. The runner finds the binary's log through the ``FAIL`` line of ``dv/tests/run_tests.sh``. An unlisted failed check, an assertion or watchdog stop that is not listed, a crash, a wall-clock time-out, a missing result line or a run at another seed therefore fails the run. An entry that cannot be read stops the run. Failures of unit and model suites are never excused.
+
+An excused case is printed as ``KNOWN ISSUE`` with its build, seed and text, counted apart from the failures, and marked ``known`` in the coverage manifest. A listed case that passes is simply counted as passed. ``make -C dv/tests test`` and ``make mutants`` do not read the list.
+
 Mutants
 -------
 
@@ -964,11 +989,11 @@ Coverage
 
 Coverage comes from the test run itself. With ``coverage`` among the goals (``make test coverage`` in CI, or ``make coverage`` alone, which runs the tests first), ``scripts/run_tests.sh`` builds every Verilator model through ``dv/coverage/verilator_cov.sh``. The wrapper adds ``--coverage-line --coverage-user`` and binds ``ctg_coverage_dump`` into the testbench top. The dump module writes the model's counters from a ``final`` block, one file per model and process, into the folder named by ``CTG_COVERAGE_DIR``, because the harnesses never write them. The instrumented builds go to their own folders under ``$(BUILD)/coverage``, so a plain binary never stands in for an instrumented one. A plain ``make test`` builds without coverage.
 
-The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites and every case of the CI set, each case as a job of its own once its harness is built, longest first. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status and its number of files. Known issues are handled as in a plain run, so a listed case that fails is reported and does not fail the run.
+The cases run as they do without coverage, with assertions on and random initial state. The runner keeps one queue with one slot per core. The model library and the head and full harness builds start first, then the unit suites and every case of the CI set, each case as a job of its own once its harness is built, longest first. Each unit suite and each top-level case writes its counters into its own folder under ``$(BUILD)/coverage/data``, and the runner lists every folder in ``manifest.tsv`` with its exit status, its number of files and its verdict (``passed``, ``failed`` or ``known``). Known issues are handled as in a plain run (see Continuous integration, Known issues).
 
 ``dv/coverage/run.sh`` then checks the run, merges the files with ``verilator_coverage`` and reports them per unit. The target fails when
 
-- a unit suite or a top-level case left no counter file, unless it is a listed known issue that failed, because a run stopped by a failed assertion never reaches its final blocks,
+- a unit suite or a top-level case left no counter file, unless the test run excused its failure as a known issue, because a run stopped by a failed assertion never reaches its final blocks,
 - a file is not a whole Verilator coverage file (no header, or a line that does not parse) or the merge fails,
 - a unit is below 90 % of lines or of branches,
 - a cover point of the test plan was never hit,

@@ -63,7 +63,7 @@ The binaries build into ``build/harness`` with ``verilator --cc --exe --build --
    * - ``build/harness/head/ctg_head_tests --test NAME --seed N``
      - one test, with ``--list`` for the names
 
-``SEED`` selects the seed of a make run (1 by default). A test that fails stays in the set, and the known-issue list names it.
+``SEED`` selects the seed of a make run (1 by default). A test that fails stays in the set. These targets report every failure, and only ``make test`` excuses one that ``dv/tests/known_issues.txt`` lists with its build, seed and failure text (see :doc:`verification`, Known issues).
 
 Test cases
 ----------

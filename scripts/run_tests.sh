@@ -20,17 +20,55 @@ case $group in
   *) suites="dv/tests $unit_suites dv/unit/model" ;;
 esac
 
+# KNOWN ISSUES
+# Each entry excuses one failure text of one top-level case in one build at one seed. An entry
+# that cannot be read stops the run rather than being skipped.
 known=()
 if [ -f "$known_file" ]; then
-  while read -r name _; do
-    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && known+=("$name")
+  line_number=0
+  while IFS= read -r line; do
+    line_number=$((line_number + 1))
+    [ -z "$line" ] || [ "${line:0:1}" = "#" ] && continue
+    IFS=$'\t' read -r harness seed case_name text reason <<< "$line"
+    if [[ ! $harness =~ ^(head|full)$ ]] || [[ ! $seed =~ ^([0-9]+|any)$ ]] || [ -z "$case_name" ] \
+      || [ -z "$text" ] || [ -z "$reason" ]; then
+      echo "ERROR $known_file:$line_number: not build, seed, case, failure text and reason separated by tabs"
+      exit 1
+    fi
+    known+=("$harness"$'\t'"$seed"$'\t'"$case_name"$'\t'"$text")
   done < "$known_file"
 fi
 
-is_known() {
-  local name=$1 item
-  for item in "${known[@]}"; do [ "$item" = "$name" ] && return 0; done
+# is_listed HARNESS SEED CASE TEXT
+is_listed() {
+  local item
+  for item in "${known[@]}"; do
+    [ "$item" = "$1"$'\t'"$2"$'\t'"$3"$'\t'"$4" ] && return 0
+    [ "$item" = "$1"$'\t'any$'\t'"$3"$'\t'"$4" ] && return 0
+  done
   return 1
+}
+
+# known_failure HARNESS CASE LOG prints the seed and the failure texts of a failed case, and
+# succeeds when each text is listed for that build and seed. The texts are the ERROR lines of the
+# binary's log and the reason of its own FAIL line when that is more than a count of failed
+# checks. A crash or a time-out leaves no such FAIL line, so it is never excused.
+known_failure() {
+  local harness=$1 name=$2 log=$3 binary_log seed reason text
+  local -a texts
+  binary_log=$(sed -nE "s/^FAIL $name \(ctg_${harness}_tests, exit 1\), last lines of (.*):\$/\1/p" "$log")
+  [ -n "$binary_log" ] && [ -f "$binary_log" ] || return 1
+  seed=$(sed -nE "s/^RUN  $name \($harness build, seed ([0-9]+)\)\$/\1/p" "$binary_log")
+  reason=$(sed -nE "s/^FAIL $name \([0-9.]+ s\): //p" "$binary_log")
+  [ -n "$seed" ] && [ -n "$reason" ] || return 1
+  mapfile -t texts < <(sed -n 's/^ERROR: //p' "$binary_log")
+  [[ $reason =~ ^[0-9]+\ checks?\ failed$ ]] || texts+=("${reason% (after *)}")
+  [ ${#texts[@]} -gt 0 ] || return 1
+  echo "$seed"
+  for text in "${texts[@]}"; do
+    is_listed "$harness" "$seed" "$name" "$text" || return 1
+    echo "$text"
+  done
 }
 
 # BUILD SETTINGS
@@ -194,22 +232,44 @@ done
 
 # RESULTS
 # The top-level cases are gathered into one log in list order, closed by the suite's own totals.
+# A failed case is excused only when known_failure finds each of its failure texts listed.
+declare -A known_of
+top_messages=()
+top_known=0
+top_unknown=0
 if [ $top = 1 ]; then
   top_log=$logs/dv_tests.log
   cat "$logs/cases/build_head.log" "$logs/cases/build_full.log" > "$top_log"
   passed=0
   failed=0
   for entry in "${top_cases[@]}"; do
-    log=$logs/cases/case_${entry%%:*}_${entry#*:}.log
+    harness=${entry%%:*}
+    case_name=${entry#*:}
+    log=$logs/cases/case_${harness}_$case_name.log
     grep -vE '^[0-9]+ passed, [0-9]+ failed$' "$log" >> "$top_log"
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
     if [ -z "$line" ]; then
-      echo "FAIL ${entry#*:} (${entry%%:*}, no result line)" >> "$top_log"
+      echo "FAIL $case_name ($harness, no result line)" >> "$top_log"
+      top_messages+=("FAIL $case_name ($harness, no result line)")
       failed=$((failed + 1))
+      top_unknown=$((top_unknown + 1))
       continue
     fi
     passed=$((passed + $(echo "$line" | cut -d' ' -f1)))
-    failed=$((failed + $(echo "$line" | cut -d' ' -f3)))
+    case_failed=$(echo "$line" | cut -d' ' -f3)
+    failed=$((failed + case_failed))
+    [ "$case_failed" -eq 0 ] && continue
+    if listed=$(known_failure "$harness" "$case_name" "$log"); then
+      known_of[case_${harness}_$case_name]=1
+      top_known=$((top_known + case_failed))
+      seed=$(head -1 <<< "$listed")
+      while IFS= read -r text; do
+        top_messages+=("KNOWN ISSUE $case_name ($harness, seed $seed): $text")
+      done < <(tail -n +2 <<< "$listed")
+    else
+      top_unknown=$((top_unknown + case_failed))
+      top_messages+=("FAIL $case_name ($harness)")
+    fi
   done
   echo "$passed passed, $failed failed" >> "$top_log"
   exit_code[dv_tests]=$([ $failed -eq 0 ] && echo 0 || echo 1)
@@ -229,8 +289,11 @@ if [ -n "$data" ]; then
   for name in "${names[@]}"; do
     counters=${data_of[$name]}
     [ -n "$counters" ] || continue
-    printf '%s\t%s\t%s\n' "${counters#"$data"/}" "${exit_code[$name]}" \
-      "$(find "$counters" -name '*.dat' | wc -l)" >> "$manifest"
+    verdict=passed
+    [ "${exit_code[$name]}" -ne 0 ] && verdict=failed
+    [ -n "${known_of[$name]:-}" ] && verdict=known
+    printf '%s\t%s\t%s\t%s\n' "${counters#"$data"/}" "${exit_code[$name]}" \
+      "$(find "$counters" -name '*.dat' | wc -l)" "$verdict" >> "$manifest"
   done
 fi
 
@@ -251,21 +314,22 @@ for suite in $suites; do
   fi
   passed=$(echo "$closing" | sed -E 's/^([A-Za-z]+: )?([0-9]+) passed.*/\2/')
   failed=$(echo "$closing" | sed -E 's/^([A-Za-z]+: )?[0-9]+ passed, ([0-9]+) failed.*/\2/')
-  unknown_fail=0
-  suite_known=0
-  while read -r _ test_name _; do
-    [ -z "$test_name" ] && continue
-    if is_known "$test_name"; then
-      suite_known=$((suite_known + 1))
-      echo "KNOWN ISSUE $test_name (listed in $known_file)"
-    else
+  if [ "$suite" = dv/tests ]; then
+    [ ${#top_messages[@]} -gt 0 ] && printf '%s\n' "${top_messages[@]}"
+    unknown_fail=$top_unknown
+    suite_known=$top_known
+  else
+    unknown_fail=0
+    suite_known=0
+    while read -r _ test_name _; do
+      [ -z "$test_name" ] && continue
       unknown_fail=$((unknown_fail + 1))
       echo "FAIL $test_name"
+    done < <(grep -E '^FAIL ' "$log")
+    # A suite that failed without naming its failures counts as failed.
+    if [ "$failed" -gt 0 ] && [ "$unknown_fail" -eq 0 ]; then
+      unknown_fail=$failed
     fi
-  done < <(grep -E '^FAIL ' "$log")
-  # A suite that failed without naming its failures counts as failed.
-  if [ "$failed" -gt 0 ] && [ "$((unknown_fail + suite_known))" -eq 0 ]; then
-    unknown_fail=$failed
   fi
   if [ "$rc" -ne 0 ] && [ "$failed" -eq 0 ]; then
     echo "ERROR $suite: exit $rc with no failed test, see $log"

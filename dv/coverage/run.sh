@@ -12,24 +12,21 @@ if [ ! -s "$manifest" ]; then
   exit 1
 fi
 
-known=$(grep -vE '^\s*(#|$)' dv/tests/known_issues.txt 2> /dev/null | awk '{print $1}')
-
 # COUNTERS OF EVERY RUN
-# Every unit suite and every top-level case must leave counters. A listed known issue that failed
-# is the exception, because a run stopped by a failed assertion never reaches its final blocks.
+# Every unit suite and every top-level case must leave counters. The exception is a case whose
+# failure the test run excused as a known issue (verdict known in the manifest), because a run
+# stopped by a failed assertion never reaches its final blocks.
 status=0
 suites=0
 cases=0
-while IFS=$'\t' read -r entry rc files; do
+while IFS=$'\t' read -r entry rc files verdict; do
   case $entry in
     dv_tests/*) cases=$((cases + 1)) ;;
     *) suites=$((suites + 1)) ;;
   esac
   [ "$files" -gt 0 ] && continue
-  name=${entry#dv_tests/}
-  name=${name#*_}
-  if [ "$entry" != "$name" ] && [ "$rc" -ne 0 ] && echo "$known" | grep -qx "$name"; then
-    echo "no counters from $entry, a known issue that failed"
+  if [ "$verdict" = known ]; then
+    echo "no counters from $entry, a known issue that failed as listed"
   else
     echo "ERROR no counters from $entry (exit $rc)"
     status=1

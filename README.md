@@ -59,7 +59,7 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build, with and without the bound checkers. Waivers are in `rtl/lint_waivers.vlt` and in the sources, each with its reason. |
 | `make elab` | Yosys elaborates each build and fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net. |
-| `make test` | Unit tests, model tests and top-level tests on fixed seeds with assertions on and random initial state. Known issues are reported but do not fail. |
+| `make test` | Unit tests, model tests and top-level tests on fixed seeds with assertions on and random initial state. A top-level failure listed in `dv/tests/known_issues.txt` for its build, seed and failure text is reported as a known issue and does not fail, and every other failure does. |
 | `make target1` to `target4` | The measured figures below. |
 | `make long` | Default-frame top-level runs outside the CI set. |
 | `make sweep` | SQNR sweep of the model over tone frequency and level. |
@@ -123,13 +123,13 @@ Targets are the customer's figures. Each figure names the make target that measu
 
 Release 1.0 carries these. None corrupts data or hangs. Each has its reason.
 
-- **Target 4 is missed on one small steering grid (design review AR1).** With S 12, one vector, a full list of 1,024 detections, Nc 64 and R 64, the latency is 494,693 cycles against the bound of 459,296 (107.7%, `angle_ar1_fetch_s12_nc64_r64_one_vector`, in the CI set as a known failure, commit 04e819e), with the write-back, RD map and list equal to the model. At Nc 64 and more the specification reads a detection's S exponent bytes as S single beats, so a detection takes 24 reads, and 16 reads outstanding (the customer's figure for the memory port) at 150 ns take 91.6 cycles a detection against the 6 MAC cycles that the bound allows it. The fetch keeps 15.5 reads outstanding on average, so only fewer reads a detection or more reads outstanding would close it, and both change the specification. By estimate every full list with one vector misses at Nc 64 or more where R Nc is below about 8,000. The other small grids pass with thin margins: 99.6% at Nc 32 and at Nc 64 with R 128, 99.2% at Nc 16. The release measurement of the target, the default frame, takes 90.8%.
+- **Target 4 is missed on one small steering grid (design review AR1).** With S 12, one vector, a full list of 1,024 detections, Nc 64 and R 64, the latency is 494,693 cycles against the bound of 459,296 (107.7%, `angle_ar1_fetch_s12_nc64_r64_one_vector`, in the CI set and listed with this latency as its one failure text, commit 04e819e), with the write-back, RD map and list equal to the model. At Nc 64 and more the specification reads a detection's S exponent bytes as S single beats, so a detection takes 24 reads, and 16 reads outstanding (the customer's figure for the memory port) at 150 ns take 91.6 cycles a detection against the 6 MAC cycles that the bound allows it. The fetch keeps 15.5 reads outstanding on average, so only fewer reads a detection or more reads outstanding would close it, and both change the specification. By estimate every full list with one vector misses at Nc 64 or more where R Nc is below about 8,000. The other small grids pass with thin margins: 99.6% at Nc 32 and at Nc 64 with R 128, 99.2% at Nc 16. The release measurement of the target, the default frame, takes 90.8%.
 - **Only three units and five parts are routed.** ctg_bfp (0a43f9e), ctg_out_list (9cb57f5) and ctg_tmg (33ddfaa), the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI and scale parts of ctg_dfft pass `make pnr` with no negative slack at WC and BC and no routing violation, ctg_bfp and ctg_out_list with the clock tree settings and port delays before the changes described in Synthesis and timing (Clock tree and hold repair, Port delays). ctg_out missed `make pnr` in three attempts: the first (d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's write pins, the second (6e1a1e0) closed hold and reached detailed routing with one endpoint at -8.4 ps after global routing and was lost when its machine was shut down, and the third (8f6c0b4) failed in clock tree synthesis on input hold, because the port delays were taken from the clock port. Since then the port delays are taken at a register's clock pin (210f029, f479375) and the packet buffer is written from a falling-edge stage (df08890) that gives its write pins half a period of hold against the macro clocks, which arrive about 240 ps after the registers'; no layout ran on either. ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the five parts named here none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours and the machine runs one at a time. The correction and beamformer parts of ctg_aoa, the other parts of ctg_dfft, and ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube and ctg_seq are therefore not routed.
 - **The full build was not synthesized on the release tree.** Its last run (89e4be2) failed core_clk by 578 ps at 17 endpoints, all on `adc_ifm_ready` into the beat FIFO's output-valid copies. ctg_ifm takes that ready from a flop since 09875b8, and the head build, which has the same path, passes core_clk with +389 ps on 04e819e, but the full build's figure on this tree is not measured (its synthesis takes about three hours). Every netlist misses hold by 2.0 ps at BC at the register-file macro pins before layout (a DFFHQNx1 gives 48 ps against the macros' 50 ps hold), which the routed units repair.
 - **Only the head netlist is simulated at gate level.** `make gate` passes on the head netlist of 04e819e, which predates the falling-edge packet-buffer port of df08890. The full netlist (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (Synthesis and timing, Memory of the full netlist). Each run uses seed 1 only, with zero delays and no clock tree.
 - **CI takes an hour on two cores.** `.ci/run` took 60 min 28 s and 117 min of CPU time on two cores for commit 04e819e, within CI's limit of 120 minutes and twice the half-hour aim. Most of it is the coverage-instrumented top-level builds and cases (2,641 s) and the mutant copies (682 s).
 - **Some meeting points of requests are held by proofs and assertions only.** The interface specification gives the outcome of every point where two requests meet, and top-level cases run most of them, among them RUN and a second ABORT during an abort, an abort met by an ADC-domain reset, several frames ending in one abort, and register writes meeting an error or skip event. CUBE_HOLD or BACKEND_PAUSE written in the cycle of a buffer's return or a DOPPLER start, a frame start in the cycle its buffer is freed, a table access in a phase's boundary cycle and a slave's sync edge in the cycle of an adoption cannot be placed from the ports, so the cube buffer proof and checker assertions hold them. Verification (Requests that meet) lists each point with its case. An aborted frame in the second slot is recorded one cycle after the abort ends, once the front end is empty. The engine takes many cycles to restart, so no new chirp can reach the front end before then, but a faster restart would leave that frame open.
-- **A float check can be undecided at an unlucky seed.** The CI set passes at seeds 2 and 3 on 04e819e, and its 65 random-stimulus cases at seeds 4 to 8 (324 of 325 runs), but `backend_cfar_limits` at seed 8 and `backend_size_s12_nc16` at seed 4 fail in the float check of the model alone: the write-back, RD map and list equal the model, while map cells at or near 2^24 - 1 leave more than 1% of a frame's decisions out of the float comparison (2.21% and 1.61%), so the check cannot decide the frame. Both are listed in `dv/tests/known_issues.txt` and are outside the CI set's seed.
+- **A float check can be undecided at an unlucky seed.** The float check of the model cannot decide a frame in which map cells at or near 2^24 - 1 leave more than 1% of its decisions out of the float comparison. On 04e819e this happens in `backend_cfar_limits` at seed 8 (2.21% of frame 3, Doppler OS with Td 12 and k 24) and in `backend_size_s12_nc16` at seed 4 (1.61%), while the write-back, RD map and list of both equal the model. The CI set passes at seeds 2 and 3, and its 65 random-stimulus cases at seeds 4 to 8 (324 of 325 runs). CI runs seed 1, where both cases pass, so they are not on the known-issue list, and a run of either at its failing seed fails.
 - **An earlier firing of the cube buffer checker is unexplained.** It was reported in abort-over-backlog and CFAR cases on commit 614cbe3. The checker and its proof were strengthened since (0d5d12b, 859b569). The four abort-over-backlog cases and the three CFAR cases of that report pass with the strengthened checker at seeds 1 and 4 to 20 on 04e819e, 125 of 126 runs, the one failure being the float check above, and at seed 1 on dea53a8.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
