@@ -14,7 +14,9 @@ ANGLE_FULL_TESTS := \
 	angle_ar1_fetch_s12_one_vector \
 	angle_ar1_fetch_s12_nc16_one_vector \
 	angle_ar1_fetch_s12_nc64_one_vector \
-	angle_ar1_fetch_s12_nc64_r64_one_vector
+	angle_ar1_fetch_s12_nc64_r64_one_vector \
+	angle_empty_list_after_detections \
+	angle_abort_in_phase_then_frame
 
 # Larger sizes and target 4 on the default frame
 ANGLE_LONG_TESTS := \

@@ -18,7 +18,8 @@ FRONTEND_HEAD_TESTS := \
 FRONTEND_FULL_TESTS := \
 	frontend_full_decim2_cube \
 	full_write_stall_random \
-	full_drop_pending_frame_restart
+	full_drop_pending_frame_restart \
+	full_dropped_frames_never_written
 
 # Longer variants
 FRONTEND_LONG_TESTS := \
