@@ -152,6 +152,27 @@ Several units now register their inputs, which moves internal cycles at the cros
      - N = R = 1,024, two slots of 16 loops, noise at -35 dBFS with both CFAR arms off, so about 1,800 cells are local maxima and the list of M = 1,024 is full. AOA on with an 8 by 4 grid of steering vectors for the array geometry, random calibration near unity and the nominal TDM steps.
      - The write-back, the 1,024 records with their angle fields and the header (LIST_OVERFLOW and the overwrite count) equal the model byte for byte, each written once by the list client. LIST_COUNT, LIST_OVERWRITES and LIST_FRAME match, and LIST_OVERFLOW is the only error.
 
+Dropped frames, empty lists and aborts in AOA
+---------------------------------------------
+
+These cases hold three rules to their outcome at the ports. They are in the CI set of the full build and take every expected cube, map and list from the model. Each fails on the RTL of b3e5170, and the failures seen there are given with the case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Expected
+   * - ``full_dropped_frames_never_written``
+     - Two slots of 16 loops at N = 128, D = 1, 48 bins, IDLE 16 to 23 ADC cycles (drawn), no dither, interference mitigation and the back end off, FRAME_LIMIT 5 and FRAME_PERIOD 5 to 54 ADC cycles longer than the frame (drawn). AW and W are held low from the middle of frame 1 until 6 to 7 us before frame 4's first ramp start, and CTRL.CUBE_HOLD is set when they are released. A second run of seven frames holds them until 6 to 7 us before its frame 6, two frame periods longer, so frames 3 and 5 of that run are dropped on one buffer while chirps of frame 3 are still on their way, and 4 and 6 on the other.
+     - Frames 3 and 4 (3 to 6 in the second run) meet their buffers still written by frames 1 and 2 and end dropped, each counted once in ERR_COUNT[FRAME_DROPPED]. Nothing of a dropped frame is written: no front-end write address falls in a buffer after the end of frame 1 or 2, the last frame to take it. Every front-end write lies in one of the two cubes and is answered. Both buffers stay kept, and every chirp of frames 1 and 2 in them equals the model for the way it crossed (the walk of :doc:`verification_tests`, Crossing backlog), with the counts that walk gives. On b3e5170 the case fails at seeds 1 to 3: after frame 2 has ended, 1,536 front-end writes (768 records and 768 exponent bytes, the whole of frame 4) go into buffer A from CUBE_A_MANT + 0 on, 648 to 672 of the records equal to frame 4's in the model, and the second run writes its frame 6 into buffer B the same way.
+   * - ``angle_empty_list_after_detections``
+     - S of 1 or 2 (drawn), Nc = 16, N = 128 with 8 bins, BACKEND.ENABLE and AOA_CTRL.ENABLE set, a 2 x 2 grid of random steering vectors with random calibration and TDM steps, FRAME_LIMIT 1, reads answered after 30 cycles. Each frame is a new generation, applied with RUN clear, and RUN is cleared and set once CONFIG_APPLIED is raised. Frame 0 has CFAR_CTRL 0x100, so every local maximum of the noise is listed (14 to 21 at seeds 1 to 3). Frame 1 has CFAR_CTRL 0x111 and CFAR_SCALE 0xFFFFFFFF, and its list is empty. Frame 2 is as frame 0, and frame 3 as frame 0 with AOA_CTRL.ENABLE clear.
+     - Write-back, RD map and list of each frame equal to the model. After the last write-back response a frame reads S + ceil(S / 2) beats per detection with angles on, and nothing with an empty list or with angles off, counted up to 30,000 cycles after its DETECTIONS. No read outside the frame's cube, BE_STATUS idle and no AXI_ERROR. On b3e5170 the case fails at seeds 1 to 3 on ``a_list_reads_in_phase`` of ctg_aoa_checker in frame 1. With the simulation carried on past the assertions, frame 1 reads 4,060 to 6,096 beats after its DOPPLER phase, 4,024 to 6,048 of them outside both cubes, and at seeds 2 and 3 frame 3 lists records that differ from the model.
+   * - ``angle_abort_in_phase_then_frame``
+     - S = 2, Nc = 16, N = 128 with 8 bins, both CFAR arms off (13 to 21 detections at seeds 1 to 6), a 2 x 2 grid, reads answered after 58 cycles. ABORT is written 0 to 200 core cycles (drawn) after BE_STATUS first reads PHASE 2, ABORT_BUSY is awaited, and a frame of a new generation follows with no reset. Three rounds.
+     - After each abort no DETECTIONS and LIST_FRAME unchanged, nothing outstanding, BE_STATUS idle and CUBE_STATUS 0. The next frame's write-back, RD map and list, every angle field included, equal the model, and no assertion fires. At least one abort must meet the back end before its list is done. On b3e5170 the case fails at seeds 1 to 6: ``a_list_room`` of ctg_aoa_checker fires during the first abort at seed 2, and ``a_slot_of_detection`` of ctg_aoa_order_checker fires in the AOA phase of the frame after the first abort at the other seeds. Carried on past the assertions, every list equals the model.
+
 Where requests meet
 -------------------
 
@@ -201,7 +222,7 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
      - Table 0 ``frontend_range_window_table``, table 1 ``frontend_ifm_blanking``, tables 2 and 3 ``backend_registers_and_tables``, tables 4 to 7 ``angle_registers_and_tables`` and ``angle_tables_written_during_doppler``
    * - A frame start against a held buffer
      - The frame is dropped, takes no buffer and writes nothing
-     - ``full_held_buffer_drop``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
+     - ``full_held_buffer_drop``, ``full_dropped_frames_never_written``, ``review_br7_long_pause_drops``, ``review_br3_release_during_doppler``
    * - CUBE_RELEASE and CUBE_HOLD against buffers that the front end writes or the back end holds
      - Only the software hold is released
      - ``review_br3_release_during_doppler``, ``review_br3_early_release_kept_hold``, and ``full_cube_releases_meet_ends`` for releases in every cycle of a run, which the ports cannot place against the cycle a frame ends
@@ -220,6 +241,9 @@ Each place where :doc:`interface` orders two requests on one register, table, bu
    * - ABORT against Doppler reads in flight
      - New reads stop, every outstanding response is waited for, and the abort completes
      - ``full_abort_with_doppler_reads_in_flight``, ``backend_abort_mid_doppler``
+   * - ABORT against angle reads in flight
+     - The abort completes with nothing outstanding, and the next frame's angles equal the model
+     - ``angle_abort_in_phase_then_frame``
    * - APPLY or ABORT against descriptors and beats waiting at the crossing
      - Each chirp runs with its descriptor's generation, and nothing of an aborted run crosses after it
      - ``*_commit_over_descriptor_backlog``, ``*_abort_owed_marker_then_run``, ``*_abort_marker_backlog_*``

@@ -160,6 +160,9 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
    * - ``full_drop_pending_frame_restart``
      - full build, CUBE_HOLD over frames 0 and 1, frame 2 dropped, an ADC reset in the middle of frame 2, CUBE_HOLD cleared, then APPLY and frames 0 to 3 of a new run
      - only the first frame 2 dropped, every frame of the new run written once and equal to the model, frame 2 included
+   * - ``full_dropped_frames_never_written``
+     - full build, two slots of 16 loops at N = 128 with 48 bins, IDLE 16 to 23, no dither, back end and interference mitigation off, five frames barely apart. AW and W are held low from the middle of frame 1 until 6 to 7 us before frame 4's first ramp start, and CUBE_HOLD is set when they are released. A second run of seven frames holds them two frame periods longer, until 6 to 7 us before its last frame.
+     - frames 3 and 4 (3 to 6 of the second run) dropped and counted, no front-end write into a buffer after the last frame that took it has ended, every front-end write inside one of the two cubes and answered, both buffers kept, and every chirp of frames 1 and 2 equal to the model as the walk of the crossing backlog (below) explains it
    * - ``full_core_reset_bursts``
      - full build, core reset while write responses are held back and bursts are outstanding
      - first access in the third cycle, inactive outputs, and whole frames written once after a fresh APPLY
@@ -320,6 +323,12 @@ The back-end cases run on the full build with BACKEND.ENABLE set. Each frame is 
    * - ``backend_dr8_strong_target_hann``
      - a target at -1 dBFS, Nc = 64, Hann Doppler window, DOPPLER_SHIFT = LOG2_CHIRPS + 1
      - as above, and the target listed by the model at its range bin and Doppler bin 6 (0.1 cycle per loop). With DOPPLER_SHIFT 0 the model's peak clips and the detections move to bins 32 and 45, which is the failure DR8 describes.
+   * - ``angle_empty_list_after_detections``
+     - S of 1 or 2, Nc = 16, 8 bins, AOA on with a 2 x 2 grid of random steering vectors, reads answered after 30 cycles. Four generations of one frame each: both CFAR arms off, then both on with CFAR_SCALE 0xFFFFFFFF so the list is empty, then both off again, then both off with AOA_CTRL.ENABLE clear.
+     - write-back, RD map and list equal to the model. After the last write-back response S + ceil(S / 2) read beats per detection with angles on and none otherwise, counted up to 30,000 cycles after DETECTIONS. No read outside the frame's cube, BE_STATUS idle, no AXI_ERROR. The order checks are not run, because the angle fetch reads segments after their write-back.
+   * - ``angle_abort_in_phase_then_frame``
+     - S = 2, Nc = 16, 8 bins, both CFAR arms off, AOA on with a 2 x 2 grid, reads answered after 58 cycles. ABORT is written 0 to 200 cycles after BE_STATUS first reads AOA, and a frame of a new generation follows with no reset, three times.
+     - after each abort no DETECTIONS, nothing outstanding, BE_STATUS idle and CUBE_STATUS 0, then the next frame's write-back, RD map and list, angle fields included, equal to the model. The order checks are not run, as above.
 
 The chapter example takes from "Automotive Radar", section 20.3, the three targets at 30 m with Doppler shifts of 18.5, 11.4 and -2.8 kHz and the ramp of 500 MHz in 0.5 ms, and from section 20.9 the 51.2 us of sampling per pulse, the 5 us gap and the 256 pulses. Our choices are one slot, N = 1,024 complex samples at 25 Msps (D = 2) and Hann windows on both axes. The range bin is the nearest to (beat + Doppler shift) / (25 MHz / 1,024), because the Doppler shift lies in each chirp's spectrum as well, and the Doppler bin is the nearest to the phase step per chirp period times 256, modulo 256.
 
@@ -402,6 +411,8 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - 324 of 325 runs pass, in 378, 663, 654, 370 and 371 s for the five seeds. ``backend_size_s12_nc16`` fails at seed 4 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list equal the model, but 15 map cells at 2\ :sup:`24` - 1 and one near it leave 33 decisions (1.61 %) out of the float comparison. Seeds 9 and 10 were not run for lack of time
    * - ``backend_cfar_limits`` at seed 8 and ``backend_size_s12_nc16`` at seed 4 on b249dcd, whose RTL differs from 04e819e
      - both fail as on 04e819e, with the same write-back, RD map and list equal to the model and the same decisions left out of the float check
+   * - ``full_dropped_frames_never_written`` and ``angle_empty_list_after_detections`` at seeds 1, 2 and 3, ``angle_abort_in_phase_then_frame`` at seeds 1 to 6, on the RTL of b3e5170, three at a time
+     - all fail, in 22 to 27 s, 7 to 14 s and 4 to 12 s. The failures are described in :doc:`test_plan` (Dropped frames, empty lists and aborts in AOA).
    * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706, 04e819e and dea53a8
      - see below
 
