@@ -240,12 +240,14 @@ module ctg_aoa
   assign last_result = peak_result_valid && (results_q + 1'b1 == count_q);
   assign units_idle  = fetch_idle && correct_idle && beam_idle && peak_idle;
 
-  // COUNT loads on the start, because the fetch reads the list up to it. The result count
-  // clears in every cycle outside the phase, so the start port does not select it.
+  // COUNT loads only on a start with work. The fetch reads the list while its read index
+  // differs from COUNT, and only its own start clears that index, so a start without work
+  // must leave COUNT at the index the last phase reached. The result count clears in every
+  // cycle outside the phase, so the start port does not select it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (seq_aoa_start) begin
+    end else if (begin_work) begin
       count_q <= cfar_out_count;
     end
   end

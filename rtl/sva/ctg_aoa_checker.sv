@@ -22,6 +22,9 @@ module ctg_aoa_checker
     input ctg_cube_rd_req_t                                                aoa_cube_rd_req,
     input logic                                                            aoa_cfar_rd_valid,
     input logic                                                            out_aoa_rd_valid,
+    input logic                                                            fetch_stop,
+    input logic             [     LIST_COUNT_W-1:0]                        fetch_read_index,
+    input logic             [     LIST_COUNT_W-1:0]                        fetch_count,
     input logic                                                            list_push,
     input logic                                                            list_in_ready,
     input logic                                                            cfar_rd_valid,
@@ -94,6 +97,18 @@ module ctg_aoa_checker
   a_list_reads_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n) aoa_cfar_rd_valid |-> aoa_seq_busy)
   else $error("list read outside the phase");
+
+  // Only a start with work clears the fetch's read index, so outside the phase it must sit
+  // at COUNT, or the fetch reads on.
+  a_list_index_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !aoa_seq_busy && !fetch_stop |-> fetch_read_index == fetch_count)
+  else $error("list read index short of COUNT outside the phase");
+
+  a_requests_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aoa_cube_rd_req_valid |-> aoa_seq_busy || fetch_stop)
+  else $error("cube read request outside the phase");
 
   // QUEUES AND CREDITS
   a_pending_room :
