@@ -90,8 +90,22 @@ module ctg_aoa_checker
   assert property (@(posedge clk) disable iff (!rst_n) list_push |-> cfar_rd_valid)
   else $error("list entry expected but not answered");
 
+  // The stop clears the list queue in every cycle, and an entry read just before it
+  // arrives in its first cycle to be dropped. No entry is read under the stop, so no other
+  // entry may meet the clear.
+  logic fetch_stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_stop_q <= 1'b0;
+    end else begin
+      fetch_stop_q <= fetch_stop;
+    end
+  end
+
   a_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n) list_push |-> list_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_push |-> list_in_ready || fetch_stop && !fetch_stop_q)
   else $error("list queue overflow");
 
   a_list_reads_in_phase :

@@ -7,6 +7,7 @@ bind ctg_aoa ctg_aoa_order_checker #(
     .rst_n(rst_n),
     .start(u_fetch.start),
     .stop(u_fetch.stop),
+    .seq_be_abort(seq_be_abort),
     .buffer(u_fetch.buffer),
     .num_slots(u_fetch.num_slots),
     .log2_chirps(u_fetch.log2_chirps),

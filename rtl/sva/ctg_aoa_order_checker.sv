@@ -9,6 +9,7 @@ module ctg_aoa_order_checker
     input logic                                rst_n,
     input logic                                start,
     input logic                                stop,
+    input logic                                seq_be_abort,
     input logic                                buffer,
     input logic             [      SLOT_W-1:0] num_slots,
     input logic             [             3:0] log2_chirps,
@@ -34,7 +35,7 @@ module ctg_aoa_order_checker
   // The reset only disables the properties here and is never sampled by a flop.
   /* verilator lint_off SYNCASYNCNET */
 
-  // Requests taken wait here with their detection until their last beat. Each beat kept by
+  // Requests that ctg_cube keeps wait here with their detection until their last beat. Each beat kept by
   // the fetch is copied into a queue of its plane with the detection and slot it answers,
   // and the correction must take the heads of both queues together, for the detection at
   // the head of the pending queue and its next slot. At Nc = 16 an exponent beat answers
@@ -79,7 +80,9 @@ module ctg_aoa_order_checker
   logic [DBIN_W-1:0] entry_dbin_q[LIST_ENTRIES];
 
   request_t oldest;
+  logic cube_abort_q;  // ctg_cube's registered abort
   logic request_take;
+  logic request_kept;
   logic request_done;
   logic keep;
   logic pairs;
@@ -103,6 +106,19 @@ module ctg_aoa_order_checker
   endfunction
 
   assign request_take = aoa_cube_rd_req_valid && aoa_cube_rd_req_ready;
+
+  // ctg_cube registers the abort at its port, as the unit does, and drops a request taken
+  // under it. That is the request held in the fetch's buffer, taken in the stop's first
+  // cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cube_abort_q <= 1'b0;
+    end else begin
+      cube_abort_q <= seq_be_abort;
+    end
+  end
+
+  assign request_kept = request_take && !cube_abort_q;
   assign oldest = request_q[request_read_q];
   assign request_done = cube_aoa_rd_beat_valid && beat_count_q == oldest.beats - 1'b1;
   assign keep = cube_aoa_rd_beat_valid && !stop;
@@ -156,7 +172,7 @@ module ctg_aoa_order_checker
   end
 
   always_ff @(posedge clk) begin
-    if (request_take) begin
+    if (request_kept) begin
       request_q[request_write_q] <= '{
           index: issued_index_q[0],
           slot: aoa_cube_rd_req.slot,
@@ -183,14 +199,24 @@ module ctg_aoa_order_checker
       take_slot_q      <= '0;
       next_detection_q <= '0;
     end else begin
-      if (request_take) request_write_q <= request_write_q + 1'b1;
-      if (request_done) begin
-        request_read_q <= request_read_q + 1'b1;
-        beat_count_q   <= '0;
-        beat_slot_q    <= '0;
-      end else if (cube_aoa_rd_beat_valid) begin
-        beat_count_q <= beat_count_q + 1'b1;
-        beat_slot_q  <= beat_slot_q + SLOT_W'(arriving_pair) + 1'b1;
+      // Requests that ctg_cube still held in its request stages at the abort are dropped
+      // there too, and get no beat. Every beat of a stopped phase is back before the next
+      // start, which therefore forgets the requests still waiting.
+      if (start) begin
+        request_write_q <= '0;
+        request_read_q  <= '0;
+        beat_count_q    <= '0;
+        beat_slot_q     <= '0;
+      end else begin
+        if (request_kept) request_write_q <= request_write_q + 1'b1;
+        if (request_done) begin
+          request_read_q <= request_read_q + 1'b1;
+          beat_count_q   <= '0;
+          beat_slot_q    <= '0;
+        end else if (cube_aoa_rd_beat_valid) begin
+          beat_count_q <= beat_count_q + 1'b1;
+          beat_slot_q  <= beat_slot_q + SLOT_W'(arriving_pair) + 1'b1;
+        end
       end
       if (start || stop) begin
         mantissa_write_q <= '0;
