@@ -15,7 +15,8 @@ RTL_SV := $(RTL)/pkg/ctg_pkg.sv $(RTL)/fft/ctg_fft_twiddle_pkg.sv $(RTL)/aoa/ctg
 CHECKER_SV := $(RTL)/sva/ctg_handshake_checker.sv $(RTL)/sva/ctg_fifo_sync_checker.sv \
 	$(RTL)/sva/ctg_fifo_async_checker.sv $(RTL)/sva/ctg_ram_sp_checker.sv \
 	$(RTL)/sva/ctg_ram_1r1w_checker.sv $(RTL)/sva/ctg_aoa_checker.sv $(RTL)/sva/ctg_common_bind.sv \
-	$(RTL)/sva/ctg_aoa_bind.sv $(RTL)/sva/ctg_aoa_table_checker.sv $(RTL)/sva/ctg_aoa_table_bind.sv
+	$(RTL)/sva/ctg_aoa_bind.sv $(RTL)/sva/ctg_aoa_table_checker.sv $(RTL)/sva/ctg_aoa_table_bind.sv \
+	$(RTL)/sva/ctg_aoa_order_checker.sv $(RTL)/sva/ctg_aoa_order_bind.sv
 
 MODEL_CPP := $(MODEL)/angle.cpp $(MODEL)/backend.cpp $(MODEL)/bfp.cpp $(MODEL)/config.cpp \
 	$(MODEL)/fft.cpp $(MODEL)/output.cpp
@@ -46,7 +47,9 @@ TESTS := \
 	dr5:+test=dr5+seed=13 \
 	fetch_bound:+test=fetch_bound+seed=14 \
 	mac_bound:+test=mac_bound+seed=15 \
-	s12_burst_errors:+test=s12_burst_errors+seed=16
+	s12_burst_errors:+test=s12_burst_errors+seed=16 \
+	idle_phases:+test=idle_phases+seed=17 \
+	abort_offsets:+test=abort_offsets+seed=18
 
 .PHONY: test build lint elab clean run-set mutant-case
 
@@ -60,7 +63,9 @@ REDUCED_TESTS := \
 	reduced_s5_edges:+test=s5_edges+seed=6 \
 	reduced_errors:+test=errors+seed=9 \
 	reduced_abort:+test=abort+seed=10 \
-	reduced_s12_burst_errors:+test=s12_burst_errors+seed=16
+	reduced_s12_burst_errors:+test=s12_burst_errors+seed=16 \
+	reduced_idle_phases:+test=idle_phases+seed=17 \
+	reduced_abort_offsets:+test=abort_offsets+seed=18
 
 test: build
 	@$(MAKE) --no-print-directory run-set SET="$(TESTS) $(REDUCED_TESTS)"

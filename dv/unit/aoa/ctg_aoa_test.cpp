@@ -35,6 +35,10 @@ struct Case {
   bool measure;        // print the cycle figures
   int abort_at;        // cycles after the start, 0 for none
   bool disabled_after; // a frame with ENABLE clear follows
+  // Phases run in place of the above, separated by spaces: work (angles checked), empty
+  // (COUNT 0), off:N (ENABLE clear with COUNT N, fields read zero) and abort:K (abort K
+  // cycles after the start)
+  const char* steps;
 };
 
 const Case kCases[] = {
@@ -54,6 +58,12 @@ const Case kCases[] = {
     {"fetch_bound", 12, 4, 64, 4, 4, 40, 64, 64, 1000, 0, 0, false, true, 0, false},
     {"mac_bound", 12, 4, 64, 8, 4, 20, 64, 64, 1000, 0, 0, false, true, 0, false},
     {"s12_burst_errors", 12, 5, 64, 4, 2, 30, 20, 80, 800, 40, 0, false, true, 0, false},
+    {"idle_phases", 1, 4, 64, 2, 2, 24, 20, 60, 900, 0, 0, false, false, 0, false,
+     "work empty off:10 work off:24 empty off:40 work abort:100 empty off:7 work"},
+    {"abort_offsets", 2, 4, 64, 2, 2, 30, 58, 58, 900, 0, 0, false, false, 0, false,
+     "abort:1 work abort:2 work abort:3 work abort:4 work abort:5 work abort:6 work abort:7 work "
+     "abort:8 work abort:12 work abort:20 work abort:33 work abort:64 work abort:97 work "
+     "abort:131 work abort:170 work abort:205 work"},
 };
 
 // ARITHMETIC OF THE BACK-END NOTE
@@ -103,6 +113,7 @@ class Bench {
  private:
   struct Beat {
     uint64_t time;
+    uint64_t taken;  // cycle of its request
     bool error;
     bool last;
     uint32_t data[8];
@@ -128,8 +139,11 @@ class Bench {
   void tables();
   void cycle();
   void table_access(int select, int index, bool write, uint32_t data, uint32_t* read);
-  bool frame(bool enable, int& cycles);
+  bool frame(bool enable, int count, int abort_at, int& cycles);
   bool check_angles(const std::vector<Angle>& expect);
+  void quiet(int cycles);
+  void check_requests();
+  void run_steps(const std::vector<Angle>& expect);
   void fail(const std::string& what) {
     if (failures_ < 20) std::printf("FAIL %s: %s\n", spec_.name, what.c_str());
     ++failures_;
@@ -154,8 +168,9 @@ class Bench {
   size_t request_count_ = 0;
   int outstanding_ = 0;
   int outstanding_max_ = 0;
+  int list_count_ = 0;
   bool abort_ = false;
-  bool abort_done_ = false;
+  bool cube_abort_ = false;  // the abort as ctg_cube registers it
   mutable int model_mismatches_ = 0;
 };
 
@@ -209,9 +224,13 @@ void Bench::cycle() {
 
   // Observe the cycle's handshakes before the edge
   bool in_reset = !top_->rst_n;
+  if (!in_reset && top_->list_rd_valid && !top_->aoa_seq_busy)
+    fail("list read outside the phase at cycle " + std::to_string(now_));
+  if (!in_reset && top_->req_valid && top_->req_ready && !top_->aoa_seq_busy && !cube_abort_)
+    fail("cube read outside the phase at cycle " + std::to_string(now_));
   if (top_->req_valid && top_->req_ready && !in_reset) {
-    if (abort_) {
-      // Taken and dropped, as ctg_cube does under an abort
+    if (cube_abort_) {
+      // Taken and dropped, as ctg_cube does under its registered abort
     } else {
       ++request_count_;
       // At Nc = 32 and 16 the exponents of every slot come in one burst from slot 0, S beats
@@ -242,6 +261,7 @@ void Bench::cycle() {
             beat.data[byte / 4] |= uint32_t(mant_byte(index, 32 * top_->req_half + byte)) << (8 * (byte % 4));
         }
         beat.time = std::max(now_ + latency, beats_.empty() ? 0 : beats_.back().time + 1);
+        beat.taken = now_;
         beats_.push_back(beat);
         ++outstanding_;
       }
@@ -249,6 +269,7 @@ void Bench::cycle() {
     }
   }
   if (top_->list_rd_valid && !in_reset) entries_.push_back({now_ + 2, top_->list_rd_index});
+  const bool abort_next = top_->seq_be_abort && !in_reset;
 
   top_->contextp()->timeInc(1);
   top_->clk = 1;
@@ -256,11 +277,25 @@ void Bench::cycle() {
   top_->contextp()->timeInc(1);
   ++now_;
 
+  // ctg_cube acts on the abort a cycle after the port. It drops the requests still in its
+  // four request stages, whose bursts have not left, and takes every request under the abort.
+  if (abort_next && !cube_abort_) {
+    for (auto beat = beats_.begin(); beat != beats_.end();) {
+      if (beat->taken + 4 >= now_) {
+        beat = beats_.erase(beat);
+        --outstanding_;
+      } else {
+        ++beat;
+      }
+    }
+  }
+  cube_abort_ = abort_next;
+
   // Drive the next cycle
   top_->seq_aoa_start = 0;
   top_->table_req = 0;
   top_->angle_rd_valid = 0;
-  top_->req_ready = (int(rng_() % 1000) < spec_.ready_permille) ? 1 : 0;
+  top_->req_ready = (cube_abort_ || int(rng_() % 1000) < spec_.ready_permille) ? 1 : 0;
   top_->beat_valid = 0;
   top_->beat_error = 0;
   if (!beats_.empty() && beats_.front().time <= now_) {
@@ -279,7 +314,7 @@ void Bench::cycle() {
     top_->entry_valid = 1;
     top_->entry_row = n < int(rows_.size()) ? rows_[n] : 0;
     top_->entry_dbin = n < int(dbins_.size()) ? dbins_[n] : 0;
-    if (n >= int(rows_.size())) fail("list read past COUNT at cycle " + std::to_string(now_) + ", index " + std::to_string(n));
+    if (n >= list_count_) fail("list read past COUNT at cycle " + std::to_string(now_) + ", index " + std::to_string(n));
   }
 }
 
@@ -340,26 +375,27 @@ void Bench::tables() {
   }
 }
 
-// One AOA phase. Returns false when the phase did not end as expected.
-bool Bench::frame(bool enable, int& cycles) {
+// One AOA phase of COUNT detections, aborted ABORT_AT cycles after the start unless that is
+// 0. Returns false when the phase did not end with done.
+bool Bench::frame(bool enable, int count, int abort_at, int& cycles) {
   top_->eval();
   if (!top_->aoa_seq_idle) fail("not idle before the start");
   top_->cfg_aoa_enable = enable;
-  top_->list_count = int(rows_.size());
+  top_->list_count = count;
+  list_count_ = count;
   top_->seq_aoa_start = 1;
   cycle();
   uint64_t started = now_;
-  int limit = 200000 + int(rows_.size()) * (vectors() * 6 + 64);
+  int limit = 200000 + count * (vectors() * 6 + 64);
   bool aborted = false;
   while (int(now_ - started) < limit) {
     top_->eval();
     uint64_t elapsed = now_ - started;
-    if (spec_.abort_at != 0 && !abort_done_ && elapsed == uint64_t(spec_.abort_at)) {
+    if (abort_at != 0 && elapsed == uint64_t(abort_at)) {
       abort_ = true;
       aborted = true;
-      abort_done_ = true;
     }
-    if (abort_ && elapsed == uint64_t(spec_.abort_at) + 24) abort_ = false;
+    if (abort_ && elapsed == uint64_t(abort_at) + 24) abort_ = false;
     top_->seq_be_abort = abort_;
     top_->eval();
     if (top_->aoa_seq_done) {
@@ -368,7 +404,7 @@ bool Bench::frame(bool enable, int& cycles) {
         return false;
       }
       cycles = int(elapsed);
-      if (!enable && elapsed != 0) fail("start with ENABLE clear not answered in the next cycle");
+      if ((!enable || count == 0) && elapsed != 0) fail("start without work not answered in the next cycle");
       for (int k = 0; k < 4 && !top_->aoa_seq_idle; ++k) {
         cycle();
         top_->eval();
@@ -376,7 +412,7 @@ bool Bench::frame(bool enable, int& cycles) {
       if (!top_->aoa_seq_idle) fail("not idle after done");
       return true;
     }
-    if (!aborted && !top_->aoa_seq_busy && enable) fail("busy low inside the phase");
+    if (!aborted && !top_->aoa_seq_busy && enable && count != 0) fail("busy low inside the phase");
     if (aborted && !abort_ && top_->aoa_seq_idle && beats_.empty()) {
       cycles = int(elapsed);
       return false;
@@ -385,6 +421,70 @@ bool Bench::frame(bool enable, int& cycles) {
   }
   fail("phase did not end");
   return false;
+}
+
+// Cycles without a phase, in which cycle() reports any list or cube read
+void Bench::quiet(int cycles) {
+  for (int k = 0; k < cycles; ++k) cycle();
+  top_->eval();
+  if (!top_->aoa_seq_idle) fail("not idle between phases");
+}
+
+void Bench::check_requests() {
+  size_t expected_requests = size_t(spec_.count) * (spec_.slots + (nc() <= 32 ? 1 : spec_.slots));
+  if (request_count_ != expected_requests)
+    fail("cube requests " + std::to_string(request_count_) + ", expected " + std::to_string(expected_requests));
+  // This memory has no read limit of its own (ctg_cube keeps 16), so the fetch may have a
+  // beat outstanding here for every entry of both beat queues.
+  const int outstanding_limit = int(top_->beat_queue_depth) + int(top_->exponent_queue_depth);
+  if (outstanding_max_ > outstanding_limit)
+    fail("more than " + std::to_string(outstanding_limit) + " beats outstanding");
+}
+
+void Bench::run_steps(const std::vector<Angle>& expect) {
+  std::string steps = spec_.steps;
+  size_t place = 0;
+  while (place < steps.size() && failures_ == 0) {
+    size_t end = steps.find(' ', place);
+    if (end == std::string::npos) end = steps.size();
+    const std::string step = steps.substr(place, end - place);
+    place = end + 1;
+    if (step.empty()) continue;
+    const size_t colon = step.find(':');
+    const std::string kind = step.substr(0, colon);
+    const int value = colon == std::string::npos ? 0 : std::atoi(step.c_str() + colon + 1);
+    int cycles = 0;
+    if (kind == "work") {
+      request_count_ = 0;
+      if (!frame(true, spec_.count, 0, cycles)) {
+        fail("phase with work did not end");
+        continue;
+      }
+      std::printf("%s: %s, %d cycles\n", spec_.name, step.c_str(), cycles);
+      for (int k = 0; k < 4; ++k) cycle();
+      check_angles(expect);
+      check_requests();
+      quiet(200);
+    } else if (kind == "empty" || kind == "off") {
+      const int count = kind == "empty" ? 0 : value;
+      if (!frame(kind == "empty", count, 0, cycles)) fail(step + ": phase did not end");
+      if (kind == "off") {
+        for (int k = 0; k < 4; ++k) cycle();
+        check_angles(std::vector<Angle>(count, Angle{0, 0, 0, 0, 0, 0, 0}));
+      }
+      quiet(2000);
+    } else if (kind == "abort") {
+      if (frame(true, spec_.count, value, cycles)) {
+        fail(step + ": phase ended before the abort");
+      } else {
+        std::printf("%s: %s, idle %d cycles after the start\n", spec_.name, step.c_str(), cycles);
+      }
+      quiet(300);
+      if (!beats_.empty()) fail(step + ": beats still queued after the abort");
+    } else {
+      fail("unknown step " + step);
+    }
+  }
 }
 
 bool Bench::check_angles(const std::vector<Angle>& expect) {
@@ -495,9 +595,14 @@ int Bench::run() {
               "%d later ties of a peak, %d saturated beams\n",
               spec_.name, spec_.slots, nc(), spec_.az, spec_.el, spec_.count, shift_, edges, ties, saturated);
 
+  if (spec_.steps != nullptr) {
+    run_steps(expect);
+    return failures_ == 0 ? 0 : 1;
+  }
+
   int cycles = 0;
   if (spec_.abort_at != 0) {
-    if (frame(true, cycles)) {
+    if (frame(true, spec_.count, spec_.abort_at, cycles)) {
       fail("phase ended although aborted");
     } else {
       std::printf("%s: idle %d cycles after the start, abort at %d\n", spec_.name, cycles, spec_.abort_at);
@@ -506,18 +611,10 @@ int Bench::run() {
     if (!beats_.empty()) fail("beats still queued after the abort");
   }
   request_count_ = 0;
-  if (!frame(true, cycles)) return 1;
+  if (!frame(true, spec_.count, 0, cycles)) return 1;
   for (int k = 0; k < 4; ++k) cycle();
   check_angles(expect);
-
-  size_t expected_requests = size_t(spec_.count) * (spec_.slots + (nc() <= 32 ? 1 : spec_.slots));
-  if (request_count_ != expected_requests)
-    fail("cube requests " + std::to_string(request_count_) + ", expected " + std::to_string(expected_requests));
-  // This memory has no read limit of its own (ctg_cube keeps 16), so the fetch may have a
-  // beat outstanding here for every entry of both beat queues.
-  const int outstanding_limit = int(top_->beat_queue_depth) + int(top_->exponent_queue_depth);
-  if (outstanding_max_ > outstanding_limit)
-    fail("more than " + std::to_string(outstanding_limit) + " beats outstanding");
+  check_requests();
 
   if (spec_.measure) {
     int mac = ((16 * spec_.slots + 31) / 32) * vectors();
@@ -534,7 +631,7 @@ int Bench::run() {
   }
 
   if (spec_.disabled_after) {
-    if (!frame(false, cycles)) fail("frame with ENABLE clear did not end");
+    if (!frame(false, spec_.count, 0, cycles)) fail("frame with ENABLE clear did not end");
     for (int k = 0; k < 4; ++k) cycle();
     std::vector<Angle> zero(spec_.count, Angle{0, 0, 0, 0, 0, 0, 0});
     check_angles(zero);
