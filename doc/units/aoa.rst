@@ -61,7 +61,7 @@ Every port is in the ``clk`` domain. Pulses last one cycle.
    * - ``cfar_out_count``
      - in
      - 11
-     - COUNT of the list, taken at the start
+     - COUNT of the list, taken at a start with work
    * - ``aoa_cfar_rd_valid``, ``aoa_cfar_rd_index``
      - out
      - 1, 10
@@ -127,6 +127,8 @@ Fetch
 List entries are read ahead into a queue of four. For each detection the fetch issues, slot by slot, the mantissa beat and then the exponent beat. At Nc = 32 the exponent bytes of the S slots sit at the same byte of S consecutive exponent-plane beats, so the fetch issues the mantissa beat of slot 0, one exponent request of S beats from slot 0, and then the mantissa beats of slots 1 to S - 1. At Nc = 16 a beat holds the bytes of two consecutive segments, so the same order is used with an exponent request of ceil(S / 2) beats. A detection then takes S + 1 requests, which ctg_cube issues as S + ceil(S / 8) bursts at Nc = 32 and S + 1 at Nc = 16, or one more at a 4 KB boundary, instead of 2 S. Requests leave through a two-entry buffer. An entry is written only when it is empty at the start of the cycle, so ``aoa_cube_rd_req_ready`` moves only the buffer's read side and full flags, not the list queue, the credits or the issue state, and requests still leave back to back. A stop drops the entry not yet offered and holds the offered one until ctg_cube takes it. The beats return in request order. Each beat and its valid are registered at the port, and a receive state that walks the same sequence, counting the beats of a burst, sorts them a cycle later. The checker asserts the request order and follows every request with its plane and length, so that each beat must leave the beat register for its own request's plane in turn.
 
 A queue of D mantissa beats (BEAT_QUEUE_DEPTH, 16) and a queue of 32 exponent entries (EXPONENT_QUEUE_DEPTH), one per exponent beat, hold the returned beats, and a credit per queue keeps room for every beat before it is asked for. An exponent burst takes one credit per beat at once, S at Nc = 32 and ceil(S / 2) at Nc = 16, and the exponent queue holds two bursts of 12 slots, so the burst of the next detection need not wait for the correction. An exponent credit returns only when the correction takes the last slot of its entry. A mantissa credit returns when the correction takes the slot, and the issue may use it in the same cycle. Single beats keep all 16 reads of ctg_cube outstanding with D of 10 or more, and bursts need D of 16 at S = 12.
+
+The fetch reads the list while its read index differs from COUNT. A start with work (ENABLE set and COUNT above 0) starts the parts, which clears the index, and is also the only start that loads COUNT. Between phases the index therefore sits at the COUNT it reached, and a phase without work leaves both as they are and reads nothing. Such a start loads only the ENABLE copies that gate the angle fields. The checker asserts that the index equals COUNT whenever the unit is neither busy nor stopped, and that no list read or cube request is made outside the phase, apart from the request held under a stop.
 
 A mantissa beat that finds the mantissa queue empty is offered to the correction from the beat register, and it enters the queue only when the correction does not take it in that cycle. Otherwise a slot would wait one more cycle in the queue's output register. Each group of 32 mantissa bits picks the beat register or the queue head with its own kept copy of the queue's empty state, which the checker compares with the queue level.
 
@@ -203,6 +205,10 @@ Abort
 -----
 
 The unit registers ``seq_be_abort`` at the port, once for the phase control and once for each of the fetch, the correction, the beamformer and the peak search, and acts on it from the next cycle. While the registered level is high no list read or request is issued and every queue, bank and pipeline is cleared. Read beats are still taken and dropped. A request already presented stays until ctg_cube takes it, and the request behind it in the buffer is dropped. The unit stays stopped after the abort level falls, until the next start, and no done pulse is given for the aborted phase. ``aoa_seq_idle`` rises when the request buffer is empty, no list read is in flight and no beat is in the beat register. A start must not come in the cycle after the abort falls, which the checker asserts.
+
+In the first cycle of the stop the list entry read two cycles earlier still arrives, and it is dropped with the list queue, whose input is not ready under the clear. The checker allows a push without room in that cycle alone.
+
+ctg_cube registers the abort at its port as well. It takes the held request in the stop's first cycle and drops it, and it drops the requests still in its request stages, so some requests taken before the stop get no beat. The fetch order checker keeps a request only when ctg_cube does and pairs the beats that still return with the oldest requests kept. Every beat of a stopped phase is back before the next start, and that start forgets the requests left waiting.
 
 Throughput
 ----------
@@ -573,7 +579,7 @@ MACS must be a power of two from 2 to 32 and MANTISSA_QUEUE_DEPTH from 2 to 16. 
 
 The bound checkers take the same parameters. They compare every lane and receiver copy that is built, and the fetch order checker compares the mantissa bits that the fetch keeps.
 
-The unit suite builds the testbench a second time with MACS 2 and MANTISSA_QUEUE_DEPTH 2 and runs six of its cases on that build (the ``reduced_`` cases), with the checkers bound. The calibration and steering entries of receivers 1 to 15 are written as in the other cases and must read back as zero, and the expected fields leave those receivers out.
+The unit suite builds the testbench a second time with MACS 2 and MANTISSA_QUEUE_DEPTH 2 and runs eight of its cases on that build (the ``reduced_`` cases), with the checkers bound. The calibration and steering entries of receivers 1 to 15 are written as in the other cases and must read back as zero, and the expected fields leave those receivers out.
 
 ``make synth-unit SYNTH_UNIT=ctg_aoa SYNTH_PARAMS="MACS 2 MANTISSA_QUEUE_DEPTH 2"`` on commit 0367071 with NUM_CORES=2 (248 s of synthesis) gave the following before placement.
 
@@ -602,7 +608,7 @@ The input loads were counted on the same commit. ``make loads LOADS_UNIT=ctg_aoa
 Verification
 ------------
 
-The unit testbench drives the unit with a memory model that answers each request after a random or fixed latency in request order, with every beat of a burst, a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case.
+The unit testbench drives the unit with a memory model that answers each request after a random or fixed latency in request order, with every beat of a burst. The model acts on an abort as ctg_cube does, a cycle after the port: it takes and drops every request while the abort lasts, and drops the beats of the requests taken in the four cycles before, which would still be in ctg_cube's request stages. The testbench also drives a list with repeated detections and detections at the last map row and the last Doppler bin, and random tables loaded through the table port with a read-back of some entries. The expected angle fields are computed in the testbench from :doc:`../backend`, and every field of every detection is compared. The shift is chosen per case so that the largest beam just fits 16 bits, and moved down for the saturation case. A list read, or a cube request that the model keeps, while ``aoa_seq_busy`` is low fails the case. Every checker of the unit is bound, the fetch order checker included.
 
 .. list-table::
    :header-rows: 1
@@ -627,9 +633,13 @@ The unit testbench drives the unit with a memory model that answers each request
      - exponent bursts at S = 12 and Nc = 32, with 4 % error beats inside and outside the bursts
    * - errors, s12_grid4x4, ties
      - exponent bursts at Nc = 16 of two beats at S = 3 with p S odd and even, six at S = 12 and one at S = 2
-   * - reduced_s3_grid32x8, reduced_s12_grid512, reduced_s5_edges, reduced_errors, reduced_abort, reduced_s12_burst_errors
+   * - idle_phases
+     - phases with COUNT 0 and with ENABLE clear (COUNT 7 to 40, fields read zero) after phases with angles and after an abort, each followed by 2,000 cycles without a read, at S = 1 and Nc = 16
+   * - abort_offsets
+     - aborts 1 to 8, 12, 20, 33, 64, 97, 131, 170 and 205 cycles after the start, each followed by a phase with angles, at S = 2, Nc = 16, a 2 x 2 grid and a memory latency of 58 cycles, so that aborts meet the first list reads, a list entry arriving in the stop's first cycle and requests in ctg_cube's stages
+   * - reduced_s3_grid32x8, reduced_s12_grid512, reduced_s5_edges, reduced_errors, reduced_abort, reduced_s12_burst_errors, reduced_idle_phases, reduced_abort_offsets
      - the same cases on the build with MACS 2 and MANTISSA_QUEUE_DEPTH 2, receivers 1 to 15 left out (see Reduced size)
 
 The table refusal while busy (SLVERR) is a property of ctg_seq and is not exercised by the unit testbench.
 
-The fetch proof has tasks at Nc = 64 (S = 1), Nc = 32 (S = 2 and 3) and Nc = 16 (S = 2 and 3). At Nc = 16 and S = 3 both parities of p S occur, so the proof covers a first beat with slot 0 alone and a last beat with slot S - 1 alone. The proof gives every nibble of an exponent beat the same value and leaves the byte choice out. The fetch order checker of the full build therefore compares the exponent of every slot taken with the nibble of its own beat, at byte d, or at Nc = 16 at byte d of the half of segment p S + t. A copy of the fetch that took the second slot's byte from the lower half failed ``angle_target4_reduced`` (S = 4, Nc = 16) at that assertion.
+The fetch proof has tasks at Nc = 64 (S = 1), Nc = 32 (S = 2 and 3) and Nc = 16 (S = 2 and 3). At Nc = 16 and S = 3 both parities of p S occur, so the proof covers a first beat with slot 0 alone and a last beat with slot S - 1 alone. The proof gives every nibble of an exponent beat the same value and leaves the byte choice out. The fetch order checker, bound in the unit testbench and the full build, therefore compares the exponent of every slot taken with the nibble of its own beat, at byte d, or at Nc = 16 at byte d of the half of segment p S + t. A copy of the fetch that took the second slot's byte from the lower half failed ``angle_target4_reduced`` (S = 4, Nc = 16) at that assertion.
