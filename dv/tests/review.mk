@@ -66,3 +66,14 @@ REVIEW_HEAD_TESTS += \
 FULL_TESTS += $(REVIEW_FULL_TESTS)
 HEAD_TESTS += $(REVIEW_HEAD_TESTS)
 LONG_FULL += $(REVIEW_LONG_TESTS)
+
+# RUN cleared and set again within a few core cycles, ABORT stopping the
+# engine around a window opening, and STATUS.RUNNING read through a run,
+# both builds
+RUN_EDGE_TESTS := \
+	run_clear_set_back_to_back \
+	abort_at_window_opening \
+	status_running_steady_in_run
+
+FULL_TESTS += $(RUN_EDGE_TESTS)
+HEAD_TESTS += $(RUN_EDGE_TESTS)
