@@ -118,6 +118,27 @@ These cases force the hazards of the crossing rules (see :doc:`interface`, Abort
    * - ``review_list_abort_second_burst_addressed``
      - Full build, S = 2, Nc = 16, N = 128, 64 bins, M = 11, a list base that splits the list into bursts of 8, 1 and 2 beats across a 4 KB boundary, list write data paced to one beat in three cycles. ABORT is written at every offset from 120 to 170 cycles after the last write-back response, one frame per offset, and the next frame runs whole.
      - Every abort ends within 1,000 core cycles with nothing outstanding and no traffic after it, no DETECTIONS, and the next frame's write-back, map, list and header equal to the model. On the writer before its drain fix the offsets 142 and 143 hang with a two-beat burst addressed and never sent.
+   * - ``abort_at_window_opening``
+     - N = 128, S = 1, Nc = 16, FRAME_LIMIT 1, IDLE 480 to 511 so that chirp 0 is delivered before chirp 1's window opens, TX_LEAD equal to IDLE so that the enables stay on from the frame start to the stop, D of 1, 2 and 4 with ADC_START 3 and 4. Each round runs one frame and writes ABORT so that the engine stops from 8 ADC cycles before to 3 after the opening of chirp 1's window, then RUN once ABORT_BUSY reads 0. The stop is taken from the MMIC outputs, and the lag from the write to it is learnt round by round (3 ADC cycles after the write response on 61a94a7), until each of the 12 offsets has been met with each of the 6 settings, in at most 144 rounds. One whole frame follows the last round.
+     - The schedule exact up to the stop, no output after it, and the stop within 4 ADC cycles of the write. Chirp 0 of every aborted frame equal to the model and nothing of chirp 1 sent or written, FRAME_ABORTED for every frame and no other error, the whole frame equal to the model, and no assertion of a bound checker. On 07e9962 and on 61a94a7 ``a_abort_cut_silent`` of the ctg_adc checker fires in the first round whose stop comes one ADC cycle after chirp 1's window opened (D = 1, ADC_START 3), at seeds 1 to 3 of both builds. Run alone at that offset, each decimation and ADC_START fires it too (head build of 07e9962, seed 1), and the offsets of +2 and +3 do not. Without the checkers the head build of 61a94a7 passes at seeds 1 to 3, so the stray beat does not show at the ports in these runs.
+
+Run control
+-----------
+
+These cases hold the engine to the run rules of :doc:`interface` (Frame starts and overrun, and STATUS) where RUN changes faster than an ADC period. They run in both builds, take every expected chirp from the model and are in the CI set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Configuration and stimulus
+     - Expected
+   * - ``run_clear_set_back_to_back``
+     - The small frame (one slot of 16 chirps at N = 128, no dither) with FRAME_LIMIT 1. Once STATUS.RUNNING reads 0 after a run, CTRL = 0 and CTRL = RUN are written with valid from a chosen core cycle and ``bready`` high, the second response 5 to 40 core cycles after the first, one gap a round, and then 5, 6 and 7 cycles eight more times each, 60 rounds in all. A gap of 5 is the least the register port gives for two writes back to back, and only gaps under one ADC period (7.68 core cycles) can hide a low RUN from the engine. Then the same pair 5 cycles apart in mid-frame, with FRAME_PERIOD 2,000 cycles above the frame: in an open run followed in the same frame by APPLY of FRAME_LIMIT 3, and in the second frame of a run of FRAME_LIMIT 3.
+     - Every round starts a new run, with ``sync_out`` within 8 ADC cycles of the RUN write response, FRAME_START with the next START_NUMBER, an exact schedule of one frame, and packets or cube equal to the model. After a restart in mid-frame the frame in progress completes and exactly three frames follow, then RUNNING reads 0 and the outputs stay inactive. In the open run the new generation's first frame starts where the old grid puts it. For the limited run the specification gives no start cycle, so the case notes it (the old grid on 61a94a7). On 07e9962 three to nine rounds of 60 start no run at seeds 1 to 3 of both builds, all at gaps of 5 to 7, with CTRL.RUN reading 1 and STATUS.RUNNING 0, and the limited run stops after its third frame in two of the six runs.
+   * - ``status_running_steady_in_run``
+     - Two slots of 16 loops at N = 128 with IDLE 16 to 23 and dither, FRAME_PERIOD the length of a frame with the middle dither of frames 0 to 4, so that frames with more dither delay their successors and the others wait for their start, and FRAME_LIMIT 3 applied in frame 2. STATUS is read back to back through the run, about 1.3 reads an ADC cycle.
+     - The schedule of the six frames, and RUNNING set in every read taken from the first ramp start to the last cycle of the last chirp. The running level of 07e9962, decoded from the engine state, has no glitch in a zero-delay simulation, so the case passes there too and only holds the rule.
 
 Peak rate, frame reports and full lists
 ---------------------------------------

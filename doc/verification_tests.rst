@@ -109,6 +109,15 @@ Unless noted, a test runs on the head build. The reduced frame has 4 slots of 16
    * - ``stream_abort_ends_two_frames``
      - a stream stall from mid-frame 0 for two frame periods, and ABORT after frame 1's first ramp start, so the core follows both frames
      - FRAME_STATUS not yet valid before the abort, ERR_COUNT[FRAME_ABORTED] 2 after it, the frame record ABORTED for frame 0 or 1, FRAME_ACTIVE clear
+   * - ``run_clear_set_back_to_back``
+     - both builds: FRAME_LIMIT 1 runs of the small frame, each restarted once RUNNING reads 0 by CTRL = 0 and CTRL = RUN with their responses 5 to 40 core cycles apart, and 5, 6 and 7 cycles eight more times each (60 rounds). Then the same pair 5 cycles apart in mid-frame, in an open run followed by APPLY of FRAME_LIMIT 3, and in a run of FRAME_LIMIT 3
+     - every round starts a run, with ``sync_out`` within 8 ADC cycles of the RUN write response, FRAME_START and START_NUMBER of the next frame, an exact schedule and the packets or cube of the model. After a restart in mid-frame the frame completes and exactly three frames follow, then RUNNING reads 0
+   * - ``abort_at_window_opening``
+     - both builds: one slot of 16 chirps at N = 128 with IDLE about 500 and TX_LEAD equal to it, D of 1, 2 and 4 with ADC_START 3 and 4. ABORT is placed so that the engine stops 8 ADC cycles before to 3 after chirp 1's window opens, every offset with every setting, and RUN follows once ABORT_BUSY reads 0. One whole frame at the end
+     - the stop seen on the MMIC outputs, the schedule exact up to it and nothing after it, chirp 0 of each aborted frame equal to the model and nothing of chirp 1 sent or written, FRAME_ABORTED for every frame and no other error, the whole frame equal to the model, no assertion of a bound checker
+   * - ``status_running_steady_in_run``
+     - both builds: two slots of 16 loops with IDLE 16 to 23, dither, FRAME_PERIOD the length of a frame with the middle dither of frames 0 to 4, FRAME_LIMIT 3 applied in frame 2, and STATUS read back to back through the run
+     - the schedule, and RUNNING set in every read taken from the first ramp start to the last cycle of the last chirp
    * - ``dr3_core_reset_before_boundary``
      - core reset 0 to 5 ADC cycles before a frame boundary with an APPLY accepted two cycles before the reset
      - outputs inactive from three cycles after the reset, nothing runs with RUN alone, frame numbers and dither go on, then an exact schedule
@@ -402,6 +411,8 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - 324 of 325 runs pass, in 378, 663, 654, 370 and 371 s for the five seeds. ``backend_size_s12_nc16`` fails at seed 4 in the float check alone (see the known issues), again when run alone. The write-back, RD map and list equal the model, but 15 map cells at 2\ :sup:`24` - 1 and one near it leave 33 decisions (1.61 %) out of the float comparison. Seeds 9 and 10 were not run for lack of time
    * - ``backend_cfar_limits`` at seed 8 and ``backend_size_s12_nc16`` at seed 4 on b249dcd, whose RTL differs from 04e819e
      - both fail as on 04e819e, with the same write-back, RD map and list equal to the model and the same decisions left out of the float check
+   * - ``run_clear_set_back_to_back``, ``abort_at_window_opening`` and ``status_running_steady_in_run``, seeds 1, 2 and 3, both builds, on the RTL of 61a94a7 and of 07e9962, three at a time with other jobs on the machine
+     - On 61a94a7 ``run_clear_set_back_to_back`` passes in 25 to 37 s (head) and 106 to 129 s (full). Every frame starts 3 or 4 ADC cycles after the RUN write response, and both restarts in mid-frame start their three frames where the old grid puts them. ``abort_at_window_opening`` fails at every seed of both builds, because ``a_abort_cut_silent`` of the ctg_adc checker fires in the first round whose stop comes one ADC cycle after chirp 1's window opened. Without the checkers the head build passes at the three seeds in 4.8 s, with each of the 72 pairs of setting and offset met in its own round and the stop 3 ADC cycles after the write response. ``status_running_steady_in_run`` passes in 5 to 7 s and 19 to 21 s. On 07e9962 ``run_clear_set_back_to_back`` fails at every seed of both builds, with 3 to 9 of its 60 rounds starting no run, ``abort_at_window_opening`` fails as on 61a94a7, and ``status_running_steady_in_run`` passes
    * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706, 04e819e and dea53a8
      - see below
 
