@@ -38,6 +38,9 @@ TESTS := \
 	clients:+test=clients+seed=9 \
 	angle_read:+test=angle_read+seed=11 \
 	priority:+test=priority+seed=12 \
+	drop_late_chirps:+test=drop_late_chirps+seed=13 \
+	drop_two_per_buffer:+test=drop_two_per_buffer+seed=14 \
+	drop_buffer_retaken:+test=drop_buffer_retaken+seed=15 \
 	default_stall_random:+test=default_stall_random+seed=10+stall_offset=1728
 
 .PHONY: mutant-case test build lint clean stall-model stall-random-sweep

@@ -36,7 +36,7 @@ struct TestSpec {
   int log2_chirps;
   int bins;  // R, two bins per record
   int frames;
-  std::set<uint32_t> dropped;
+  std::set<uint32_t> dropped;  // planned, or expected with scheduled starts
   std::map<uint64_t, int> error_responses;  // response number to BRESP
   double ready_rate;
   uint64_t record_gap;    // 0 for random gaps of 0 to 3 cycles
@@ -48,6 +48,20 @@ struct TestSpec {
   int abort_frame;  // -1 for none
   int reset_frame;  // -1 for none
   int list_bursts;  // detection-list bursts offered alongside the front end
+  uint32_t generation;
+  // Frame starts on a fixed grid, as the timing engine makes them, with each frame taking its
+  // buffer or being dropped at its start. The chirps follow at their own pace and can fall
+  // far behind the starts.
+  uint64_t frame_period;   // 0: each frame starts with its first chirp
+  uint64_t chirp_spacing;  // chirp i of a frame is available i spacings after its start
+  uint64_t write_stall_begin;
+  uint64_t write_stall_end;
+  uint64_t source_pause_begin;  // no chirp status offered in this window
+  uint64_t source_pause_end;
+  uint64_t keep_until;  // a buffer whose frame is done stays held until this cycle
+  bool need_late_owner_chirp;   // an owner's chirp after a later frame of its buffer was dropped
+  bool need_two_dropped;        // two dropped frames of one buffer with chirps still to come
+  bool need_retaken_straggler;  // a dropped frame's chirp after a later frame took its buffer
 };
 
 struct Chirp {
@@ -125,6 +139,10 @@ class CubeBench {
   void reset_dut();
   void final_checks();
   void drive_list();
+  void set_buffer(int buffer, uint32_t frame);
+  uint64_t frame_start_cycle(uint32_t frame) const { return 100 + frame * spec_.frame_period; }
+  void start_frame(uint32_t frame);
+  void note_chirp_taken(const Chirp& chirp);
 
   VerilatedContext& context_;
   std::unique_ptr<Vctg_cube_tb> top_;
@@ -149,6 +167,17 @@ class CubeBench {
   std::set<uint32_t> drop_sent_;
   bool cfg_set_[2] = {false, false};
   uint32_t cfg_frame_[2] = {0, 0};
+
+  // Scheduled frame starts
+  uint32_t next_start_ = 0;
+  int drop_pending_ = -1;  // frame whose drop goes out in the next cycle
+  bool writing_[2] = {false, false};
+  bool owned_[2] = {false, false};
+  uint32_t owner_[2] = {0, 0};
+  std::set<uint32_t> dropped_seen_;
+  uint64_t late_owner_chirps_ = 0;
+  uint64_t retaken_stragglers_ = 0;
+  int most_dropped_pending_ = 0;
 
   bool aborting_ = false;
   uint64_t abort_cycle_ = 0;
@@ -227,7 +256,7 @@ void CubeBench::build_plan() {
   for (int frame = 0; frame < spec_.frames; ++frame) {
     Frame info;
     info.number = static_cast<uint32_t>(frame);
-    info.dropped = spec_.dropped.count(info.number) != 0;
+    info.dropped = !spec_.frame_period && spec_.dropped.count(info.number) != 0;
     // Every frame gets planes of its own, so a byte written twice is always caught.
     info.mant_base = 0x10'0000'0000ull * static_cast<uint64_t>(frame + 1);
     info.exp_base = info.mant_base + 0x8'0000'0000ull;
@@ -255,13 +284,97 @@ bool CubeBench::frame_may_start(uint32_t frame) const {
   return true;
 }
 
+// The buffer's sizes and the bases of the frame that takes it
+void CubeBench::set_buffer(int buffer, uint32_t frame) {
+  const Frame& info = frames_[frame];
+  top_->cfg_num_slots = (top_->cfg_num_slots & ~(0xFu << (4 * buffer))) |
+                        (static_cast<uint32_t>(spec_.slots) << (4 * buffer));
+  top_->cfg_log2_chirps = (top_->cfg_log2_chirps & ~(0xFu << (4 * buffer))) |
+                          (static_cast<uint32_t>(spec_.log2_chirps) << (4 * buffer));
+  // Two 40-bit bases per packed pair
+  auto set_base = [&](VlWide<3>& pair, uint64_t base) {
+    for (int bit = 0; bit < 40; ++bit) {
+      const int position = 40 * buffer + bit;
+      const uint32_t mask = 1u << (position % 32);
+      if ((base >> bit) & 1) {
+        pair[position / 32] |= mask;
+      } else {
+        pair[position / 32] &= ~mask;
+      }
+    }
+  };
+  set_base(top_->cfg_mant_base, info.mant_base);
+  set_base(top_->cfg_exp_base, info.exp_base);
+  cfg_set_[buffer] = true;
+  cfg_frame_[buffer] = frame;
+}
+
+// A frame takes its buffer when the buffer is free, as ctg_seq decides at the first ramp
+// start, and is dropped otherwise.
+void CubeBench::start_frame(uint32_t frame) {
+  const int buffer = frame & 1;
+  const bool held = writing_[buffer] || (owned_[buffer] && cycle_ < spec_.keep_until);
+  if (held) {
+    frames_[frame].dropped = true;
+    dropped_seen_.insert(frame);
+    drop_pending_ = static_cast<int>(frame);
+    // Dropped frames of this buffer whose chirps are still to come, this one included
+    const uint32_t source_frame =
+        chirp_index_ < chirps_.size() ? chirps_[chirp_index_].frame : frames_.size();
+    int pending = 0;
+    for (uint32_t earlier : dropped_seen_) {
+      pending += (earlier & 1) == static_cast<uint32_t>(buffer) && earlier >= source_frame;
+    }
+    most_dropped_pending_ = std::max(most_dropped_pending_, pending);
+    return;
+  }
+  set_buffer(buffer, frame);
+  writing_[buffer] = true;
+  owned_[buffer] = true;
+  owner_[buffer] = frame;
+}
+
+void CubeBench::note_chirp_taken(const Chirp& chirp) {
+  const int buffer = chirp.frame & 1;
+  if (frames_[chirp.frame].dropped) {
+    if (owned_[buffer] && owner_[buffer] > chirp.frame) ++retaken_stragglers_;
+    return;
+  }
+  for (uint32_t later : dropped_seen_) {
+    if ((later & 1) == static_cast<uint32_t>(buffer) && later > chirp.frame) {
+      ++late_owner_chirps_;
+      break;
+    }
+  }
+}
+
 void CubeBench::drive_source() {
   top_->chirp_valid = 0;
   top_->record_valid = 0;
   top_->seq_cube_drop = 0;
+  if (drop_pending_ >= 0) {
+    top_->seq_cube_drop = 1;
+    top_->seq_cube_drop_frame = static_cast<uint32_t>(drop_pending_);
+    top_->seq_cube_drop_gen = spec_.generation;
+    drop_pending_ = -1;
+  }
   if (chirp_index_ >= chirps_.size()) return;
   const Chirp& chirp = chirps_[chirp_index_];
   const int buffer = chirp.frame & 1;
+
+  if (!status_sent_ && spec_.frame_period) {
+    const uint64_t order = static_cast<uint64_t>(chirp.loop) * spec_.slots + chirp.slot;
+    if (next_start_ <= chirp.frame) return;
+    if (cycle_ < frame_start_cycle(chirp.frame) + 64 + order * spec_.chirp_spacing) return;
+    if (cycle_ >= spec_.source_pause_begin && cycle_ < spec_.source_pause_end) return;
+    top_->chirp_valid = 1;
+    top_->chirp_frame = chirp.frame;
+    top_->chirp_loop = chirp.loop;
+    top_->chirp_slot = chirp.slot;
+    top_->chirp_first_of_frame = chirp.first;
+    top_->chirp_last_of_frame = chirp.last;
+    return;
+  }
 
   if (!status_sent_) {
     // Upstream units hold new chirps back while an abort flush is in progress.
@@ -271,32 +384,13 @@ void CubeBench::drive_source() {
       if (frames_[chirp.frame].dropped && !drop_sent_.count(chirp.frame)) {
         top_->seq_cube_drop = 1;
         top_->seq_cube_drop_frame = chirp.frame;
+        top_->seq_cube_drop_gen = spec_.generation;
         drop_sent_.insert(chirp.frame);
         return;
       }
       if (!frames_[chirp.frame].dropped &&
           (!cfg_set_[buffer] || cfg_frame_[buffer] != chirp.frame)) {
-        const Frame& info = frames_[chirp.frame];
-        top_->cfg_num_slots = (top_->cfg_num_slots & ~(0xFu << (4 * buffer))) |
-                              (static_cast<uint32_t>(spec_.slots) << (4 * buffer));
-        top_->cfg_log2_chirps = (top_->cfg_log2_chirps & ~(0xFu << (4 * buffer))) |
-                                (static_cast<uint32_t>(spec_.log2_chirps) << (4 * buffer));
-        // Two 40-bit bases per packed pair
-        auto set_base = [&](VlWide<3>& pair, uint64_t base) {
-          for (int bit = 0; bit < 40; ++bit) {
-            const int position = 40 * buffer + bit;
-            const uint32_t mask = 1u << (position % 32);
-            if ((base >> bit) & 1) {
-              pair[position / 32] |= mask;
-            } else {
-              pair[position / 32] &= ~mask;
-            }
-          }
-        };
-        set_base(top_->cfg_mant_base, info.mant_base);
-        set_base(top_->cfg_exp_base, info.exp_base);
-        cfg_set_[buffer] = true;
-        cfg_frame_[buffer] = chirp.frame;
+        set_buffer(buffer, chirp.frame);
         return;
       }
     }
@@ -338,7 +432,8 @@ void CubeBench::drive_memory() {
       next_stall_ += spec_.chirp_period;
     }
   }
-  const bool stalled = cycle_ < stall_until_;
+  const bool stalled = cycle_ < stall_until_ ||
+                       (cycle_ >= spec_.write_stall_begin && cycle_ < spec_.write_stall_end);
   top_->m_axi_awready = !stalled && chance(spec_.ready_rate);
   top_->m_axi_wready = !stalled && chance(spec_.ready_rate);
 
@@ -482,6 +577,7 @@ void CubeBench::sample_and_clock() {
     } else {
       Frame& info = frames_[number];
       ++info.done_events;
+      if (writing_[number & 1] && owner_[number & 1] == number) writing_[number & 1] = false;
       if (info.done_events > 1) fail("frame %u done twice", number);
       if (!info.partial) {
         const bool mant_complete = std::all_of(info.mant_count.begin(), info.mant_count.end(),
@@ -519,6 +615,7 @@ void CubeBench::sample_and_clock() {
 
   // Source state
   if (chirp_take) {
+    note_chirp_taken(chirps_[chirp_index_]);
     status_sent_ = true;
     record_index_in_chirp_ = 0;
     ++statuses_taken_;
@@ -594,6 +691,24 @@ void CubeBench::final_checks() {
     fail("%" PRIu64 " bursts issued after the abort began", bursts_after_abort_);
   }
   if (spec_.reset_frame >= 0 && !reset_done_) fail("reset never applied");
+  if (spec_.frame_period) {
+    std::string seen;
+    for (uint32_t frame : dropped_seen_) seen += " " + std::to_string(frame);
+    std::printf("  dropped frames:%s, %" PRIu64 " owner chirps after a later drop, at most %d"
+                " dropped frames of one buffer pending, %" PRIu64 " dropped chirps after a"
+                " retake\n",
+                seen.c_str(), late_owner_chirps_, most_dropped_pending_, retaken_stragglers_);
+    if (dropped_seen_ != spec_.dropped) fail("dropped frames differ from the plan");
+    if (spec_.need_late_owner_chirp && late_owner_chirps_ == 0) {
+      fail("no chirp of a buffer's owner came after a later frame of the buffer was dropped");
+    }
+    if (spec_.need_two_dropped && most_dropped_pending_ < 2) {
+      fail("never two dropped frames of one buffer with chirps to come");
+    }
+    if (spec_.need_retaken_straggler && retaken_stragglers_ == 0) {
+      fail("no chirp of a dropped frame came after a later frame took its buffer");
+    }
+  }
   std::printf("  %" PRIu64 " cycles, %" PRIu64 " bursts, %" PRIu64 " stalls, %" PRIu64
               " chirps done, %" PRIu64 " dropped, %zu AXI errors, source waited %" PRIu64
               " cycles (longest %" PRIu64 ")\n",
@@ -610,8 +725,8 @@ int CubeBench::run() {
   top_->seq_fe_abort = 0;
   top_->seq_be_abort = 0;
   top_->seq_cube_drop_gen = 0;
-  top_->seq_cube_committed = 0;
-  top_->chirp_generation = 0;
+  top_->seq_cube_committed = spec_.generation;
+  top_->chirp_generation = spec_.generation;
   top_->rd_req_valid = 0;
   top_->rd_req_angle = 0;
   top_->wb_valid = 0;
@@ -634,7 +749,8 @@ int CubeBench::run() {
 
   const uint64_t limit = spec_.chirp_period ? 50'000'000 : 2'000'000;
   while (errors_ == 0 && cycle_ < limit) {
-    const bool source_done = chirp_index_ >= chirps_.size() && list_sent_ >= spec_.list_bursts &&
+    const bool source_done = chirp_index_ >= chirps_.size() && drop_pending_ < 0 &&
+                             list_sent_ >= spec_.list_bursts &&
                              list_pending_w_.empty() && !top_->list_aw_valid && !top_->list_w_valid;
     if (source_done && top_->idle && b_queue_.empty() && aw_queue_.empty()) break;
 
@@ -685,6 +801,11 @@ int CubeBench::run() {
       status_sent_ = false;
       chirp_available_ = cycle_;
       statuses_taken_ = done_reports_ + drop_reports_;
+    }
+
+    if (spec_.frame_period && next_start_ < frames_.size() &&
+        cycle_ >= frame_start_cycle(next_start_)) {
+      start_frame(next_start_++);
     }
 
     drive_source();
@@ -1258,6 +1379,48 @@ int main(int argc, char** argv) {
     spec.no_backpressure = true;
     spec.stall_offset = std::stoull(plus_arg(*context, "stall_offset", "0")) % kChirpPeriod;
     spec.stall_random = test == "default_stall_random";
+  } else if (test == "drop_late_chirps" || test == "drop_two_per_buffer" ||
+             test == "drop_buffer_retaken") {
+    // Frames of 32 chirps of 24 records start every 2,800 cycles. A record comes every third
+    // cycle, as fast as the port drains them, so a backlog of chirps shrinks only while the
+    // chirps of dropped frames pass.
+    spec.slots = 2;
+    spec.log2_chirps = 4;
+    spec.bins = 48;
+    spec.ready_rate = 1.0;
+    spec.record_gap = 3;
+    spec.generation = 5;
+    spec.frame_period = 2800;
+    spec.chirp_spacing = 80;
+    if (test == "drop_late_chirps") {
+      // Writes stall from the middle of frame 1 until after frame 4 starts. Frames 3 and 4
+      // find their buffers written by frames 1 and 2, and the last chirps of frame 2 come
+      // after frame 4 was dropped.
+      spec.frames = 8;
+      spec.write_stall_begin = 4200;
+      spec.write_stall_end = 11400;
+      spec.dropped = {3, 4};
+      spec.need_late_owner_chirp = true;
+    } else if (test == "drop_two_per_buffer") {
+      // The stall lasts past frame 6, so frames 3 and 5 of buffer B and 4 and 6 of buffer A
+      // are dropped before any of their chirps comes.
+      spec.frames = 9;
+      spec.write_stall_begin = 4200;
+      spec.write_stall_end = 17000;
+      spec.dropped = {3, 4, 5, 6};
+      spec.need_late_owner_chirp = true;
+      spec.need_two_dropped = true;
+    } else {
+      // Buffer A stays held after frame 0 until shortly before frame 4 takes it, so frame 2
+      // is dropped. The chirps stop from the middle of frame 1 until after frame 4 starts, so
+      // those of frame 2 come while frame 4 writes the buffer.
+      spec.frames = 8;
+      spec.keep_until = 9800;
+      spec.source_pause_begin = 4200;
+      spec.source_pause_end = 11500;
+      spec.dropped = {2, 3, 6, 7};
+      spec.need_retaken_straggler = true;
+    }
   } else {
     std::printf("unknown test %s\n", test.c_str());
     return 1;
