@@ -13,6 +13,7 @@ module ctg_cube_counts_formal
     input logic                                seq_fe_flush,
     input logic                                seq_fe_abort,
     input ctg_cube_cfg_t     [            1:0] seq_cube_buffer,
+    input ctg_cube_owner_t   [            1:0] seq_cube_owner,
     input logic                                seq_cube_drop,
     input logic              [    FRAME_W-1:0] seq_cube_drop_frame,
     input logic              [      GEN_W-1:0] seq_cube_drop_gen,
@@ -106,6 +107,7 @@ module ctg_cube_counts_formal
       .seq_fe_flush(seq_fe_flush),
       .seq_fe_abort(seq_fe_abort),
       .seq_cube_buffer(seq_cube_buffer),
+      .seq_cube_owner(seq_cube_owner),
       .seq_cube_drop(seq_cube_drop),
       .seq_cube_drop_frame(seq_cube_drop_frame),
       .seq_cube_drop_gen(seq_cube_drop_gen),
@@ -236,6 +238,7 @@ module ctg_cube_counts_formal
       assume (!bfp_cube_chirp_valid && !bfp_cube_record_valid && !seq_be_abort);
       assume (!seq_fe_flush && !seq_fe_abort && !seq_cube_drop && seq_cube_buffer == '0);
       assume (seq_cube_drop_frame == '0 && seq_cube_drop_gen == '0 && seq_cube_committed == '0);
+      assume (seq_cube_owner == '0);
       assume (bfp_cube_chirp == '0 && bfp_cube_record == '0 && dfft_cube_wb == '0);
       assume (m_axi_bid == '0 && m_axi_bresp == '0);
       assume (out_cube_list_aw.addr == '0 && out_cube_list_w.data == '0);

@@ -92,6 +92,7 @@ module ctg_seq_cube_formal
   ctg_fe_cfg_t      [1:0] cfg_bank;
   ctg_seq_be_bank_t [1:0] be_bank;
   ctg_cube_cfg_t    [1:0] seq_cube_buffer;
+  ctg_cube_owner_t  [1:0] seq_cube_owner;
   ctg_be_cfg_t      [1:0] buffer_be_cfg;
   logic             [3:0] cube_regs_status;
   logic             [1:0] be_held;
@@ -222,6 +223,8 @@ module ctg_seq_cube_formal
       .frames_cube_end(frames_cube_end),
       .frames_cube_end_buffer(frames_cube_end_buffer),
       .frames_cube_end_done(frames_cube_end_done),
+      .tmg_cube_frame(FRAME_W'(frame_number)),
+      .tmg_cube_gen(GEN_W'(frame_gen_parity)),
       .cube_frames_held(cube_frames_held),
       .regs_cube_hold(cube_hold),
       .regs_cube_release(cube_release),
@@ -232,6 +235,7 @@ module ctg_seq_cube_formal
       .cfg_bank(cfg_bank),
       .be_bank(be_bank),
       .seq_cube_buffer(seq_cube_buffer),
+      .seq_cube_owner(seq_cube_owner),
       .buffer_be_cfg(buffer_be_cfg)
   );
 
@@ -300,8 +304,9 @@ module ctg_seq_cube_formal
   end
 
   // REFERENCE
-  // Each buffer's owner as the ports show it, the number and back-end enable of the frame
-  // that took it, and whether an abort or an ADC-domain reset has cancelled that frame.
+  // Each buffer's owner as the ports show it, the number, generation parity and back-end
+  // enable of the frame that took it, and whether an abort or an ADC-domain reset has
+  // cancelled that frame.
   logic [1:0]                        writing;
   logic [1:0]                        kept;
   logic [1:0]                        start_here;
@@ -329,6 +334,7 @@ module ctg_seq_cube_formal
   logic                              list_buffer_q;
   logic [1:0]                        queued_q;
   logic [1:0][NUMBER_W-1:0]          owner_q;
+  logic [1:0]                        owner_parity_q;
   logic [1:0]                        owner_enable_q;
   logic [1:0]                        cancelled_q;
   logic [1:0]                        reset_seen_q;
@@ -353,10 +359,12 @@ module ctg_seq_cube_formal
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owner_q[b]        <= '0;
+        owner_parity_q[b] <= 1'b0;
         owner_enable_q[b] <= 1'b0;
         cancelled_q[b]    <= 1'b0;
       end else if (start_here[b]) begin
         owner_q[b]        <= frame_number;
+        owner_parity_q[b] <= frame_gen_parity;
         owner_enable_q[b] <= bank_backend_enable[frame_gen_parity];
         cancelled_q[b]    <= cancel_now || abort_busy || adc_in_reset;
       end else if (writing[b] && cancel_now) begin
@@ -445,6 +453,12 @@ module ctg_seq_cube_formal
             && list_buffer_q == b[0]) || !be_held[b]);
         a_abort_discards_queued : assert (!(abort_q && queued_q[b]) || !be_held[b]);
         a_release_frees_kept : assert (!(kept_q[b] && release_q[b]) || !cube_frames_held[b]);
+
+        // ctg_cube writes only for the frame named here, so it must be the frame that took
+        // the buffer, and only while that frame writes it.
+        a_owner_writing : assert (seq_cube_owner[b].writing == writing[b]);
+        a_owner_named : assert (!writing[b] || (FRAME_W'(owner_q[b]) == seq_cube_owner[b].frame
+            && GEN_W'(owner_parity_q[b]) == seq_cube_owner[b].generation));
       end
     end
   end

@@ -17,10 +17,14 @@ module ctg_cube
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctg_cube_cfg_t     [            1:0] seq_cube_buffer,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  ctg_cube_owner_t   [            1:0] seq_cube_owner,
+    // The drop notice and the committed generation are read by ctg_cube_checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                seq_cube_drop,
     input  logic              [    FRAME_W-1:0] seq_cube_drop_frame,
     input  logic              [      GEN_W-1:0] seq_cube_drop_gen,
     input  logic              [      GEN_W-1:0] seq_cube_committed,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                seq_be_abort,
     output logic                                cube_seq_chirp_done,
     output logic                                cube_seq_chirp_drop,
@@ -389,22 +393,16 @@ module ctg_cube
     end
   end
 
-  // DROP REQUEST
-  // The drop of a frame is registered once, so the request and its frame number load these
-  // flops only. The frame's first chirp reaches the intake long after its drop.
-  logic               drop_q;
-  logic [FRAME_W-1:0] drop_frame_q;
-  logic [  GEN_W-1:0] drop_gen_q;
+  // BUFFER OWNERS
+  // A frame takes its buffer at its first ramp start, long before its first chirp reaches
+  // the intake, so the owners are registered once here.
+  ctg_cube_owner_t [1:0] owner_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_q       <= 1'b0;
-      drop_frame_q <= '0;
-      drop_gen_q   <= '0;
+      owner_q <= '0;
     end else begin
-      drop_q       <= seq_cube_drop;
-      drop_frame_q <= seq_cube_drop_frame;
-      drop_gen_q   <= seq_cube_drop_gen;
+      owner_q <= seq_cube_owner;
     end
   end
 
@@ -415,10 +413,7 @@ module ctg_cube
       .active(active_q),
       .discard(discard_q[0]),
       .seq_cube_buffer(size_cfg[0]),
-      .seq_cube_drop(drop_q),
-      .seq_cube_drop_frame(drop_frame_q),
-      .seq_cube_drop_gen(drop_gen_q),
-      .seq_cube_committed(seq_cube_committed),
+      .seq_cube_owner(owner_q),
       .bfp_cube_chirp_valid(bfp_cube_chirp_valid),
       .bfp_cube_chirp_ready(bfp_cube_chirp_ready),
       .bfp_cube_chirp(bfp_cube_chirp),

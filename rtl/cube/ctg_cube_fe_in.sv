@@ -3,35 +3,32 @@ module ctg_cube_fe_in
   import ctg_pkg::*;
   import ctg_cube_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       active,
-    input  logic                                       discard,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               active,
+    input  logic                               discard,
     // The plane bases are used by ctg_cube_issue.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctg_cube_cfg_t   [        1:0]              seq_cube_buffer,
+    input  ctg_cube_cfg_t   [1:0]              seq_cube_buffer,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                       seq_cube_drop,
-    input  logic            [FRAME_W-1:0]              seq_cube_drop_frame,
-    input  logic            [  GEN_W-1:0]              seq_cube_drop_gen,
-    input  logic            [  GEN_W-1:0]              seq_cube_committed,
-    input  logic                                       bfp_cube_chirp_valid,
-    output logic                                       bfp_cube_chirp_ready,
-    input  ctg_chirp_t                                 bfp_cube_chirp,
-    input  logic                                       bfp_cube_record_valid,
-    output logic                                       bfp_cube_record_ready,
+    input  ctg_cube_owner_t [1:0]              seq_cube_owner,
+    input  logic                               bfp_cube_chirp_valid,
+    output logic                               bfp_cube_chirp_ready,
+    input  ctg_chirp_t                         bfp_cube_chirp,
+    input  logic                               bfp_cube_record_valid,
+    output logic                               bfp_cube_record_ready,
     // The pair number and first flag are checked by ctg_cube_checker only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctg_record_t                                bfp_cube_record,
+    input  ctg_record_t                        bfp_cube_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                       in_buffer_valid,
-    input  logic                                       in_buffer_ready,
-    output ctg_cube_entry_t                            in_buffer_entry,
-    output logic                                       cube_seq_chirp_done,
-    output logic                                       cube_seq_chirp_drop,
-    output ctg_chirp_t                                 cube_seq_chirp,
-    output logic            [        1:0][FRAME_W-1:0] in_frame_number,
-    output logic                                       in_idle
+    output logic                               in_buffer_valid,
+    input  logic                               in_buffer_ready,
+    output ctg_cube_entry_t                    in_buffer_entry,
+    output logic                               cube_seq_chirp_done,
+    output logic                               cube_seq_chirp_drop,
+    output ctg_chirp_t                         cube_seq_chirp,
+    output logic            [1:0][FRAME_W-1:0] in_frame_number,
+    output logic                               in_idle
 );
 
   logic                     slot_valid_q;
@@ -39,16 +36,13 @@ module ctg_cube_fe_in
   logic                     chirp_open_q;
   ctg_chirp_t               chirp_q;
   logic                     chirp_buffer_q;
-  logic                     chirp_dropped_q;  // its frame was dropped
+  logic                     chirp_dropped_q;  // its frame does not write the buffer
   logic                     chirp_discard_q;  // an abort flush met it
   logic                     chirp_frame_last_q;
   logic       [INDEX_W-1:0] index_q;
   logic       [INDEX_W-1:0] step_q;
-  logic       [        1:0] drop_valid_q;
-  logic       [FRAME_W-1:0] drop_frame_q                              [2];
-  logic       [  GEN_W-1:0] drop_gen_q                                [2];
-  logic       [        1:0] drop_match;
-  logic       [FRAME_W-1:0] frame_number_q                            [2];
+  logic       [        1:0] owner_match;
+  logic       [FRAME_W-1:0] frame_number_q                                          [2];
   logic                     report_done_q;
   logic                     report_drop_q;
 
@@ -90,7 +84,7 @@ module ctg_cube_fe_in
   assign chirp_buffer = slot_chirp_q.desc.frame[0];
   assign chirp_log2_chirps = seq_cube_buffer[chirp_buffer].log2_chirps;
   assign chirp_num_slots = seq_cube_buffer[chirp_buffer].num_slots;
-  assign chirp_dropped = drop_match[chirp_buffer];
+  assign chirp_dropped = !owner_match[chirp_buffer];
 
   // Record (p, t, k) has index (p S + t) Nc + k. Nc is a power of two, so the chirp start
   // t Nc + k and the pair step S Nc are shifts, and later pairs add the step.
@@ -157,40 +151,16 @@ module ctg_cube_fe_in
     end
   end
 
-  // DROPPED FRAMES
-  // One entry per buffer parity, because the next frame can be dropped while records of
-  // the previous one are still arriving. A chirp matches by frame number and generation.
-  // Frame numbers restart after an ADC-domain reset but the engine then needs a new APPLY,
-  // so a chirp of a new run never carries the generation of an older dropped frame. The
-  // entry is retired once a newer generation is committed, because that commit waits for
-  // every chirp of older generations to leave the front end, so a wrapped generation number
-  // can never meet it either. A later frame of the parity also retires it.
-  for (genvar b = 0; b < 2; b++) begin : g_drop
-    logic             drop_here;
-    logic             forget_here;
-    logic             retire_here;
-    logic [GEN_W-1:0] committed_ahead;
-
-    assign drop_match[b] = drop_valid_q[b] && (drop_frame_q[b] == slot_chirp_q.desc.frame)
-        && (drop_gen_q[b] == slot_chirp_q.desc.generation);
-    assign drop_here = seq_cube_drop && (seq_cube_drop_frame[0] == b[0]);
-    assign forget_here = chirp_take && (chirp_buffer == b[0]) && !drop_match[b];
-    assign committed_ahead = seq_cube_committed - drop_gen_q[b];
-    assign retire_here = (committed_ahead != '0) && !committed_ahead[GEN_W-1];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        drop_valid_q[b] <= 1'b0;
-        drop_frame_q[b] <= '0;
-        drop_gen_q[b]   <= '0;
-      end else if (drop_here) begin
-        drop_valid_q[b] <= 1'b1;
-        drop_frame_q[b] <= seq_cube_drop_frame;
-        drop_gen_q[b]   <= seq_cube_drop_gen;
-      end else if (forget_here || retire_here) begin
-        drop_valid_q[b] <= 1'b0;
-      end
-    end
+  // BUFFER OWNERS
+  // A chirp is written only while its own frame, by number and generation, writes the
+  // buffer. A dropped frame never took the buffer, so its chirps are skipped in whatever
+  // order they arrive, and so are chirps that meet a buffer kept for the back end or
+  // software. Frame numbers restart after an ADC-domain reset, but the engine then needs a
+  // new APPLY, so a chirp of a new run never carries the generation of an older owner.
+  for (genvar b = 0; b < 2; b++) begin : g_owner
+    assign owner_match[b] = seq_cube_owner[b].writing
+        && (seq_cube_owner[b].frame == slot_chirp_q.desc.frame)
+        && (seq_cube_owner[b].generation == slot_chirp_q.desc.generation);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

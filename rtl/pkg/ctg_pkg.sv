@@ -178,6 +178,13 @@ package ctg_pkg;
     logic [1:0][AXI_ADDR_W-1:0] exp_base;
   } ctg_cube_cfg_t;
 
+  // Frame that took a cube buffer
+  typedef struct packed {
+    logic               writing;     // the frame still writes the buffer
+    logic [FRAME_W-1:0] frame;
+    logic [GEN_W-1:0]   generation;
+  } ctg_cube_owner_t;
+
   // One configuration bank as the core front end reads it
   typedef struct packed {
     logic [GEN_W-1:0] generation;

@@ -92,22 +92,23 @@ module ctg_seq
     input  logic [  TABLE_WORD_W-1:0] ifm_seq_table_rdata,
 
     // CUBE MEMORY PORT
-    input  logic                            cube_seq_chirp_done,
-    input  logic                            cube_seq_chirp_drop,
-    input  ctg_chirp_t                      cube_seq_chirp,
-    input  logic                            cube_seq_frame_done,
-    input  logic          [    FRAME_W-1:0] cube_seq_frame,
-    input  logic                            cube_seq_idle,
-    input  logic          [NUM_CLIENTS-1:0] cube_seq_write_idle,
-    input  logic                            cube_seq_axi_error,
-    input  ctg_client_e                     cube_seq_axi_error_client,
-    input  ctg_axi_resp_e                   cube_seq_axi_error_resp,
-    input  logic                            cube_seq_axi_error_buffer,
-    output ctg_cube_cfg_t [            1:0] seq_cube_buffer,
-    output logic                            seq_cube_drop,
-    output logic          [    FRAME_W-1:0] seq_cube_drop_frame,
-    output logic          [      GEN_W-1:0] seq_cube_drop_gen,
-    output logic          [      GEN_W-1:0] seq_cube_committed,
+    input  logic                              cube_seq_chirp_done,
+    input  logic                              cube_seq_chirp_drop,
+    input  ctg_chirp_t                        cube_seq_chirp,
+    input  logic                              cube_seq_frame_done,
+    input  logic            [    FRAME_W-1:0] cube_seq_frame,
+    input  logic                              cube_seq_idle,
+    input  logic            [NUM_CLIENTS-1:0] cube_seq_write_idle,
+    input  logic                              cube_seq_axi_error,
+    input  ctg_client_e                       cube_seq_axi_error_client,
+    input  ctg_axi_resp_e                     cube_seq_axi_error_resp,
+    input  logic                              cube_seq_axi_error_buffer,
+    output ctg_cube_cfg_t   [            1:0] seq_cube_buffer,
+    output ctg_cube_owner_t [            1:0] seq_cube_owner,
+    output logic                              seq_cube_drop,
+    output logic            [    FRAME_W-1:0] seq_cube_drop_frame,
+    output logic            [      GEN_W-1:0] seq_cube_drop_gen,
+    output logic            [      GEN_W-1:0] seq_cube_committed,
 
     // LAST SAMPLE BEAT OF A FRAME
     input logic      ifm_seq_take,
@@ -739,6 +740,8 @@ module ctg_seq
         .frames_cube_end(frames_cube_end),
         .frames_cube_end_buffer(frames_cube_end_buffer),
         .frames_cube_end_done(frames_cube_end_done),
+        .tmg_cube_frame(tmg_frame_q),
+        .tmg_cube_gen(tmg_frame_gen_q),
         .cube_frames_held(cube_frames_held),
         .regs_cube_hold(regs_cube_hold),
         .regs_cube_release(regs_cube_release),
@@ -749,6 +752,7 @@ module ctg_seq
         .cfg_bank({shadow_bank[1].fe, shadow_bank[0].fe}),
         .be_bank(shadow_be_bank),
         .seq_cube_buffer(seq_cube_buffer),
+        .seq_cube_owner(seq_cube_owner),
         .buffer_be_cfg(buffer_be_cfg)
     );
 
@@ -835,6 +839,7 @@ module ctg_seq
     assign cube_frames_held = '0;
     assign cube_regs_status = '0;
     assign seq_cube_buffer = '0;
+    assign seq_cube_owner = '0;
     assign be_in_q = '0;
     assign be_idle = 1'b1;
     assign be_table_busy = 1'b0;

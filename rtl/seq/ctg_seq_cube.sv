@@ -7,13 +7,16 @@ module ctg_seq_cube
     input logic rst_n,
 
     // FRAMES
-    input  logic       frames_cube_start,
-    input  logic       frames_cube_start_buffer,
-    input  logic       frames_cube_start_parity,
-    input  logic       frames_cube_end,
-    input  logic       frames_cube_end_buffer,
-    input  logic       frames_cube_end_done,
-    output logic [1:0] cube_frames_held,
+    input  logic               frames_cube_start,
+    input  logic               frames_cube_start_buffer,
+    input  logic               frames_cube_start_parity,
+    input  logic               frames_cube_end,
+    input  logic               frames_cube_end_buffer,
+    input  logic               frames_cube_end_done,
+    // Number and generation of the frame that starts, valid with frames_cube_start
+    input  logic [FRAME_W-1:0] tmg_cube_frame,
+    input  logic [  GEN_W-1:0] tmg_cube_gen,
+    output logic [        1:0] cube_frames_held,
 
     // REGISTER MAP
     input  logic       regs_cube_hold,
@@ -29,13 +32,16 @@ module ctg_seq_cube
     input  ctg_fe_cfg_t      [1:0] cfg_bank,
     input  ctg_seq_be_bank_t [1:0] be_bank,
     output ctg_cube_cfg_t    [1:0] seq_cube_buffer,
+    output ctg_cube_owner_t  [1:0] seq_cube_owner,
     output ctg_be_cfg_t      [1:0] buffer_be_cfg
 );
 
-  logic          [1:0] writing_q;
-  logic          [1:0] kept_q;
-  ctg_cube_cfg_t [1:0] buffer_cfg_q;
-  ctg_be_cfg_t   [1:0] buffer_be_cfg_q;
+  logic          [1:0]              writing_q;
+  logic          [1:0]              kept_q;
+  logic          [1:0][FRAME_W-1:0] owner_frame_q;
+  logic          [1:0][  GEN_W-1:0] owner_gen_q;
+  ctg_cube_cfg_t [1:0]              buffer_cfg_q;
+  ctg_be_cfg_t   [1:0]              buffer_be_cfg_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     logic start_here;
@@ -54,6 +60,25 @@ module ctg_seq_cube
         writing_q[b] <= start_here;
       end
     end
+
+    // FRAME THAT TOOK IT
+    // ctg_cube writes a chirp only while the chirp's own frame writes the buffer, so nothing
+    // of a dropped frame is written, in whatever order its chirps arrive.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owner_frame_q[b] <= '0;
+        owner_gen_q[b]   <= '0;
+      end else if (start_here) begin
+        owner_frame_q[b] <= tmg_cube_frame;
+        owner_gen_q[b]   <= tmg_cube_gen;
+      end
+    end
+
+    assign seq_cube_owner[b] = '{
+            writing: writing_q[b],
+            frame: owner_frame_q[b],
+            generation: owner_gen_q[b]
+        };
 
     // KEPT FOR SOFTWARE
     // A release acts on the hold as it stood before the cycle, so one that meets the end of

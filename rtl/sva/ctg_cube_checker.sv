@@ -5,6 +5,16 @@ module ctg_cube_checker
 (
     input logic clk,
     input logic rst_n,
+    input ctg_cube_owner_t [1:0] seq_cube_owner,
+    input logic seq_cube_drop,
+    input logic [FRAME_W-1:0] seq_cube_drop_frame,
+    input logic [GEN_W-1:0] seq_cube_drop_gen,
+    input logic [GEN_W-1:0] seq_cube_committed,
+    input logic [FRAME_W-1:0] chirp_frame,  // chirp whose records are taken
+    input logic [GEN_W-1:0] chirp_gen,
+    input logic in_buffer_valid,
+    input logic in_buffer_ready,
+    input logic in_buffer_buffer,
     input logic bfp_cube_chirp_valid,
     input logic bfp_cube_chirp_ready,
     input ctg_chirp_t bfp_cube_chirp,
@@ -494,6 +504,65 @@ module ctg_cube_checker
     record_take |-> bfp_cube_record.pair == pair_expected_q
         && bfp_cube_record.first == (pair_expected_q == '0))
   else $error("records of a chirp out of pair order");
+
+  // FRAMES WRITTEN
+  // A record enters the write buffer only while the frame of its chirp writes the buffer,
+  // and never for a frame that ctg_seq dropped. The drops are remembered here apart from the
+  // owners the unit reads, the last four of each buffer, each until a newer generation is
+  // committed, because every chirp of an older generation has left the front end by then.
+  localparam int unsigned DROP_MEMORY = 4;
+
+  logic                                                            record_push;
+  ctg_cube_owner_t                                                 push_owner;
+  logic            [            1:0][DROP_MEMORY-1:0]              drop_valid_q;
+  logic            [            1:0][DROP_MEMORY-1:0][FRAME_W-1:0] drop_frame_q;
+  logic            [            1:0][DROP_MEMORY-1:0][  GEN_W-1:0] drop_gen_q;
+  logic            [            1:0][DROP_MEMORY-1:0]              drop_retired;
+  logic            [DROP_MEMORY-1:0]                               drop_hit;
+
+  assign record_push = in_buffer_valid && in_buffer_ready;
+  assign push_owner  = seq_cube_owner[in_buffer_buffer];
+
+  for (genvar b = 0; b < 2; b++) begin : g_drop_memory
+    for (genvar k = 0; k < DROP_MEMORY; k++) begin : g_entry
+      logic [GEN_W-1:0] committed_ahead;
+
+      assign committed_ahead = seq_cube_committed - drop_gen_q[b][k];
+      assign drop_retired[b][k] = (committed_ahead != '0) && !committed_ahead[GEN_W-1];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_valid_q[b] <= '0;
+        drop_frame_q[b] <= '0;
+        drop_gen_q[b]   <= '0;
+      end else if (seq_cube_drop && seq_cube_drop_frame[0] == b[0]) begin
+        drop_valid_q[b] <= {
+          drop_valid_q[b][DROP_MEMORY-2:0] & ~drop_retired[b][DROP_MEMORY-2:0], 1'b1
+        };
+        drop_frame_q[b] <= {drop_frame_q[b][DROP_MEMORY-2:0], seq_cube_drop_frame};
+        drop_gen_q[b] <= {drop_gen_q[b][DROP_MEMORY-2:0], seq_cube_drop_gen};
+      end else begin
+        drop_valid_q[b] <= drop_valid_q[b] & ~drop_retired[b];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < DROP_MEMORY; k++) begin : g_drop_hit
+    assign drop_hit[k] = drop_valid_q[in_buffer_buffer][k]
+        && drop_frame_q[in_buffer_buffer][k] == chirp_frame
+        && drop_gen_q[in_buffer_buffer][k] == chirp_gen;
+  end
+
+  a_record_of_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_push |-> push_owner.writing && push_owner.frame == chirp_frame
+        && push_owner.generation == chirp_gen)
+  else $error("record of a frame that does not write its buffer entered the write buffer");
+
+  a_no_record_of_dropped_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> drop_hit == '0)
+  else $error("record of a dropped frame entered the write buffer");
 
   // TEST PLAN COVER POINTS
   c_fetch_during_acquisition :

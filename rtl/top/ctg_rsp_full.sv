@@ -106,6 +106,7 @@ module ctg_rsp_full
   ctg_axi_resp_e                        cube_seq_axi_error_resp;
   logic                                 cube_seq_axi_error_buffer;
   ctg_cube_cfg_t     [             1:0] seq_cube_buffer;
+  ctg_cube_owner_t   [             1:0] seq_cube_owner;
   logic                                 seq_cube_drop;
   logic              [     FRAME_W-1:0] seq_cube_drop_frame;
   logic              [       GEN_W-1:0] seq_cube_drop_gen;
@@ -243,6 +244,7 @@ module ctg_rsp_full
       .cube_seq_axi_error_resp(cube_seq_axi_error_resp),
       .cube_seq_axi_error_buffer(cube_seq_axi_error_buffer),
       .seq_cube_buffer(seq_cube_buffer),
+      .seq_cube_owner(seq_cube_owner),
       .seq_cube_drop(seq_cube_drop),
       .seq_cube_drop_frame(seq_cube_drop_frame),
       .seq_cube_drop_gen(seq_cube_drop_gen),
@@ -419,6 +421,7 @@ module ctg_rsp_full
       .seq_fe_flush(seq_fe_flush),
       .seq_fe_abort(seq_fe_abort),
       .seq_cube_buffer(seq_cube_buffer),
+      .seq_cube_owner(seq_cube_owner),
       .seq_cube_drop(seq_cube_drop),
       .seq_cube_drop_frame(seq_cube_drop_frame),
       .seq_cube_drop_gen(seq_cube_drop_gen),

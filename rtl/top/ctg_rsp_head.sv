@@ -132,6 +132,7 @@ module ctg_rsp_head
       .cube_seq_axi_error_resp(AXI_RESP_OKAY),
       .cube_seq_axi_error_buffer(1'b0),
       .seq_cube_buffer(),
+      .seq_cube_owner(),
       .seq_cube_drop(),
       .seq_cube_drop_frame(),
       .seq_cube_drop_gen(),

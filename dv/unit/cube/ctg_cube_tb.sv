@@ -11,6 +11,9 @@ module ctg_cube_tb
     input  logic [            1:0][           3:0] cfg_log2_chirps,
     input  logic [            1:0][AXI_ADDR_W-1:0] cfg_mant_base,
     input  logic [            1:0][AXI_ADDR_W-1:0] cfg_exp_base,
+    input  logic [            1:0]                 owner_writing,
+    input  logic [            1:0][   FRAME_W-1:0] owner_frame,
+    input  logic [            1:0][     GEN_W-1:0] owner_gen,
     input  logic                                   seq_cube_drop,
     input  logic [    FRAME_W-1:0]                 seq_cube_drop_frame,
     input  logic                                   chirp_valid,
@@ -150,7 +153,8 @@ module ctg_cube_tb
   assign rd_beat_error = rd_beat.error;
   assign rd_beat_data  = rd_beat.data;
 
-  ctg_cube_cfg_t [1:0] seq_cube_buffer;
+  ctg_cube_cfg_t   [1:0] seq_cube_buffer;
+  ctg_cube_owner_t [1:0] seq_cube_owner;
   ctg_chirp_t          bfp_cube_chirp;
   ctg_record_t         bfp_cube_record;
   ctg_chirp_t          cube_seq_chirp;
@@ -165,6 +169,14 @@ module ctg_cube_tb
       seq_cube_buffer[b].mant_base[b] = cfg_mant_base[b];
       seq_cube_buffer[b].exp_base[b]  = cfg_exp_base[b];
     end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_owner
+    assign seq_cube_owner[b] = '{
+            writing: owner_writing[b],
+            frame: owner_frame[b],
+            generation: owner_gen[b]
+        };
   end
 
   always_comb begin
@@ -191,6 +203,7 @@ module ctg_cube_tb
       .seq_fe_flush(seq_fe_flush),
       .seq_fe_abort(seq_fe_abort),
       .seq_cube_buffer(seq_cube_buffer),
+      .seq_cube_owner(seq_cube_owner),
       .seq_cube_drop(seq_cube_drop),
       .seq_cube_drop_frame(seq_cube_drop_frame),
       .seq_cube_drop_gen(seq_cube_drop_gen),

@@ -143,6 +143,7 @@ class CubeBench {
   uint64_t frame_start_cycle(uint32_t frame) const { return 100 + frame * spec_.frame_period; }
   void start_frame(uint32_t frame);
   void note_chirp_taken(const Chirp& chirp);
+  void set_owner(int buffer, bool writing, uint32_t frame);
 
   VerilatedContext& context_;
   std::unique_ptr<Vctg_cube_tb> top_;
@@ -309,6 +310,20 @@ void CubeBench::set_buffer(int buffer, uint32_t frame) {
   cfg_frame_[buffer] = frame;
 }
 
+// The frame that writes a buffer, as ctg_seq names it to the unit
+void CubeBench::set_owner(int buffer, bool writing, uint32_t frame) {
+  writing_[buffer] = writing;
+  top_->owner_writing = (top_->owner_writing & ~(1u << buffer)) | (uint32_t{writing} << buffer);
+  if (!writing) return;
+  owned_[buffer] = true;
+  owner_[buffer] = frame;
+  const int shift = 32 * buffer;
+  top_->owner_frame = (top_->owner_frame & ~(0xFFFF'FFFFull << shift)) |
+                      (static_cast<uint64_t>(frame) << shift);
+  top_->owner_gen =
+      (top_->owner_gen & ~(0xFFu << (8 * buffer))) | (spec_.generation << (8 * buffer));
+}
+
 // A frame takes its buffer when the buffer is free, as ctg_seq decides at the first ramp
 // start, and is dropped otherwise.
 void CubeBench::start_frame(uint32_t frame) {
@@ -329,9 +344,7 @@ void CubeBench::start_frame(uint32_t frame) {
     return;
   }
   set_buffer(buffer, frame);
-  writing_[buffer] = true;
-  owned_[buffer] = true;
-  owner_[buffer] = frame;
+  set_owner(buffer, true, frame);
 }
 
 void CubeBench::note_chirp_taken(const Chirp& chirp) {
@@ -391,6 +404,7 @@ void CubeBench::drive_source() {
       if (!frames_[chirp.frame].dropped &&
           (!cfg_set_[buffer] || cfg_frame_[buffer] != chirp.frame)) {
         set_buffer(buffer, chirp.frame);
+        set_owner(buffer, true, chirp.frame);
         return;
       }
     }
@@ -577,7 +591,7 @@ void CubeBench::sample_and_clock() {
     } else {
       Frame& info = frames_[number];
       ++info.done_events;
-      if (writing_[number & 1] && owner_[number & 1] == number) writing_[number & 1] = false;
+      if (writing_[number & 1] && owner_[number & 1] == number) set_owner(number & 1, false, 0);
       if (info.done_events > 1) fail("frame %u done twice", number);
       if (!info.partial) {
         const bool mant_complete = std::all_of(info.mant_count.begin(), info.mant_count.end(),
@@ -727,6 +741,9 @@ int CubeBench::run() {
   top_->seq_cube_drop_gen = 0;
   top_->seq_cube_committed = spec_.generation;
   top_->chirp_generation = spec_.generation;
+  top_->owner_writing = 0;
+  top_->owner_frame = 0;
+  top_->owner_gen = 0;
   top_->rd_req_valid = 0;
   top_->rd_req_angle = 0;
   top_->wb_valid = 0;
@@ -779,6 +796,10 @@ int CubeBench::run() {
     if (aborting_ && !status_sent_ && cycle_ > abort_cycle_ + 8 && top_->idle) {
       aborting_ = false;
       abort_done_ = true;
+      // Frames cut by the abort end as aborted and leave their buffers.
+      for (int buffer = 0; buffer < 2; ++buffer) {
+        if (writing_[buffer] && frames_[owner_[buffer]].partial) set_owner(buffer, false, 0);
+      }
     }
     top_->seq_fe_flush = aborting_;
     top_->seq_fe_abort = aborting_;
@@ -794,6 +815,8 @@ int CubeBench::run() {
       }
       reset_dut();
       reset_done_ = true;
+      set_owner(0, false, 0);
+      set_owner(1, false, 0);
       while (chirp_index_ < chirps_.size() &&
              chirps_[chirp_index_].frame == static_cast<uint32_t>(spec_.reset_frame)) {
         ++chirp_index_;
@@ -1187,6 +1210,7 @@ int BackendBench::run() {
   top_->seq_cube_drop_gen = 0;
   top_->seq_cube_committed = 0;
   top_->chirp_generation = 0;
+  top_->owner_writing = 0;
   top_->chirp_valid = 0;
   top_->record_valid = 0;
   top_->rd_req_valid = 0;
