@@ -103,7 +103,7 @@ The ADC side copies ``seq_tmg_bank`` when the synchronized toggle changes, and h
 ctg_seq
 -------
 
-ctg_seq takes the AXI4-Lite port, the register file and both banks, sends ``cfg_bank0`` and ``cfg_bank1`` to the front end, drives the indirect table port to ctg_ifm (table 1) and ctg_rfft (table 0) with ``*_busy`` levels back, collects event pulses (``rfft_seq_overrun``, ``adc_seq_overflow``, ``cube_seq_axi_error``), and in the full build gives each frame its cube buffer (``seq_cube_buffer``, ``seq_cube_drop``) and takes ``cube_seq_frame_done`` and ``cube_seq_write_idle`` per client.
+ctg_seq takes the AXI4-Lite port, the register file and both banks, sends ``cfg_bank0`` and ``cfg_bank1`` to the front end, drives the indirect table port to ctg_ifm (table 1) and ctg_rfft (table 0) with ``*_busy`` levels back, collects event pulses (``rfft_seq_overrun``, ``adc_seq_overflow``, ``cube_seq_axi_error``), and in the full build gives each frame its cube buffer (``seq_cube_buffer``, ``seq_cube_owner``, ``seq_cube_drop``) and takes ``cube_seq_frame_done`` and ``cube_seq_write_idle`` per client.
 
 A table owner raises its busy level at least one cycle before it starts to use the table, because the table request leaves ctg_seq from a flop.
 
@@ -207,10 +207,14 @@ ctg_seq starts each back-end frame and each phase, and the units tell it when th
      - level
      - ctg_cube, ctg_seq
      - no read is outstanding
+   * - ``seq_cube_owner``
+     - ``ctg_cube_owner_t`` per buffer
+     - ctg_seq, ctg_cube
+     - number and generation of the frame that took the buffer, and whether it still writes it. ctg_cube writes a chirp only while the chirp's own frame writes its buffer, so nothing of a dropped frame is written in any order of arrival. Frame numbers restart after an ADC-domain reset, but the frames of the new run carry a newer generation.
    * - ``seq_cube_drop_gen``, ``seq_cube_committed``
      - ``GEN_W`` bits each
      - ctg_seq, ctg_cube
-     - generation of the frame named by ``seq_cube_drop``, and GENERATION.COMMITTED. ctg_cube matches a dropped frame by number and generation and retires the entry once a newer generation is committed, so frame numbers that restart after an ADC-domain reset never meet an older drop.
+     - generation of the frame named by ``seq_cube_drop``, and GENERATION.COMMITTED. ``ctg_cube_checker`` keeps the last drops of each buffer until a newer generation is committed and checks that no record of them is written.
    * - ``ifm_seq_take``, ``ifm_seq_take_last``
      - pulse each, with ``ifm_seq_take_desc``
      - ctg_ifm, ctg_seq

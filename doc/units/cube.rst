@@ -6,7 +6,7 @@ ctg_cube is the memory port of the full build, a 256-bit AXI4 master with 40-bit
 Ports
 -----
 
-Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-data payloads come from registers. The handshake outputs are small functions of flops. The abort levels, the buffer settings, the drop notice and the chirp status are registered at the port before any use, and the record, write-back and Doppler request ports each meet a two-entry input buffer. On the AXI side the address and write-data channels leave through two-entry output buffers, and the read data and the write response are registered at the port (see AXI port stages). Pulses are one cycle wide.
+Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-data payloads come from registers. The handshake outputs are small functions of flops. The abort levels, the buffer settings, the buffer owners and the chirp status are registered at the port before any use, and the record, write-back and Doppler request ports each meet a two-entry input buffer. On the AXI side the address and write-data channels leave through two-entry output buffers, and the read data and the write response are registered at the port (see AXI port stages). Pulses are one cycle wide.
 
 .. list-table:: Clock, reset and sequencer
    :header-rows: 1
@@ -31,14 +31,18 @@ Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-
      - in
      - ``ctg_cube_cfg_t`` [2]
      - configuration latched for buffer A (index 0) and B (1). Buffer *b* uses ``num_slots``, ``log2_chirps``, ``mant_base[b]`` and ``exp_base[b]`` of entry *b*. It must stay stable until the buffer's frame is done.
+   * - ``seq_cube_owner``
+     - in
+     - ``ctg_cube_owner_t`` [2]
+     - the frame that took buffer A (index 0) and B (1), by number and generation, with ``writing`` set while it writes the buffer. An entry must name its frame before the frame's first chirp status arrives.
    * - ``seq_cube_drop``, ``seq_cube_drop_frame``, ``seq_cube_drop_gen``
      - in
      - 1 pulse, 32, 8
-     - the frame of that number and generation is dropped. The pulse must come before the frame's first chirp status.
+     - the frame of that number and generation is dropped. Read by ``ctg_cube_checker`` only.
    * - ``seq_cube_committed``
      - in
      - 8
-     - GENERATION.COMMITTED, used to retire dropped-frame entries
+     - GENERATION.COMMITTED, with which ``ctg_cube_checker`` forgets older drops
    * - ``seq_be_abort``
      - in
      - 1
@@ -46,7 +50,7 @@ Pulses toward ctg_seq come from flops, and the AXI address, write-data and read-
    * - ``cube_seq_chirp_done``
      - out
      - 1 pulse
-     - the last record of a chirp was accepted into the write buffer, or discarded because its frame was dropped
+     - the last record of a chirp was accepted into the write buffer, or discarded because its frame does not write the buffer (a dropped frame)
    * - ``cube_seq_chirp_drop``
      - out
      - 1 pulse
@@ -211,9 +215,13 @@ The intakes of front-end records, write-back records and Doppler read requests f
 Dropped frames
 ~~~~~~~~~~~~~~
 
-We keep one dropped-frame entry per buffer parity, because the next frame can be dropped while records of the previous one are still arriving. A chirp whose frame number and generation match the entry of its parity is taken and its records are accepted and thrown away, and the chirp is still reported with ``cube_seq_chirp_done``. Nothing of a dropped frame is written and it gets no ``cube_seq_frame_done``.
+A chirp is written only while its own frame writes its buffer. ctg_seq names the frame that took each buffer on ``seq_cube_owner`` (number and generation, latched at the take) with ``writing`` set until the frame ends, and the intake compares the chirp's number and generation with the entry of its buffer when the chirp opens. A chirp that does not match is still taken, its records are accepted and thrown away, and it is reported with ``cube_seq_chirp_done``. A dropped frame never takes its buffer, so nothing of it is written and it gets no ``cube_seq_frame_done``.
 
-Frame numbers restart from 0 after an ADC-domain reset, but the engine then holds no configuration and needs an APPLY, so every frame of the new run carries a newer generation than a dropped frame of the old run. The generation alone could wrap after 256 commits, so an entry is also retired once GENERATION.COMMITTED is newer than its generation: that commit completed only after every chirp of older generations had left the front end, so no chirp can match the entry any more. An entry is also retired when a chirp of another frame of its parity arrives. The drop notice is registered once at the port and reaches the entries a cycle later, long before the frame's first chirp.
+The rule needs no list of dropped frames, so it holds in any order of arrival and for any number of dropped frames in flight. Chirps of an earlier frame of the buffer can still arrive after a later frame was dropped (a write stall backs the front end up across frame starts), and chirps of two dropped frames of one buffer can be in flight together. A chirp of a dropped frame that arrives after a later frame took the buffer does not match that frame either. Chirps that meet a buffer kept for the back end or software are skipped as well, since no frame writes it.
+
+A frame takes its buffer at its first ramp start, long before its first chirp reaches the intake, and keeps it until its last front-end write response returns or, when it is aborted, until the front end has drained. The entry therefore names the frame for every one of its chirps. Frame numbers restart from 0 after an ADC-domain reset, but the engine then holds no configuration and needs an APPLY, so a frame of the new run carries a newer generation than any frame of the old run. The owners are registered once at the port, and the 40-bit compare is formed from that register and the chirp slot in the cycle the chirp opens.
+
+ctg_seq also sends a drop notice (``seq_cube_drop``) for every frame dropped on a held buffer. The unit does not use it. ``ctg_cube_checker`` remembers the last four drops of each buffer, each until GENERATION.COMMITTED is newer than its generation, and checks against them that no record of a dropped frame enters the write buffer.
 
 Abort and resets
 ~~~~~~~~~~~~~~~~
@@ -281,9 +289,9 @@ The loads of every input bit were counted with ``make loads LOADS_UNIT=ctg_cube`
      - 7
      - 1
 
-On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins, through the state that their ``ctg_skid_buffer`` kept for every 48 bits of its wide payload. With 64-bit and 80-bit groups (commit e43d619) they reach 27 and 28 pins. We counted every input again with ``make loads LOADS_UNIT=ctg_cube`` on commit 04e819e, whose RTL is that of e43d619, and no input reaches more than 32 flop or macro pins in the same cycle. Direct loads are the cell inputs on the net of the bit, and the reach is the flop and macro pins it reaches through gates in the same cycle. ``m_axi_rid`` has no load, because every read uses ID 0.
+On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins, through the state that their ``ctg_skid_buffer`` kept for every 48 bits of its wide payload. With 64-bit and 80-bit groups (commit e43d619) they reach 27 and 28 pins. We counted every input again with ``make loads LOADS_UNIT=ctg_cube`` on commit 78cac6d, and no input reaches more than 32 flop or macro pins in the same cycle. Every figure is that of commit 04e819e (RTL of e43d619) but for the sequencer inputs of the dropped frames: each bit of ``seq_cube_owner`` meets its port register alone, and the drop notice and ``seq_cube_committed``, which reached 1 and 4 pins before, are read by the bound checker only. Direct loads are the cell inputs on the net of the bit, and the reach is the flop and macro pins it reaches through gates in the same cycle. ``m_axi_rid`` has no load, because every read uses ID 0.
 
-.. list-table:: Inputs of ctg_cube on commit 04e819e (``make loads LOADS_UNIT=ctg_cube``)
+.. list-table:: Inputs of ctg_cube on commit 78cac6d (``make loads LOADS_UNIT=ctg_cube``)
    :header-rows: 1
 
    * - Input (bit with the largest reach)
@@ -313,9 +321,6 @@ On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins,
    * - ``seq_be_abort``
      - 5
      - 5
-   * - ``seq_cube_committed[0]``
-     - 4
-     - 4
    * - ``out_cube_list_aw[0]``
      - 4
      - 4
@@ -349,13 +354,7 @@ On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins,
    * - ``aoa_cube_rd_req_valid``
      - 1
      - 2
-   * - ``seq_cube_drop``
-     - 1
-     - 1
-   * - ``seq_cube_drop_frame[0]``
-     - 1
-     - 1
-   * - ``seq_cube_drop_gen[0]``
+   * - ``seq_cube_owner[0]``
      - 1
      - 1
    * - ``bfp_cube_chirp_valid``
@@ -385,6 +384,9 @@ On commit 8f6c0b4 the record and write-back valids still reached 36 and 48 pins,
    * - ``m_axi_rvalid``
      - 1
      - 1
+   * - ``seq_cube_drop``, ``seq_cube_drop_frame[0]``, ``seq_cube_drop_gen[0]``, ``seq_cube_committed[0]``
+     - 0
+     - 0
    * - ``m_axi_rid[0]``
      - 0
      - 0
@@ -462,15 +464,26 @@ Verification
    * - priority
      - 3, 32, 64
      - two front-end frames and 200 list bursts of one to eight beats at once, ready at 70 %. Every front-end and list byte must be written once with its value, and the checker asserts the grant order.
+   * - drop_late_chirps
+     - 2, 16, 48
+     - frames start every 2,800 cycles and take their buffer or are dropped at the start, as ctg_seq decides. Both write channels stall from the middle of frame 1 until after frame 4 starts, so frames 3 and 4 are dropped and the last chirps of frame 2 arrive after frame 4 was dropped.
+   * - drop_two_per_buffer
+     - 2, 16, 48
+     - as drop_late_chirps with the stall lasting past frame 6, so frames 3 to 6 are dropped and two dropped frames of each buffer have chirps in flight at once
+   * - drop_buffer_retaken
+     - 2, 16, 48
+     - buffer A held after frame 0 until shortly before frame 4 (as under CUBE_HOLD) and the chirp source paused from the middle of frame 1 until after frame 4 starts, so the chirps of the dropped frame 2 arrive while frame 4 writes the buffer
    * - drain
      - 3, 32, 64
      - records back to back with the port always ready: the write rate (not part of the CI set)
 
-All twelve cases of the CI set passed in the last run. The checker also asserts that no client has more than 64 write bursts granted and not answered (``a_granted_limit``), and that each back-end write client has at most 64 bursts accepted at its port and not answered at B, two per write-back record and one per list address, with nothing accepted at that count (``a_wb_open_limit``, ``a_wb_stop_at_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``). The write-back count is checked only from the client's first write-idle cycle after both the abort and its registered copy have fallen, because records taken around an abort can be dropped, one taken in the cycle after the abort falls included. For the write-idle levels it asserts that no burst of a client is unanswered at the slave while the client's bit is high (``a_idle_nothing_at_slave``), that no list or write-back burst is then open at the port (``a_list_idle_nothing_open``, ``a_wb_idle_nothing_open``), that bits 1 and 2 are low in the cycle after a transfer of their client is taken (``a_wb_idle_falls``, ``a_list_idle_falls``, not for a record dropped after an abort) and that bit 3 stays high (``a_angle_write_idle``). The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus those in the address buffer and a last beat still in the read-data port register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
+The three drop cases require the order of arrival they are named for and the planned set of dropped frames. On the intake of commit 07e9962, which kept one dropped-frame entry per buffer and cleared it at any other chirp of that buffer, all three fail: drop_late_chirps writes chirp 0 of frame 4 over record 0 of frame 2, drop_two_per_buffer writes frame 3 and reports it done, and drop_buffer_retaken writes a dropped chirp into the planes of frame 5. For every record that enters the write buffer the checker asserts that the frame of its chirp writes the buffer by ``seq_cube_owner`` (``a_record_of_owner``), and that the frame is none of the last four frames of that buffer named by a drop notice (``a_no_record_of_dropped_frame``). It also asserts that no client has more than 64 write bursts granted and not answered (``a_granted_limit``), and that each back-end write client has at most 64 bursts accepted at its port and not answered at B, two per write-back record and one per list address, with nothing accepted at that count (``a_wb_open_limit``, ``a_wb_stop_at_limit``, ``a_list_open_limit``, ``a_list_stop_at_limit``). The write-back count is checked only from the client's first write-idle cycle after both the abort and its registered copy have fallen, because records taken around an abort can be dropped, one taken in the cycle after the abort falls included. For the write-idle levels it asserts that no burst of a client is unanswered at the slave while the client's bit is high (``a_idle_nothing_at_slave``), that no list or write-back burst is then open at the port (``a_list_idle_nothing_open``, ``a_wb_idle_nothing_open``), that bits 1 and 2 are low in the cycle after a transfer of their client is taken (``a_wb_idle_falls``, ``a_list_idle_falls``, not for a record dropped after an abort) and that bit 3 stays high (``a_angle_write_idle``). The checker also asserts the read burst shape, at most 16 reads outstanding, the read count equal to the bursts at the slave (counted from their lengths, not from RLAST) plus those in the address buffer and a last beat still in the read-data port register, no read data without an outstanding read, the list burst shape, handshake rules on every client channel and the grant priority. Frames cut by the abort or the reset are checked for at-most-once writes only. The priority assertion sees the front end meet the list in the priority test and the write-back meet the list in the clients test. The front end and the write-back do not meet in this bench, because the write-back addresses come from the same buffer bases as the front end's.
 
 The same rules are proved on the whole unit by ``dv/formal/ctg_cube_counts.sby`` (``make formal``). The harness drives every input of the write side freely, with a write buffer of two records, and keeps the read path idle, because it shares no state with the write counts. Its slave answers a write ID only while it holds an address of that ID unanswered. The ``small`` task has channel queues of one entry and two front-end tags, and the ``built`` task the built queues of four entries and 64 tags. Both are proved by induction of depth 3 (smtbmc with Yices), with helper assertions that tie the harness counts to the unit's input buffer, intake, issue stage, queues, address buffer, response register and counts. The two cover tasks fill one client at full rate at the built queue depth, with the front end off and every response held back. The list reaches 64 open bursts at step 66. The write-back stops granting at 50 and refuses records at 62 open bursts (step 85), two short of 64, because its data queue cannot hold the beats of every record whose bursts wait ungranted, so ``c_wb_open_at_limit`` was not reached there. Whether another timing reaches it was not shown. On commit 9baf502 the four tasks of this proof passed in 4 s (``small``), 4 s (``built``), 122 s (``cover_list``) and 179 s (``cover_wb``), run one at a time by SymbiYosys on the shared machine. On commit b930770, which holds the same RTL and checker, the 96 full-build cases of the CI set ran at seed 1 with the new assertions (``make -C dv/tests run-case``). 95 passed, among them ``ports_write_responses_held_to_limit``, which reached 64, 50 and 60 bursts open at the port for the front end, the write-back and the list. ``angle_ar1_fetch_s12_nc64_r64_one_vector`` failed on its latency bound (494,693 cycles against 459,296), as listed in its known issue, with no assertion fired.
 
 As a check of the harness we applied faults to copies of the tree, and the ``small`` task failed on each: a write-back grant limit one higher (``a_wb_stop_at_limit``), a list grant limit one higher (``a_list_stop_at_limit``), the write-back idle level without the input buffer (``a_wb_idle_falls``, ``a_wb_idle_nothing_open``) and the list idle level without the data queue (``a_list_idle_falls``). With the exactness rule of commit e43d619, which made the write-back count exact again while the registered abort was still high, a bounded check of the harness fails ``a_wb_idle_nothing_open`` at step 3.
+
+On commit 78cac6d the fifteen cases passed in 156 s, and the three drop cases also at seeds 1 to 8. The proofs of this unit (``ctg_cube_counts`` with its four tasks, ``ctg_cube_read`` and ``ctg_cube_write_arb``) passed, and so did ``ctg_seq_cube`` with the owner assertions. At seed 1 the 29 full-build cases whose names contain drop, stall, review_br, abort or restart passed (``make -C dv/tests run-case``), among them ``full_held_buffer_drop``, ``review_br7_long_pause_drops`` and ``full_peak_beat_rate_write_stall`` (594 s).
 
 Open points
 -----------

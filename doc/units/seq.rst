@@ -320,14 +320,18 @@ The request flop is set in the cycle after busy was seen low. An owner must ther
      - out
      - ``ctg_cube_cfg_t`` [2]
      - configuration latched for buffer A (index 0) and B (1) when the buffer was given to its frame, stable while the buffer is written
+   * - ``seq_cube_owner``
+     - out
+     - ``ctg_cube_owner_t`` [2]
+     - number and generation of the frame that took buffer A (index 0) and B (1), latched at the take, and ``writing`` until that frame ends. ctg_cube writes only the chirps of that frame.
    * - ``seq_cube_drop``, ``seq_cube_drop_frame``, ``seq_cube_drop_gen``
      - out
      - 1 pulse, 32, 8
-     - the frame of that number and generation is dropped. ctg_cube discards its chirps.
+     - the frame of that number and generation is dropped on a held buffer. ``ctg_cube_checker`` checks that nothing of it is written.
    * - ``seq_cube_committed``
      - out
      - 8
-     - GENERATION.COMMITTED, which retires dropped-frame entries in ctg_cube
+     - GENERATION.COMMITTED, with which ``ctg_cube_checker`` forgets older drops
    * - ``ifm_seq_take``, ``ifm_seq_take_desc``, ``ifm_seq_take_last``
      - in
      - 1, ``ctg_desc_t``, 1
@@ -407,7 +411,7 @@ Frames
 Frames are kept in two slots indexed by frame number parity. FRAME_START loads the slot with number, generation, timestamp and the core cycle count. Each delivered chirp (a done pulse, not a drop) ORs its chirp_overrun, ifm_hit and frame_overrun flags into its frame's slot and counts its no_buffer and samples_lost flags. A frame ends:
 
 * Done, at the delivery of its last_of_frame chirp (head) or at ``cube_seq_frame_done`` (full).
-* Dropped, at its start, when it is skipped whole at the descriptor crossing, or when its cube buffer is held (full). Only a held buffer sends ``seq_cube_drop``, because a skipped frame has no chirp for ctg_cube to discard, and a drop message would replace the entry of an earlier dropped frame of the same parity whose chirps may still be on the way.
+* Dropped, at its start, when it is skipped whole at the descriptor crossing, or when its cube buffer is held (full). Only a held buffer sends ``seq_cube_drop``, because a skipped frame has no chirp that could reach ctg_cube.
 * Aborted, when it was active at an ABORT, at the entry into an ADC-domain reset or at a frame_aborted event from the engine, and the front end has since drained without delivering its last chirp. A frame that starts during an abort or an ADC-domain reset is aborted from the start. In the head build a slot still active when the frame two numbers later starts is ended as aborted.
 
 One frame ends per cycle, done first. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME, ACQ_CYCLES and FRAME_CHIRPS are written in one edge and the interrupt or error it raises is set one edge later. ACQ_CYCLES counts core cycles between the FRAME_START event and the end, both as they arrive at the ports of ctg_seq. FRAME_ABORTED is counted here once per frame that ends as aborted, so the frame_aborted event of the engine is used only to end frames.
@@ -415,7 +419,7 @@ One frame ends per cycle, done first. FRAME_STATUS, FRAME_NUMBER, FRAME_TIME, AC
 Cube buffers
 ------------
 
-Frame *f* gets buffer *f* mod 2 at its start unless the buffer is held. The buffer is then writing until the frame ends. A done frame keeps its buffer while CTRL.CUBE_HOLD is set, until CUBE_RELEASE. Clearing CUBE_HOLD releases every kept buffer. An aborted frame releases its buffer. The cube part and the back-end part of the frame's bank are latched for that buffer at the start, the back-end part with the list base of that buffer.
+Frame *f* gets buffer *f* mod 2 at its start unless the buffer is held. The buffer is then writing until the frame ends. A done frame keeps its buffer while CTRL.CUBE_HOLD is set, until CUBE_RELEASE. Clearing CUBE_HOLD releases every kept buffer. An aborted frame releases its buffer. The cube part and the back-end part of the frame's bank are latched for that buffer at the start, the back-end part with the list base of that buffer. The frame's number and generation are latched with them and go to ctg_cube with the writing state (``seq_cube_owner``), and ctg_cube writes a chirp only while the chirp's own frame writes its buffer. A dropped frame changes no entry, so its chirps are never written, whenever they arrive.
 
 A buffer is held while it is writing, kept for software (``kept_q``) or held by the back end. With BACKEND.ENABLE set in the latched part, a done frame is queued instead of kept, and software's hold starts when its back end ends or is discarded. A frame done during an abort is kept or released at once. CUBE_RELEASE and CUBE_HOLD act on the software hold only, and an aborted frame is never kept.
 
@@ -430,7 +434,7 @@ Writing ends with the frame, so it relies on the end selection of ``ctg_seq_fram
 * CUBE_RELEASE or CUBE_HOLD cleared frees a kept buffer,
 * a frame takes only its own buffer, and only when it is not skipped.
 
-The checker also holds each buffer's cube and back-end settings to those of the frame's generation at the take, unchanged until the next take. ``dv/formal/ctg_seq_cube.sby`` proves the owner rules, without the settings, on ``ctg_seq_abort``, ``ctg_seq_frames``, ``ctg_seq_cube`` and ``ctg_seq_backend`` together, with every other input free.
+The checker also holds each buffer's cube and back-end settings to those of the frame's generation at the take, unchanged until the next take. ``dv/formal/ctg_seq_cube.sby`` proves the owner rules, without the settings, on ``ctg_seq_abort``, ``ctg_seq_frames``, ``ctg_seq_cube`` and ``ctg_seq_backend`` together, with every other input free. It also proves that ``seq_cube_owner`` names the frame that took each buffer (number and generation parity) while that buffer is writing, and that its ``writing`` bit is the writing state.
 
 Back end
 --------
