@@ -153,7 +153,7 @@ Resets follow the FIFO's rules:
 * ``adc_rst_n`` clears the whole ADC side including the DC estimate. The FIFO is flushed, so the core holds at most a partial chirp without a last beat, which ctg_ifm discards on ``seq_fe_flush``.
 * ``core_rst_n`` is seen on the ADC side through a two-flop synchronizer. From then on the rest of the interrupted chirp is not written, owed closing beats and markers are forgotten, and writing resumes with the next first beat. The reopened FIFO therefore starts on a chirp boundary, and the tail of the interrupted chirp raises no overflow event.
 
-An abort empties the crossing of the aborted run. From the cycle after ``tmg_adc_abort`` the owed closing beat and markers are forgotten, and a cut flag stops every write until a window opens again. Beats of a chirp whose window opened before the stop, including those still in the filters, are therefore never written, and they raise no overflow event. The next window opens only after the core has finished the abort and RUN has crossed again, which is far longer than the 19 cycles the input register and the filters take to empty at D = 4, so no beat of the cut chirp is left when the cut flag clears. ctg_seq ends the abort only when both FIFOs are empty, so the next run's first descriptor meets only its own beats.
+An abort empties the crossing of the aborted run. From the cycle after ``tmg_adc_abort`` the owed closing beat and markers are forgotten, and a cut flag stops every write until a window opens again. Beats of a chirp whose window opened before the stop, including those still in the filters, are therefore never written, and they raise no overflow event. The cut flag clears on an opening of the framing's window copy, which shows the opening one cycle late. ``tmg_adc_abort`` is registered beside that copy, and an opening registered together with the abort does not clear the flag, because that window opened in the abort cycle itself and belongs to the cut chirp. The next window opens only after the core has finished the abort and RUN has crossed again, which is far longer than the 19 cycles the input register and the filters take to empty at D = 4, so no beat of the cut chirp is left when the cut flag clears. ctg_seq ends the abort only when both FIFOs are empty, so the next run's first descriptor meets only its own beats.
 
 Reduced size
 ------------

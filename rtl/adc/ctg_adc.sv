@@ -52,6 +52,7 @@ module ctg_adc
 
   // INPUT REGISTER
   logic window_s0;
+  logic abort_s0;
   ctg_decim_e decim_s0;
 
   // AFTER DC REMOVAL
@@ -128,9 +129,11 @@ module ctg_adc
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
       window_s0 <= 1'b0;
+      abort_s0  <= 1'b0;
       decim_s0  <= DECIM_1;
     end else begin
       window_s0 <= tmg_adc_window;
+      abort_s0  <= tmg_adc_abort;
       decim_s0  <= tmg_adc_decim;
     end
   end
@@ -171,13 +174,15 @@ module ctg_adc
   // Beats of a chirp whose window opened before the engine stopped for an abort are not
   // written, including those still in the filters, so the core can empty the FIFO of the
   // aborted run. The cut lasts until a window opens after the stop, which is far later than
-  // the filter latency because it needs a new RUN.
+  // the filter latency because it needs a new RUN. The registered window shows an opening a
+  // cycle late, so the abort is registered beside it. An opening in the abort cycle itself
+  // belongs to the cut chirp and does not end the cut.
   always_ff @(posedge adc_clk or negedge adc_rst_n) begin
     if (!adc_rst_n) begin
       cut_q <= 1'b0;
     end else if (tmg_adc_abort) begin
       cut_q <= 1'b1;
-    end else if (window_s0 && !window_s1) begin
+    end else if (window_s0 && !window_s1 && !abort_s0) begin
       cut_q <= 1'b0;
     end
   end
