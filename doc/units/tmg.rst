@@ -321,4 +321,4 @@ Notes for ctg_adc
 Assertions
 ----------
 
-``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that a frame's first chirp is planned from the pending copy exactly when that copy is adopted at the launch or in the cycle before, so a sync edge that meets an adoption cannot start a frame with two generations, that no APPLY arrives while a copy is pending, that the frame count of the run restarts at every RUN rising edge and every adoption while RUN is set, that it otherwise counts each frame start and moves in no other way than back to zero, that it never lets a frame start past FRAME_LIMIT, that every event pulse source stays two cycles apart, that an abort leaves no close owed and no descriptor is written from the stop to the next ramp start, that the core sees an adopt pulse only when no descriptor of another generation waits in the FIFO, its read register or the close register, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.
+``rtl/sva/ctg_tmg_checker.sv`` is bound to ``ctg_tmg``. It checks that the outputs are inactive during an ADC reset and after a core reset or abort is seen, that a ramp start is one cycle long and coincides with a descriptor write or a skip, that the FIFO is written only with room and no chirp descriptor is written while a close is owed, that the window lies in the ramp and lasts exactly N D cycles, that transmitter lines are active only inside a chirp, that ``sync_out`` only marks a frame start, that a generation is adopted only when usable, only while idle or at a frame start, and never changes inside a frame, that a frame's first chirp is planned from the pending copy exactly when that copy is adopted at the launch or in the cycle before, so a sync edge that meets an adoption cannot start a frame with two generations, that no APPLY arrives while a copy is pending, that the frame count of the run restarts at every RUN rising edge and every adoption while RUN is set, that it otherwise counts each frame start and moves in no other way than back to zero, that it never lets a frame start past FRAME_LIMIT, that every change of the run-clear toggle seen by the receiver shows the sequencer RUN low in that cycle, that the running level sent to the core equals the state decode (any state but STOPPED) in every cycle, reset included, that every event pulse source stays two cycles apart, that an abort leaves no close owed and no descriptor is written from the stop to the next ramp start, that the core sees an adopt pulse only when no descriptor of another generation waits in the FIFO, its read register or the close register, and the valid/ready rules of ``tmg_ifm_desc`` while the FIFO's read side is open.

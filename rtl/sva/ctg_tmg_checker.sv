@@ -49,6 +49,8 @@ module ctg_tmg_checker
     input logic                                        adopt_pulse,
     input logic                                        abort_done_pulse,
     input logic                                        run,
+    input logic                                        run_clear_sync,
+    input logic                                        running,
     input logic                                        first_ramp,
     input logic            [ FRAME_W-1:0]              run_frames,
     input logic            [PERIOD_W-1:0]              frame_limit,
@@ -307,6 +309,28 @@ module ctg_tmg_checker
     first_ramp |-> (frame_limit == '0) || (run_frames < frame_limit))
   else $error("frame started past FRAME_LIMIT");
 
+  // RUN CLEARS
+  // The checker keeps its own copy of the synchronized toggle, so the receiver's edge detect
+  // is checked too. The copy has no reset, because in the first cycle after an ADC reset it
+  // must hold the level of the cycle before, as the receiver's does.
+  logic run_clear_prev_q;
+
+  always_ff @(posedge adc_clk) begin
+    run_clear_prev_q <= run_clear_sync;
+  end
+
+  a_run_clear_shows_run_low :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
+    core_up && (run_clear_sync != run_clear_prev_q) |-> !run)
+  else $error("RUN clear seen by its toggle did not show the sequencer RUN low");
+
+  // RUNNING LEVEL
+  // The level crosses to the core through a two-flop synchronizer, so it must be a flop that
+  // equals the state decode in every cycle, reset included.
+  a_running_exact :
+  assert property (@(posedge adc_clk) running == (state != ST_STOPPED))
+  else $error("running level to the core differs from the sequencer state");
+
   // EVENT PULSES
   // The toggle crossing needs each source two ADC cycles apart.
   a_event_spacing :
@@ -382,6 +406,8 @@ bind ctg_tmg ctg_tmg_checker u_tmg_checker (
     .adopt_pulse(sequencer_report_adopt),
     .abort_done_pulse(sequencer_report_abort_done),
     .run(receiver_sequencer_run),
+    .run_clear_sync(u_receiver.run_clear_sync),
+    .running(sequencer_report_running),
     .first_ramp(u_sequencer.first_ramp),
     .run_frames(u_sequencer.run_frames_q),
     .frame_limit(u_sequencer.working_q.tmg.frame_limit),
