@@ -758,6 +758,107 @@ Since commit 210f029 ``syn/constraint.sdc`` takes every input and output delay f
 
 We timed the placement of the third attempt after clock tree synthesis with the port delays taken this way. No input then missed hold. The worst hold slack was -179 ps at 630 endpoints, all from registers to the write data of the packet buffer's fakeregfile_128x64 macros. At BC the macro clock pins are reached about 465 ps after the clock root and the register clock pins about 225 ps after it, a skew of 241 ps with ``-no_insertion_delay``. Without that option the worst was -133 ps at 881 endpoints, and ``-balance_levels`` changed nothing. With ``-no_insertion_delay`` the macros therefore sit about 240 ps later on the tree than the registers. Since commit df08890 the packet buffer's write port is registered on the falling edge of ``core_clk``, in 140 flops, so the macros still write at the same rising edge and no port cycle moves, but their write pins get half a period of hold margin against the late macro clock. No layout of ctg_out has run on it.
 
+Clock crossings
+---------------
+
+A level that enters the other clock domain through a two-flop synchronizer must be launched by a flop of its own domain, with no logic between that flop and the first synchronizer flop. Logic there can glitch, and the synchronizer can catch the glitch as a change that never happened. A reset port or the output of a reset synchronizer counts as a flop here, and a gray-coded pointer must come from a flop as a whole. Values that cross without a synchronizer are held steady from before their pulse or toggle until after they are loaded, so they may come through logic, and they are listed for completeness.
+
+Every crossing in the RTL meets the rule. Both ``ctg_fifo_async`` instances (``u_beat_fifo`` in ctg_adc and ``u_desc_fifo`` in ctg_tmg) have the same crossings, which are listed once in the first seven rows. The reset synchronizers are ``u_adc_rst_sync`` and ``u_core_rst_sync`` in ctg_rsp_front.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Destination
+     - Launching flop
+     - Verdict
+   * - FIFO write pointer, ADC to core
+     - ``u_rd_wr_gray_sync``
+     - ``wr_gray_q``
+     - flop, gray
+   * - FIFO write-side gate state, ADC to core
+     - ``u_rd_gate.u_state_sync``
+     - ``u_wr_gate.state_q``
+     - flop, gray states
+   * - ``adc_rst_n`` at the FIFO read-side gate
+     - ``u_rd_gate.u_foreign_rst_sync``
+     - ``u_adc_rst_sync``
+     - reset synchronizer
+   * - FIFO read pointer, core to ADC
+     - ``u_wr_rd_gray_sync``
+     - ``rd_gray_q``
+     - flop, gray
+   * - FIFO read-side gate state, core to ADC
+     - ``u_wr_gate.u_state_sync``
+     - ``u_rd_gate.state_q``
+     - flop, gray states
+   * - ``core_rst_n`` at the FIFO write-side gate
+     - ``u_wr_gate.u_foreign_rst_sync``
+     - ``u_core_rst_sync``
+     - reset synchronizer
+   * - FIFO words, ADC to core
+     - read output register ``rd_out_data_q``
+     - ``storage_q``
+     - held, a word is read only once its pointer has crossed
+   * - FIFO_OVERFLOW event of ctg_adc
+     - ``u_adc.u_overflow_sync``
+     - ``src_toggle_q``
+     - flop
+   * - ``core_rst_n`` at ctg_adc
+     - ``u_adc.u_core_up_sync``
+     - ``u_core_rst_sync``
+     - reset synchronizer
+   * - ``adc_rst_n`` at ctg_seq
+     - ``u_seq.u_adc_rst_sync``
+     - ``u_adc_rst_sync``
+     - reset synchronizer
+   * - ``core_rst_n`` at the timing receiver
+     - ``u_tmg.u_receiver.u_core_rst_sync``
+     - ``u_core_rst_sync``
+     - reset synchronizer
+   * - ``seq_tmg_run``
+     - ``u_tmg.u_receiver.u_control_sync``
+     - ``u_seq.u_abort.run_q``
+     - flop
+   * - ``seq_tmg_abort_toggle``
+     - ``u_tmg.u_receiver.u_control_sync``
+     - ``u_seq.u_abort.toggle_q``
+     - flop
+   * - ``seq_tmg_apply_toggle``
+     - ``u_tmg.u_receiver.u_control_sync``
+     - ``u_seq.u_commit.toggle_q``
+     - flop
+   * - RUN clear toggle
+     - ``u_tmg.u_receiver.u_control_sync``
+     - ``u_tmg.run_clear_toggle_q``
+     - flop
+   * - descriptor read count, core to ADC
+     - ``u_tmg.u_read_count_sync``
+     - ``u_tmg.read_gray_q``
+     - flop, gray
+   * - ``seq_tmg_bank``, core to ADC
+     - ``u_tmg.u_receiver.pending_q``
+     - ``u_seq.u_shadow.bank_q``, selected by ``u_seq.u_commit.bank_q``
+     - held from the apply toggle until the adoption or the cancel
+   * - engine events, adoption and abort done, ADC to core
+     - ``u_tmg.u_report.g_pulse[*].u_pulse_sync``
+     - ``src_toggle_q``
+     - flop
+   * - running level
+     - ``u_tmg.u_report.u_level_sync``
+     - ``u_tmg.u_sequencer.running_q``
+     - flop
+   * - configured level
+     - ``u_tmg.u_report.u_level_sync``
+     - ``u_tmg.u_sequencer.configured_q``
+     - flop
+   * - frame report and engine generation, ADC to core
+     - ``u_tmg.u_report`` registers loaded at their pulse
+     - ``u_tmg.u_sequencer.report_*_q`` and ``working_q``
+     - held from one ADC cycle before the pulse until the next
+
+The OR of both resets (``rst_both_n``) in the FIFOs, the toggle synchronizers and the timing receiver drives only the clear pins of the crossing flops, never a synchronizer input. Each ``ctg_cross_gate`` also samples its own domain's reset through two flops, which is no crossing.
+
 Gate-level checks
 -----------------
 
