@@ -119,8 +119,8 @@ These cases force the hazards of the crossing rules (see :doc:`interface`, Abort
      - Full build, S = 2, Nc = 16, N = 128, 64 bins, M = 11, a list base that splits the list into bursts of 8, 1 and 2 beats across a 4 KB boundary, list write data paced to one beat in three cycles. ABORT is written at every offset from 120 to 170 cycles after the last write-back response, one frame per offset, and the next frame runs whole.
      - Every abort ends within 1,000 core cycles with nothing outstanding and no traffic after it, no DETECTIONS, and the next frame's write-back, map, list and header equal to the model. On the writer before its drain fix the offsets 142 and 143 hang with a two-beat burst addressed and never sent.
    * - ``abort_at_window_opening``
-     - N = 128, S = 1, Nc = 16, FRAME_LIMIT 1, IDLE 480 to 511 so that chirp 0 is delivered before chirp 1's window opens, TX_LEAD equal to IDLE so that the enables stay on from the frame start to the stop, D of 1, 2 and 4 with ADC_START 3 and 4. Each round runs one frame and writes ABORT so that the engine stops from 8 ADC cycles before to 3 after the opening of chirp 1's window, then RUN once ABORT_BUSY reads 0. The stop is taken from the MMIC outputs, and the lag from the write to it is learnt round by round (3 ADC cycles after the write response on 61a94a7), until each of the 12 offsets has been met with each of the 6 settings, in at most 144 rounds. One whole frame follows the last round.
-     - The schedule exact up to the stop, no output after it, and the stop within 4 ADC cycles of the write. Chirp 0 of every aborted frame equal to the model and nothing of chirp 1 sent or written, FRAME_ABORTED for every frame and no other error, the whole frame equal to the model, and no assertion of a bound checker. On 07e9962 and on 61a94a7 ``a_abort_cut_silent`` of the ctg_adc checker fires in the first round whose stop comes one ADC cycle after chirp 1's window opened (D = 1, ADC_START 3), at seeds 1 to 3 of both builds. Run alone at that offset, each decimation and ADC_START fires it too (head build of 07e9962, seed 1), and the offsets of +2 and +3 do not. Without the checkers the head build of 61a94a7 passes at seeds 1 to 3, so the stray beat does not show at the ports in these runs.
+     - N = 128, S = 1, Nc = 16, FRAME_LIMIT 1, IDLE 480 to 511 so that chirp 0 is delivered before chirp 1's window opens, TX_LEAD equal to IDLE so that the enables stay on from the frame start to the stop, D of 1, 2 and 4 with ADC_START 3 and 4. Each round runs one frame and writes ABORT so that the engine stops from 8 ADC cycles before to 3 after the opening of chirp 1's window, then RUN once ABORT_BUSY reads 0. The stop is taken from the MMIC outputs, and the lag from the write to it is learnt round by round, until each of the 12 offsets has been met with each of the 6 settings, in at most 144 rounds. One whole frame follows the last round.
+     - The schedule exact up to the stop, no output after it, and the stop within 4 ADC cycles of the write. Chirp 0 of every aborted frame equal to the model and nothing of chirp 1 sent or written, FRAME_ABORTED for every frame and no other error, the whole frame equal to the model, and no assertion of a bound checker.
 
 Run control
 -----------
@@ -135,10 +135,10 @@ These cases hold the engine to the run rules of :doc:`interface` (Frame starts a
      - Expected
    * - ``run_clear_set_back_to_back``
      - The small frame (one slot of 16 chirps at N = 128, no dither) with FRAME_LIMIT 1. Once STATUS.RUNNING reads 0 after a run, CTRL = 0 and CTRL = RUN are written with valid from a chosen core cycle and ``bready`` high, the second response 5 to 40 core cycles after the first, one gap a round, and then 5, 6 and 7 cycles eight more times each, 60 rounds in all. A gap of 5 is the least the register port gives for two writes back to back, and only gaps under one ADC period (7.68 core cycles) can hide a low RUN from the engine. Then the same pair 5 cycles apart in mid-frame, with FRAME_PERIOD 2,000 cycles above the frame: in an open run followed in the same frame by APPLY of FRAME_LIMIT 3, and in the second frame of a run of FRAME_LIMIT 3.
-     - Every round starts a new run, with ``sync_out`` within 8 ADC cycles of the RUN write response, FRAME_START with the next START_NUMBER, an exact schedule of one frame, and packets or cube equal to the model. After a restart in mid-frame the frame in progress completes and exactly three frames follow, then RUNNING reads 0 and the outputs stay inactive. In the open run the new generation's first frame starts where the old grid puts it. For the limited run the specification gives no start cycle, so the case notes it (the old grid on 61a94a7). On 07e9962 three to nine rounds of 60 start no run at seeds 1 to 3 of both builds, all at gaps of 5 to 7, with CTRL.RUN reading 1 and STATUS.RUNNING 0, and the limited run stops after its third frame in two of the six runs.
+     - Every round starts a new run, with ``sync_out`` within 8 ADC cycles of the RUN write response, FRAME_START with the next START_NUMBER, an exact schedule of one frame, and packets or cube equal to the model. After a restart in mid-frame the frame in progress completes and exactly three frames follow, then RUNNING reads 0 and the outputs stay inactive. In the open run the new generation's first frame starts where the old grid puts it. For the limited run the specification gives no start cycle, so the case notes it.
    * - ``status_running_steady_in_run``
      - Two slots of 16 loops at N = 128 with IDLE 16 to 23 and dither, FRAME_PERIOD the length of a frame with the middle dither of frames 0 to 4, so that frames with more dither delay their successors and the others wait for their start, and FRAME_LIMIT 3 applied in frame 2. STATUS is read back to back through the run, about 1.3 reads an ADC cycle.
-     - The schedule of the six frames, and RUNNING set in every read taken from the first ramp start to the last cycle of the last chirp. The running level of 07e9962, decoded from the engine state, has no glitch in a zero-delay simulation, so the case passes there too and only holds the rule.
+     - The schedule of the six frames, and RUNNING set in every read taken from the first ramp start to the last cycle of the last chirp. A glitch of a decoded level ahead of its synchronizer cannot be seen in a zero-delay simulation, so the case holds the rule but would not catch that fault.
 
 Peak rate, frame reports and full lists
 ---------------------------------------
@@ -176,7 +176,7 @@ Several units now register their inputs, which moves internal cycles at the cros
 Dropped frames, empty lists and aborts in AOA
 ---------------------------------------------
 
-These cases hold three rules to their outcome at the ports. They are in the CI set of the full build and take every expected cube, map and list from the model. Each fails on the RTL of b3e5170, and the failures seen there are given with the case.
+These cases hold three rules to their outcome at the ports. They are in the CI set of the full build and take every expected cube, map and list from the model.
 
 .. list-table::
    :header-rows: 1
@@ -186,13 +186,13 @@ These cases hold three rules to their outcome at the ports. They are in the CI s
      - Expected
    * - ``full_dropped_frames_never_written``
      - Two slots of 16 loops at N = 128, D = 1, 48 bins, IDLE 16 to 23 ADC cycles (drawn), no dither, interference mitigation and the back end off, FRAME_LIMIT 5 and FRAME_PERIOD 5 to 54 ADC cycles longer than the frame (drawn). AW and W are held low from the middle of frame 1 until 6 to 7 us before frame 4's first ramp start, and CTRL.CUBE_HOLD is set when they are released. A second run of seven frames holds them until 6 to 7 us before its frame 6, two frame periods longer, so frames 3 and 5 of that run are dropped on one buffer while chirps of frame 3 are still on their way, and 4 and 6 on the other.
-     - Frames 3 and 4 (3 to 6 in the second run) meet their buffers still written by frames 1 and 2 and end dropped, each counted once in ERR_COUNT[FRAME_DROPPED]. Nothing of a dropped frame is written: no front-end write address falls in a buffer after the end of frame 1 or 2, the last frame to take it. Every front-end write lies in one of the two cubes and is answered. Both buffers stay kept, and every chirp of frames 1 and 2 in them equals the model for the way it crossed (the walk of :doc:`verification_tests`, Crossing backlog), with the counts that walk gives. On b3e5170 the case fails at seeds 1 to 3: after frame 2 has ended, 1,536 front-end writes (768 records and 768 exponent bytes, the whole of frame 4) go into buffer A from CUBE_A_MANT + 0 on, 648 to 672 of the records equal to frame 4's in the model, and the second run writes its frame 6 into buffer B the same way.
+     - Frames 3 and 4 (3 to 6 in the second run) meet their buffers still written by frames 1 and 2 and end dropped, each counted once in ERR_COUNT[FRAME_DROPPED]. Nothing of a dropped frame is written: no front-end write address falls in a buffer after the end of frame 1 or 2, the last frame to take it. Every front-end write lies in one of the two cubes and is answered. Both buffers stay kept, and every chirp of frames 1 and 2 in them equals the model for the way it crossed (the walk of :doc:`verification_tests`, Crossing backlog), with the counts that walk gives.
    * - ``angle_empty_list_after_detections``
      - S of 1 or 2 (drawn), Nc = 16, N = 128 with 8 bins, BACKEND.ENABLE and AOA_CTRL.ENABLE set, a 2 x 2 grid of random steering vectors with random calibration and TDM steps, FRAME_LIMIT 1, reads answered after 30 cycles. Each frame is a new generation, applied with RUN clear, and RUN is cleared and set once CONFIG_APPLIED is raised. Frame 0 has CFAR_CTRL 0x100, so every local maximum of the noise is listed (14 to 21 at seeds 1 to 3). Frame 1 has CFAR_CTRL 0x111 and CFAR_SCALE 0xFFFFFFFF, and its list is empty. Frame 2 is as frame 0, and frame 3 as frame 0 with AOA_CTRL.ENABLE clear.
-     - Write-back, RD map and list of each frame equal to the model. After the last write-back response a frame reads S + ceil(S / 2) beats per detection with angles on, and nothing with an empty list or with angles off, counted up to 30,000 cycles after its DETECTIONS. No read outside the frame's cube, BE_STATUS idle and no AXI_ERROR. On b3e5170 the case fails at seeds 1 to 3 on ``a_list_reads_in_phase`` of ctg_aoa_checker in frame 1. With the simulation carried on past the assertions, frame 1 reads 4,060 to 6,096 beats after its DOPPLER phase, 4,024 to 6,048 of them outside both cubes, and at seeds 2 and 3 frame 3 lists records that differ from the model.
+     - Write-back, RD map and list of each frame equal to the model. After the last write-back response a frame reads S + ceil(S / 2) beats per detection with angles on, and nothing with an empty list or with angles off, counted up to 30,000 cycles after its DETECTIONS. No read outside the frame's cube, BE_STATUS idle and no AXI_ERROR.
    * - ``angle_abort_in_phase_then_frame``
      - S = 2, Nc = 16, N = 128 with 8 bins, both CFAR arms off (13 to 21 detections at seeds 1 to 6), a 2 x 2 grid, reads answered after 58 cycles. ABORT is written 0 to 200 core cycles (drawn) after BE_STATUS first reads PHASE 2, ABORT_BUSY is awaited, and a frame of a new generation follows with no reset. Three rounds.
-     - After each abort no DETECTIONS and LIST_FRAME unchanged, nothing outstanding, BE_STATUS idle and CUBE_STATUS 0. The next frame's write-back, RD map and list, every angle field included, equal the model, and no assertion fires. At least one abort must meet the back end before its list is done. On b3e5170 the case fails at seeds 1 to 6: ``a_list_room`` of ctg_aoa_checker fires during the first abort at seed 2, and ``a_slot_of_detection`` of ctg_aoa_order_checker fires in the AOA phase of the frame after the first abort at the other seeds. Carried on past the assertions, every list equals the model.
+     - After each abort no DETECTIONS and LIST_FRAME unchanged, nothing outstanding, BE_STATUS idle and CUBE_STATUS 0. The next frame's write-back, RD map and list, every angle field included, equal the model, and no assertion fires. At least one abort must meet the back end before its list is done.
 
 Where requests meet
 -------------------
