@@ -130,6 +130,10 @@ if {$has_core_clock} {
 # that sample a reset as data, so no path from them has a cycle relationship to either clock.
 # A unit takes its resets from the synchronizer outputs, so in a unit run the reset ports are
 # timed like other inputs and recovery and removal at the clear pins are checked from them.
+# Both resets also clear flops of the other domain (the two sides of a crossing FIFO), where
+# the crossing bound of one core period applies. The budget outside the unit is therefore
+# taken from the core period for both ports, because 30% of the ADC period alone would
+# exceed that bound.
 set reset_ports [get_ports -quiet {adc_rst_n core_rst_n rst_n}]
 set is_build [string match ctg_rsp_* $ctg_design]
 foreach port $reset_ports {
@@ -140,7 +144,7 @@ foreach port $reset_ports {
     set_input_delay -clock $clock -max [expr {$io_max * $period}] $port
     set_input_delay -clock $clock -min [expr {$io_min * $period}] $port
   } else {
-    ctg_port_delays $clock $period $io_max $io_min [list $port] {}
+    ctg_port_delays $clock [expr {min($period, $core_period)}] $io_max $io_min [list $port] {}
   }
 }
 if {$is_build} {
