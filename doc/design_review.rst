@@ -247,7 +247,7 @@ The angle-estimation plan was reviewed after its specification was written and w
 Faults found after the reviews
 ------------------------------
 
-These were found by a proof or by reading the specification against a case, not by a review, and were fixed in the specification and the RTL in the same way.
+These were found by a proof, by a top-level case or by reading the design against the specification, not by a review, and were fixed in the specification and the RTL in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -273,3 +273,38 @@ These were found by a proof or by reading the specification against a case, not 
      - APPLY while descriptors of the older generation wait in the descriptor FIFO under a stall. The commit completed without counting them, so the older bank could be given to a new APPLY while its chirps were still to run.
      - A chirp runs with the generation its descriptor carries, the adoption is reported to the core only once every older descriptor has been read, and the commit counts those chirps (:doc:`interface`, Configuration generations).
      - ``stream_commit_over_descriptor_backlog``, ``review_commit_over_descriptor_backlog`` (CI), ``a_adopt_after_older_descriptors``.
+   * - XF3
+     - high
+     - Two slots, a write stall from frame 1 to just before frame 4, so frames 3 and 4 are dropped on their held buffers. ctg_cube kept one dropped frame per buffer and forgot it when a late chirp of frame 2 arrived, so frame 4's chirp 0 was written over frame 2's kept cube. Two dropped frames of one buffer in flight overwrote the entry too.
+     - ctg_seq names the frame, by number and generation, that writes each buffer, and ctg_cube writes a chirp only while its own frame writes its buffer, in whatever order chirps arrive (:doc:`units/cube`).
+     - ``full_dropped_frames_never_written`` (CI), unit cases ``drop_late_chirps``, ``drop_two_per_buffer`` and ``drop_buffer_retaken``, ``a_record_of_owner`` and ``a_no_record_of_dropped_frame``.
+   * - XF4
+     - high
+     - A frame with angles, then a frame with an empty list (or with AOA_CTRL.ENABLE clear). ctg_aoa loaded COUNT at every AOA start but cleared the fetch only when there was work, so the fetch read the list and issued thousands of cube reads outside every cube after the phase.
+     - COUNT loads only with a start that has work, so between phases the fetch's read index equals COUNT.
+     - ``angle_empty_list_after_detections`` (CI), unit case ``idle_phases``, ``a_list_reads_in_phase``, ``a_list_index_at_count`` and ``a_requests_in_phase``.
+   * - XF5
+     - high
+     - FRAME_LIMIT 1, then CTRL = 0 and CTRL = RUN written back to back. A low of RUN shorter than an ADC period fell between two samples of the level, so no new run started and software waiting for FRAME_START waited for ever. In an open run the FRAME_LIMIT count did not restart.
+     - Every fall of RUN also crosses as a toggle, and a seen toggle shows the engine RUN low for one cycle (:doc:`units/tmg`, Resets and abort).
+     - ``run_clear_set_back_to_back`` (CI, both builds), ``a_run_clear_shows_run_low``.
+   * - XF6
+     - medium
+     - ABORT whose stop comes one ADC cycle after a sample window opens. ctg_adc ended the cut on the registered window edge, which showed that chirp's opening a cycle late, so one sample of the cut chirp was written into the beat FIFO after the stop (the core's flush discarded it).
+     - The abort is registered beside the window copy, and an opening registered with the abort no longer ends the cut.
+     - ``abort_at_window_opening`` (CI, both builds), ``a_abort_cut_silent``.
+   * - XF7
+     - low
+     - ABORT in AOA with reads in flight. ``a_list_room`` fired in the stop's first cycle, when the list queue is cleared while an entry read earlier arrives, and ``ctg_aoa_order_checker`` paired a later frame's beats with a request that ctg_cube had dropped. The design was correct.
+     - Both checkers model the stop as ctg_aoa and ctg_cube carry it out. The properties still hold outside the stop.
+     - ``angle_abort_in_phase_then_frame`` (CI), unit case ``abort_offsets``.
+   * - XF8
+     - medium
+     - STATUS.RUNNING crossed from a decode of the engine state, which changes all three state bits at every chirp, so the synchronizer could catch a glitch low while the engine runs.
+     - The running level comes from a flop (``running_q``). Every level that crosses through a two-flop synchronizer was checked to come from a flop (:doc:`synthesis`, Clock crossings).
+     - ``a_running_exact``. A zero-delay simulation cannot show the glitch, so ``status_running_steady_in_run`` holds the rule only.
+   * - XF9
+     - medium
+     - The timing reports turned recovery and removal off, and the unit layouts took the reset ports as false paths, so the release of the reset trees was timed nowhere.
+     - Recovery and removal are checked after placement and routing at both corners, from the reset synchronizers in a build and from the reset ports, with input delays, in a unit run (:doc:`synthesis`).
+     - ``make pnr`` of every routed unit (:doc:`synthesis`, Units after routing).
