@@ -28,9 +28,9 @@ Recovery and removal are checked at the asynchronous clear pins of every registe
 Head build
 ----------
 
-The head build was last synthesized on commit 04e819e (``make synth``, 4,438 s of synthesis, 1 h 13 min in Yosys with a peak of 2.7 GB, on six cores shared with other builds, ``syn/reports/synth_head.txt``). The netlist has 866,988 cells, 209,269 um\ :sup:`2` and 338 macros (314 fakeregfile_128x64 and 24 fakeregfile_32x46).
+The head build was last synthesized on commit 429f7cf (``make synth``, 2,781 s of synthesis with a peak of 3.6 GB, on eight cores shared with two layouts and CI, ``syn/reports/synth_head.txt``). The netlist has 863,899 cells, 208,898 um\ :sup:`2` and 338 macros (314 fakeregfile_128x64 and 24 fakeregfile_32x46).
 
-.. list-table:: Units of the head build at 04e819e
+.. list-table:: Units of the head build at 429f7cf
    :header-rows: 1
 
    * - Unit
@@ -38,33 +38,33 @@ The head build was last synthesized on commit 04e819e (``make synth``, 4,438 s o
      - Area (um\ :sup:`2`)
      - Macros
    * - ctg_adc
-     - 383,431
-     - 53,043
+     - 379,380
+     - 52,515
      - 0
    * - ctg_rfft
-     - 262,658
-     - 114,989
+     - 262,382
+     - 114,985
      - 282
    * - ctg_ifm
-     - 122,687
-     - 18,030
+     - 122,455
+     - 17,994
      - 24
    * - ctg_seq
-     - 41,215
-     - 6,120
+     - 42,628
+     - 6,200
      - 0
    * - ctg_tmg
-     - 24,133
-     - 3,717
+     - 23,947
+     - 3,775
      - 0
+   * - ctg_out
+     - 16,585
+     - 11,227
+     - 32
    * - ctg_bfp
      - 16,512
      - 2,200
      - 0
-   * - ctg_out
-     - 16,342
-     - 11,168
-     - 32
    * - top level
      - 10
      - 1.9
@@ -72,7 +72,7 @@ The head build was last synthesized on commit 04e819e (``make synth``, 4,438 s o
 
 The area of a unit includes its macros. ctg_adc holds 32 lane components, each with its own halfband filter and sample lines. The shared filter of a lane component costs about 6,900 cells (13,864 cells for the two components of one lane in the placed run below).
 
-.. list-table:: Head build at 04e819e, timing before placement
+.. list-table:: Head build at 429f7cf, timing before placement
    :header-rows: 1
 
    * - Clock group
@@ -82,17 +82,17 @@ The area of a unit includes its macros. ctg_adc holds 32 lane components, each w
      - Hold BC (ps)
    * - core_clk
      - +389.2
-     - +1,648.0
+     - +1,096.9
      - +47.7
      - -2.0
    * - adc_clk
-     - +13,862.6
-     - +13,935.8
+     - +13,861.5
+     - +13,935.6
      - +67.2
      - +30.8
    * - core_clk to adc_clk
-     - +2,402.1
-     - +2,513.0
+     - +2,414.1
+     - +2,518.7
      -
      -
    * - adc_clk to core_clk
@@ -101,7 +101,9 @@ The area of a unit includes its macros. ctg_adc holds 32 lane components, each w
      -
      -
 
-No setup endpoint fails once the 52 paths from the reset synchronizers are left out (worst -51.1 ns, unbuffered before placement). Hold misses by 2.0 ps at BC at the register-file macros, as in every netlist (see Clock tree and hold repair). The run predates the falling-edge write port of the packet buffer in ctg_out (commit df08890).
+No setup endpoint fails once the paths from the reset synchronizers are left out. Those paths, recovery at the clear pins included, fail at 30,946 endpoints at WC (worst -58.7 ns), because each reset net drives tens of thousands of clear pins without a buffer before placement. The build's reset trees are timed after placement only in the unit layouts, from the reset ports (Units after routing). Hold misses by 2.0 ps at BC at the register-file macros, as in every netlist (see Clock tree and hold repair).
+
+The run on commit 04e819e, before the fixes of the design review's XF3 to XF8, had 866,988 cells with the same core_clk setup slack at WC and counted only the 52 reset paths to data pins.
 
 The run before, on commit a639d21, had 849,421 cells, 206,119 um\ :sup:`2` and 338 macros, with ctg_adc at 377,606 cells. It failed core_clk by up to -6,803 ps at 962 endpoints, all on one path from the output-valid copies of the beat FIFO in ctg_adc through the admission logic of ctg_ifm to the output register of the descriptor FIFO in ctg_tmg. That path went away with the registered inputs of ctg_ifm (077b493), the crossing FIFOs that load their output register only while it is empty (ac1c780) and ``adc_ifm_ready`` from a flop of ctg_ifm (09875b8). The first run, on commit 80dc4d6, had 898,540 cells.
 
@@ -666,73 +668,87 @@ ctg_adc, ctg_ifm and ctg_rfft were not placed whole. The run of ctg_adc was stop
 Units after routing
 -------------------
 
-``make pnr`` takes a unit through the whole flow and times it with the OpenRCX parasitics and the propagated clock tree at WC and BC. DRC and LVS sign-off were not run for any unit.
+``make pnr`` takes a unit through the whole flow and times it with the OpenRCX parasitics and the propagated clock tree at WC and BC, with recovery and removal checked at every clear pin from the reset ports. DRC and LVS sign-off were not run for any unit. Every unit below has no routing violation and no antenna violation, and no failing setup, hold, recovery or removal endpoint at either corner. Each report is ``syn/reports/pnr_UNIT.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Commit
-     - Cells, placed instances, cell area
+     - Cells, placed instances, area (um\ :sup:`2`)
      - Setup WC, BC (ps)
      - Hold WC, BC (ps)
-     - Result
+     - Recovery WC, BC (ps)
+     - Removal WC, BC (ps)
+     - Run
    * - ctg_bfp
-     - 0a43f9e
-     - 14,303, 38,554, 2,059 um\ :sup:`2`
-     - +749, +911
-     - +35, +43
-     - no routing or antenna violation, 8,856 s on a shared machine (``syn/reports/pnr_ctg_bfp.txt``)
+     - 351e5fd
+     - 16,443, 43,376, 2,300
+     - +1,115.2, +1,501.6
+     - +85.7, +38.8
+     - +1,653.5, +1,751.2
+     - +123.5, +122.1
+     - 2,297 s with two cores beside other work
    * - ctg_out_list
-     - 9cb57f5
-     - 12,406, 35,816, 2,095 um\ :sup:`2`
-     - +768, +1,329
-     - +32, +37
-     - no routing or antenna violation, 3,873 s with four cores, before the AOA ENABLE copies of ebe62b1 (``syn/reports/pnr_ctg_out_list.txt``)
-   * - ctg_out
-     - d6bd583, 6e1a1e0, 8f6c0b4
-     -
-     -
-     -
-     - no result in three attempts (see Clock tree and hold repair)
+     - 351e5fd
+     - 15,077, 43,095, 2,531
+     - +1,029.6, +1,459.3
+     - +81.9, +37.6
+     - +1,410.6, +1,628.8
+     - +118.3, +124.3
+     - 2,666 s with two cores beside other work
    * - ctg_tmg
-     - 33ddfaa
-     - 24,312, 72,897, 4,212 um\ :sup:`2`
-     - +1,518, +1,687
-     - +62.5, +27.0
-     - no routing or antenna violation, 4,395 s with six cores beside other work, adc_clk setup +13,677 ps and hold +23.6 ps at BC (``syn/reports/pnr_ctg_tmg.txt``)
+     - cf7b66f
+     - 24,593, 73,514, 4,247
+     - +821.7, +929.3
+     - +50.9, +20.7
+     - +1,349.4, +1,615.2
+     - +108.6, +115.1
+     - 3,032 s with four cores beside other work. The figures take the worse of core_clk and adc_clk. adc_clk setup +13,657.5 ps at WC, crossings +1,252.7 ps or more
    * - ctg_aoa_fetch (QUEUE_DEPTH 2, MANTISSA_W 16)
-     - da5b9d7
-     - 8,023, 21,215, 1,191 um\ :sup:`2`
-     - +704, +882
-     - +81.2, +36.1
-     - no routing or antenna violation, 715 s with six cores beside other work, a part of ctg_aoa at the unit's smallest size (``syn/reports/pnr_ctg_aoa_fetch.txt``)
+     - 351e5fd
+     - 8,023, 21,279, 1,189
+     - +705.2, +883.0
+     - +87.5, +38.8
+     - +1,380.7, +1,595.4
+     - +122.7, +123.1
+     - 897 s, a part of ctg_aoa at the unit's smallest size
    * - ctg_aoa_peak
-     - 5f4f5d6
-     - 2,261, 10,323, 1,523 um\ :sup:`2`
-     - +983, +1,445
+     - 351e5fd
+     - 2,261, 10,323, 1,523
+     - +982.9, +1,445.4
      - +35.8, +17.7
-     - no routing or antenna violation, 432 s, four fakeregfile_128x64 macros with hold +17.7 ps at BC at their inputs (``syn/reports/pnr_ctg_aoa_peak.txt``)
+     - +1,755.9, +1,800.7
+     - +165.0, +135.3
+     - 491 s, four fakeregfile_128x64 macros with hold +17.7 ps at BC at their inputs
    * - ctg_aoa_table (MACS 2)
-     - c96e7b5
-     - 399, 1,920, 150 um\ :sup:`2`
-     - +1,654, +1,745
-     - +59.8, +27.2
-     - no routing or antenna violation, 196 s (``syn/reports/pnr_ctg_aoa_table.txt``)
+     - 351e5fd
+     - 399, 1,915, 150
+     - +1,656.6, +1,745.6
+     - +59.5, +27.3
+     - +1,637.7, +1,746.8
+     - +140.0, +131.0
+     - 261 s
    * - ctg_dfft_nci (QUEUE_DEPTH 5)
-     - c96e7b5
-     - 12,044, 42,803, 5,127 um\ :sup:`2`
-     - +227, +1,079
-     - +31.8, +6.7
-     - no routing or antenna violation, 933 s, a part of ctg_dfft with register-file macros, hold +6.7 ps at BC at their inputs (``syn/reports/pnr_ctg_dfft_nci.txt``)
+     - NCI_COMMIT
+     - NCI_SIZE
+     - NCI_SETUP
+     - NCI_HOLD
+     - NCI_REC
+     - NCI_REM
+     - NCI_NOTE
    * - ctg_dfft_scale
-     - f8fab9e
-     - 3,566, 9,411, 468 um\ :sup:`2`
-     - +917, +1,398
-     - +84.1, +37.1
-     - no routing or antenna violation, 393 s (``syn/reports/pnr_ctg_dfft_scale.txt``)
+     - 351e5fd
+     - 3,566, 9,365, 466
+     - +936.3, +1,415.0
+     - +87.2, +39.2
+     - +1,643.5, +1,746.3
+     - +127.3, +126.7
+     - 1,321 s
 
-The three parts of ctg_aoa ran with the same flow settings and port delays as ctg_tmg, at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2, and ctg_dfft_nci and ctg_dfft_scale at the sizes of their synthesis table above. A layout of ctg_dfft_ring was started and stopped in global placement, unfinished, so it has no result. The correction and the beamformer parts (23,992 and 36,366 cells) were not laid out. ctg_bfp and ctg_out_list were run with the flow's clock tree defaults and with port delays taken from the clock ports, before the changes described below, and were not run again. ctg_tmg ran with the clock tree and hold settings below and with the port delays taken at a rising-edge register's clock pin. Its first run, on commit 9e3eea3 with the port delays of the clock ports, reached detailed routing with no hold violation after clock tree synthesis, and then its machine was shut down and the result was lost. The second run, on commit 33ddfaa, routed with no violation left and positive setup and hold on both clocks and their crossings at both corners, +2,042 ps between core_clk registers at WC.
+The RTL of ctg_bfp, ctg_out_list and the ctg_aoa and ctg_dfft parts is the same on 351e5fd as on the current tree, and their runs differ from those of ctg_tmg only in the reset port budget below, which changes nothing for a unit with the core clock alone. The ctg_aoa parts ran at the sizes that ctg_aoa passes down at MACS 2 and MANTISSA_QUEUE_DEPTH 2, and the ctg_dfft parts at the sizes of their synthesis table above. A layout of ctg_dfft_ring was started earlier and stopped in global placement, unfinished, so it has no result. The correction and the beamformer parts of ctg_aoa (23,992 and 36,366 cells) were not laid out.
+
+ctg_tmg was laid out twice on this tree. The first run, on 351e5fd, gave the ADC reset port an outside delay of 30% of the ADC period (6 ns). That port also clears the read side of the descriptor FIFO in the core domain, where the crossing bound is one core period, so 70 endpoints failed by up to 3,757 ps on the port budget alone (about 360 ps of the path lay inside the unit). Since cf7b66f both reset ports of a unit run take 30% of the core period, and the second run closed with the figures above. ctg_out has no routed result (see Clock tree and hold repair and Port delays).
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -424,6 +424,8 @@ Each test ran in its own process, and each row names the commit it ran on. Rows 
      - all fail, in 22 to 27 s, 7 to 14 s and 4 to 12 s. The failures are described in :doc:`test_plan` (Dropped frames, empty lists and aborts in AOA).
    * - ``run_clear_set_back_to_back``, ``abort_at_window_opening`` and ``status_running_steady_in_run``, seeds 1, 2 and 3, both builds, on the RTL of 61a94a7 and of 07e9962, three at a time with other jobs on the machine
      - On 61a94a7 ``run_clear_set_back_to_back`` passes in 25 to 37 s (head) and 106 to 129 s (full). Every frame starts 3 or 4 ADC cycles after the RUN write response, and both restarts in mid-frame start their three frames where the old grid puts them. ``abort_at_window_opening`` fails at every seed of both builds, because ``a_abort_cut_silent`` of the ctg_adc checker fires in the first round whose stop comes one ADC cycle after chirp 1's window opened. Without the checkers the head build passes at the three seeds in 4.8 s, with each of the 72 pairs of setting and offset met in its own round and the stop 3 ADC cycles after the write response. ``status_running_steady_in_run`` passes in 5 to 7 s and 19 to 21 s. On 07e9962 ``run_clear_set_back_to_back`` fails at every seed of both builds, with 3 to 9 of its 60 rounds starting no run, ``abort_at_window_opening`` fails as on 61a94a7, and ``status_running_steady_in_run`` passes
+   * - ``angle_empty_list_after_detections`` and ``angle_abort_in_phase_then_frame`` at seeds 1 to 3 on 090ecfa, ``full_dropped_frames_never_written`` and ``run_clear_set_back_to_back`` (both builds) at seeds 1 to 3 on 2dccc00, ``abort_at_window_opening`` and ``status_running_steady_in_run`` (both builds) at seeds 1 to 3 on 429f7cf
+     - all pass, and every one of them passes at seed 1 in the ``.ci/run`` of cf7b66f
    * - ``target3_sqnr``, seed 1, at b73c5eb, 8f6c0b4, 720f706, 04e819e and dea53a8
      - see below
 

@@ -603,7 +603,7 @@ The unit stays above 40,000 cells at its smallest size, because the multipliers 
 
 The same run on commit 8f6c0b4, after the exponent bursts at Nc = 16, gave 70,708 cells, 25,410 um\ :sup:`2`, the same 52 macros, +1,029.0 ps of setup at WC and +5.4 ps of hold at BC. The unit therefore goes through layout part by part. Each part synthesized alone at this size is below 40,000 cells, the largest being the beamformer with 36,366 cells and the correction with 23,992 (see :doc:`../synthesis`, Reduced sizes for layout).
 
-The input loads were counted on the same commit. ``make loads LOADS_UNIT=ctg_aoa`` counts the shipped size, because the load counter takes no top parameters, and gave a largest reach of 24 (``seq_aoa_start``, 22 direct loads) as before. The counter's netlist steps run by hand with MACS 2 and MANTISSA_QUEUE_DEPTH 2 given to read_slang also gave 24 for ``seq_aoa_start``, and at most 12 for every other input. With the exponent bursts at Nc = 16 (commit 603040f) ``make loads LOADS_UNIT=ctg_aoa`` again gave 24 for ``seq_aoa_start`` and at most 21 for every other input, and the read beat and its valid each load one flop at the port.
+The input loads were counted on the same commit. ``make loads LOADS_UNIT=ctg_aoa`` counts the shipped size, because the load counter takes no top parameters, and gave a largest reach of 24 (``seq_aoa_start``, 22 direct loads) as before. The counter's netlist steps run by hand with MACS 2 and MANTISSA_QUEUE_DEPTH 2 given to read_slang also gave 24 for ``seq_aoa_start``, and at most 12 for every other input. With the exponent bursts at Nc = 16 (commit 603040f) ``make loads LOADS_UNIT=ctg_aoa`` again gave 24 for ``seq_aoa_start`` and at most 21 for every other input, and the read beat and its valid each load one flop at the port. On commit 429f7cf, where COUNT loads only with a start that has work, ``make loads LOADS_UNIT=ctg_aoa`` gave 24 for ``seq_aoa_start`` (11 direct loads), 21 for ``seq_be_cfg`` and 17 for ``cfar_out_count``.
 
 Verification
 ------------

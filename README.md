@@ -24,9 +24,9 @@ Two builds ship from one set of units:
  s_axil_*, irq <----------------------------+------------- ctg_seq (registers, banks, commit, phases, errors, interrupts)
 ```
 
-## Release 1.0
+## Release 1.1
 
-Release 1.0 is this tree. It has every feature of the customer's requirements listed below, in both builds, and no known fault that corrupts data or hangs. Each figure under Measured results stands against its target with the make target and the commit it ran on. One latency corner misses target 4, layout covers three units and five parts of two others, and the full build was not synthesized on this tree. These and the other open points are under Known issues, each with its reason.
+Release 1.1 is this tree. It has every feature of the customer's requirements listed below, in both builds, and no known fault that corrupts data or hangs. It mends the faults found in release 1.0 (design review XF3 to XF9): a chirp of a dropped frame written into a held buffer, angle reads after an empty list, a short RUN low lost at the crossing, one sample of a cut chirp written after an abort, two angle checkers that fired on a correct abort, the RUNNING level crossing from a decode, and reset release timed nowhere. Each figure under Measured results stands against its target with the make target and the commit it ran on. One latency corner misses target 4, layout covers three units and five parts of two others, and the full build was not synthesized on this tree. These and the other open points are under Known issues, each with its reason.
 
 ## Features
 
@@ -103,29 +103,26 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Formal proofs at small sizes | every property proved, a bounded proof with its depth | 29 of 29 tasks pass in 329 s with two jobs in the `.ci/run` of commit 5f4f5d6: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube write counts and write-idle levels on the whole ctg_cube (k-induction, depth 3), the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
 | Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.9% of lines), 98.5% of lines and 98.4% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 5f4f5d6, 153 top-level cases and 7 unit suites | `make test coverage` (in CI) |
 | `.ci/run` on two cores | about half an hour | 60 min 28 s of wall time and 117 min of CPU time on a clean clone of commit 04e819e, with `taskset -c 6,7 env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run`, the other six cores busy with other work; passed, twice the aim (see known issues) | `.ci/run` |
-| Head build synthesis, ASAP7, WC corner | | 866,988 cells, 209,269 um2, 338 macros, 4,438 s of synthesis (commit 04e819e); per unit in Synthesis and timing and `syn/reports/synth_head.txt` | `make synth` |
-| Timing of the synthesized head build before placement, data pins, ideal clocks | no negative slack at 384 MHz and 50 MHz | core_clk +389 ps at WC with no failing endpoint (on a639d21 -6.8 ns at 962 endpoints, removed by registering the inputs of ctg_ifm and taking its ready to the beat FIFO from a flop), adc_clk +13.9 ns, crossings +2.3 ns; hold -2.0 ps at BC at the register-file macro pins, which layout repairs (commit 04e819e) | `make synth` |
+| Head build synthesis, ASAP7, WC corner | | 863,899 cells, 208,898 um2, 338 macros, 2,781 s of synthesis (commit 429f7cf); per unit in Synthesis and timing and `syn/reports/synth_head.txt` | `make synth` |
+| Timing of the synthesized head build before placement, ideal clocks, no wires | no negative slack at 384 MHz and 50 MHz | core_clk +389.2 ps at WC with no failing endpoint once the unbuffered reset nets are left out, adc_clk +13.86 ns, crossings +2.30 ns; hold -2.0 ps at BC at the register-file macro pins, which layout repairs (commit 429f7cf) | `make synth` |
 | Full build synthesis, ASAP7, WC corner | | 1,981,184 cells, 614,621 um2, 1,190 macros, 10,858 s of synthesis, peak 7.7 GB (commit 89e4be2) | `make synth SYNTH_BUILD=full` |
 | Timing of the synthesized full build before placement | no negative slack at 384 MHz and 50 MHz | adc_clk +13.9 ns, crossings +2.3 ns; core_clk -578 ps at 17 endpoints, all from ctg_ifm's blanking state through `adc_ifm_ready` into the beat FIFO (commit 89e4be2; fixed since by 09875b8, not synthesized again, see known issues) | `make synth SYNTH_BUILD=full` |
 | Timing of each unit of the full build synthesized alone, before placement, WC corner, ports at the SoC budgets | no negative slack at 384 MHz and 50 MHz | every unit 0 failing core_clk endpoints, worst +265 ps (ctg_cfar) (commits in Synthesis and timing) | `make synth-unit SYNTH_UNIT=...` |
-| Same-cycle reach of every unit input, flops and macro pins | | every input of every unit at 30 or fewer, largest `ifm_rfft_ready` 30, `seq_be_cfg` of ctg_cfar 29, `dfft_cube_wb_valid` 28 (commit 04e819e) | `make loads LOADS_UNIT=...` |
+| Same-cycle reach of every unit input, flops and macro pins | | every input of every unit at 30 or fewer, largest `ifm_rfft_ready` 30, `seq_be_cfg` of ctg_cfar 29, `dfft_cube_wb_valid` 28 (commit 04e819e); the units whose inputs changed since, counted again: ctg_tmg at most 13 (`tmg_ifm_desc_ready`) and ctg_aoa at most 24 (`seq_aoa_start`) on 429f7cf, ctg_cube with each new owner bit at one pin (78cac6d) | `make loads LOADS_UNIT=...` |
 | Units past 40,000 cells at reduced sizes for layout, synthesized alone, before placement | no negative slack | ctg_adc LANES 1 26,763 cells, ctg_ifm LANES 2 39,373, ctg_cfar REACH 2 39,265, ctg_cube 37,721, ctg_seq 32,293, all with positive setup at WC and hold at BC; ctg_aoa at MACS 2 (70,708, commit 8f6c0b4), ctg_rfft at LANES 2 and LOG2_N_MAX 4 (90,526) and ctg_dfft (147,106) stay above, and their parts are 399 to 38,876 cells each (commits in Synthesis and timing, Reduced sizes for layout) | `make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
-| Timing of ctg_bfp after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks | no negative slack | setup +749 ps at WC, +911 ps at BC; hold +35 ps at WC, +43 ps at BC; 0 routing violations (commit 0a43f9e) | `make pnr PNR_UNIT=ctg_bfp` |
-| Same for ctg_out_list | no negative slack | setup +768 ps at WC, +1,329 ps at BC; hold +32 ps at WC, +37 ps at BC; 0 routing violations; 12,406 cells, 2,095 um2 (commit 9cb57f5) | `make pnr PNR_UNIT=ctg_out_list` |
-| Same for ctg_tmg | no negative slack | core_clk setup +1,518 ps at WC, +1,687 ps at BC, hold +62.5 ps and +27.0 ps; adc_clk setup +13.7 ns, hold +23.6 ps at BC; crossings +1.6 ns or more; 0 routing violations; 24,312 cells, 4,212 um2 (commit 33ddfaa, 4,395 s) | `make pnr PNR_UNIT=ctg_tmg` |
-| Same for three parts of ctg_aoa at the unit's smallest size | no negative slack | fetch (QUEUE_DEPTH 2, MANTISSA_W 16, 8,023 cells): setup +704 ps and +882 ps, hold +81.2 ps and +36.1 ps at WC and BC (commit da5b9d7); peak (2,261 cells, four register-file macros): setup +983 ps and +1,445 ps, hold +35.8 ps and +17.7 ps (commit 5f4f5d6); table (MACS 2, 399 cells): setup +1,654 ps and +1,745 ps, hold +59.8 ps and +27.2 ps (commit c96e7b5); 0 routing violations in each | `make pnr PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"` |
-| Same for two parts of ctg_dfft | no negative slack | NCI (QUEUE_DEPTH 5, 12,044 cells, register-file macros): setup +227 ps at WC, +1,079 ps at BC, hold +31.8 ps and +6.7 ps, the BC figure at the macro inputs (commit c96e7b5, 933 s); scale (3,566 cells): setup +917 ps and +1,398 ps, hold +84.1 ps and +37.1 ps (commit f8fab9e, 393 s); 0 routing violations in each | `make pnr PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"`, `PNR_UNIT=ctg_dfft_scale` |
+| Routed units after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks, WC and BC, recovery and removal at every clear pin | no negative slack | no failing endpoint and no routing or antenna violation in any: ctg_tmg (cf7b66f) setup +821.7 ps, hold +20.7 ps, recovery +1,349.4 ps, removal +108.6 ps worst, adc_clk setup +13.66 ns, crossings +1.25 ns or more; ctg_bfp setup +1,115.2 ps, hold +38.8 ps; ctg_out_list setup +1,029.6 ps, hold +37.6 ps; ctg_aoa parts at the unit's smallest size, fetch setup +705.2 ps, peak hold +17.7 ps at its macro inputs, table setup +1,656.6 ps; ctg_dfft parts, NCI NCI_README, scale setup +936.3 ps; removal +108.6 ps or more and recovery +1,349 ps or more in every unit (351e5fd, RTL of these units as on the current tree; per unit in Synthesis and timing, Units after routing) | `make pnr PNR_UNIT=ctg_tmg`, `PNR_UNIT=ctg_bfp`, `PNR_UNIT=ctg_out_list`, `PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"`, `PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"`, `PNR_UNIT=ctg_dfft_scale` |
 | Same for ctg_out | no negative slack | missed in three attempts; best: the second (commit 6e1a1e0) closed hold after clock tree synthesis with 4,547 buffers and left one endpoint at -8.4 ps after global routing, and was lost in detailed routing (see known issues) | `make pnr PNR_UNIT=ctg_out` |
 | Gate-level checks of the synthesized head build | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model in 44,129 core cycles, as on the RTL; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset; 2,980 s in all on two cores, peak 12.7 GB in the Verilator translation (netlist of commit 04e819e, 866,650 cells) | `make gate` |
 
 ## Known issues
 
-Release 1.0 carries these. None corrupts data or hangs. Each has its reason.
+Release 1.1 carries these. None corrupts data or hangs. Each has its reason.
 
 - **Target 4 is missed on one small steering grid (design review AR1).** With S 12, one vector, a full list of 1,024 detections, Nc 64 and R 64, the latency is 494,693 cycles against the bound of 459,296 (107.7%, `angle_ar1_fetch_s12_nc64_r64_one_vector`, in the CI set and listed with this latency as its one failure text, commit 04e819e), with the write-back, RD map and list equal to the model. At Nc 64 and more the specification reads a detection's S exponent bytes as S single beats, so a detection takes 24 reads, and 16 reads outstanding (the customer's figure for the memory port) at 150 ns take 91.6 cycles a detection against the 6 MAC cycles that the bound allows it. The fetch keeps 15.5 reads outstanding on average, so only fewer reads a detection or more reads outstanding would close it, and both change the specification. By estimate every full list with one vector misses at Nc 64 or more where R Nc is below about 8,000. The other small grids pass with thin margins: 99.6% at Nc 32 and at Nc 64 with R 128, 99.2% at Nc 16. The release measurement of the target, the default frame, takes 90.8%.
-- **Only three units and five parts are routed.** ctg_bfp (0a43f9e), ctg_out_list (9cb57f5) and ctg_tmg (33ddfaa), the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI and scale parts of ctg_dfft pass `make pnr` with no negative slack at WC and BC and no routing violation, ctg_bfp and ctg_out_list with the clock tree settings and port delays before the changes described in Synthesis and timing (Clock tree and hold repair, Port delays). ctg_out missed `make pnr` in three attempts: the first (d6bd583) stopped in clock tree synthesis on 1,552 hold endpoints at the packet buffer's write pins, the second (6e1a1e0) closed hold and reached detailed routing with one endpoint at -8.4 ps after global routing and was lost when its machine was shut down, and the third (8f6c0b4) failed in clock tree synthesis on input hold, because the port delays were taken from the clock port. Since then the port delays are taken at a register's clock pin (210f029, f479375) and the packet buffer is written from a falling-edge stage (df08890) that gives its write pins half a period of hold against the macro clocks, which arrive about 240 ps after the registers'; no layout ran on either. ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the five parts named here none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours and the machine runs one at a time. The correction and beamformer parts of ctg_aoa, the other parts of ctg_dfft, and ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube and ctg_seq are therefore not routed.
-- **The full build was not synthesized on the release tree.** Its last run (89e4be2) failed core_clk by 578 ps at 17 endpoints, all on `adc_ifm_ready` into the beat FIFO's output-valid copies. ctg_ifm takes that ready from a flop since 09875b8, and the head build, which has the same path, passes core_clk with +389 ps on 04e819e, but the full build's figure on this tree is not measured (its synthesis takes about three hours). Every netlist misses hold by 2.0 ps at BC at the register-file macro pins before layout (a DFFHQNx1 gives 48 ps against the macros' 50 ps hold), which the routed units repair.
+- **Only three units and five parts are routed.** ctg_tmg (cf7b66f), ctg_bfp and ctg_out_list (351e5fd), the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI and scale parts of ctg_dfft (351e5fd) pass `make pnr` with no negative setup, hold, recovery or removal slack at WC and BC and no routing or antenna violation. ctg_out missed `make pnr` in three attempts before the port delays were taken at a register's clock pin (210f029, f479375) and its packet buffer was written from a falling-edge stage (df08890), and no layout of it ran since (Synthesis and timing, Clock tree and hold repair, Port delays). ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the five parts named here none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours. The correction and beamformer parts of ctg_aoa, the other parts of ctg_dfft, and ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube and ctg_seq are therefore not routed.
+- **The full build was not synthesized on the release tree.** Its last run (89e4be2) failed core_clk by 578 ps at 17 endpoints, all on `adc_ifm_ready` into the beat FIFO's output-valid copies. ctg_ifm takes that ready from a flop since 09875b8, and the head build, which has the same path, passes core_clk with +389.2 ps on 429f7cf, but the full build's figure on this tree is not measured (its synthesis takes about three hours). Every netlist misses hold by 2.0 ps at BC at the register-file macro pins before layout (a DFFHQNx1 gives 48 ps against the macros' 50 ps hold), which the routed units repair.
+- **The build's reset trees are timed only in the unit layouts.** Recovery and removal are met at every clear pin of the routed units, from their reset ports with a budget of 30% of the core period outside the unit. No whole build is laid out, so the trees from the two reset synchronizers to the tens of thousands of clear pins of a build are not timed. Before placement those nets are unbuffered, and the head netlist counts 30,946 failing reset paths at WC (worst -58.7 ns), which its report leaves out.
 - **Only the head netlist is simulated at gate level.** `make gate` passes on the head netlist of 04e819e, which predates the falling-edge packet-buffer port of df08890. The full netlist (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (Synthesis and timing, Memory of the full netlist). Each run uses seed 1 only, with zero delays and no clock tree.
 - **CI takes an hour on two cores.** `.ci/run` took 60 min 28 s and 117 min of CPU time on two cores for commit 04e819e, within CI's limit of 120 minutes and twice the half-hour aim. Most of it is the coverage-instrumented top-level builds and cases (2,641 s) and the mutant copies (682 s).
 - **Some meeting points of requests are held by proofs and assertions only.** The interface specification gives the outcome of every point where two requests meet, and top-level cases run most of them, among them RUN and a second ABORT during an abort, an abort met by an ADC-domain reset, several frames ending in one abort, and register writes meeting an error or skip event. CUBE_HOLD or BACKEND_PAUSE written in the cycle of a buffer's return or a DOPPLER start, a frame start in the cycle its buffer is freed, a table access in a phase's boundary cycle and a slave's sync edge in the cycle of an adoption cannot be placed from the ports, so the cube buffer proof and checker assertions hold them. Verification (Requests that meet) lists each point with its case. An aborted frame in the second slot is recorded one cycle after the abort ends, once the front end is empty. The engine takes many cycles to restart, so no new chirp can reach the front end before then, but a faster restart would leave that frame open.
@@ -134,7 +131,8 @@ Release 1.0 carries these. None corrupts data or hangs. Each has its reason.
 - **The backlog checks cannot always see K.** A chirp that lost beats delivers zeros whatever K was when it also found no free range-FFT buffer half, compression hides samples near the cut, and the full build reports the flags only as per-frame counts (FRAME_CHIRPS). The backlog walk then keeps, per lane, every running state that explains the output, so lanes can pair states of different K, and a chirp discarded by an abort is tried both with and without its pass through interference mitigation.
 - **What the crossing cases cannot see.** The ABORT and commit rules at the clock crossing are specified, in the RTL and run by four CI cases, but the ports cannot tell whether the first chirp to lose beats kept any, so a closing beat owed at the abort is likely in `*_abort_owed_marker_then_run` and not shown. GENERATION.ENGINE has no upper bound in the commit cases, and COMMITTED in the full build is bounded only by the ramp rule. These rules are asserted in simulation only and have no proof. In the head build a frame still waiting for its last chirp when the frame two numbers later starts ends as aborted.
 - **The RD-map float check is coarse.** `dv/py/check_backend.py` adds the deviations of a cell's channels in full, because channels with nearly equal inputs carry nearly equal rounding errors. Where channels are in fact independent this bound is up to 10 log10(16 S) dB looser (12 dB at S 1, 23 dB at S 12). The Doppler spectra keep their tight budget, and the map and lists are compared exactly with the model.
-- **ctg_adc is large.** It is 383,431 cells in the head build (commit 04e819e), from 32 lane components each with its own filter and sample lines.
+- **ctg_adc is large.** It is 379,380 cells in the head build (commit 429f7cf), from 32 lane components each with its own filter and sample lines.
 - **Formal limits.** The per-client write counts and write-idle levels of ctg_cube are proved on the whole unit at small sizes (`ctg_cube_counts`, k-induction of depth 3), but the 64-burst cover of the write-back is not reached, because at the built sizes it stops granting at 50 open bursts. The asynchronous FIFO proof is bounded at 36 steps, and metastability is not modelled.
 - **Tables 4 to 7 are not part of a configuration generation.** Software reloads them with RUN clear and the back end drained (Interface specification, Back end). A phase started right after a table access is kept off the angle tables by the pipeline's depth, which a checker asserts in simulation only.
+- **A glitch of a crossing level cannot be shown in simulation.** STATUS.RUNNING now crosses from a flop, `a_running_exact` asserts that the flop equals the engine state in every cycle, and the synthesis note lists every level that crosses through a two-flop synchronizer with its launching flop. `status_running_steady_in_run` polls RUNNING through a run, but a zero-delay simulation never glitches, so the case would pass on the old decode too.
 - **Interference settings.** A FACTOR of 16 (unity) or less keeps every sample above IFM_MIN a hit. This is the specified arithmetic, not a fault, and software must program FACTOR above 16.
