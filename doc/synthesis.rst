@@ -730,13 +730,13 @@ Units after routing
      - +140.0, +131.0
      - 261 s
    * - ctg_dfft_nci (QUEUE_DEPTH 5)
-     - NCI_COMMIT
-     - NCI_SIZE
-     - NCI_SETUP
-     - NCI_HOLD
-     - NCI_REC
-     - NCI_REM
-     - NCI_NOTE
+     - 351e5fd
+     - 12,044, 42,598, 5,117
+     - +235.5, +1,085.2
+     - +48.3, +13.4
+     - +1,608.3, +1,711.0
+     - +141.2, +130.2
+     - 1,691 s, a part of ctg_dfft with register-file macros, hold +13.4 ps at BC at their inputs
    * - ctg_dfft_scale
      - 351e5fd
      - 3,566, 9,365, 466

@@ -111,7 +111,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Same-cycle reach of every unit input, flops and macro pins | | every input of every unit at 30 or fewer, largest `ifm_rfft_ready` 30, `seq_be_cfg` of ctg_cfar 29, `dfft_cube_wb_valid` 28 (commit 04e819e); the units whose inputs changed since, counted again: ctg_tmg at most 13 (`tmg_ifm_desc_ready`) and ctg_aoa at most 24 (`seq_aoa_start`) on 429f7cf, ctg_cube with each new owner bit at one pin (78cac6d) | `make loads LOADS_UNIT=...` |
 | Units past 40,000 cells at reduced sizes for layout, synthesized alone, before placement | no negative slack | ctg_adc LANES 1 26,763 cells, ctg_ifm LANES 2 39,373, ctg_cfar REACH 2 39,265, ctg_cube 37,721, ctg_seq 32,293, all with positive setup at WC and hold at BC; ctg_aoa at MACS 2 (70,708, commit 8f6c0b4), ctg_rfft at LANES 2 and LOG2_N_MAX 4 (90,526) and ctg_dfft (147,106) stay above, and their parts are 399 to 38,876 cells each (commits in Synthesis and timing, Reduced sizes for layout) | `make synth-unit SYNTH_UNIT=... SYNTH_PARAMS=...` |
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
-| Routed units after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks, WC and BC, recovery and removal at every clear pin | no negative slack | no failing endpoint and no routing or antenna violation in any: ctg_tmg (cf7b66f) setup +821.7 ps, hold +20.7 ps, recovery +1,349.4 ps, removal +108.6 ps worst, adc_clk setup +13.66 ns, crossings +1.25 ns or more; ctg_bfp setup +1,115.2 ps, hold +38.8 ps; ctg_out_list setup +1,029.6 ps, hold +37.6 ps; ctg_aoa parts at the unit's smallest size, fetch setup +705.2 ps, peak hold +17.7 ps at its macro inputs, table setup +1,656.6 ps; ctg_dfft parts, NCI NCI_README, scale setup +936.3 ps; removal +108.6 ps or more and recovery +1,349 ps or more in every unit (351e5fd, RTL of these units as on the current tree; per unit in Synthesis and timing, Units after routing) | `make pnr PNR_UNIT=ctg_tmg`, `PNR_UNIT=ctg_bfp`, `PNR_UNIT=ctg_out_list`, `PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"`, `PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"`, `PNR_UNIT=ctg_dfft_scale` |
+| Routed units after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks, WC and BC, recovery and removal at every clear pin | no negative slack | no failing endpoint and no routing or antenna violation in any: ctg_tmg (cf7b66f) setup +821.7 ps, hold +20.7 ps, recovery +1,349.4 ps, removal +108.6 ps worst, adc_clk setup +13.66 ns, crossings +1.25 ns or more; ctg_bfp setup +1,115.2 ps, hold +38.8 ps; ctg_out_list setup +1,029.6 ps, hold +37.6 ps; ctg_aoa parts at the unit's smallest size, fetch setup +705.2 ps, peak hold +17.7 ps at its macro inputs, table setup +1,656.6 ps; ctg_dfft parts, NCI setup +235.5 ps and hold +13.4 ps at its macro inputs, scale setup +936.3 ps; removal +108.6 ps or more and recovery +1,349 ps or more in every unit (351e5fd, RTL of these units as on the current tree; per unit in Synthesis and timing, Units after routing) | `make pnr PNR_UNIT=ctg_tmg`, `PNR_UNIT=ctg_bfp`, `PNR_UNIT=ctg_out_list`, `PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"`, `PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"`, `PNR_UNIT=ctg_dfft_scale` |
 | Same for ctg_out | no negative slack | missed in three attempts; best: the second (commit 6e1a1e0) closed hold after clock tree synthesis with 4,547 buffers and left one endpoint at -8.4 ps after global routing, and was lost in detailed routing (see known issues) | `make pnr PNR_UNIT=ctg_out` |
 | Gate-level checks of the synthesized head build | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model in 44,129 core cycles, as on the RTL; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset; 2,980 s in all on two cores, peak 12.7 GB in the Verilator translation (netlist of commit 04e819e, 866,650 cells) | `make gate` |
 
