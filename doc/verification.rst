@@ -864,7 +864,7 @@ The mutant table ``dv/mutants/table.tsv`` holds one-line faults of the RTL, each
 
 The case of each front-end row was found by running the row's mutant against every case of the harnesses that hold its unit and taking a short case that fails. Each back-end row was drawn with one short case of its unit suite, and where that case passed the row names the first other case of the suite that fails. ``dv/mutants/README.rst`` describes the fields, the runner and the proof of M06.
 
-The table holds 30 rows. In the ``.ci/run`` of commit 5f4f5d6, as in that of 89d9caa, ``make mutants`` killed 27, proved M06 equivalent, and passed with M07 and M12 waived (``dv/mutants/waivers.tsv`` gives their reasons). ``known_survivors.tsv`` is empty.
+The table holds 30 rows. In the ``.ci/run`` of commit 9932cef, as in those of 5f4f5d6 and 89d9caa, ``make mutants`` killed 27, proved M06 equivalent, and passed with M07 and M12 waived (``dv/mutants/waivers.tsv`` gives their reasons). ``known_survivors.tsv`` is empty.
 
 Formal proofs
 -------------
@@ -1020,7 +1020,7 @@ The instrumented models take about twice the CPU time of the plain ones for the 
 Results
 ~~~~~~~
 
-The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which was then on the known-issue list. The figures are points hit against points counted. They predate most of the current RTL, and the per-unit figures were not taken again. In the ``.ci/run`` of commit 736ca34 the same target ran 136 top-level cases and the 7 unit suites with every unit at 90 % or more (lowest ctg_adc, 92.9 % of lines), 98.5 % of lines and 98.4 % of branches overall and 7 of 7 cover points hit, and the ``.ci/run`` of commit 89d9caa passed it again.
+The figures below are from ``make test coverage`` on a clean clone of commit 6eba896. It merged 207 files, 98 from the 97 cases of the CI set of both builds and 109 from the unit suites. Every case passed except ``angle_ar1_fetch_s12_nc16_one_vector``, which was then on the known-issue list. The figures are points hit against points counted. They predate most of the current RTL, and the per-unit figures were not taken again. In the ``.ci/run`` of commit 736ca34 the same target ran 136 top-level cases and the 7 unit suites with every unit at 90 % or more (lowest ctg_adc, 92.9 % of lines), 98.5 % of lines and 98.4 % of branches overall and 7 of 7 cover points hit, and the ``.ci/run`` of commit 89d9caa passed it again. In the ``.ci/run`` of commit 9932cef it ran 162 top-level cases and the 7 unit suites with every unit at 90 % or more (lowest ctg_adc, 94.3 % of lines), 98.6 % of lines and 98.5 % of branches overall and 7 of 7 cover points hit.
 
 .. list-table::
    :header-rows: 1
@@ -1146,5 +1146,7 @@ Run time
 ``make test coverage`` took 34 min 49 s of wall time and 67 min of CPU time on two cores at commit 6eba896 (``env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v make test coverage JOBS=2``, with NumPy and SciPy on the path). The two slots were busy almost throughout, so the run is bound by its CPU time. Of the job time, the 97 top-level cases took 65 %, the head and full harness builds 13 % and the unit suites 21 %, the longest jobs being the full harness build (302 s), the head harness build (251 s) and the cube suite (250 s). The longest case took 176 s. The report itself takes 7 s.
 
 For comparison, a plain ``make test`` took 24 min 4 s of wall time and 31 min of CPU time on two cores at commit ec6389b, and the earlier ``make coverage``, which built the CI set again and ran its cases one after another, took 47 min 31 s at commit 983f3aa. One instrumented run with the cases side by side now replaces the two.
+
+The ``.ci/run`` of commit 9932cef, with 162 cases, took 30 min 26 s of wall time and 163 min of CPU time on eight cores shared with a gate-level run: 27 s for lint and elab, 1,018 s for test and coverage, 411 s for formal and 356 s for the mutants. The runs below are older.
 
 All these runs are older than the CI set of 153 cases of commit 5f4f5d6. The whole ``.ci/run`` of commit 5f4f5d6, with lint, elab, formal and mutants besides, took 27 min 49 s of wall time and 134 min of CPU time on eight cores shared with a layout run. On two cores (``taskset -c 6,7`` in front of ``env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run``, the other six cores busy) the ``.ci/run`` of commit 04e819e, with 141 cases, took 60 min 28 s of wall time and 117 min of CPU time: 37 s for lint and elab, 2,641 s for test and coverage, 256 s for formal and 682 s for the mutants.

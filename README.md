@@ -73,7 +73,7 @@ make lint elab test coverage formal mutants
 | `make gate` | The head build's synthesized netlist in the C++ harness (one short frame against the model) and in Icarus Verilog from X (control outputs known after reset), outside CI. |
 | `make format` | Formats every RTL file with Verible and `rtl/verible_format.flags`; `make lint` fails on a file it would change. |
 
-`.ci/run` passed on a clean clone of commit 5f4f5d6 with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 27 min 49 s of wall time and 134 min of CPU time, on eight cores shared with a layout run: lint with the format check, elab, 153 top-level cases and every unit suite with no failure but the one known issue (`angle_ar1_fetch_s12_nc64_r64_one_vector`, see Known issues), coverage (every unit at 90% or more, 7 of 7 cover points), 29 formal tasks in 329 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (716 s, instrumented) and `full_peak_beat_rate_write_stall` (513 s). On two cores (`taskset -c 6,7` in front of the same command, the other six cores busy) `.ci/run` passed for commit 04e819e in 60 min 28 s of wall time and 117 min of CPU time.
+`.ci/run` passed on a clean clone of commit 9932cef with `env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run` in 30 min 26 s of wall time and 163 min of CPU time, on eight cores shared with a gate-level run: lint with the format check, elab, 162 top-level cases and every unit suite with no failure but the one known issue (`angle_ar1_fetch_s12_nc64_r64_one_vector`, see Known issues), coverage (every unit at 90% or more, 7 of 7 cover points), 29 formal tasks in 411 s and the 30 mutants (27 killed, 1 proved equivalent, 2 waived). The longest jobs were `review_list_abort_second_burst_addressed` (693 s, instrumented) and `full_peak_beat_rate_write_stall` (477 s). On two cores (`taskset -c 6,7` in front of the same command, the other six cores busy) `.ci/run` passed for commit 04e819e in 60 min 28 s of wall time and 117 min of CPU time, and was not timed on two cores since.
 
 ## Measured results
 
@@ -99,9 +99,9 @@ Targets are the customer's figures. Each figure names the make target that measu
 | The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit dea53a8, the same figures as on 7a97e51) | `make long` (`backend_chapter_example`) |
 | Float CFAR check: NumPy float64 range-Doppler power from the scene's samples, SciPy thresholds and 3x3 maximum, against the model's list | no difference outside the quantization band | 8 random back-end CI cases: 0 differences outside the band (for example 612 inside of 16,384 cells at S 1, Nc 256); chapter example 3 of 3 detections in float and model (commit dea53a8, the same as on 6a83363) | `make test` (back-end cases), `make long` (`backend_chapter_example`) |
 | Doppler phase cycles against 1.05 R S 16 Nc / 2 + fill | within the bound | 1.0002 (default), 1.0105 (S 1, Nc 256), 1.0041 (S 12, Nc 16) times the FFT cycles (commit dea53a8) | `make test` (ctg_dfft unit suite) |
-| Mutants: 30 one-line faults across the units, half in control logic (deliberate test bugs, each applied to a copy) | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12), in the `.ci/run` of commit 5f4f5d6 | `make mutants` |
-| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 29 of 29 tasks pass in 329 s with two jobs in the `.ci/run` of commit 5f4f5d6: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube write counts and write-idle levels on the whole ctg_cube (k-induction, depth 3), the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
-| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 92.9% of lines), 98.5% of lines and 98.4% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 5f4f5d6, 153 top-level cases and 7 unit suites | `make test coverage` (in CI) |
+| Mutants: 30 one-line faults across the units, half in control logic (deliberate test bugs, each applied to a copy) | every one caught, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent by a sequential proof (M06), 2 waived with their reasons (M07, M12), in the `.ci/run` of commit 9932cef | `make mutants` |
+| Formal proofs at small sizes | every property proved, a bounded proof with its depth | 29 of 29 tasks pass in 411 s with two jobs in the `.ci/run` of commit 9932cef: full proofs of the synchronous FIFO at depths 4 and 3, the toggle synchronizer, the cube read path and write arbiter, the cube write counts and write-idle levels on the whole ctg_cube (k-induction, depth 3), the cube buffer hand-over in ctg_seq (pdr), the corner-turn ring slots at Nc 256 with S 1, 3 and 12 (k-induction, depth 3), the angle fetch order at Nc 16 and 32 with S 2 and 3 and at Nc 64 (induction) and the list writer (k-induction, depth 8); the asynchronous FIFO with both clocks free bounded at 36 steps | `make formal` |
+| Coverage of the CI test set and the unit suites | 90% of lines and branches, and the test plan's cover points | every unit at 90% or more (lowest ctg_adc, 94.3% of lines), 98.6% of lines and 98.5% of branches overall (every exclusion with its reason in `dv/coverage/exclusions.tsv`), 7 of 7 cover points hit; from the instrumented run of `.ci/run` on a clean clone of commit 9932cef, 162 top-level cases and 7 unit suites | `make test coverage` (in CI) |
 | `.ci/run` on two cores | about half an hour | 60 min 28 s of wall time and 117 min of CPU time on a clean clone of commit 04e819e, with `taskset -c 6,7 env -i HOME=$(mktemp -d) PATH=$PATH /usr/bin/time -v bash .ci/run`, the other six cores busy with other work; passed, twice the aim (see known issues) | `.ci/run` |
 | Head build synthesis, ASAP7, WC corner | | 863,899 cells, 208,898 um2, 338 macros, 2,781 s of synthesis (commit 429f7cf); per unit in Synthesis and timing and `syn/reports/synth_head.txt` | `make synth` |
 | Timing of the synthesized head build before placement, ideal clocks, no wires | no negative slack at 384 MHz and 50 MHz | core_clk +389.2 ps at WC with no failing endpoint once the unbuffered reset nets are left out, adc_clk +13.86 ns, crossings +2.30 ns; hold -2.0 ps at BC at the register-file macro pins, which layout repairs (commit 429f7cf) | `make synth` |
