@@ -901,17 +901,19 @@ The full case does not compare the RD map at the CFAR input, because its monitor
 Head netlist
 ~~~~~~~~~~~~
 
-``make gate`` last passed on the head netlist of commit 04e819e (866,650 cells with 338 macros), from a clone of that commit, in 2,980 s with two build jobs on two cores of the shared machine beside a layout and other builds. It passed before on the netlist of commit a639d21 in 4,460 s with three build jobs, from a clone with the gate-level files of commit 3c6c0e7. The peak memory of a step is that of its largest process.
+``make gate`` last passed on the head netlist of commit 429f7cf (863,561 cells with 338 macros), from a clone of that commit, in 3,801 s on the shared machine beside CI and a layout. It passed before on the netlist of commit 04e819e in 2,980 s with two build jobs, and on the netlist of commit a639d21 in 4,460 s with three build jobs, from a clone with the gate-level files of commit 3c6c0e7. The peak memory of a step is that of its largest process.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - 429f7cf, wall time (s)
+     - 429f7cf, peak memory (MiB)
      - 04e819e, wall time (s)
      - 04e819e, peak memory (MiB)
-     - a639d21, wall time (s)
-     - a639d21, peak memory (MiB)
    * - Yosys flattening with the cells' Liberty functions
+     - 282
+     - 10,037
      - 287
      - 10,058
      - 375
@@ -919,35 +921,35 @@ Head netlist
    * - model library
      - 12
      - 146
-     - 13
+     - 12
      - 146
    * - Verilator translation
+     - 759
+     - 12,683
      - 734
      - 12,685
-     - 896
-     - 12,620
    * - C++ build of the harness
+     - 1,339
+     - 901
      - 1,521
      - 833
-     - 1,317
-     - 947
    * - harness run of ``gate_stream_short``
+     - 36
+     - 57
      - 25
      - 57
-     - 56
-     - 57
    * - Icarus compile
+     - 154
+     - 9,737
      - 191
      - 9,756
-     - 130
-     - 9,574
    * - Icarus run, 4,096 cycles after reset
+     - 2,594
+     - 3,592
      - 1,755
      - 3,598
-     - 1,673
-     - 3,542
 
-In both runs ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets equal the model. In the Icarus run all 14 control outputs were known in each of the 4,096 cycles after reset. At the end ``m_axis_tdata`` was still unknown in all 128 bits with ``m_axis_tvalid`` low, because no chirp had been written. The Icarus run covers reset and an idle device only, with no register access and no frame, and the harness run uses the cells' Liberty functions rather than their Verilog models.
+In each run ``gate_stream_short`` (seed 1) ran 44,129 core cycles, the same as the RTL run of the case. Each of the four MMIC outputs had 32 edges and ``sync_out`` two, with no deviation, and all 16 chirps and 32 packets equal the model. In the Icarus run all 14 control outputs were known in each of the 4,096 cycles after reset. At the end ``m_axis_tdata`` was still unknown in all 128 bits with ``m_axis_tvalid`` low, because no chirp had been written. The Icarus run covers reset and an idle device only, with no register access and no frame, and the harness run uses the cells' Liberty functions rather than their Verilog models.
 
 Memory of the full netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -993,8 +995,8 @@ The full netlist was not simulated, because it does not fit the machine (24,104 
 What was not run
 ----------------
 
-* The full build was last synthesized on 89e4be2, and the later changes named above were checked in it by unit synthesis and load counts only. The head build was synthesized on 04e819e, before the falling-edge write port of ctg_out (df08890).
-* Only ctg_bfp and ctg_out_list are routed, both with the clock tree and port-delay settings from before the changes above. No layout has run with the port delays of commit 210f029, and ctg_out has no layout result, none with the falling-edge write port of df08890.
+* The full build was last synthesized on 89e4be2, and the later changes named above were checked in it by unit synthesis and load counts only.
+* ctg_tmg, ctg_bfp, ctg_out_list, three parts of ctg_aoa and two of ctg_dfft are routed (Units after routing). ctg_out has no layout result, none with the falling-edge write port of df08890. No whole build is laid out, so the reset trees of a build are timed only in the unit layouts.
 * ctg_adc, ctg_ifm and ctg_rfft were not placed whole, and no unit at its reduced size has been placed or routed.
 * DRC and LVS were run for no unit.
-* The full netlist was not simulated, and the head netlists of a639d21 and 04e819e were simulated at seed 1 only. The head netlist of 04e819e predates df08890.
+* The full netlist was not simulated, and the head netlists of a639d21, 04e819e and 429f7cf were simulated at seed 1 only.

@@ -113,7 +113,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Timing after placement and repair, per unit, WC corner | no negative setup slack | ctg_tmg +1.41 ns core, +13.7 ns adc; ctg_seq +0.76 ns; ctg_out +0.80 ns; ctg_bfp +0.73 ns; halfband filter at one lane +7.7 ns; every placed unit with positive hold at BC | `make place PLACE_UNIT=...` |
 | Routed units after clock tree synthesis and routing, OpenRCX parasitics, propagated clocks, WC and BC, recovery and removal at every clear pin | no negative slack | no failing endpoint and no routing or antenna violation in any: ctg_tmg (cf7b66f) setup +821.7 ps, hold +20.7 ps, recovery +1,349.4 ps, removal +108.6 ps worst, adc_clk setup +13.66 ns, crossings +1.25 ns or more; ctg_bfp setup +1,115.2 ps, hold +38.8 ps; ctg_out_list setup +1,029.6 ps, hold +37.6 ps; ctg_aoa parts at the unit's smallest size, fetch setup +705.2 ps, peak hold +17.7 ps at its macro inputs, table setup +1,656.6 ps; ctg_dfft parts, NCI setup +235.5 ps and hold +13.4 ps at its macro inputs, scale setup +936.3 ps; removal +108.6 ps or more and recovery +1,349 ps or more in every unit (351e5fd, RTL of these units as on the current tree; per unit in Synthesis and timing, Units after routing) | `make pnr PNR_UNIT=ctg_tmg`, `PNR_UNIT=ctg_bfp`, `PNR_UNIT=ctg_out_list`, `PNR_UNIT=ctg_aoa_fetch PNR_PARAMS="QUEUE_DEPTH 2 MANTISSA_W 16"`, `PNR_UNIT=ctg_aoa_peak`, `PNR_UNIT=ctg_aoa_table PNR_PARAMS="MACS 2"`, `PNR_UNIT=ctg_dfft_nci PNR_PARAMS="QUEUE_DEPTH 5"`, `PNR_UNIT=ctg_dfft_scale` |
 | Same for ctg_out | no negative slack | missed in three attempts; best: the second (commit 6e1a1e0) closed hold after clock tree synthesis with 4,547 buffers and left one endpoint at -8.4 ps after global routing, and was lost in detailed routing (see known issues) | `make pnr PNR_UNIT=ctg_out` |
-| Gate-level checks of the synthesized head build | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model in 44,129 core cycles, as on the RTL; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset; 2,980 s in all on two cores, peak 12.7 GB in the Verilator translation (netlist of commit 04e819e, 866,650 cells) | `make gate` |
+| Gate-level checks of the synthesized head build | one top-level test passes, control outputs known after reset from X | `gate_stream_short` (16 chirps at N 128, one slot): schedule, 16 of 16 chirps and 32 packets equal to the model in 44,129 core cycles, as on the RTL; Icarus from X: 14 control outputs known in each of 4,096 cycles after reset; 3,801 s in all beside CI and a layout, peak 12.7 GB in the Verilator translation (netlist of commit 429f7cf, 863,561 cells) | `make gate` |
 
 ## Known issues
 
@@ -123,7 +123,7 @@ Release 1.1 carries these. None corrupts data or hangs. Each has its reason.
 - **Only three units and five parts are routed.** ctg_tmg (cf7b66f), ctg_bfp and ctg_out_list (351e5fd), the fetch, peak and table parts of ctg_aoa at the unit's smallest size and the NCI and scale parts of ctg_dfft (351e5fd) pass `make pnr` with no negative setup, hold, recovery or removal slack at WC and BC and no routing or antenna violation. ctg_out missed `make pnr` in three attempts before the port delays were taken at a register's clock pin (210f029, f479375) and its packet buffer was written from a falling-edge stage (df08890), and no layout of it ran since (Synthesis and timing, Clock tree and hold repair, Port delays). ctg_adc, ctg_ifm, ctg_cfar, ctg_cube and ctg_seq have reduced sizes under 40,000 cells, and ctg_aoa, ctg_rfft and ctg_dfft parts of that size (Synthesis and timing, Reduced sizes for layout), but apart from the five parts named here none of these was laid out, because a layout of 20,000 to 40,000 cells takes one to three hours. The correction and beamformer parts of ctg_aoa, the other parts of ctg_dfft, and ctg_adc, ctg_ifm, ctg_rfft, ctg_cfar, ctg_cube and ctg_seq are therefore not routed.
 - **The full build was not synthesized on the release tree.** Its last run (89e4be2) failed core_clk by 578 ps at 17 endpoints, all on `adc_ifm_ready` into the beat FIFO's output-valid copies. ctg_ifm takes that ready from a flop since 09875b8, and the head build, which has the same path, passes core_clk with +389.2 ps on 429f7cf, but the full build's figure on this tree is not measured (its synthesis takes about three hours). Every netlist misses hold by 2.0 ps at BC at the register-file macro pins before layout (a DFFHQNx1 gives 48 ps against the macros' 50 ps hold), which the routed units repair.
 - **The build's reset trees are timed only in the unit layouts.** Recovery and removal are met at every clear pin of the routed units, from their reset ports with a budget of 30% of the core period outside the unit. No whole build is laid out, so the trees from the two reset synchronizers to the tens of thousands of clear pins of a build are not timed. Before placement those nets are unbuffered, and the head netlist counts 30,946 failing reset paths at WC (worst -58.7 ns), which its report leaves out.
-- **Only the head netlist is simulated at gate level.** `make gate` passes on the head netlist of 04e819e, which predates the falling-edge packet-buffer port of df08890. The full netlist (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (Synthesis and timing, Memory of the full netlist). Each run uses seed 1 only, with zero delays and no clock tree.
+- **Only the head netlist is simulated at gate level.** `make gate` passes on the head netlist of 429f7cf. The full netlist (1,981,184 cells) was not simulated, because its Verilator translation is estimated at about 29 GB from the head run (Synthesis and timing, Memory of the full netlist). Each run uses seed 1 only, with zero delays and no clock tree.
 - **CI takes an hour on two cores.** `.ci/run` took 60 min 28 s and 117 min of CPU time on two cores for commit 04e819e, within CI's limit of 120 minutes and twice the half-hour aim. Most of it is the coverage-instrumented top-level builds and cases (2,641 s) and the mutant copies (682 s).
 - **Some meeting points of requests are held by proofs and assertions only.** The interface specification gives the outcome of every point where two requests meet, and top-level cases run most of them, among them RUN and a second ABORT during an abort, an abort met by an ADC-domain reset, several frames ending in one abort, and register writes meeting an error or skip event. CUBE_HOLD or BACKEND_PAUSE written in the cycle of a buffer's return or a DOPPLER start, a frame start in the cycle its buffer is freed, a table access in a phase's boundary cycle and a slave's sync edge in the cycle of an adoption cannot be placed from the ports, so the cube buffer proof and checker assertions hold them. Verification (Requests that meet) lists each point with its case. An aborted frame in the second slot is recorded one cycle after the abort ends, once the front end is empty. The engine takes many cycles to restart, so no new chirp can reach the front end before then, but a faster restart would leave that frame open.
 - **A float check can be undecided at an unlucky seed.** The float check of the model cannot decide a frame in which map cells at or near 2^24 - 1 leave more than 1% of its decisions out of the float comparison. On 04e819e this happens in `backend_cfar_limits` at seed 8 (2.21% of frame 3, Doppler OS with Td 12 and k 24) and in `backend_size_s12_nc16` at seed 4 (1.61%), while the write-back, RD map and list of both equal the model. The CI set passes at seeds 2 and 3, and its 65 random-stimulus cases at seeds 4 to 8 (324 of 325 runs). CI runs seed 1, where both cases pass, so they are not on the known-issue list, and a run of either at its failing seed fails.
