@@ -916,8 +916,6 @@ Head netlist
      - 10,037
      - 287
      - 10,058
-     - 375
-     - 9,924
    * - model library
      - 12
      - 146
