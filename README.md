@@ -77,7 +77,7 @@ make lint elab test coverage formal mutants
 
 ## Measured results
 
-Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on. The RTL of commits 04e819e and dea53a8 differs only in ctg_out's packet-buffer write port (df08890) and in renames, and every testbench figure below was taken on both with the same result.
+Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on. The RTL of commits 04e819e and dea53a8 differs only in ctg_out's packet-buffer write port (df08890) and in renames, and every testbench figure below was taken on both with the same result. The long runs of targets 1 to 4 and `make long` were not run again on the release 1.1 tree, whose RTL changes are the mends of design review XF3 to XF8. The CI set, which holds the reduced-size cases of every target, passes on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
