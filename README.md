@@ -77,12 +77,12 @@ make lint elab test coverage formal mutants
 
 ## Measured results
 
-Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on. The RTL of commits 04e819e and dea53a8 differs only in ctg_out's packet-buffer write port (df08890) and in renames, and every testbench figure below was taken on both with the same result. The long runs of targets 1 to 4 and `make long` were not run again on the release 1.1 tree, whose RTL changes are the mends of design review XF3 to XF8. The CI set, which holds the reduced-size cases of every target, passes on it.
+Targets are the customer's figures. Each figure names the make target that measured it and the tree it ran on. The RTL of commits 04e819e and dea53a8 differs only in ctg_out's packet-buffer write port (df08890) and in renames, and every testbench figure below was taken on both with the same result. On the release 1.1 tree, whose RTL changes are the mends of design review XF3 to XF8, `make target1`, `target2` and `target4` ran again with the results given in their rows, and the CI set passes. `make target3` and `make long` were not run again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over one default frame, 0 deviations, FRAME_TIME equal to `time_ns` at the first ramp (commit dea53a8, 186 s for the case) | `make target1` |
-| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls of 7,680 core cycles, 768 of 768 per-chirp checksums equal to the model, no CHIRP_OVERRUN (commit dea53a8, 167 s for the case) | `make target2` |
+| 1. MMIC event schedule over a default frame (12 slots x 64 chirps, dither on, profiles switching slot to slot) | zero deviations, frame timestamp equal to the time bus | 1,536 edges of each of ramp start, TX enable, phase code and ADC window over one default frame, 0 deviations, FRAME_TIME equal to `time_ns` at the first ramp (commit dea53a8, 186 s for the case, and again on the RTL of 429f7cf in 98.6 s) | `make target1` |
+| 2. Stream stall: 20 us `m_axis_tready` stall once per chirp at default sizes | no sample lost or duplicated | 768 chirps with 768 stalls of 7,680 core cycles, 768 of 768 per-chirp checksums equal to the model, no CHIRP_OVERRUN (commit dea53a8, 167 s for the case, and again on the RTL of 429f7cf in 81.6 s) | `make target2` |
 | 2. Same with the stall at a random point of each chirp period, two stalls nearly joined every fourth period | no sample lost or duplicated | 768 of 768 chirps equal to the model, 192 joined pairs, longest joined stall 79.0 us (commit dea53a8) | `make long` (`target2_stream_stall_random`) |
 | 2. Cube write stall: 20 us write-channel stall once per chirp at default sizes, full build, at a fixed and at a random point of each period | no sample lost or duplicated | every one of 12,779,520 cube bytes written exactly once and equal to the model, in both runs, 768 write stalls each, the random one with 192 joined pairs and a longest joined stall of 79.0 us (commit dea53a8) | `make long` (`full_write_stall_default`, `full_write_stall_random_default`) |
 | 2. Random AW, W and B handshakes over the default frame, the drawn stalls kept to one 20 us window in each chirp period | no sample lost or duplicated | seeds 1 to 5 pass, every write-back, map and list equal to the model (RTL of e43d619, 1,483 to 2,138 s a seed) | `make long` (`ports_random_handshakes_default`) |
@@ -93,7 +93,7 @@ Targets are the customer's figures. Each figure names the make target that measu
 | Same with a periodic Hann window (reported figure) | | 1,200 tones: minimum 79.97 dB, median 81.30 dB (commit dea53a8) | `make target3` |
 | 3. Same against NumPy float64, one tone at 2.154 MHz over 256 lane transforms, on the model's 18-bit output, which the RTL reaches only through its stream being equal to the model | at least 72 dB | 85.95 dB with the window at unity, 81.41 dB with Hann, 16 of 16 chirps equal to the model in each (commit dea53a8) | `make -C dv/tests target3` (`target3_sqnr`) |
 | Model SQNR sweep at -6 dBFS over 4,200 tones | at least 72 dB | minimum 81.31 dB, median 85.03 dB, none below 72 dB; with Hann every -6 dBFS cell at 80.1 dB or more (commit dea53a8) | `make sweep` |
-| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,925 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms; 1,102 s of wall time for the case on eight shared cores (commit dea53a8) | `make target4` |
+| 4. Latency from the last ADC sample of a frame that finds the back end idle to its DETECTIONS interrupt, memory at 8 GB/s and 150 ns, bound 1.1 x (R S 16 Nc / 2 + COUNT x vectors x ceil(16 S / 32)) + 20,000 core cycles | within the bound | default frame, 1,024 detections, 256 vectors: 4,730,925 cycles against 5,210,451 (90.8%), or 12.32 ms against 13.57 ms; 1,102 s of wall time for the case on eight shared cores (commit dea53a8), and the same cycle count on the RTL of 429f7cf in 530 s | `make target4` |
 | Same at reduced sizes | within the bound | R 128, S 4, 64 vectors, 222 detections: 100,319 against 123,347 (81.3%); DR5 sizes (N = R = 1,024, S 1, Nc 16, 16 vectors, 1,024 detections): 165,011 against 182,202 (90.6%); R 64, S 12, Nc 64, 256 vectors, 472 detections: 1,125,174 against 1,250,029 (90.0%) (commit dea53a8) | `make test` (`angle_target4_reduced`, `angle_dr5_fetch_queue`), `make long` (`angle_latency_s12_nc64`) |
 | Same on small steering grids (design review AR1): S 12, one vector, 1,024 detections | within the bound | R 128, Nc 32: 457,326 against 459,296 (99.6%), 55.2 fetch cycles a detection with exponent bursts; R 256, Nc 16: 455,400 (99.2%), 51.9 cycles a detection; R 128, Nc 64: 888,101 against 891,834 (99.6%); **R 64, Nc 64: 494,693 against 459,296 (107.7%, missed, see known issues)**, 91.6 cycles a detection with single exponent beats (commit 04e819e; the first two also on dea53a8). With 2, 4, 8, 16 and 32 vectors at R 128, Nc 32 98.1%, 95.4%, 90.3%, 89.0% and 89.3%, and one vector at R 512, Nc 64 93.2% (commit dea53a8) | `make test` (`angle_ar1_fetch_s12_one_vector`, `angle_ar1_fetch_s12_nc16_one_vector`, `angle_ar1_fetch_s12_nc64_one_vector`, `angle_ar1_fetch_s12_nc64_r64_one_vector`), `make long` (`angle_ar1_fetch_s12_vector_sweep`) |
 | The chapter's 77 GHz example: three targets at 30 m, Doppler shifts 18.5, 11.4 and -2.8 kHz, one TX, 256 chirps | exactly three detections at the expected bins | three detections at (range, Doppler) bins (8, 216), (9, 10) and (9, 164), computed from the physics; float check of the model's Doppler spectra 59.25 dB against 46.23 dB and RD map 82.586 dB against 70.548 dB, the map bound allowing for rounding errors shared across channels (seed 1, commit dea53a8, the same figures as on 7a97e51) | `make long` (`backend_chapter_example`) |
