@@ -30,6 +30,19 @@ uint64_t mix(uint64_t value) {
   return value ^ (value >> 31);
 }
 
+// One buffer's 40-bit base in a packed pair of bases
+void set_base(VlWide<3>& pair, int buffer, uint64_t base) {
+  for (int bit = 0; bit < 40; ++bit) {
+    const int position = 40 * buffer + bit;
+    const uint32_t mask = 1u << (position % 32);
+    if ((base >> bit) & 1) {
+      pair[position / 32] |= mask;
+    } else {
+      pair[position / 32] &= ~mask;
+    }
+  }
+}
+
 struct TestSpec {
   std::string name;
   int slots;
@@ -292,20 +305,8 @@ void CubeBench::set_buffer(int buffer, uint32_t frame) {
                         (static_cast<uint32_t>(spec_.slots) << (4 * buffer));
   top_->cfg_log2_chirps = (top_->cfg_log2_chirps & ~(0xFu << (4 * buffer))) |
                           (static_cast<uint32_t>(spec_.log2_chirps) << (4 * buffer));
-  // Two 40-bit bases per packed pair
-  auto set_base = [&](VlWide<3>& pair, uint64_t base) {
-    for (int bit = 0; bit < 40; ++bit) {
-      const int position = 40 * buffer + bit;
-      const uint32_t mask = 1u << (position % 32);
-      if ((base >> bit) & 1) {
-        pair[position / 32] |= mask;
-      } else {
-        pair[position / 32] &= ~mask;
-      }
-    }
-  };
-  set_base(top_->cfg_mant_base, info.mant_base);
-  set_base(top_->cfg_exp_base, info.exp_base);
+  set_base(top_->cfg_mant_base, buffer, info.mant_base);
+  set_base(top_->cfg_exp_base, buffer, info.exp_base);
   cfg_set_[buffer] = true;
   cfg_frame_[buffer] = frame;
 }
@@ -954,17 +955,6 @@ void BackendBench::fail(const char* format, ...) {
 void BackendBench::set_config() {
   top_->cfg_num_slots = static_cast<uint32_t>(spec_.slots) * 0x11u;
   top_->cfg_log2_chirps = static_cast<uint32_t>(spec_.log2_chirps) * 0x11u;
-  auto set_base = [&](VlWide<3>& pair, int buffer, uint64_t base) {
-    for (int bit = 0; bit < 40; ++bit) {
-      const int position = 40 * buffer + bit;
-      const uint32_t mask = 1u << (position % 32);
-      if ((base >> bit) & 1) {
-        pair[position / 32] |= mask;
-      } else {
-        pair[position / 32] &= ~mask;
-      }
-    }
-  };
   for (int b = 0; b < 2; ++b) {
     set_base(top_->cfg_mant_base, b, kMant[b]);
     set_base(top_->cfg_exp_base, b, kExp[b]);
